@@ -1,0 +1,18 @@
+# =============================================================================
+# tools.mk
+# Team tool commands for the Makefile
+# =============================================================================
+
+# simulator
+SIM          ?= poppy sim
+SIM_FILES     = -F $(1)
+SIM_TOP       = --top $(1)
+SIM_SEED      = --seed $(1)
+SIM_RAND_INIT = --two-state=random:$(1) --two-state-module $(2)
+
+# lint
+VERILATOR_LINT ?= verilator --lint-only -Wall --timing
+SLANG          ?= slang
+
+# elaboration check by synthesis
+ELAB = gatesyn lint --rules chip --no-latches
