@@ -1,0 +1,81 @@
+# =============================================================================
+# Makefile
+# Lint, elaboration, tests and model runs
+# =============================================================================
+
+include tools/tools.mk
+
+BUILD_DIR ?= build
+PYTHON    ?= python3
+SEED      ?= 1
+ARGS      ?=
+
+# shipped builds: name, parameters
+BUILDS       := full single_link reduced
+PARAMS_full        := -GCHANNELS=32 -GLINKS=2
+PARAMS_single_link := -GCHANNELS=32 -GLINKS=1
+PARAMS_reduced     := -GCHANNELS=4 -GLINKS=2
+
+RTL_FLIST := rtl/ftr_top.f
+SIM_MODELS := rtl/common/sim/fakeram_256x64.sv rtl/common/sim/fakeregfile_128x64.sv
+
+.PHONY: all lint elab test sim sim-one lint-one model-test model-budget clean
+
+all: lint elab test
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint $$b"; \
+	  $(MAKE) -s lint-one FLIST=$(RTL_FLIST) TOP=ftr_top LINT_PARAMS="$$($(MAKE) -s params-$$b)"; \
+	done
+
+params-%:
+	@echo "$(PARAMS_$*)"
+
+lint-one:
+	$(VERILATOR_LINT) rtl/lint/waivers.vlt -F $(FLIST) $(SIM_MODELS) --top-module $(TOP) $(LINT_PARAMS)
+	$(SLANG) -q -F $(FLIST) $(SIM_MODELS) --top $(TOP) $(LINT_PARAMS)
+
+# =============================================================================
+# Elaboration by synthesis
+# =============================================================================
+
+elab:
+	@set -e; mkdir -p $(BUILD_DIR)/elab; for b in $(BUILDS); do \
+	  echo "elab $$b"; \
+	  $(ELAB) --top ftr_top $$($(MAKE) -s params-$$b) -f $(RTL_FLIST) \
+	    > $(BUILD_DIR)/elab/$$b.log 2>&1 || { tail -40 $(BUILD_DIR)/elab/$$b.log; exit 1; }; \
+	done
+
+# =============================================================================
+# Simulation
+# =============================================================================
+
+test: model-test
+	$(PYTHON) dv/run_tests.py --list dv/tests.list --build $(BUILD_DIR)/tests
+
+sim:
+	$(PYTHON) dv/run_tests.py --list dv/tests.list --build $(BUILD_DIR)/tests --only $(TEST)
+
+sim-one:
+	@mkdir -p $(BUILD)
+	cd $(BUILD) && $(SIM) $(call SIM_FILES,$(abspath $(FLIST))) $(abspath $(SIM_MODELS)) \
+	  $(call SIM_TOP,$(TOP)) $(call SIM_SEED,$(SEED)) \
+	  $(if $(DUT),$(call SIM_RAND_INIT,$(SEED),$(DUT))) $(ARGS)
+
+# =============================================================================
+# Reference model
+# =============================================================================
+
+model-test:
+	$(PYTHON) -m pytest -q dv/model/tests
+
+model-budget:
+	$(PYTHON) dv/model/budget.py --build $(BUILD_DIR)/model
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,95 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py
+# Runs the simulation test list in parallel
+# =============================================================================
+"""Each line of the list: name status top flist dut seed [plusargs...].
+
+status is `req` (must pass) or `known` (listed in doc/known_issues.rst; run and
+reported, but its failure does not fail the run). dut is the module started from
+random state, or `-`.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import subprocess
+import sys
+import time
+
+
+def parse(path):
+    tests = []
+    for number, line in enumerate(open(path), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        words = line.split()
+        if len(words) < 6 or words[1] not in ("req", "known"):
+            sys.exit(f"{path}:{number}: cannot parse: {line}")
+        name, status, top, flist, dut, seed = words[:6]
+        tests.append(dict(name=name, status=status, top=top, flist=flist,
+                          dut=None if dut == "-" else dut, seed=seed,
+                          args=" ".join(words[6:])))
+    return tests
+
+
+def run(test, build, timeout):
+    folder = os.path.join(build, test["name"])
+    os.makedirs(folder, exist_ok=True)
+    log = os.path.join(folder, "sim.log")
+    command = ["make", "-s", "--no-print-directory", "sim-one",
+               f"TOP={test['top']}", f"FLIST={test['flist']}", f"SEED={test['seed']}",
+               f"BUILD={folder}", f"ARGS={test['args']} +build={os.path.abspath(folder)}"]
+    if test["dut"]:
+        command.append(f"DUT={test['dut']}")
+    start = time.time()
+    try:
+        with open(log, "w") as out:
+            code = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+        text = open(log, errors="replace").read()
+        passed = code == 0 and f"PASS {test['name']}" in text and "FAIL" not in text
+        reason = "" if passed else (f"exit {code}" if code else "no PASS line")
+    except subprocess.TimeoutExpired:
+        passed, reason = False, f"wall-clock limit {timeout} s"
+    return test, passed, reason, time.time() - start, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--only", default=None)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=1200)
+    options = parser.parse_args()
+
+    tests = parse(options.list)
+    if options.only:
+        tests = [t for t in tests if t["name"] == options.only]
+        if not tests:
+            sys.exit(f"no test named {options.only}")
+
+    passed = failed = known = 0
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+        futures = [pool.submit(run, t, options.build, options.timeout) for t in tests]
+        for future in concurrent.futures.as_completed(futures):
+            test, ok, reason, seconds, log = future.result()
+            if ok:
+                passed += 1
+                print(f"PASS  {test['name']:32s} {seconds:7.1f} s", flush=True)
+            elif test["status"] == "known":
+                known += 1
+                print(f"KNOWN {test['name']:32s} {seconds:7.1f} s  {reason}  ({log})", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL  {test['name']:32s} {seconds:7.1f} s  {reason}  ({log})", flush=True)
+
+    print(f"known issues failing: {known}")
+    print(f"{passed} passed, {failed} failed")
+    sys.exit(1 if failed or not tests else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,45 @@
+// =============================================================================
+// ftr_frame_if.sv
+// Deframed link events to the delay unit
+// =============================================================================
+
+interface ftr_frame_if;
+  import ftr_pkg::*;
+
+  // receive side
+  logic                             rx_delimiter;
+  logic          [LINK_PHASE_W-1:0] rx_phase;
+  logic                             rx_frame;
+  logic                             rx_drop;
+  server_frame_t                    rx_fields;
+
+  // transmit side
+  logic                             tx_delimiter;
+  logic          [LINK_PHASE_W-1:0] tx_phase;
+  logic          [  LINK_SEQ_W-1:0] tx_seq;
+
+  logic                             link_up;
+
+  modport link(
+      output rx_delimiter,
+      output rx_phase,
+      output rx_frame,
+      output rx_drop,
+      output rx_fields,
+      output tx_delimiter,
+      output tx_phase,
+      output tx_seq,
+      output link_up
+  );
+  modport delay(
+      input rx_delimiter,
+      input rx_phase,
+      input rx_frame,
+      input rx_drop,
+      input rx_fields,
+      input tx_delimiter,
+      input tx_phase,
+      input tx_seq,
+      input link_up
+  );
+endinterface

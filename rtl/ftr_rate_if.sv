@@ -1,0 +1,47 @@
+// =============================================================================
+// ftr_rate_if.sv
+// Rate boundaries and the profile in effect
+// =============================================================================
+
+interface ftr_rate_if #(
+    parameter int CHANNELS = 32
+);
+  import ftr_pkg::*;
+
+  // boundary scheduled by the grant unit
+  logic                                  req_valid;
+  logic [ CHANNEL_W-1:0]                 req_channel;
+  logic [    TICK_W-1:0]                 req_boundary;
+  logic [       K_W-1:0]                 req_k;
+  logic [COEF_SET_W-1:0]                 req_coef_set;
+
+  // profile in effect, per channel
+  logic [  CHANNELS-1:0][       K_W-1:0] k_now;
+  logic [  CHANNELS-1:0][COEF_SET_W-1:0] coef_now;
+  logic [  CHANNELS-1:0][COEF_SET_W-1:0] coef_next;
+  logic [  CHANNELS-1:0]                 switch_pending;
+  logic [  CHANNELS-1:0][     IDX_W-1:0] switch_index;
+
+  modport grant(
+      output req_valid,
+      output req_channel,
+      output req_boundary,
+      output req_k,
+      output req_coef_set,
+      input k_now,
+      input switch_pending
+  );
+  modport tbase(
+      input req_valid,
+      input req_channel,
+      input req_boundary,
+      input req_k,
+      input req_coef_set,
+      output k_now,
+      output coef_now,
+      output coef_next,
+      output switch_pending,
+      output switch_index
+  );
+  modport mf(input coef_now, input coef_next, input switch_pending, input switch_index);
+endinterface

@@ -1,0 +1,24 @@
+// =============================================================================
+// ftr_top.f
+// RTL file list of the full block
+// =============================================================================
+-F ftr_if.f
+common/ftr_ram_sp.sv
+common/ftr_ram_2p.sv
+common/ftr_fifo.sv
+common/ftr_sync.sv
+common/ftr_div.sv
+ftr_tlink.sv
+ftr_tdelay.sv
+ftr_servo.sv
+ftr_tbase.sv
+ftr_ingest.sv
+ftr_mf.sv
+ftr_pdet.sv
+ftr_grant.sv
+ftr_interp.sv
+ftr_carrier.sv
+ftr_ted.sv
+ftr_sym_merge.sv
+ftr_rpt.sv
+ftr_top.sv
