@@ -47,7 +47,8 @@ lint-one:
 elab:
 	@set -e; mkdir -p $(BUILD_DIR)/elab; for b in $(BUILDS); do \
 	  echo "elab $$b"; \
-	  $(ELAB) --top ftr_top $$($(MAKE) -s params-$$b) -f $(RTL_FLIST) \
+	  $(ELAB) --top ftr_top $(call ELAB_MACROS,$(SIM_MODELS)) \
+	    $(call ELAB_PARAMS,$$($(MAKE) -s params-$$b)) -F $(RTL_FLIST) \
 	    > $(BUILD_DIR)/elab/$$b.log 2>&1 || { tail -40 $(BUILD_DIR)/elab/$$b.log; exit 1; }; \
 	done
 

@@ -1,0 +1,617 @@
+==================================
+Fafe-TR Interface Specification
+==================================
+
+.. sectnum::
+
+Fafe-TR locks a 10.24 MHz timestamp to a headend timing server over one of two timing links and times
+every granted QPSK-preamble burst of up to 32 upstream channels. This document defines what is seen at
+the ports and registers. It is the reference for the testbench and the reference model. Where the RTL and
+this document disagree, this document decides which one is fixed.
+
+Conventions
+===========
+
+A tick is one period of the 10.24 MHz headend reference (97.65625 ns). Timestamps are unsigned 32.16
+fixed point in ticks and wrap at 2^32 ticks. A channel at rate k (1 to 6) runs at 10.24 MHz / 2^k
+symbols per second, so a symbol lasts 2^k ticks. Every channel is sampled at 2 samples per symbol, so a
+sample lasts 2^(k-1) ticks. Signed fields are two's complement. Differences of timestamps and sample
+indices are taken modulo 2^32 and read as signed, so no interval of interest may exceed 2^31 ticks or
+samples.
+
+Sample indices count the samples of one channel from the first sample after the end of a clk reset,
+starting at zero. Fractional sample indices are unsigned 32.13 fixed point (1/8192 sample).
+
+Clocks and resets
+=================
+
+The block has two clock domains.
+
+.. list-table:: Clock domains
+   :header-rows: 1
+
+   * - Clock
+     - Frequency
+     - Reset
+     - Contents
+   * - clk
+     - 384 MHz, 75/2 of the 10.24 MHz reference, phase-locked to it
+     - rst_n, synchronous, active low
+     - every unit, the timing links and every stream port
+   * - pclk
+     - up to 100 MHz, asynchronous to clk
+     - presetn, synchronous, active low
+     - the pclk side of the APB bridge only
+
+One clk cycle lasts exactly 2/75 tick. The reset of each domain can be asserted alone, at any time,
+for at least one cycle of its own clock. Section `Resets of one domain`_ gives the outcome.
+
+Ports
+=====
+
+The top level, ftr_top, has the parameters CHANNELS (32, or 4 in the reduced build) and LINKS (1 or 2).
+Its ports are listed below. Every port except the APB port is synchronous to clk.
+
+.. list-table:: Top-level ports
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - clk, rst_n
+     - in
+     - 1
+     - Core clock and its reset
+   * - pclk, presetn
+     - in
+     - 1
+     - APB clock and its reset
+   * - link_rx_strobe
+     - in
+     - LINKS
+     - Receive bit strobe per link, one bit per strobe
+   * - link_rx_bit
+     - in
+     - LINKS
+     - Receive bit, valid with the strobe
+   * - link_rx_phase
+     - in
+     - 6 x LINKS
+     - Sub-cycle phase of the received bit edge, valid with the strobe (link l at bits 6l+5:6l)
+   * - link_tx_strobe
+     - in
+     - LINKS
+     - Transmit bit strobe per link from the line transceiver
+   * - link_tx_bit
+     - out
+     - LINKS
+     - Transmit bit, taken by the transceiver at each strobe
+   * - link_tx_phase
+     - in
+     - 6 x LINKS
+     - Sub-cycle phase of the transmitted bit edge, valid with the strobe
+   * - s_sample_tvalid, s_sample_tready
+     - in, out
+     - 1
+     - Sample stream handshake
+   * - s_sample_tdata
+     - in
+     - 32
+     - {Q[15:0], I[15:0]}, signed
+   * - s_sample_tuser
+     - in
+     - 6
+     - {sync, channel[4:0]}
+   * - s_grant_tvalid, s_grant_tready
+     - in, out
+     - 1
+     - Grant stream handshake
+   * - s_grant_tdata
+     - in
+     - 96
+     - Grant descriptor (section `Grants`_)
+   * - m_sym_tvalid, m_sym_tready
+     - out, in
+     - 1
+     - Soft symbol stream handshake
+   * - m_sym_tdata
+     - out
+     - 32
+     - {Q[15:0], I[15:0]} soft symbol, signed Q2.13
+   * - m_sym_tuser
+     - out
+     - 25
+     - {first, channel[7:0], tag[15:0]}
+   * - m_sym_tlast
+     - out
+     - 1
+     - Last symbol of a burst
+   * - m_rpt_tvalid, m_rpt_tready
+     - out, in
+     - 1
+     - Report stream handshake
+   * - m_rpt_tdata
+     - out
+     - 128
+     - Report record (section `Reports`_)
+   * - ts_tick, ts_frac
+     - out
+     - 32, 16
+     - Timestamp, 32.16 ticks
+   * - sym_strobe
+     - out
+     - CHANNELS
+     - Symbol strobe per channel
+   * - minislot_strobe
+     - out
+     - CHANNELS
+     - Minislot strobe per channel
+   * - ts_locked, ts_holdover, ts_active_link
+     - out
+     - 1
+     - Servo status
+   * - irq
+     - out
+     - 1
+     - Interrupt, level, clk domain
+   * - psel, penable, pwrite, paddr[15:0], pwdata[31:0], pstrb[3:0], pprot[2:0]
+     - in
+     - 
+     - APB4 requester signals, pclk domain
+   * - prdata[31:0], pready, pslverr
+     - out
+     - 
+     - APB4 completer signals, pclk domain
+
+Every stream port follows AXI4-Stream. A transfer takes place in a cycle in which both tvalid and tready
+are high. Outputs hold tvalid and their data until the transfer.
+
+Timestamp
+=========
+
+The timestamp is kept as a whole tick count, a residue r in 1/75 tick and a 40-bit fine phase in
+2^-40 tick. Every clk cycle r advances by 2 with a carry into the tick count at 75, and the fine phase
+adds the servo's signed 32-bit correction with a carry into the tick count. The nominal rate is therefore
+exactly 2/75 tick per cycle, and the correction trims it by up to about 7% in steps of 2^-40 tick per
+cycle (0.034 ppb). ts_frac is the sum of floor(r x 65536 / 75) and the top 16 bits of the fine phase,
+with its carry into ts_tick.
+
+With the servo disabled and no correction, ts_tick advances by exactly 2 x N / 75 ticks over N cycles,
+with no drift over any number of wraps. The timestamp never decreases except on a jump. A jump adds a
+signed 32.16 amount in one cycle. Jumps are made only by the servo's step threshold or by a software jump
+command (register JUMP_CMD).
+
+sym_strobe[c] is high for one cycle in each cycle in which the timestamp crosses a multiple of 2^k ticks,
+where k is the rate in effect on channel c. minislot_strobe[c] is high in each cycle in which it crosses a
+multiple of 2^(6+M) ticks, where M is the channel's MINISLOT_SHIFT field. A crossing made by a jump does
+not pulse the strobes.
+
+Timing links
+============
+
+Bit interface
+-------------
+
+Each link carries 20.48 Mbit/s, one bit per strobe, 18.75 clk cycles per bit on average. The line
+transceiver owns the bit timing in both directions. On receive it presents each bit with link_rx_strobe
+high for one cycle. On transmit it raises link_tx_strobe for one cycle per bit and takes link_tx_bit in
+that cycle, after which the block presents the next bit. With each strobe the transceiver gives the
+6-bit phase of the bit edge. The edge lies phase/64 of a cycle after the start of the strobe cycle.
+
+The stamp of an event is the timestamp of its strobe cycle plus phase x 2/(75 x 64) tick, rounded to
+1/65536 tick.
+
+Frame format
+------------
+
+Frames are sent MSB first in every field. Between frames the line carries idle fill, alternating bits
+starting with 0. Every frame starts with the 32-bit delimiter 0x1ACFFC1D. The delimiter instant is the
+edge of the delimiter's last bit, and its stamp is the frame's time stamp. An 8-bit type, the body and a
+CRC-32 follow. The CRC covers the type and the body. It uses the polynomial 0x04C11DB7 with initial value
+0xFFFFFFFF, no reflection and no final inversion, MSB first (the CRC of the ASCII string "123456789" is
+0x0376E6E7).
+
+The server frame is sent by the timing server once per 16 us. Its fields are listed below in order of
+transmission.
+
+.. list-table:: Server frame (type 0x01, 240 bits)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Content
+   * - delimiter
+     - 32
+     - 0x1ACFFC1D
+   * - type
+     - 8
+     - 0x01
+   * - status
+     - 8
+     - bit 0 echo valid, bit 1 server traceable, others zero
+   * - seq
+     - 16
+     - Sequence number of the client frame being answered
+   * - t1
+     - 48
+     - Server time of this frame's delimiter instant, 32.16 ticks
+   * - t4
+     - 48
+     - Server time of the answered client frame's delimiter instant, 32.16 ticks
+   * - tod
+     - 48
+     - Time of day, seconds
+   * - crc
+     - 32
+     - CRC-32 over type to tod
+
+The client frame is sent by the block once every 6,144 clk cycles (16 us) on each enabled link, with a
+sequence number that increases by one per frame and wraps at 2^16.
+
+.. list-table:: Client frame (type 0x02, 96 bits)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Content
+   * - delimiter
+     - 32
+     - 0x1ACFFC1D
+   * - type
+     - 8
+     - 0x02
+   * - status
+     - 8
+     - bit 0 locked, others zero
+   * - seq
+     - 16
+     - Sequence number
+   * - crc
+     - 32
+     - CRC-32 over type to seq
+
+A received frame with a CRC error, an unknown type, or a delimiter that breaks into it is dropped and
+counted (LINK_CRC_ERRORS, LINK_FRAMING_ERRORS). A link is up after 2 consecutive good server frames and
+down after DOWN_FRAMES frame periods (16 us each) without a good server frame, counted in LINK_MISSING.
+
+Exchanges
+---------
+
+An exchange pairs a server frame (t1 in the frame, t2 its receive stamp) with the client frame whose
+sequence number it echoes (t3 its transmit stamp, t4 in the server frame). The block keeps the last 16
+transmit stamps by sequence number. An echo with the echo-valid bit clear, of a sequence number not
+sent among the last 16, or of one already used, is dropped. So is an exchange whose t3 and t2 lie in
+different jump epochs (a jump came between them).
+
+.. math::
+
+   \mathrm{offset} = \frac{(t_2 - t_1) - (t_4 - t_3) - \mathrm{asymmetry}}{2}, \qquad
+   \mathrm{delay} = \frac{(t_2 - t_1) + (t_4 - t_3)}{2}
+
+Both are signed 32.16 ticks. The asymmetry register holds the forward (server to client) minus the
+reverse path delay. The minimum filter passes an exchange only if its delay is at most the minimum delay
+of the last 16 exchanges, itself included, plus DELAY_MARGIN. A positive offset means that the local
+timestamp is ahead of the server.
+
+Servo
+-----
+
+The servo updates once per passed exchange of the active link. Its behaviour at the ports is as follows.
+
+- With SERVO_ENABLE clear the correction is zero and the timestamp free-runs.
+- If |offset| exceeds STEP_THRESHOLD, the servo jumps the timestamp by -offset. It makes no further step
+  until 16 clean exchanges have passed, and the minimum filters restart after each jump.
+- It then estimates the frequency error over FREQ_EXCHANGES exchanges, closes a PI loop with the acquire
+  gains, and changes to the track gains when |offset| has stayed below LOCK_THRESHOLD for
+  LOCK_EXCHANGES exchanges. ts_locked rises then and falls if |offset| later exceeds 4 x LOCK_THRESHOLD.
+- The change of the correction per update is limited to SLEW_LIMIT.
+- When the active link goes down the servo holds the last averaged frequency (ts_holdover high). If the
+  other link is up it fails over to it (ts_active_link changes).
+- A failover between two current links latches the difference of their filtered offsets as a bias,
+  which is then slewed to zero within the slew limit, so neither phase nor frequency steps. After
+  holdover no bias is latched and the measured offset is removed through the loop.
+
+The targets are lock within 512 exchanges from a 20 ppm frequency error and a 1 us offset, then an RMS
+phase error of at most 0.5 ns over 1,024 exchanges, with 2 ns RMS timestamp noise and 50 us of cable.
+
+Samples
+=======
+
+The channelizer presents the samples of all channels interleaved, at most one per cycle. s_sample_tready
+is high in every cycle in which clk is out of reset, so the input is never backpressured. A beat with a
+channel number of CHANNELS or more is dropped and counted (STRAY_SAMPLES). Each channel's samples must
+arrive in order. The rate of channel c is set by its grants (section `Rate changes`_).
+
+The channelizer raises sync on a sample whose sampling instant is a multiple of 2^S ticks, where S is
+SYNC_SHIFT (5 to 31). It raises it again on the first sample after a rate change.
+
+Anchors
+-------
+
+Each channel has an anchor (n, B, k): a sample index n, the timestamp B of that sample's instant, and the
+rate k. The mapping from a time t to a fractional sample index is
+
+.. math::
+
+   \mathrm{idx}(t) = n + \frac{t - B}{2^{k-1}}
+
+with t - B read as a signed 32-bit tick difference. On a sync beat of channel c, with sample index n
+presented when the timestamp is T, the boundary B is the multiple of 2^S nearest to T - LATENCY_c (the
+channel's channelizer latency, 16.8 ticks). If the channel has a valid anchor and idx(B) equals n, nothing
+changes. Otherwise the anchor becomes (n, B, k) and, if it was valid, a sync slip is counted. An anchor
+is valid from the first sync beat after a clk reset until the next clk reset. A jump of J adds J to every
+anchor's B in the same cycle.
+
+Grants
+======
+
+The MAC sends one grant per burst. The descriptor fields are given below.
+
+.. list-table:: Grant descriptor (s_grant_tdata)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Content
+   * - 15:0
+     - tag
+     - Returned in the report and the symbol stream
+   * - 31:16
+     - length
+     - Burst length in symbols, preamble included, 1 or more
+   * - 63:32
+     - minislot
+     - Start minislot
+   * - 71:64
+     - channel
+     - Channel, below CHANNELS
+   * - 75:72
+     - profile
+     - Burst profile, 0 to 15
+   * - 77:76
+     - class
+     - 0 data, 1 periodic ranging, 2 initial ranging, 3 reserved (invalid)
+   * - 90:80
+     - window
+     - Initial-ranging window W in symbols, 1 to 1,024 (other classes ignore it)
+   * - 95:91, 79:78
+     - 
+     - Zero
+
+A grant is accepted when its channel's queue (16 entries) has room. Otherwise s_grant_tready is low until
+an entry of that channel frees, which blocks grants of every channel. Each accepted grant yields exactly
+one report. Reports of one channel leave in grant order. The order between channels is free.
+
+Expected position
+-----------------
+
+The expected start of a burst is t_start = (minislot << (6 + M)) mod 2^32 ticks. Its expected sample
+index is
+
+.. math::
+
+   x = \mathrm{idx}(t_\mathrm{start} + \mathrm{CALIBRATION}_c / 256)
+
+in 32.13, where CALIBRATION_c is the channel's signed receive-path calibration in 1/256 tick. x is the
+sample index at which the centre of the first preamble symbol is expected. A burst that arrives d ticks
+late is reported with offset d.
+
+Search window
+-------------
+
+The search window is the half-open range of preamble start positions [x - pre, x + post), rounded to
+whole samples. For data and periodic ranging pre and post are the profile's WINDOW_PRE and WINDOW_POST in
+symbols, times 2. For initial ranging they are 2W samples each. Windows of one channel must not overlap.
+A window that would overlap its predecessor's is started at the predecessor's window end.
+
+A grant is reported at once, in order, with no symbols, in these cases:
+
+.. list-table:: Grants reported without a burst
+   :header-rows: 1
+
+   * - Case
+     - Flag
+   * - Class 3, profile length zero, length zero or channel out of range
+     - invalid
+   * - Channel without a valid anchor when the grant reaches the head of the window queue
+     - unanchored
+   * - First window position can no longer be searched: start + 62 is below the channel's write index
+       plus 8 samples when the window would open
+     - late
+   * - Window start beyond the channel's write index plus HORIZON samples
+     - early
+
+Deadline
+--------
+
+Each grant has a deadline, t_start + (post/2 + length + 16) x 2^k ticks + DEADLINE_MARGIN, with post in
+samples. A window still open at the deadline is closed with the positions searched so far. If the
+burst's samples are still missing at the deadline, the remaining symbols are emitted as zero and the
+report has truncated and deadline set. A grant whose channel stops delivering samples is therefore still
+reported, and its queue still drains.
+
+Rate changes
+------------
+
+The profile in effect on a channel (rate k and coefficient set) changes at a rate boundary, never at a
+queue event. For grant B after grant A with another rate or coefficient set, the boundary is the first
+multiple of 2^(max(kA, kB) - 1) ticks at or after the midpoint between A's latest possible burst end
+(x_A + post_A + 2 x length_A samples, in A's ticks) and B's earliest window start (x_B - pre_B, in ticks).
+The channelizer must switch at the same boundary and flag the first new-rate sample with sync. The block
+derives B's anchor from the boundary: idx(boundary) under A's anchor becomes n, the boundary becomes B.
+
+Bursts and symbols
+==================
+
+Every grant not reported at once is demodulated. Its preamble is searched in the window. A correlator
+position p correlates the 32 reference symbols (the profile's preamble from PRE_OFFSET) with the matched
+filter outputs p, p+2, ..., p+62. The best position above the threshold is taken. A second position above
+the collision threshold at least 4 samples outside the main peak sets collision suspected, and the
+stronger peak is used. A best position at the first or last position of the window sets out of window.
+If no position exceeds the threshold, or the window energy stays below ENERGY_THR, found is clear and the
+burst is demodulated at the expected position x.
+
+The burst then emits exactly length symbols on m_sym, in order, the first with first set and the last
+with tlast set. Symbols of different channels interleave. A symbol whose samples were overwritten in the
+ring before they were read, or did not arrive by the deadline, is emitted as zero and the report has
+truncated set. Symbols are corrected in timing and carrier phase and scaled to the unit constellation in
+Q2.13 (8192 is 1.0, so a QPSK point lies at (+-5793, +-5793)).
+
+Reports
+=======
+
+Each report is one 128-bit beat.
+
+.. list-table:: Report record (m_rpt_tdata)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Content
+   * - 15:0
+     - tag
+     - The grant's tag
+   * - 23:16
+     - channel
+     - The grant's channel
+   * - 39:24
+     - flags
+     - See the flag table
+   * - 63:40
+     - offset
+     - Signed ranging offset in 1/256 tick
+   * - 79:64
+     - cfo
+     - Signed carrier frequency offset in 2^-20 cycles per symbol
+   * - 95:80
+     - power
+     - Mean of I^2 + Q^2 of the on-time matched-filter interpolants over the preamble, divided by 2^16,
+       saturated
+   * - 111:96
+     - mer
+     - Preamble MER in 1/256 dB, saturated to 0 and 65535
+   * - 127:112
+     - 
+     - Zero
+
+.. list-table:: Report flags
+   :header-rows: 1
+
+   * - Bit
+     - Flag
+     - Set when
+   * - 0
+     - found
+     - The preamble was found in the window
+   * - 1
+     - no energy
+     - The window energy stayed below ENERGY_THR
+   * - 2
+     - out of window
+     - The peak lies at a window edge, or the offset saturated
+   * - 3
+     - collision
+     - A second peak was seen (section `Bursts and symbols`_)
+   * - 4
+     - truncated
+     - At least one symbol was emitted as zero
+   * - 5
+     - late
+     - Reported at once, window already passed
+   * - 6
+     - early
+     - Reported at once, window beyond the horizon
+   * - 7
+     - unanchored
+     - Reported at once, channel not anchored
+   * - 8
+     - invalid
+     - Reported at once, descriptor invalid
+   * - 9
+     - deadline
+     - Samples stopped before the burst ended
+   * - 15:10
+     - 
+     - Zero
+
+The offset is the arrival minus the expected position. With a the estimated sample index of the first
+preamble symbol's centre (32.13), offset = ((a - x) << (k - 1)) >>> 5 in 1/256 tick, saturated to signed
+24 bits, in which case out of window is set. cfo, power and mer are zero when found is clear.
+
+Each report leaves within 512 clk cycles of the last sample of its burst, unless the report port is
+backpressured.
+
+Verification bounds
+-------------------
+
+The reference model and the RTL are compared as follows. Counts, order per channel, tags and flags must
+match exactly. The other fields must lie within these bounds.
+
+.. list-table:: Bounds on report and symbol values
+   :header-rows: 1
+
+   * - Quantity
+     - Bound
+   * - offset, single burst, Es/N0 of 20 dB or more, found
+     - within 0.05 symbol of the true offset
+   * - offset, 2,000 bursts at Es/N0 = 10 dB, roll-off 0.25, 32-symbol preamble
+     - RMS error at most 0.025 symbol and at most 1.25 times the model's RMS error
+   * - cfo, Es/N0 of 20 dB or more
+     - within 2^-10 cycles per symbol
+   * - power
+     - within 0.5 dB of the model
+   * - mer, model MER from 10 to 30 dB
+     - within 1 dB of the model
+   * - soft symbols, Es/N0 of 30 dB or more
+     - within 0.1 of the unit constellation point
+
+Registers
+=========
+
+The register map is in the register document (doc/registers.rst), which is part of this specification.
+Registers that configure profiles, coefficients and preambles may be written at any time. A grant takes
+a snapshot of its profile and preamble when it reaches the head of the window queue, so a write affects
+only grants that get there afterwards.
+
+Resets of one domain
+====================
+
+A clk reset clears every clk-domain state and every queued grant without reports. During it
+s_sample_tready and s_grant_tready are low, every output valid is low, the timing link transmitter sends
+idle fill, and an APB transfer completes with PSLVERR. After it the timestamp restarts at zero, every
+anchor is invalid, and the registers hold their reset values.
+
+A pclk reset alone aborts the APB transfer in progress. The clk side finishes or drops it without a
+partial write and never executes it twice. The clk domain is not affected otherwise.
+
+No port accepts a transfer while the logic behind it is in reset. An access in the first cycle after a
+reset ends is served normally.
+
+Contention and ordering
+=======================
+
+Where requests can meet on one resource the outcome is fixed as follows.
+
+.. list-table:: Outcomes where requests meet
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Two grants of one channel
+     - Reported in grant order
+   * - Grants of different channels
+     - Report order between channels is free
+   * - Sync beat in the cycle of a jump
+     - The anchor is computed in the new time scale and is correct
+   * - Software jump and servo step in one cycle
+     - The software jump is applied, the servo step is dropped and retried on the next exchange
+   * - Profile, coefficient or preamble write while a grant using it is queued or in flight
+     - Grants past the head of the window queue keep their snapshot. The coefficient set of a channel
+       changes only at a rate boundary
+   * - APB write and hardware update of one status or statistics register
+     - The hardware update is applied after the write, so no event is lost. A write-1-to-clear clears only
+       the bits written
+   * - Two statistics events for one channel counter in one cycle
+     - Both are counted
