@@ -16,3 +16,5 @@ SLANG          ?= slang
 
 # elaboration check by synthesis
 ELAB = gatesyn lint --rules chip --no-latches
+ELAB_MACROS = $(foreach model,$(1),--ours $(model))
+ELAB_PARAMS = $(1)
