@@ -18,3 +18,4 @@ SLANG          ?= slang
 ELAB = gatesyn lint --rules chip --no-latches
 ELAB_MACROS = $(foreach model,$(1),--ours $(model))
 ELAB_PARAMS = $(1)
+SIM_ELAB ?= poppy elab
