@@ -19,7 +19,7 @@ PARAMS_reduced     := -GCHANNELS=4 -GLINKS=2
 RTL_FLIST := rtl/ftr_top.f
 SIM_MODELS := rtl/common/sim/fakeram_256x64.sv rtl/common/sim/fakeregfile_128x64.sv
 
-.PHONY: all lint elab test sim sim-one lint-one model-test model-budget clean
+.PHONY: all lint elab test sim sim-one build-one lint-one model-test model-budget mutants clean
 
 all: lint elab test
 
@@ -67,6 +67,12 @@ sim-one:
 	cd $(BUILD) && $(SIM) $(call SIM_FILES,$(abspath $(FLIST))) $(abspath $(SIM_MODELS)) \
 	  $(call SIM_TOP,$(TOP)) $(call SIM_SEED,$(SEED)) \
 	  $(if $(DUT),$(call SIM_RAND_INIT,$(SEED),$(DUT))) $(ARGS)
+
+build-one:
+	$(SIM_ELAB) $(call SIM_FILES,$(abspath $(FLIST))) $(abspath $(SIM_MODELS)) $(call SIM_TOP,$(TOP))
+
+mutants:
+	$(PYTHON) dv/mutants/mutate.py run
 
 # =============================================================================
 # Reference model
