@@ -24,6 +24,12 @@ package ftr_pkg;
   localparam int RING_GUARD = 64;
   localparam int LANES = 2;
 
+  // fixed latencies in clk cycles
+  localparam int CONV_LATENCY = 5;
+  localparam int RING_READ_LATENCY = 4;
+  localparam int INGEST_SYNC_DELAY = 2;
+  localparam int MF_LATENCY = 8;
+
   // ===========================================================================
   // Clocking and timestamp
   // ===========================================================================

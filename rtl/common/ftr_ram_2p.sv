@@ -42,17 +42,22 @@ module ftr_ram_2p #(
     localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-    logic [           ROWS-1:0][COLS*TILE_WIDTH-1:0] row_rdata;
-    logic [COLS*TILE_WIDTH-1:0]                      wide_wdata;
-    logic [          ROW_W-1:0]                      wrow;
-    logic [          ROW_W-1:0]                      rrow;
-    logic [          ROW_W-1:0]                      rrow_q;
+    logic [              ROWS-1:0][COLS*TILE_WIDTH-1:0] row_rdata;
+    logic [   COLS*TILE_WIDTH-1:0]                      wide_wdata;
+    logic [             ROW_W-1:0]                      wrow;
+    logic [             ROW_W-1:0]                      rrow;
+    logic [             ROW_W-1:0]                      rrow_q;
+    logic [ADDR_W+TILE_ADDR_W-1:0]                      waddr_wide;
+    logic [ADDR_W+TILE_ADDR_W-1:0]                      raddr_wide;
+
+    assign waddr_wide = (ADDR_W + TILE_ADDR_W)'(waddr);
+    assign raddr_wide = (ADDR_W + TILE_ADDR_W)'(raddr);
 
     assign wide_wdata = {{(COLS * TILE_WIDTH - WIDTH) {1'b0}}, wdata};
 
     if (ROWS > 1) begin : g_row_sel
-      assign wrow = ROW_W'(waddr >> TILE_ADDR_W);
-      assign rrow = ROW_W'(raddr >> TILE_ADDR_W);
+      assign wrow = ROW_W'(waddr_wide >> TILE_ADDR_W);
+      assign rrow = ROW_W'(raddr_wide >> TILE_ADDR_W);
     end else begin : g_one_row
       assign wrow = '0;
       assign rrow = '0;
@@ -71,8 +76,8 @@ module ftr_ram_2p #(
             .rclk     (clk),
             .wen_in   (we && (wrow == ROW_W'(row))),
             .ren_in   (re && (rrow == ROW_W'(row))),
-            .waddr_in (waddr[TILE_ADDR_W-1:0]),
-            .raddr_in (raddr[TILE_ADDR_W-1:0]),
+            .waddr_in (waddr_wide[TILE_ADDR_W-1:0]),
+            .raddr_in (raddr_wide[TILE_ADDR_W-1:0]),
             .wdata_in (wide_wdata[col*TILE_WIDTH+:TILE_WIDTH]),
             .wmask_in ({TILE_WIDTH{1'b1}}),
             .rdata_out(row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
@@ -80,7 +85,8 @@ module ftr_ram_2p #(
       end
     end
 
-    assign rdata = row_rdata[rrow_q][WIDTH-1:0];
+    // An address past DEPTH selects no tile and reads as zero.
+    assign rdata = (rrow_q < ROW_W'(ROWS)) ? row_rdata[rrow_q][WIDTH-1:0] : '0;
 
   end
 

@@ -40,17 +40,19 @@ module ftr_ram_sp #(
     localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-    logic [           ROWS-1:0][COLS*TILE_WIDTH-1:0] row_rdata;
-    logic [COLS*TILE_WIDTH-1:0]                      wide_wdata;
-    logic [          ROW_W-1:0]                      row_sel;
-    logic [          ROW_W-1:0]                      row_sel_q;
-    logic [    TILE_ADDR_W-1:0]                      tile_addr;
+    logic [              ROWS-1:0][COLS*TILE_WIDTH-1:0] row_rdata;
+    logic [   COLS*TILE_WIDTH-1:0]                      wide_wdata;
+    logic [             ROW_W-1:0]                      row_sel;
+    logic [             ROW_W-1:0]                      row_sel_q;
+    logic [       TILE_ADDR_W-1:0]                      tile_addr;
+    logic [ADDR_W+TILE_ADDR_W-1:0]                      addr_wide;
 
     assign wide_wdata = {{(COLS * TILE_WIDTH - WIDTH) {1'b0}}, wdata};
-    assign tile_addr  = addr[TILE_ADDR_W-1:0];
+    assign addr_wide  = (ADDR_W + TILE_ADDR_W)'(addr);
+    assign tile_addr  = addr_wide[TILE_ADDR_W-1:0];
 
     if (ROWS > 1) begin : g_row_sel
-      assign row_sel = ROW_W'(addr >> TILE_ADDR_W);
+      assign row_sel = ROW_W'(addr_wide >> TILE_ADDR_W);
     end else begin : g_one_row
       assign row_sel = '0;
     end
@@ -75,7 +77,8 @@ module ftr_ram_sp #(
       end
     end
 
-    assign rdata = row_rdata[row_sel_q][WIDTH-1:0];
+    // An address past DEPTH selects no tile and reads as zero.
+    assign rdata = (row_sel_q < ROW_W'(ROWS)) ? row_rdata[row_sel_q][WIDTH-1:0] : '0;
 
   end
 

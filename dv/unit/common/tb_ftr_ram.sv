@@ -86,12 +86,12 @@ module tb_ftr_ram;
   end
 
   // ===========================================================================
-  // One-read one-write wrappers: flops and a 3 x 2 macro tiling
+  // One-read one-write wrappers: flops, a 3 x 2 and a 1 x 2 macro tiling
   // ===========================================================================
 
-  for (genvar variant = 0; variant < 2; variant++) begin : g_2p
-    localparam int DEPTH = (variant == 0) ? 32 : 300;
-    localparam int WIDTH = (variant == 0) ? 32 : 70;
+  for (genvar variant = 0; variant < 3; variant++) begin : g_2p
+    localparam int DEPTH = (variant == 0) ? 32 : (variant == 1) ? 300 : 64;
+    localparam int WIDTH = (variant == 0) ? 32 : (variant == 1) ? 70 : 100;
     localparam int ADDR_W = $clog2(DEPTH);
 
     logic              we;
