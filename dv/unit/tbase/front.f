@@ -1,0 +1,15 @@
+// =============================================================================
+// front.f
+// Files of the timebase, ingest and filter test
+// =============================================================================
+-F ../../../rtl/ftr_if.f
+../../../rtl/common/ftr_ram_sp.sv
+../../../rtl/common/ftr_ram_2p.sv
+../../../rtl/common/ftr_fifo.sv
+../../../rtl/ftr_tbase.sv
+../../../rtl/ftr_ingest.sv
+../../../rtl/ftr_mf.sv
+../../../rtl/checkers/ftr_tbase_chk.sv
+../../../rtl/checkers/ftr_ingest_chk.sv
+../../../rtl/checkers/ftr_mf_chk.sv
+tb_ftr_front.sv

@@ -1,0 +1,754 @@
+// =============================================================================
+// tb_ftr_tbase.sv
+// Timebase tests against a behavioural model
+// =============================================================================
+
+module tb_ftr_tbase;
+  import ftr_pkg::*;
+
+  localparam int CHANNELS = 32;
+  localparam int CONV_LATENCY = 5;
+  localparam int SYNC_PORT_DELAY = 2;
+  localparam int SYNC_SHIFT = 8;
+  localparam int INSTALL_MARGIN_TICKS = 4;
+  localparam longint TICK_UNITS = 64'd65536;
+  localparam longint FINE_ONE = 64'd1 << 40;
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+
+  logic                 clk = 1'b0;
+  logic                 rst_n = 1'b0;
+  logic  [CHANNELS-1:0] sym_strobe;
+  logic  [CHANNELS-1:0] minislot_strobe;
+  string                test_name;
+  int                   errors = 0;
+  int                   checks = 0;
+
+  always #1 clk = ~clk;
+
+  typedef struct {
+    bit     valid;
+    longint index;
+    longint bound;
+    int     k;
+  } anchor_t;
+
+  anchor_t                         cur_model          [CHANNELS];
+  anchor_t                         pend_model         [CHANNELS];
+  int                              latency            [CHANNELS];
+  int                              calibration        [CHANNELS];
+  int                              slips_seen         [CHANNELS];
+  int                              changes_seen       [CHANNELS];
+  int                              writes_expected    [CHANNELS];
+  bit                              sync_expect_change;
+  logic    [CHANNELS-1:0][K_W-1:0] k_previous;
+
+  // conversion requests, checked as they return
+  int                              conv_channel_queue [       $];
+  longint                          conv_expected_queue[       $];
+  bit                              conv_anchored_queue[       $];
+  int                              conv_sent_cycle    [       $];
+  int                              conv_checked = 0;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  ftr_cfg_if #(
+      .CHANNELS(CHANNELS),
+      .LINKS   (1)
+  ) cfg ();
+  ftr_nco_if nco ();
+  ftr_ts_if ts ();
+  ftr_anchor_if #(.CHANNELS(CHANNELS)) anchor ();
+  ftr_conv_if conv ();
+  ftr_rate_if #(.CHANNELS(CHANNELS)) rate ();
+
+  ftr_tbase #(
+      .CHANNELS(CHANNELS)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .nco            (nco),
+      .ts             (ts),
+      .anchor         (anchor),
+      .conv           (conv),
+      .rate           (rate),
+      .sym_strobe     (sym_strobe),
+      .minislot_strobe(minislot_strobe)
+  );
+
+  // ===========================================================================
+  // Timestamp model
+  // ===========================================================================
+
+  // Exact NCO state after m cycles with a running correction sum, as in the specification:
+  // whole ticks, residue 2m mod 75 and a 40-bit fine phase.
+  function automatic longint nco_value(longint m, longint correction_sum);
+    longint tick;
+    longint residue;
+    longint fine;
+    longint fine_ticks;
+    fine_ticks = correction_sum >>> 40;
+    fine = correction_sum - (fine_ticks << 40);
+    tick = (2 * m) / 75 + fine_ticks;
+    residue = (2 * m) % 75;
+    return tick * TICK_UNITS + (residue * TICK_UNITS) / 75 + (fine >> 24);
+  endfunction
+
+  longint model_cycles = 0;
+  longint correction_sum = 0;
+  longint model_jump = 0;
+  longint lag = -1;
+  longint model_history[$];
+  logic [TS_W-1:0] seen_now[$];
+  logic seen_jump[$];
+  logic [TS_W-1:0] seen_jump_amount[$];
+  bit model_time_set = 1'b0;
+  logic [TS_W-1:0] previous_now;
+  logic previous_valid = 1'b0;
+  int step_cycles = -1;
+  logic [TS_W-1:0] step_sent;
+  logic [EPOCH_W-1:0] epoch_model = '0;
+  longint cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      seen_now.push_back(ts.now);
+      seen_jump.push_back(ts.jump);
+      seen_jump_amount.push_back(ts.jump_amount);
+      check_strobes();
+      if (anchor.slip) begin
+        slips_seen[anchor.slip_channel]++;
+      end
+      if (anchor.change) begin
+        changes_seen[anchor.change_channel]++;
+      end
+      if (ts.jump) begin
+        model_time_set = 1'b1;
+        for (int c = 0; c < CHANNELS; c++) begin
+          cur_model[c].bound  = cur_model[c].bound + longint'(ts.jump_amount);
+          pend_model[c].bound = pend_model[c].bound + longint'(ts.jump_amount);
+        end
+      end
+      if (anchor.sync_valid) begin
+        model_sync(int'(anchor.sync_channel), longint'(anchor.sync_index), sync_expect_change);
+      end
+      if (conv.req_valid) begin
+        model_convert(int'(conv.req_channel), conv.req_tick);
+      end
+      if (rate.req_valid) begin
+        writes_expected[rate.req_channel]++;
+      end
+      if (rate.req_valid && !model_anchored(int'(rate.req_channel))) begin
+        cur_model[rate.req_channel].k = int'(rate.req_k);
+      end
+
+      // latency of the output, from the first nonzero timestamp
+      if (lag < 0 && ts.now != '0) begin
+        lag = model_cycles - 1;
+      end
+
+      if (ts.jump) begin
+        if (step_cycles < 0 || ts.jump_amount != step_sent) begin
+          $error("jump without command or wrong amount %h", ts.jump_amount);
+          errors++;
+        end
+        model_jump  = model_jump + longint'(ts.jump_amount);
+        epoch_model = epoch_model + 1'b1;
+        step_cycles = -1;
+      end else if (step_cycles >= 0) begin
+        step_cycles++;
+        if (step_cycles > 6) begin
+          $error("jump not applied within 6 cycles");
+          errors++;
+          step_cycles = -1;
+        end
+      end
+
+      if (lag >= 0) begin
+        logic [TS_W-1:0] expected;
+        expected = TS_W'(model_history[model_cycles-lag] + model_jump);
+        checks++;
+        if (ts.now !== expected || ts.epoch !== epoch_model) begin
+          $error("cycle %0d: now %h expected %h epoch %0d/%0d", cycle, ts.now, expected, ts.epoch,
+                 epoch_model);
+          errors++;
+        end
+      end
+
+      // never backwards except at a jump
+      if (lag >= 0 && previous_valid && !ts.jump && $signed(ts.now - previous_now) <= 0) begin
+        $error("timestamp did not advance: %h after %h", ts.now, previous_now);
+        errors++;
+      end
+      previous_now   = ts.now;
+      previous_valid = 1'b1;
+
+      if (nco.step) begin
+        step_cycles = 0;
+        step_sent   = nco.step_amount;
+      end
+      model_history.push_back(nco_value(model_cycles, correction_sum));
+      correction_sum = correction_sum + longint'(nco.correction);
+      model_cycles++;
+    end else begin
+      // a clk reset clears the timebase and every anchor
+      model_history.delete();
+      model_cycles   = 0;
+      correction_sum = 0;
+      model_jump     = 0;
+      lag            = -1;
+      epoch_model    = '0;
+      previous_valid = 1'b0;
+      model_time_set = 1'b0;
+      step_cycles    = -1;
+      for (int c = 0; c < CHANNELS; c++) begin
+        cur_model[c]       = '{default: 0};
+        pend_model[c]      = '{default: 0};
+        changes_seen[c]    = 0;
+        writes_expected[c] = 0;
+        k_previous[c]      = '0;
+      end
+      conv_channel_queue.delete();
+      conv_expected_queue.delete();
+      conv_anchored_queue.delete();
+      conv_sent_cycle.delete();
+      seen_now.delete();
+      seen_jump.delete();
+      seen_jump_amount.delete();
+    end
+  end
+
+  // timestamp of cycle c (the value seen in that cycle)
+  function automatic logic [TS_W-1:0] now_at(longint index);
+    return seen_now[index];
+  endfunction
+
+  // ===========================================================================
+  // Strobe check
+  // ===========================================================================
+
+  int sym_count[CHANNELS];
+  int minislot_count[CHANNELS];
+
+  // called by the monitor after it has taken this cycle's timestamp
+  task automatic check_strobes();
+    if (seen_now.size() > 1) begin
+      logic [TICK_W-1:0] tick_new;
+      logic [TICK_W-1:0] tick_old;
+      logic advance;
+      tick_new = seen_now[seen_now.size()-1][FRAC_W+:TICK_W];
+      tick_old = seen_now[seen_now.size()-2][FRAC_W+:TICK_W];
+      advance  = !seen_jump[seen_jump.size()-1] && (tick_new != tick_old);
+      for (int c = 0; c < CHANNELS; c++) begin
+        int   k;
+        int   shift;
+        logic sym_expected;
+        logic minislot_expected;
+        k = int'(k_previous[c]);
+        shift = 6 + int'(cfg.chan[c].minislot_shift);
+        sym_expected = advance && (k >= K_MIN) && (k <= K_MAX) && (tick_new % (32'd1 << k) == 0);
+        minislot_expected = advance && (tick_new % (32'd1 << shift) == 0);
+        if (sym_strobe[c] !== sym_expected || minislot_strobe[c] !== minislot_expected) begin
+          $error("channel %0d strobes %b%b expected %b%b at tick %h", c, sym_strobe[c],
+                 minislot_strobe[c], sym_expected, minislot_expected, tick_new);
+          errors++;
+        end
+        sym_count[c] += int'(sym_strobe[c]);
+        k_previous[c] = rate.k_now[c];
+        minislot_count[c] += int'(minislot_strobe[c]);
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Anchor model
+  // ===========================================================================
+
+
+  // idx(t) in 1/8192 sample, t and B in 1/65536 tick, modulo 2^45
+  function automatic longint model_index(int channel, longint t);
+    anchor_t a;
+    longint  difference;
+    a = cur_model[channel];
+    difference = longint'($signed(TS_W'(t - pend_model[channel].bound)));
+    if (pend_model[channel].valid && difference >= 0) begin
+      a = pend_model[channel];
+    end
+    difference = longint'($signed(TS_W'(t - a.bound)));
+    return (a.index * 8192 + (difference >>> (a.k + 2))) & ((64'd1 << IDX_FIX_W) - 1);
+  endfunction
+
+  function automatic bit model_anchored(int channel);
+    return (cur_model[channel].valid && cur_model[channel].k != 0) || pend_model[channel].valid;
+  endfunction
+
+  // ===========================================================================
+  // Drivers
+  // ===========================================================================
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic step(logic [TS_W-1:0] amount);
+    @(negedge clk);
+    nco.step = 1'b1;
+    nco.step_amount = amount;
+    @(negedge clk);
+    nco.step = 1'b0;
+    wait_cycles(8);
+  endtask
+
+  task automatic set_rate(int channel, int k, int coef, logic [TICK_W-1:0] boundary);
+    @(negedge clk);
+    rate.req_valid = 1'b1;
+    rate.req_channel = CHANNEL_W'(channel);
+    rate.req_k = K_W'(k);
+    rate.req_coef_set = COEF_SET_W'(coef);
+    rate.req_boundary = boundary;
+    @(negedge clk);
+    rate.req_valid = 1'b0;
+  endtask
+
+  // The model takes each sync beat in the monitor below, with the stamp of its port cycle.
+  task automatic sync_beat(int channel, longint index, bit expect_change);
+    @(negedge clk);
+    anchor.sync_valid   = 1'b1;
+    anchor.sync_channel = CHANNEL_W'(channel);
+    anchor.sync_index   = IDX_W'(index);
+    sync_expect_change  = expect_change;
+    @(negedge clk);
+    anchor.sync_valid = 1'b0;
+  endtask
+
+  function automatic longint sync_bound(int channel, int stamp_index);
+    longint bound;
+    bound = longint'(seen_now[stamp_index]) - longint'(latency[channel]) * 256;
+    bound = bound + (longint'(1) << (SYNC_SHIFT + 15));
+    bound = (bound >> (SYNC_SHIFT + 16)) << (SYNC_SHIFT + 16);
+    for (int i = stamp_index + 1; i < seen_now.size(); i++) begin
+      if (seen_jump[i]) begin
+        bound = bound + longint'(seen_jump_amount[i]);
+      end
+    end
+    return bound;
+  endfunction
+
+  task automatic model_sync(int channel, longint index, bit expect_change);
+    longint bound;
+    longint predicted;
+    bit     mismatch;
+    if (!model_time_set) begin
+      mismatch = 1'b0;
+    end else begin
+      bound = sync_bound(channel, seen_now.size() - 1 - SYNC_PORT_DELAY);
+      predicted = (model_index(channel, bound) + 4096) >> 13;
+      mismatch = !model_anchored(channel) ||
+          ((predicted & 32'hFFFF_FFFF) != (index & 32'hFFFF_FFFF));
+      if (pend_model[channel].valid && index == pend_model[channel].index) begin
+        mismatch = 1'b0;
+      end
+    end
+    if (mismatch != expect_change) begin
+      $error("channel %0d: sync at %0d gives change %b, test expected %b", channel, index,
+             mismatch, expect_change);
+      errors++;
+    end
+    if (mismatch) begin
+      writes_expected[channel]++;
+      if (pend_model[channel].valid && $signed(TS_W'(bound - pend_model[channel].bound)) >= 0) begin
+        pend_model[channel].index = index;
+        pend_model[channel].bound = bound;
+      end else begin
+        cur_model[channel].valid = 1'b1;
+        cur_model[channel].index = index;
+        cur_model[channel].bound = bound;
+        cur_model[channel].k     = int'(rate.k_now[channel]);
+      end
+    end
+  endtask
+
+
+  task automatic convert(int channel, logic [TICK_W-1:0] tick);
+    @(negedge clk);
+    conv.req_valid = 1'b1;
+    conv.req_channel = CHANNEL_W'(channel);
+    conv.req_tick = tick;
+    @(negedge clk);
+    conv.req_valid = 1'b0;
+  endtask
+
+  task automatic model_convert(int channel, logic [TICK_W-1:0] tick);
+    longint t;
+    t = (longint'(tick) << 16) + longint'(calibration[channel]) * 256;
+    conv_channel_queue.push_back(channel);
+    conv_expected_queue.push_back(model_index(channel, t));
+    conv_anchored_queue.push_back(model_anchored(channel));
+    conv_sent_cycle.push_back(int'(cycle));
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && conv.resp_valid) begin
+      int     channel;
+      longint expected;
+      bit     anchored;
+      int     sent;
+      if (conv_channel_queue.size() == 0) begin
+        $error("conversion response without request");
+        errors++;
+      end else begin
+        channel  = conv_channel_queue.pop_front();
+        expected = conv_expected_queue.pop_front();
+        anchored = conv_anchored_queue.pop_front();
+        sent     = conv_sent_cycle.pop_front();
+        conv_checked++;
+        if (int'(cycle) - sent != CONV_LATENCY) begin
+          $error("conversion latency %0d", int'(cycle) - sent);
+          errors++;
+        end
+        if (conv.resp_channel != CHANNEL_W'(channel) || conv.resp_anchored != anchored ||
+            (anchored && conv.resp_index != IDX_FIX_W'(expected))) begin
+          $error("conversion ch %0d: index %h anchored %b, expected %h %b", channel,
+                 conv.resp_index, conv.resp_anchored, IDX_FIX_W'(expected), anchored);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Scenarios
+  // ===========================================================================
+
+  function automatic logic [TICK_W-1:0] tick_now();
+    return seen_now[seen_now.size()-1][FRAC_W+:TICK_W];
+  endfunction
+
+  task automatic setup_channels();
+    for (int c = 0; c < CHANNELS; c++) begin
+      latency[c]                 = int'($urandom_range(0, 64 * 256));
+      calibration[c]             = int'($urandom_range(0, 16'hFFFF)) - 32768;
+      cfg.chan[c].latency        = 24'(latency[c]);
+      cfg.chan[c].calibration    = 16'(calibration[c]);
+      cfg.chan[c].minislot_shift = MINISLOT_SHIFT_W'(c % 8);
+      cfg.chan[c].enable         = 1'b1;
+    end
+  endtask
+
+  task automatic run_nco();
+    int value;
+    wait_cycles(100_000);
+    for (int block = 0; block < 200; block++) begin
+      case (block % 4)
+        0: value = int'($urandom());
+        1: value = 32'sh7FFF_FFFF;
+        2: value = -32'sh8000_0000;
+        default: value = int'($urandom_range(0, 2000)) - 1000;
+      endcase
+      @(negedge clk);
+      nco.correction = value;
+      wait_cycles(int'($urandom_range(1, 2000)));
+    end
+    @(negedge clk);
+    nco.correction = '0;
+    wait_cycles(100_000);
+  endtask
+
+  task automatic run_jump();
+    wait_cycles(500);
+    step({32'hFFFF_F000, 16'h8000});
+    @(negedge clk);
+    nco.correction = 32'sd123456;
+    wait_cycles(20_000);
+    step({32'h0000_0000, 16'h0001});
+    step({-32'sd5, 16'hFFFF});
+    wait_cycles(3);
+    step({32'h0100_0000, 16'h1234});
+    wait_cycles(10_000);
+  endtask
+
+  task automatic run_strobe();
+    for (int c = 0; c < CHANNELS; c++) begin
+      set_rate(c, 1 + c % 6, 0, '0);
+    end
+    step({32'hFFFF_F000, 16'h0000});
+    wait_cycles(200_000);
+    step({32'h0000_1234, 16'h0000});
+    wait_cycles(150_000);
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (sym_count[c] == 0 || minislot_count[c] == 0) begin
+        $error("channel %0d: no strobes", c);
+        errors++;
+      end
+    end
+  endtask
+
+  // Index of a correct sync beat, sent where T - latency is far from a rounding edge
+  task automatic stable_index(int channel, output longint index);
+    longint bound;
+    longint phase;
+    forever begin
+      bound = longint'(seen_now[seen_now.size()-1]) - longint'(latency[channel]) * 256;
+      phase = (bound >> 16) & ((64'd1 << SYNC_SHIFT) - 1);
+      if (phase >= 64 && phase < 192) begin
+        break;
+      end
+      @(posedge clk);
+    end
+    bound = ((bound + (longint'(1) << (SYNC_SHIFT + 15))) >> (SYNC_SHIFT + 16)) << (SYNC_SHIFT + 16);
+    index = (model_index(channel, bound) + 4096) >> 13;
+  endtask
+
+  task automatic anchor_all(longint base);
+    for (int c = 0; c < CHANNELS; c++) begin
+      sync_beat(c, base + 1000 * c, 1'b1);
+    end
+    wait_cycles(20);
+  endtask
+
+  task automatic convert_random(int count, int span_ticks);
+    for (int i = 0; i < count; i++) begin
+      int channel;
+      int offset;
+      channel = int'($urandom_range(0, CHANNELS - 1));
+      offset  = int'($urandom_range(0, 2 * span_ticks)) - span_ticks;
+      convert(channel, tick_now() + TICK_W'(offset));
+      if ($urandom_range(0, 3) == 0) begin
+        wait_cycles(1);
+      end
+    end
+    wait_cycles(10);
+  endtask
+
+  task automatic run_conv();
+    // channels 0 to 7 get their rate only after their first sync beats
+    for (int c = 8; c < CHANNELS; c++) begin
+      set_rate(c, 1 + c % 6, 0, '0);
+    end
+    wait_cycles(10);
+
+    // unanchored before the first step
+    sync_beat(0, 5, 1'b0);
+    cur_model[0].valid = 1'b0;
+    wait_cycles(20);
+    convert_random(20, 1000);
+    step({32'hFFFF_0000, 16'h0000});
+
+    // anchors near the wrap, conversions on both sides of it
+    anchor_all(100);
+    for (int c = 0; c < 8; c++) begin
+      sync_beat(c, 3_000_000 + 100 * c, 1'b1);
+    end
+    convert_random(100, 1 << 17);
+    for (int c = 0; c < 8; c++) begin
+      set_rate(c, 1 + c % 6, 0, '0);
+    end
+    wait_cycles(10);
+    convert_random(2000, 1 << 17);
+
+    // a correct sync keeps the anchor, a wrong one slips
+    for (int c = 0; c < CHANNELS; c++) begin
+      longint index;
+      stable_index(c, index);
+      sync_beat(c, index, 1'b0);
+    end
+    for (int c = 0; c < CHANNELS; c += 3) begin
+      sync_beat(c, 777_000 + c, 1'b1);
+    end
+    wait_cycles(20);
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (slips_seen[c] != ((c % 3 == 0) ? 1 : 0)) begin
+        $error("channel %0d: %0d slips", c, slips_seen[c]);
+        errors++;
+      end
+    end
+    convert_random(500, 1 << 17);
+
+    // sync beats around a jump
+    for (int shift = -3; shift <= 3; shift++) begin
+      fork
+        begin
+          wait_cycles(3 + shift);
+          sync_beat(shift + 3, 5_000_000 + shift, 1'b1);
+        end
+        begin
+          @(negedge clk);
+          nco.step        = 1'b1;
+          nco.step_amount = {32'(shift * 1000 + 77), 16'h4321};
+          @(negedge clk);
+          nco.step = 1'b0;
+        end
+      join
+      wait_cycles(20);
+      for (int i = 0; i < 40; i++) begin
+        convert(shift + 3, tick_now() + TICK_W'(int'($urandom_range(0, 4000)) - 2000));
+      end
+      wait_cycles(10);
+    end
+  endtask
+
+  task automatic run_rate();
+    logic [TICK_W-1:0] boundary;
+    for (int c = 0; c < CHANNELS; c++) begin
+      set_rate(c, 2, 1, '0);
+    end
+    step({32'hFFFF_FF00, 16'h0000});
+    anchor_all(10);
+
+    for (int round = 0; round < 3; round++) begin
+      int k_new;
+      k_new = (round == 1) ? 1 : 2 + 2 * round;
+      for (int c = 0; c < 4; c++) begin
+        boundary = ((tick_now() + 32'd200 + TICK_W'(c * 40)) >> 3) << 3;
+        set_rate(c, k_new, round + 1, boundary);
+        pend_model[c].index = (model_index(c, longint'(boundary) << 16) + 4096) >> 13;
+        pend_model[c].valid = 1'b1;
+        pend_model[c].bound = (longint'(boundary) << 16);
+        pend_model[c].k     = k_new;
+      end
+      wait_cycles(10);
+      for (int c = 0; c < 4; c++) begin
+        if (!rate.switch_pending[c] || rate.coef_next[c] != COEF_SET_W'(round + 1) ||
+            rate.switch_index[c] != IDX_W'(pend_model[c].index)) begin
+          $error("channel %0d: switch pending %b index %0d expected %0d", c,
+                 rate.switch_pending[c], rate.switch_index[c], IDX_W'(pend_model[c].index));
+          errors++;
+        end
+      end
+      convert_random(300, 600);
+
+      // the first new-rate sample confirms the switch
+      for (int c = 0; c < 4; c++) begin
+        sync_beat(c, pend_model[c].index, 1'b0);
+      end
+
+      // installed once the boundary and the channel latency have passed
+      wait_cycles(38 * (320 + 64 + INSTALL_MARGIN_TICKS + 4) + 100);
+      for (int c = 0; c < 4; c++) begin
+        if (rate.switch_pending[c] || rate.k_now[c] != K_W'(k_new) ||
+            rate.coef_now[c] != COEF_SET_W'(round + 1)) begin
+          $error("channel %0d: switch not installed", c);
+          errors++;
+        end
+        cur_model[c] = pend_model[c];
+        pend_model[c].valid = 1'b0;
+      end
+      convert_random(300, 5000);
+    end
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (slips_seen[c] != 0) begin
+        $error("channel %0d: %0d slips", c, slips_seen[c]);
+        errors++;
+      end
+    end
+  endtask
+
+  // Reset in mid-traffic, a conversion in the first cycle after it, then a fresh start
+  task automatic run_reset();
+    for (int c = 0; c < CHANNELS; c++) begin
+      set_rate(c, 1 + c % 6, c % 4, '0);
+    end
+    step({32'hFFFF_F000, 16'h0000});
+    anchor_all(10);
+    fork
+      convert_random(200, 1 << 12);
+      begin
+        wait_cycles(60);
+        @(negedge clk);
+        rst_n = 1'b0;
+        wait_cycles(3);
+        @(negedge clk);
+        rst_n = 1'b1;
+      end
+    join
+    convert(5, 32'd100);
+    wait_cycles(20);
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (anchor.anchored[c] || rate.k_now[c] != '0 || rate.switch_pending[c]) begin
+        $error("channel %0d: state survived the reset", c);
+        errors++;
+      end
+    end
+    for (int c = 0; c < CHANNELS; c++) begin
+      set_rate(c, 6 - c % 6, 0, '0);
+    end
+    step({32'h1234_0000, 16'h8000});
+    anchor_all(1000);
+    convert_random(500, 1 << 16);
+  endtask
+
+  // ===========================================================================
+  // Main sequence
+  // ===========================================================================
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "tbase_nco";
+    end
+    cfg.burst.sync_shift = SYNC_SHIFT_W'(SYNC_SHIFT);
+    cfg.jump_valid = 1'b0;
+    nco.correction = '0;
+    nco.step = 1'b0;
+    nco.step_amount = '0;
+    anchor.sync_valid = 1'b0;
+    anchor.sync_channel = '0;
+    anchor.sync_index = '0;
+    conv.req_valid = 1'b0;
+    conv.req_channel = '0;
+    conv.req_tick = '0;
+    rate.req_valid = 1'b0;
+    rate.req_channel = '0;
+    rate.req_boundary = '0;
+    rate.req_k = '0;
+    rate.req_coef_set = '0;
+    setup_channels();
+    wait_cycles(5);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_cycles(200);
+
+    case (test_name)
+      "tbase_nco": run_nco();
+      "tbase_jump": run_jump();
+      "tbase_strobe": run_strobe();
+      "tbase_conv": run_conv();
+      "tbase_rate": run_rate();
+      "tbase_reset": run_reset();
+      default: begin
+        $error("unknown test %s", test_name);
+        errors++;
+      end
+    endcase
+    wait_cycles(20);
+
+    // one change event per anchor write, and the anchored flags
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (changes_seen[c] != writes_expected[c] || anchor.anchored[c] != cur_model[c].valid) begin
+        $error("channel %0d: %0d change events for %0d writes, anchored %b", c, changes_seen[c],
+               writes_expected[c], anchor.anchored[c]);
+        errors++;
+      end
+    end
+    if (conv_channel_queue.size() != 0) begin
+      $error("%0d conversions without response", conv_channel_queue.size());
+      errors++;
+    end
+    if (errors == 0 && checks > 0) begin
+      $display("PASS %s", test_name);
+    end else begin
+      $display("FAIL %s errors=%0d checks=%0d conversions=%0d", test_name, errors, checks,
+               conv_checked);
+    end
+    $finish;
+  end
+
+  initial begin
+    wait_cycles(WATCHDOG_CYCLES);
+    $display("FAIL %s watchdog", test_name);
+    $finish;
+  end
+
+endmodule
