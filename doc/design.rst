@@ -103,30 +103,15 @@ The divider computes floor(numerator / denominator) with one quotient bit per st
 operation per cycle with a latency of QUO_W + 1 cycles. A quotient that does not fit, or a zero
 denominator, saturates to all ones and sets the saturated output.
 
-Timing half
-===========
-
 .. include:: design/timing.rst
 
 .. include:: design/front.rst
 
-Preamble detector
-=================
-
 .. include:: design/pdet.rst
-
-Grant queues
-============
 
 .. include:: design/grant.rst
 
-Demodulator
-===========
-
 .. include:: design/demod.rst
-
-Reports and registers
-=====================
 
 .. include:: design/rpt.rst
 

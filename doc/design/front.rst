@@ -1,0 +1,256 @@
+Timebase
+========
+
+ftr_tbase holds the timestamp NCO, the per-channel symbol and minislot strobes, the channel anchors with
+their rate switches, and the server that converts a timestamp to a fractional sample index. All of it
+runs on clk. Anchors, pending switches and the profile in effect are kept in flops, about 210 bits per
+channel.
+
+NCO and timestamp
+-----------------
+
+The NCO holds tick[31:0], the residue r in [0, 75) and the 40-bit fine phase as the
+specification describes, and it never jumps. Commanded jumps are summed into a 32.16 jump total that is
+added at the output, so ts.now is the NCO time plus the jump total. The fraction table floor(r x 65536 /
+75) is a constant computed at elaboration. Because the table entry and the top 16 fine bits each
+truncate by less than one LSB while the time advances by at least 1,600 LSB per cycle, the output never
+steps backwards.
+
+The timing of the ftr_ts_if outputs is given below.
+
+.. list-table:: Timestamp timing
+   :header-rows: 1
+
+   * - Event
+     - Timing
+   * - NCO state to ts.now
+     - 3 cycles (fraction sum, jump total sum, output register)
+   * - nco.step in cycle n
+     - ts.now includes the step from cycle n + 3
+   * - ts.jump, ts.jump_amount
+     - High for one cycle, in the first cycle whose ts.now includes the step
+   * - ts.epoch
+     - Increments in the cycle of ts.jump
+   * - sym_strobe, minislot_strobe
+     - Registered with ts.now, high in the cycle whose ts.now crossed the multiple
+
+Only nco.step moves the timestamp. A software jump reaches the timebase through the servo, which also
+settles a software jump that meets a servo step. After a clk reset the timestamp restarts at zero, and
+sync beats are ignored until the first jump has been applied.
+
+Anchors
+-------
+
+Every anchor (n, B, k) is stored with B in NCO time, which is the actual time minus the jump total.
+A jump therefore moves every anchor in the cycle it is applied, and so does an anchor that is still in
+the sync pipeline, because its B was converted with the jump total of its own stamp.
+
+A sync beat reaches the timebase two cycles after its port cycle. The timebase keeps ts.now and the jump
+total of the last two cycles, so the stamp T is the timestamp of the port cycle. The check takes seven
+cycles: T - LATENCY_c, the nearest multiple of 2^S (a tie rounds up), conversion to NCO time,
+idx(B) from the anchor in force at B, rounding to the nearest sample, then the compare and the write.
+A beat whose index equals the switch index of a pending rate switch confirms the switch and changes
+nothing, because the first new-rate sample lies on the rate boundary and not on a multiple of 2^S.
+
+anchor.change reports every anchor write and every rate request, one channel per cycle. Changes that
+meet in one cycle are flagged per channel and reported on following cycles in channel order.
+anchor.slip reports a re-anchor of a valid anchor that has a rate, in the cycle after the write.
+
+Conversion server
+-----------------
+
+The server accepts one request per cycle and answers 5 cycles later, in order, with the request's
+channel. The stages are listed below.
+
+.. list-table:: Conversion stages
+   :header-rows: 1
+
+   * - Cycle
+     - Operation
+   * - 1
+     - t = t_start + CALIBRATION_c / 256, in 32.16
+   * - 2
+     - t minus the jump total (NCO time)
+   * - 3
+     - t - B for the current and the pending anchor
+   * - 4
+     - Choice of anchor, arithmetic shift right by k + 2
+   * - 5
+     - Sum with n x 8192, registered as the response
+
+The index is floor(n x 8192 + (t - B) x 8192 / 2^(k-1)) modulo 2^45, with t - B read as a signed 32.16
+difference, so the result is exact across the 2^32 wrap. A time at or after the boundary of a pending
+switch is converted with the pending anchor. resp_anchored is low when the channel has no valid anchor,
+and resp_index is then not meaningful. Two further copies of stages 3 to 5 serve the sync check and the
+rate requests, so neither takes a slot from the grant unit.
+
+Rate switches
+-------------
+
+A channel has no rate after a clk reset (k_now reads 0, and no symbol strobe is given). Its sync beats
+still set the anchor, but without a rate nothing can be predicted, so every sync beat rewrites it and no
+slip is counted. Conversions on such a channel answer with resp_anchored low.
+
+A request on rate.req_* is converted like a sync beat and written five cycles later. On a channel whose
+anchor is usable, the request becomes a pending switch. Its anchor takes idx(boundary) rounded to the
+nearest sample as n, the boundary as B and req_k as k, switch_index is that same n, and coef_next is
+req_coef_set. On any other channel the request takes effect at once. It sets k_now and coef_now, and an
+anchor taken before the first request keeps its n and B and gets the new rate.
+
+A pending switch is installed once NCO time has passed the boundary plus LATENCY_c plus 4 ticks. One
+channel is examined per cycle, so installation is at most CHANNELS cycles later. By then every old-rate
+sample has passed coefficient selection in the matched filter. Installation makes the pending anchor
+current and copies the rate and coefficient set into k_now and coef_now. It changes no conversion of a
+time at or after the boundary and raises no change event. A new request for a channel with a pending
+switch replaces it, and a jump moves a pending boundary together with the anchors.
+
+Sample front end
+================
+
+ftr_ingest takes the sample port, numbers each channel's samples and writes the filtered samples into the
+rings, and ftr_mf filters every beat in between. One beat per cycle flows through both, in any channel
+order, and nothing stalls it.
+
+Sample port
+-----------
+
+s_sample_tready is rst_n itself, so a beat in the first cycle after reset is taken. The beat is
+registered, numbered from its channel's 32-bit counter and sent to the matched filter as a raw beat. A
+beat with sync set is sent to the timebase in the same cycle. A beat whose channel is CHANNELS or more
+is dropped and pulses level.stray.
+
+The fixed delays of the front end are listed below.
+
+.. list-table:: Front-end delays
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - Port beat to raw beat and sync beat
+     - 2
+   * - Raw beat to filtered beat
+     - 8
+   * - Filtered beat to level.write_index
+     - 3
+   * - Ring read request accepted to response
+     - 4
+
+Rings
+-----
+
+Each channel has a ring of RING_SAMPLES filtered samples, stored as 1,152 words of two samples. Word m
+holds samples 2m (bits 31:0) and 2m + 1 (bits 63:32), each as {Q, I}. The rings sit in four single-port
+banks chosen by channel[1:0], and channel c takes address word x (CHANNELS / 4) + c / 4 in its bank. At
+CHANNELS = 32 a bank is 9,216 x 64 bits (36 macro tiles).
+
+A filtered beat is written two cycles after it arrives. An even sample waits in the channel's staging
+register, and an odd sample writes the word together with the staged one. level.write_index counts the
+samples written or staged, and it advances one cycle after the write.
+
+Lane 0 (ring0) reads the even channels from banks 0 and 2, and lane 1 (ring1) the odd channels from
+banks 1 and 3, so the lanes never meet. A lane takes at most one request per cycle. The rules of the
+read port are given below.
+
+.. list-table:: Ring read port
+   :header-rows: 1
+
+   * - Item
+     - Rule
+   * - req_ready
+     - Low when, and only when, the filtered beat in the same cycle has an odd index and the requested channel's
+       bank (req_channel[1:0] equal to the beat's channel[1:0]), because its word write two cycles later
+       takes the bank. The request is held until it is accepted
+   * - resp_valid
+     - 4 cycles after acceptance, in request order
+   * - resp_data
+     - Word m = req_index / 2, with sample 2m in resp_data[0] and sample 2m + 1 in resp_data[1]
+   * - resp_ok
+     - Applies to sample s = req_index only. It is high when 0 < write_index - s < RING_SAMPLES -
+       RING_GUARD (2,240), with the write index of the accept cycle, and s has been written since reset
+   * - Other sample of the word
+     - Valid when it passes the same rule
+   * - level.overflow
+     - One pulse per accepted read with write_index - s of 2,240 or more
+
+A read of a sample whose pair is not complete returns the staged sample, so staging adds no latency. The
+guard covers the two samples that can be written between acceptance and the bank read. Overflow events
+of the two lanes pass through a four-entry queue each, and the fuller queue is drained first. A
+queue that is full drops its event, which only affects the overflow statistic.
+
+Matched filter
+--------------
+
+The filter computes y(n) = sum over j = 0 to 16 of h(j) x(n - j) for I and Q, with h(j) equal to coefficient
+abs(j - 8) of the channel's set. The output is (y + 2^13) >> 14, saturated to 16 bits. The filtered beat
+keeps the channel, sync flag and index of its raw beat. The group delay of 8 samples is left in the data.
+
+The pipeline stages are listed below.
+
+.. list-table:: Matched-filter stages
+   :header-rows: 1
+
+   * - Cycle
+     - Operation
+   * - 0
+     - Coefficient set choice, context read
+   * - 1
+     - History with bypass, context write-back, symmetric pre-add (17 bits)
+   * - 2
+     - 18 multiplies of 17 x 16 bits
+   * - 3 to 6
+     - Adder tree, 9 to 5 to 3 to 2 to 1
+   * - 7
+     - Rounding and saturation
+   * - 8
+     - Filtered beat
+
+The set is coef_next when switch_pending is high and the beat's index minus switch_index, read as signed,
+is zero or more, and coef_now otherwise, taken in the cycle of the raw beat.
+
+Each channel's last 16 samples are held in a 512-bit context row of a one-read one-write RAM. A beat
+reads its row in its own cycle and writes the new history one cycle later. When the next beat is of
+the same channel it would read the old row, so it takes the history from a bypass register instead.
+Context valid bits sit in reset flops, and a row that has not been written since reset reads as zero.
+
+Verification
+------------
+
+The unit tests of the timebase, the matched filter and the front end run on fixed seeds with their
+checkers bound, with the unit under test started from random state. Each compares the outputs with a
+behavioural model written from the specification. They are run with ``make sim TEST=<name>``, and all of
+them pass. The tests are listed below.
+
+.. list-table:: Front-end unit tests
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - tbase_nco
+     - 400,000 cycles, every cycle against the exact rational NCO, corrections at both limits
+   * - tbase_jump
+     - Positive, negative and fractional jumps near the wrap, jump and epoch timing
+   * - tbase_strobe
+     - Symbol strobes at every k and minislot strobes at every M, through the wrap and a jump
+   * - tbase_conv
+     - 2,800 conversions across the 2^32 wrap, slips and kept anchors, sync beats at -3 to +3 cycles
+       from a jump
+   * - tbase_rate
+     - Rate switches up and down, switch index, pending conversions, confirmation and installation
+   * - tbase_reset
+     - clk reset in mid-traffic, a conversion in the first cycle after it, a fresh start
+   * - mf_random
+     - Random samples with saturation, any channel order, same channel in consecutive cycles
+   * - mf_switch
+     - Coefficient sets switched at random switch indices
+   * - mf_reset
+     - Reset in mid-traffic, histories restart from zero
+   * - ingest_ring
+     - Both lanes at full load, staging bypass, write priority, overflow and not-yet-written rules
+   * - ingest_reset
+     - Reset in mid-traffic, tready low only in reset, a beat in the first cycle after reset
+   * - ingest_reduced
+     - CHANNELS = 4, one channel per bank, stray channel numbers
+   * - front_rate
+     - Timebase, ingest and filter together, a channelizer model switching four channels at their
+       rate boundaries across the 2^32 wrap, filtered samples and conversions against the true
+       sample instants, no slip

@@ -1,0 +1,39 @@
+# =============================================================================
+# ftr_top.sdc
+# Clocks and port delays of the top level
+# =============================================================================
+
+# clocks
+set clk_period  2.604
+set pclk_period 10.0
+create_clock -name clk  -period $clk_period  [get_ports clk]
+create_clock -name pclk -period $pclk_period [get_ports pclk]
+set_clock_groups -asynchronous -group {clk} -group {pclk}
+
+# port budgets: 30% of the period outside the block at most, none at least
+set clk_inputs  [list link_rx_strobe* link_rx_bit* link_rx_phase* link_tx_strobe* link_tx_phase* \
+                     s_sample_* s_grant_* m_sym_tready m_rpt_tready]
+set clk_outputs [list link_tx_bit* s_sample_tready s_grant_tready m_sym_t* m_rpt_t* ts_* \
+                     sym_strobe* minislot_strobe* irq]
+set pclk_inputs  [list psel penable pwrite paddr* pwdata* pstrb* pprot*]
+set pclk_outputs [list prdata* pready pslverr]
+
+foreach pattern $clk_inputs {
+  set_input_delay -clock clk -max [expr {0.3 * $clk_period}] [get_ports $pattern]
+  set_input_delay -clock clk -min 0.0 [get_ports $pattern]
+}
+foreach pattern $clk_outputs {
+  set_output_delay -clock clk -max [expr {0.3 * $clk_period}] [get_ports $pattern]
+  set_output_delay -clock clk -min 0.0 [get_ports $pattern]
+}
+foreach pattern $pclk_inputs {
+  set_input_delay -clock pclk -max [expr {0.3 * $pclk_period}] [get_ports $pattern]
+  set_input_delay -clock pclk -min 0.0 [get_ports $pattern]
+}
+foreach pattern $pclk_outputs {
+  set_output_delay -clock pclk -max [expr {0.3 * $pclk_period}] [get_ports $pattern]
+  set_output_delay -clock pclk -min 0.0 [get_ports $pattern]
+}
+
+# Resets are left untimed here because they are unbuffered before placement. The layout flow times
+# them after the clock tree is built.
