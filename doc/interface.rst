@@ -436,7 +436,8 @@ Rate changes
 ------------
 
 The profile in effect on a channel (rate k and coefficient set) changes at a rate boundary, never at a
-queue event. For grant B after grant A with another rate or coefficient set, the boundary is the first
+queue event. After a clk reset a channel has no rate until its first grant reaches the head of the window
+queue, and that grant's rate and coefficient set take effect at once. For grant B after grant A with another rate or coefficient set, the boundary is the first
 multiple of 2^(max(kA, kB) - 1) ticks at or after the midpoint between A's latest possible burst end
 (x_A + post_A + 2 x length_A samples, in A's ticks) and B's earliest window start (x_B - pre_B, in ticks).
 The channelizer must switch at the same boundary and flag the first new-rate sample with sync. The block
@@ -444,6 +445,17 @@ derives B's anchor from the boundary: idx(boundary) under A's anchor becomes n, 
 
 Bursts and symbols
 ==================
+
+Every sample passes the matched filter, a symmetric 17-tap FIR at 2 samples per symbol. Its 9 unique
+coefficients c0 (centre tap) to c8 come from the coefficient set in effect on the channel, as signed
+Q1.14 values. The filtered sample is
+
+.. math::
+
+   y_n = \mathrm{sat}_{16}\left(\left(c_0 x_n + \sum_{j=1}^{8} c_j (x_{n-j} + x_{n+j}) + 2^{13}\right) \gg 14\right)
+
+computed on I and Q alone, where x_n is the sample with index n. The group delay of 8 samples is a
+constant of the ranging arithmetic. Samples before the first sample after a clk reset count as zero.
 
 Every grant not reported at once is demodulated. Its preamble is searched in the window. A correlator
 position p correlates the 32 reference symbols (the profile's preamble from PRE_OFFSET) with the matched
