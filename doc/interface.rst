@@ -452,10 +452,12 @@ Q1.14 values. The filtered sample is
 
 .. math::
 
-   y_n = \mathrm{sat}_{16}\left(\left(c_0 x_n + \sum_{j=1}^{8} c_j (x_{n-j} + x_{n+j}) + 2^{13}\right) \gg 14\right)
+   y_n = \mathrm{sat}_{16}\left(\left(c_0 x_{n-8} + \sum_{j=1}^{8} c_j (x_{n-8-j} + x_{n-8+j}) + 2^{13}\right) \gg 14\right)
 
-computed on I and Q alone, where x_n is the sample with index n. The group delay of 8 samples is a
-constant of the ranging arithmetic. Samples before the first sample after a clk reset count as zero.
+computed on I and Q alone, where x_n is the sample with index n. The filtered sample y_n carries the
+index n of the newest sample it uses, so it is centred on x_(n-8). This group delay of 8 samples is a
+constant of the ranging arithmetic, and correlator positions and peak indices count in filtered-sample
+indices. Samples before the first sample after a clk reset count as zero.
 
 Every grant not reported at once is demodulated. Its preamble is searched in the window. A correlator
 position p correlates the 32 reference symbols (the profile's preamble from PRE_OFFSET) with the matched
