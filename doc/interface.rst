@@ -463,7 +463,7 @@ Every grant not reported at once is demodulated. Its preamble is searched in the
 position p correlates the 32 reference symbols (the profile's preamble from PRE_OFFSET) with the matched
 filter outputs p, p+2, ..., p+62. The best position above the threshold is taken. A second position above
 the collision threshold at least 4 samples outside the main peak sets collision suspected, and the
-stronger peak is used. A best position at the first or last position of the window sets out of window.
+stronger peak is used. A best position at the first or last searched position of the window sets out of window.
 If no position exceeds the threshold, or the window energy stays below ENERGY_THR, found is clear and the
 burst is demodulated at the expected position x.
 

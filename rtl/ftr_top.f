@@ -14,6 +14,10 @@ ftr_servo.sv
 ftr_tbase.sv
 ftr_ingest.sv
 ftr_mf.sv
+ftr_pdet_hist.sv
+ftr_pdet_corr.sv
+ftr_pdet_track.sv
+ftr_pdet_refine.sv
 ftr_pdet.sv
 ftr_grant.sv
 ftr_interp.sv
