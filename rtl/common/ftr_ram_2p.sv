@@ -86,7 +86,7 @@ module ftr_ram_2p #(
     end
 
     // An address past DEPTH selects no tile and reads as zero.
-    assign rdata = (rrow_q < ROW_W'(ROWS)) ? row_rdata[rrow_q][WIDTH-1:0] : '0;
+    assign rdata = (int'(rrow_q) < ROWS) ? row_rdata[rrow_q][WIDTH-1:0] : '0;
 
   end
 

@@ -78,7 +78,7 @@ module ftr_ram_sp #(
     end
 
     // An address past DEPTH selects no tile and reads as zero.
-    assign rdata = (row_sel_q < ROW_W'(ROWS)) ? row_rdata[row_sel_q][WIDTH-1:0] : '0;
+    assign rdata = (int'(row_sel_q) < ROWS) ? row_rdata[row_sel_q][WIDTH-1:0] : '0;
 
   end
 

@@ -13,12 +13,12 @@ module tb_ftr_ram;
   always #1 clk = ~clk;
 
   // ===========================================================================
-  // Single-port wrappers: flops and a 3 x 2 macro tiling
+  // Single-port wrappers: flops, a 3 x 2 and a 2 x 1 macro tiling
   // ===========================================================================
 
-  for (genvar variant = 0; variant < 2; variant++) begin : g_sp
-    localparam int DEPTH = (variant == 0) ? 64 : 600;
-    localparam int WIDTH = (variant == 0) ? 32 : 70;
+  for (genvar variant = 0; variant < 3; variant++) begin : g_sp
+    localparam int DEPTH = (variant == 0) ? 64 : (variant == 1) ? 600 : 512;
+    localparam int WIDTH = (variant == 0) ? 32 : (variant == 1) ? 70 : 64;
     localparam int ADDR_W = $clog2(DEPTH);
 
     logic              en;
@@ -86,12 +86,12 @@ module tb_ftr_ram;
   end
 
   // ===========================================================================
-  // One-read one-write wrappers: flops, a 3 x 2 and a 1 x 2 macro tiling
+  // One-read one-write wrappers: flops, 3 x 2, 1 x 2 and 2 x 1 macro tilings
   // ===========================================================================
 
-  for (genvar variant = 0; variant < 3; variant++) begin : g_2p
-    localparam int DEPTH = (variant == 0) ? 32 : (variant == 1) ? 300 : 64;
-    localparam int WIDTH = (variant == 0) ? 32 : (variant == 1) ? 70 : 100;
+  for (genvar variant = 0; variant < 4; variant++) begin : g_2p
+    localparam int DEPTH = (variant == 0) ? 32 : (variant == 1) ? 300 : (variant == 2) ? 64 : 256;
+    localparam int WIDTH = (variant == 0) ? 32 : (variant == 1) ? 70 : (variant == 2) ? 100 : 64;
     localparam int ADDR_W = $clog2(DEPTH);
 
     logic              we;
