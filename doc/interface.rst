@@ -401,24 +401,29 @@ late is reported with offset d.
 Search window
 -------------
 
-The search window is the half-open range of preamble start positions [x - pre, x + post), rounded to
-whole samples. For data and periodic ranging pre and post are the profile's WINDOW_PRE and WINDOW_POST in
-symbols, times 2. For initial ranging they are 2W samples each. Windows of one channel must not overlap.
-A window that would overlap its predecessor's is started at the predecessor's window end.
+The search window is the half-open range of preamble start instants [x - pre, x + post) in samples.
+For data and periodic ranging pre and post are the profile's WINDOW_PRE and WINDOW_POST in symbols,
+times 2. For initial ranging they are 2W samples each. The correlator searches the positions
+[ceil(x - pre) + 8, ceil(x + post) + 8) in filtered-sample indices, because the matched filter delays the
+preamble by 8 samples. Windows of one channel must not overlap. A window that would overlap its
+predecessor's is started at the predecessor's window end.
 
-A grant is reported at once, in order, with no symbols, in these cases:
+A grant with a channel of CHANNELS or more is queued and reported on channel number modulo CHANNELS,
+and its report carries that channel number. A grant is reported at once, in order, with no symbols, in
+these cases:
 
 .. list-table:: Grants reported without a burst
    :header-rows: 1
 
    * - Case
      - Flag
-   * - Class 3, profile length zero, length zero or channel out of range
+   * - Class 3, length zero, channel out of range, profile rate outside 1 to 6, profile preamble length
+       zero, or an initial-ranging window of zero or over 1,024 symbols
      - invalid
    * - Channel without a valid anchor when the grant reaches the head of the window queue
      - unanchored
-   * - First window position can no longer be searched: start + 62 is below the channel's write index
-       plus 8 samples when the window would open
+   * - First window position can no longer be searched: the first position plus 62 is below the
+       channel's write index plus 8 when the window would open
      - late
    * - Window start beyond the channel's write index plus HORIZON samples
      - early
@@ -426,8 +431,8 @@ A grant is reported at once, in order, with no symbols, in these cases:
 Deadline
 --------
 
-Each grant has a deadline, t_start + (post/2 + length + 16) x 2^k ticks + DEADLINE_MARGIN, with post in
-samples. A window still open at the deadline is closed with the positions searched so far. If the
+Each grant has a deadline, t_start + (post/2 + length + 40) x 2^k ticks + DEADLINE_MARGIN, with post in
+samples, so even a one-symbol grant's last window position is searched before it. A window still open at the deadline is closed with the positions searched so far. If the
 burst's samples are still missing at the deadline, the remaining symbols are emitted as zero and the
 report has truncated and deadline set. A grant whose channel stops delivering samples is therefore still
 reported, and its queue still drains.
@@ -586,8 +591,10 @@ Registers
 
 The register map is in the register document (doc/registers.rst), which is part of this specification.
 Registers that configure profiles, coefficients and preambles may be written at any time. A grant takes
-a snapshot of its profile and preamble when it reaches the head of the window queue, so a write affects
-only grants that get there afterwards.
+the rate, coefficient set, WINDOW_PRE and WINDOW_POST of its profile when it is accepted, because its
+rate boundary is planned while it is queued. It takes every other profile field and its preamble when
+it reaches the head of the window queue. A write therefore affects only grants accepted, or reaching the
+head, afterwards.
 
 Resets of one domain
 ====================

@@ -3,6 +3,7 @@
 // RTL file list of the full block
 // =============================================================================
 -F ftr_if.f
+ftr_grant_pkg.sv
 common/ftr_ram_sp.sv
 common/ftr_ram_2p.sv
 common/ftr_fifo.sv
@@ -19,6 +20,11 @@ ftr_pdet_corr.sv
 ftr_pdet_track.sv
 ftr_pdet_refine.sv
 ftr_pdet.sv
+ftr_grant_pick.sv
+ftr_grant_rate.sv
+ftr_grant_decide.sv
+ftr_grant_lane.sv
+ftr_grant_window.sv
 ftr_grant.sv
 ftr_interp.sv
 ftr_carrier.sv

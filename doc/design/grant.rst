@@ -1,0 +1,310 @@
+ftr_grant keeps a queue of 16 grants per channel, places each grant's search window, schedules the rate
+boundaries between grants, and hands every grant to its demodulator lane as one job, in grant order per
+channel. All queue entries of all channels share one single-port SRAM. Pointers and entry states are
+kept in flops, so no step searches the RAM. The unit is split into the modules below.
+
+.. list-table:: ftr_grant modules
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Function
+   * - ftr_grant
+     - Grant port, pointers and entry states, RAM arbitration, conversion requests
+   * - ftr_grant_rate
+     - Rate boundary between consecutive grants of a channel
+   * - ftr_grant_decide
+     - Profile snapshot, window bounds, deadline and the skip decision
+   * - ftr_grant_window
+     - Window open, deadline close, detection record hold
+   * - ftr_grant_lane
+     - Job assembly for one lane (two instances)
+   * - ftr_grant_pick
+     - Round-robin choice of one requesting channel
+   * - ftr_grant_pkg
+     - Entry layout and constants
+
+Entry layout
+------------
+
+An entry takes two words of the entry RAM. The address is {word, channel, slot}, so the RAM holds
+2 x CHANNELS x 16 words of 298 bits. Above 4,096 bits the RAM wrapper maps it to 256 x 64 macros (20 of
+them at 32 channels). The RAM has no write mask, so every write carries a whole word, and no field is
+updated by read-modify-write.
+
+The words are written at the times given below.
+
+.. list-table:: Entry words
+   :header-rows: 1
+   :widths: 14 26 60
+
+   * - Word
+     - Written
+     - Content
+   * - 0
+     - When the grant is accepted
+     - tag, length, t_start, class, profile, window W, invalid, and the profile's K, coefficient set,
+       WINDOW_PRE and WINDOW_POST
+   * - 0
+     - When the window decision is made
+     - The same grant fields, the full profile snapshot, the expected index x, the deadline, the skip
+       flags
+   * - 1
+     - When the detection record arrives
+     - det_t from the correlator, unchanged
+
+t_start is computed on acceptance as (minislot << (6 + MINISLOT_SHIFT)) mod 2^32, with the channel's
+shift at that time.
+
+Pointers and entry states
+-------------------------
+
+Each channel has five pointers of 5 bits (4 slot bits and a wrap bit). They move in this order, and the
+distance of each from head never decreases along the list.
+
+.. list-table:: Channel pointers
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Pointer
+     - Advances when
+   * - tail
+     - A grant is accepted
+   * - rate
+     - The rate stage has handled the entry
+   * - window
+     - The window decision for the entry is committed
+   * - demod
+     - The lane takes the entry's job
+   * - head
+     - done.valid reports the entry's report
+
+Each entry also has a 3-bit state in flops, with the transitions listed below. A REPORTED entry is a
+free slot like a FREE one. The state is kept apart from FREE only for the checker.
+
+.. list-table:: Entry state transitions
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - From
+     - To
+     - Event
+   * - FREE, REPORTED
+     - QUEUED
+     - Word 0 written after acceptance
+   * - QUEUED
+     - OPEN
+     - Decision committed with a window
+   * - QUEUED
+     - DETECTED
+     - Decision committed as a skip (no window)
+   * - OPEN
+     - DETECTED
+     - Detection record written to word 1
+   * - DETECTED
+     - DEMOD
+     - Job taken by the lane
+   * - DEMOD
+     - REPORTED
+     - done.valid for the channel
+
+Grant port
+----------
+
+s_tready is rst_n and not full for the channel in the tdata being offered, so a grant for a full channel
+blocks every channel behind it and nothing else ever lowers tready. A channel field of CHANNELS or more
+is queued on channel mod CHANNELS and reported invalid there. done.accepted pulses one cycle after each
+accepted grant, with its channel.
+
+A grant is invalid, and becomes a skip job with the invalid flag, when any of these holds: class 3,
+length 0, channel out of range, PRE_LENGTH of the profile zero, K of the profile outside 1 to 6, or an
+initial-ranging window W of 0 or above 1,024. The PRE_LENGTH test is repeated on the snapshot.
+
+Rate stage
+----------
+
+The rate stage reads word 0 of the entry at the rate pointer and compares it with the last valid grant
+of the channel, whose latest burst end, K and coefficient set it keeps in flops. Invalid grants pass
+without effect. When K or the coefficient set differs, it sends one request on rate.req_* with the
+boundary
+
+.. math::
+
+   \mathrm{boundary} = \left\lceil \frac{e_A + \lceil (s_B - e_A)/2 \rceil}{2^{m-1}} \right\rceil
+   2^{m-1} \bmod 2^{32}, \qquad m = \max(k_A, k_B)
+
+where e_A = t_A + (post_A + length_A) x 2^kA is A's latest possible burst end and
+s_B = t_B - pre_B x 2^kB is B's earliest window start, in ticks, with pre and post in symbols (W for
+initial ranging). s_B - e_A is a signed 32-bit difference. The first valid grant after a clk reset has
+no predecessor. It is compared with rate.k_now, and when the rate differs the boundary is s_B rounded up
+to a multiple of 2^(kB-1).
+
+The stage handles a channel only while rate.switch_pending is low, and holds the channel for 8 cycles
+after each request. The next request of that channel therefore never replaces a switch before it shows
+as pending, which the timebase does within 6 cycles. The entry's conversion also waits for the hold, so
+it is made with the pending anchor. The stage takes one entry per cycle from any channel and has a
+latency of 6 cycles from the RAM read data.
+
+Window decision
+---------------
+
+An entry between the rate and window pointers is converted as soon as the channel has no conversion in
+flight. Its t_start goes to conv.req_*, and the answer is matched by resp_channel, so any fixed
+conversion latency works. An anchor.change for the channel at any time between the request and the
+commit marks the result stale. A stale answer or a stale decision is dropped and the entry is converted
+again.
+
+When the answer is in and the channel has no window open and no detection record pending, the entry is
+read again and goes through the decision pipeline, 6 cycles from the RAM read data. It takes the live
+profile for every field except K, coefficient set, WINDOW_PRE and WINDOW_POST, which stay as accepted
+because the rate boundary was computed from them. The reference symbols are PRE_OFFSET to
+PRE_OFFSET + 31 of the preamble store, modulo 1,024.
+
+Window bounds are correlator positions, which count filtered samples by the raw index they carry. The
+first preamble position of a burst expected at x is therefore ceil(x) + 8 (MF_DELAY), and
+
+.. math::
+
+   \mathrm{start} = \lceil x \rceil - \mathrm{pre} + 8, \qquad \mathrm{stop} = \lceil x \rceil +
+   \mathrm{post} + 8
+
+in samples (pre and post as in the specification). If start lies before the stop of the channel's
+previous window, start is moved to that stop, and stop is raised to start if it is lower. With w the
+channel's level.write_index when the decision is made, the outcome is chosen in this order.
+
+.. list-table:: Decision outcomes
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Condition
+     - Flag
+     - Result
+   * - Invalid grant
+     - invalid
+     - Skip job
+   * - resp_anchored low
+     - unanchored
+     - Skip job, expected index 0
+   * - start + 62 < w + 8 (signed)
+     - late
+     - Skip job
+   * - start - w > HORIZON (signed)
+     - early
+     - Skip job
+   * - Otherwise
+     -
+     - Window opened
+
+A committed decision writes word 0 through a 4-entry write-back queue, moves the window pointer and, for
+a window, sends win.open_* one cycle later. The deadline is t_start + (post + length + 16) x 2^k +
+DEADLINE_MARGIN ticks with post in symbols, and travels in every job.
+
+Deadline and detection records
+------------------------------
+
+One channel per cycle is compared with the timestamp. A channel whose window is still open when
+ts.now.tick - deadline is not negative gets one win.close pulse, within CHANNELS + 2 cycles of the
+deadline. The correlator must ignore a close for a window that it has just closed itself.
+
+A detection record is taken only for a channel with an open window. It is written into a 1R1W hold RAM
+by channel, its channel number goes into a FIFO, and it is copied into word 1 of the entry in arrival
+order. The channel's next window waits until the copy is done, so the hold RAM never has two records of
+one channel.
+
+Jobs
+----
+
+A channel is ready for a job when head equals demod (no job in flight), the entry at demod is DETECTED
+and its word 0 has been written. Each lane picks one of its channels round-robin, reads words 0 and 1,
+and offers the job on job.valid until job.ready. A skip job carries det = 0. The entry stays DEMOD until
+done.valid for the channel moves head.
+
+RAM arbitration
+---------------
+
+The entry RAM serves one access per cycle with this fixed priority.
+
+.. list-table:: Entry RAM users
+   :header-rows: 1
+   :widths: 10 26 64
+
+   * - Order
+     - User
+     - Access
+   * - 1
+     - Enqueue
+     - Write word 0, in the cycle after acceptance
+   * - 2
+     - Detection record
+     - Write word 1
+   * - 3
+     - Write-back queue
+     - Write word 0 after a decision
+   * - 4
+     - Lanes, alternating
+     - Read word 0, then word 1
+   * - 5
+     - Decision
+     - Read word 0, only with a free write-back slot
+   * - 6
+     - Conversion
+     - Read t_start
+   * - 7
+     - Rate stage
+     - Read word 0
+
+Enqueue comes first so that the grant port never waits for the RAM. A grant needs eight accesses in its
+life. At the full load of one grant per 168.75 cycles the RAM is busy about 5% of the time. When
+32 aligned windows close together, the 32 record copies and 64 job reads take about 100 cycles, which
+lies within the catch-up slack of the demodulator budget. grant_load measured at most 109 cycles from a
+record to its job with both lanes always ready, and 118 cycles with the lanes ready 70% of the time.
+
+Reset
+-----
+
+A clk reset clears every pointer, state, flag and pipeline valid bit, so every queued grant is dropped
+without a report. The RAM contents are not reset. s_tready is low during reset and a grant in the first
+cycle after it is accepted.
+
+Verification
+------------
+
+The unit testbench (dv/unit/grant) drives ftr_grant with behavioural models of the timebase (timestamp,
+anchors, conversion with a latency of 1 to 8, rate switches that show after a set latency), the ring
+write index, the correlator and both lanes with the report path. Expected windows, rate boundaries,
+flags, deadlines and job order are computed by the testbench from the grants. The checker
+ftr_grant_chk asserts pointer order, occupancy against an independent count, one window per channel,
+one job per channel, job order, and tready low only for a full queue. The unit tests are listed below.
+
+.. list-table:: Unit tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Case
+   * - grant_fill
+     - A channel fills while reports are held, tready low blocks a grant of another channel, then drains
+   * - grant_skip
+     - Unanchored, late, early and invalid grants in order between normal grants, an overlapping window
+   * - grant_wrap
+     - Windows, bursts and deadlines across the 2^32 tick wrap and the 2^32 index wrap, K = 1, 5 and 6
+   * - grant_rate
+     - Rate changes at the minimum guard in both directions, coefficient set only, initial ranging
+       followed by another rate, K = 5 and 6
+   * - grant_deadline
+     - Samples of one channel stop with 18 grants for it on the port. Every window closes at its
+       deadline, its queue drains and another channel's grants get through
+   * - grant_reset
+     - clk reset in mid-traffic, a grant in the first cycle after reset
+   * - grant_anchor
+     - Anchor changes while the next entry waits, at delays covering the conversion and the decision in
+       flight
+   * - grant_profile
+     - Profile rewrite while one grant is open and the next waits
+   * - grant_load
+     - 32 aligned channels at K = 1, 56-symbol grants with 8-symbol guards, job delay after the record
+   * - grant_random
+     - Random rates, classes, windows and lengths on all 32 channels, random anchor moves and
+       backpressure
+   * - grant_random_small, grant_skip_small
+     - grant_random and grant_skip with CHANNELS = 4

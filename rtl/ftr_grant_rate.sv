@@ -1,0 +1,254 @@
+// =============================================================================
+// ftr_grant_rate.sv
+// Rate boundary between consecutive grants of a channel
+// =============================================================================
+
+module ftr_grant_rate
+  import ftr_pkg::*;
+  import ftr_grant_pkg::*;
+#(
+    parameter int CHANNELS = 32,
+    parameter int CH_W     = $clog2(CHANNELS)
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              in_valid,
+    input  logic    [      CH_W-1:0]          in_channel,
+    input  queued_t                           in_grant,
+    input  logic    [  CHANNELS-1:0][K_W-1:0] k_now,
+    output logic                              advance_valid,
+    output logic    [      CH_W-1:0]          advance_channel,
+    output logic                              req_valid,
+    output logic    [ CHANNEL_W-1:0]          req_channel,
+    output logic    [    TICK_W-1:0]          req_boundary,
+    output logic    [       K_W-1:0]          req_k,
+    output logic    [COEF_SET_W-1:0]          req_coef_set
+);
+
+  localparam int TICKS_W = SYM_TOTAL_W + K_MAX;
+
+  logic unused_grant_bits;
+
+  assign unused_grant_bits = ^{in_grant.tag, in_grant.profile};
+
+  // ===========================================================================
+  // Stage 1: window extent in symbols
+  // ===========================================================================
+
+  logic                   s1_valid;
+  logic [       CH_W-1:0] s1_channel;
+  logic                   s1_skip;
+  logic [     TICK_W-1:0] s1_t_start;
+  logic [        K_W-1:0] s1_k;
+  logic [ COEF_SET_W-1:0] s1_coef_set;
+  logic [IR_WINDOW_W-1:0] s1_pre_syms;
+  logic [SYM_TOTAL_W-1:0] s1_late_syms;
+
+  logic [IR_WINDOW_W-1:0] pre_syms;
+  logic [IR_WINDOW_W-1:0] post_syms;
+
+  always_comb begin
+    if (in_grant.grant_class == CLASS_INITIAL) begin
+      pre_syms  = in_grant.ir_window;
+      post_syms = in_grant.ir_window;
+    end else begin
+      pre_syms  = IR_WINDOW_W'(in_grant.window_pre);
+      post_syms = IR_WINDOW_W'(in_grant.window_post);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_channel   <= in_channel;
+    s1_skip      <= in_grant.invalid;
+    s1_t_start   <= in_grant.t_start;
+    s1_k         <= in_grant.k;
+    s1_coef_set  <= in_grant.coef_set;
+    s1_pre_syms  <= pre_syms;
+    s1_late_syms <= SYM_TOTAL_W'(in_grant.length) + SYM_TOTAL_W'(post_syms);
+  end
+
+  // ===========================================================================
+  // Stage 2: earliest window start and latest burst end in ticks
+  // ===========================================================================
+
+  logic                  s2_valid;
+  logic [      CH_W-1:0] s2_channel;
+  logic                  s2_skip;
+  logic [       K_W-1:0] s2_k;
+  logic [COEF_SET_W-1:0] s2_coef_set;
+  logic [    TICK_W-1:0] s2_start;
+  logic [    TICK_W-1:0] s2_end;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_channel  <= s1_channel;
+    s2_skip     <= s1_skip;
+    s2_k        <= s1_k;
+    s2_coef_set <= s1_coef_set;
+    s2_start    <= s1_t_start - TICK_W'(TICKS_W'(s1_pre_syms) << s1_k);
+    s2_end      <= s1_t_start + TICK_W'(TICKS_W'(s1_late_syms) << s1_k);
+  end
+
+  // ===========================================================================
+  // Stage 3: compare with the previous grant of the channel
+  // ===========================================================================
+
+  logic [CHANNELS-1:0][    TICK_W-1:0] last_end;
+  logic [CHANNELS-1:0][       K_W-1:0] last_k;
+  logic [CHANNELS-1:0][COEF_SET_W-1:0] last_coef_set;
+  logic [CHANNELS-1:0]                 last_valid;
+
+  logic [  TICK_W-1:0]                 previous_end;
+  logic [     K_W-1:0]                 previous_k;
+  logic                                change;
+
+  always_comb begin
+    if (last_valid[s2_channel]) begin
+      previous_end = last_end[s2_channel];
+      previous_k   = last_k[s2_channel];
+      change       = (last_k[s2_channel] != s2_k) || (last_coef_set[s2_channel] != s2_coef_set);
+    end else begin
+      previous_end = s2_start;
+      previous_k   = s2_k;
+      change       = (k_now[s2_channel] != s2_k);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_valid <= '0;
+    end else if (s2_valid && !s2_skip) begin
+      last_valid[s2_channel] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid && !s2_skip) begin
+      last_end[s2_channel]      <= s2_end;
+      last_k[s2_channel]        <= s2_k;
+      last_coef_set[s2_channel] <= s2_coef_set;
+    end
+  end
+
+  logic                  s3_valid;
+  logic [      CH_W-1:0] s3_channel;
+  logic                  s3_request;
+  logic [       K_W-1:0] s3_k;
+  logic [       K_W-1:0] s3_k_max;
+  logic [COEF_SET_W-1:0] s3_coef_set;
+  logic [    TICK_W-1:0] s3_base;
+  logic [    TICK_W-1:0] s3_gap;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid <= 1'b0;
+    end else begin
+      s3_valid <= s2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s3_channel  <= s2_channel;
+    s3_request  <= !s2_skip && change;
+    s3_k        <= s2_k;
+    s3_k_max    <= (previous_k > s2_k) ? previous_k : s2_k;
+    s3_coef_set <= s2_coef_set;
+    s3_base     <= previous_end;
+    s3_gap      <= s2_start - previous_end;
+  end
+
+  // ===========================================================================
+  // Stages 4 to 6: midpoint rounded up to a sample instant of both rates
+  // ===========================================================================
+
+  logic                  s4_valid;
+  logic [      CH_W-1:0] s4_channel;
+  logic                  s4_request;
+  logic [       K_W-1:0] s4_k;
+  logic [COEF_SET_W-1:0] s4_coef_set;
+  logic [    TICK_W-1:0] s4_base;
+  logic [    TICK_W-1:0] s4_half;
+  logic [    TICK_W-1:0] s4_mask;
+
+  logic [    TICK_W-1:0] gap_rounded;
+
+  // The gap is signed, so the halving keeps its sign bit.
+  assign gap_rounded = s3_gap + TICK_W'(1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s4_valid <= 1'b0;
+    end else begin
+      s4_valid <= s3_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s4_channel  <= s3_channel;
+    s4_request  <= s3_request;
+    s4_k        <= s3_k;
+    s4_coef_set <= s3_coef_set;
+    s4_base     <= s3_base;
+    s4_half     <= {gap_rounded[TICK_W-1], gap_rounded[TICK_W-1:1]};
+    s4_mask     <= (TICK_W'(1) << (s3_k_max - K_W'(1))) - TICK_W'(1);
+  end
+
+  logic                  s5_valid;
+  logic [      CH_W-1:0] s5_channel;
+  logic                  s5_request;
+  logic [       K_W-1:0] s5_k;
+  logic [COEF_SET_W-1:0] s5_coef_set;
+  logic [    TICK_W-1:0] s5_middle;
+  logic [    TICK_W-1:0] s5_mask;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s5_valid <= 1'b0;
+    end else begin
+      s5_valid <= s4_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s5_channel  <= s4_channel;
+    s5_request  <= s4_request;
+    s5_k        <= s4_k;
+    s5_coef_set <= s4_coef_set;
+    s5_middle   <= s4_base + s4_half;
+    s5_mask     <= s4_mask;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      advance_valid <= 1'b0;
+      req_valid     <= 1'b0;
+    end else begin
+      advance_valid <= s5_valid;
+      req_valid     <= s5_valid && s5_request;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    advance_channel <= s5_channel;
+    req_channel     <= CHANNEL_W'(s5_channel);
+    req_k           <= s5_k;
+    req_coef_set    <= s5_coef_set;
+    req_boundary    <= (s5_middle + s5_mask) & ~s5_mask;
+  end
+
+endmodule
