@@ -324,8 +324,6 @@ module ftr_tbase
   // Grant conversion
   // ===========================================================================
 
-  localparam int CONV_LATENCY = 5;
-
   logic                               grant_valid_1;
   logic  [        CH_W-1:0]           grant_channel_1;
   time_t                              grant_time_1;

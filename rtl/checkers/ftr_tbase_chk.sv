@@ -21,7 +21,6 @@ module ftr_tbase_chk
 );
 
   localparam int JUMP_DELAY = 3;
-  localparam int CONV_LATENCY = 5;
 
   default clocking cb @(posedge clk);
   endclocking
