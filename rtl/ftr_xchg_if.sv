@@ -12,6 +12,7 @@ interface ftr_xchg_if;
   logic                   clean;
   logic                   link_up;
   logic                   restart;
+  logic                   locked;
 
   modport tdelay(
       output valid,
@@ -19,7 +20,16 @@ interface ftr_xchg_if;
       output delay,
       output clean,
       output link_up,
-      input restart
+      input restart,
+      input locked
   );
-  modport servo(input valid, input offset, input delay, input clean, input link_up, output restart);
+  modport servo(
+      input valid,
+      input offset,
+      input delay,
+      input clean,
+      input link_up,
+      output restart,
+      output locked
+  );
 endinterface
