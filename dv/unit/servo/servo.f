@@ -1,0 +1,15 @@
+// =============================================================================
+// servo.f
+// Files of the servo testbench
+// =============================================================================
+-F ../../../rtl/ftr_if.f
+../../../rtl/ftr_tlink.sv
+../../../rtl/ftr_tdelay.sv
+../../../rtl/ftr_servo.sv
+../../../rtl/checkers/ftr_tlink_chk.sv
+../../../rtl/checkers/ftr_tdelay_chk.sv
+../../../rtl/checkers/ftr_servo_chk.sv
+tb_servo_pkg.sv
+tb_servo_nco.sv
+tb_servo_server.sv
+tb_servo.sv

@@ -1,0 +1,600 @@
+// =============================================================================
+// tb_servo.sv
+// Servo testbench with timing server models
+// =============================================================================
+
+module tb_servo;
+  import ftr_pkg::*;
+  import tb_servo_pkg::*;
+
+  localparam int LINKS = 2;
+  localparam int RESET_CYCLES = 16;
+  localparam int LOCK_LIMIT = 512;
+  localparam int RMS_EXCHANGES = 1024;
+  localparam real RMS_LIMIT_NS = 0.5;
+  localparam real NS_UNITS = 1.0 / UNIT_NS;
+  localparam real PHANTOM_BAND_NS = 250.0;
+
+  // After a relock the gains take 48 updates to reach the track values, and the phase is measured
+  // once they have settled.
+  localparam int SETTLE_EXCHANGES = 128;
+
+  // Link 1 reads 20 ns below link 0. A failover without the bias moves the correction by about
+  // 1.1e6 in one update and the phase by over 1 ns in one exchange.
+  localparam real PHASE_STEP_NS = 0.3;
+  localparam longint CORRECTION_STEP = 64'd524288;
+
+  // ===========================================================================
+  // Clock, reset and cycle count
+  // ===========================================================================
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+  string  test_name = "servo";
+  int     errors = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  ftr_cfg_if #(
+      .CHANNELS(4),
+      .LINKS   (LINKS)
+  ) cfg ();
+  ftr_ts_if ts ();
+  ftr_nco_if nco ();
+  ftr_servo_status_if status ();
+  ftr_xchg_if xchg[LINKS] ();
+  ftr_link_status_if link_status[LINKS] ();
+
+  servo_cfg_t             servo_cfg;
+  link_cfg_t  [LINKS-1:0] link_cfg;
+  logic                   jump_valid = 1'b0;
+  ts_t                    jump_amount = '0;
+
+  assign cfg.servo       = servo_cfg;
+  assign cfg.link        = link_cfg;
+  assign cfg.burst       = '0;
+  assign cfg.chan        = '0;
+  assign cfg.profile     = '0;
+  assign cfg.coef        = '0;
+  assign cfg.preamble    = '0;
+  assign cfg.jump_valid  = jump_valid;
+  assign cfg.jump_amount = jump_amount;
+
+  logic [LINKS-1:0] rx_strobe;
+  logic [LINKS-1:0] rx_bit;
+  logic [      5:0] rx_phase  [LINKS];
+  logic [LINKS-1:0] tx_strobe;
+  logic [LINKS-1:0] tx_bit;
+  logic [      5:0] tx_phase  [LINKS];
+
+  for (genvar link = 0; link < LINKS; link++) begin : g_link
+    ftr_frame_if frame ();
+
+    ftr_tlink #(
+        .LINK (link),
+        .LINKS(LINKS)
+    ) u_tlink (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .rx_strobe(rx_strobe[link]),
+        .rx_bit   (rx_bit[link]),
+        .rx_phase (rx_phase[link]),
+        .tx_strobe(tx_strobe[link]),
+        .tx_bit   (tx_bit[link]),
+        .tx_phase (tx_phase[link]),
+        .cfg      (cfg),
+        .frame    (frame),
+        .status   (link_status[link])
+    );
+
+    ftr_tdelay #(
+        .LINK (link),
+        .LINKS(LINKS)
+    ) u_tdelay (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .cfg  (cfg),
+        .ts   (ts),
+        .frame(frame),
+        .xchg (xchg[link])
+    );
+
+    tb_servo_server u_server (
+        .clk      (clk),
+        .cycle    (cycle),
+        .rx_strobe(rx_strobe[link]),
+        .rx_bit   (rx_bit[link]),
+        .rx_phase (rx_phase[link]),
+        .tx_strobe(tx_strobe[link]),
+        .tx_phase (tx_phase[link]),
+        .tx_bit   (tx_bit[link])
+    );
+  end
+
+  ftr_servo #(
+      .LINKS(LINKS)
+  ) u_servo (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cfg   (cfg),
+      .ts    (ts),
+      .xchg0 (xchg[0]),
+      .xchg1 (xchg[1]),
+      .nco   (nco),
+      .status(status)
+  );
+
+  tb_servo_nco u_nco (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .nco  (nco),
+      .ts   (ts)
+  );
+
+  // ===========================================================================
+  // Monitors
+  // ===========================================================================
+
+  int   servo_steps = 0;
+  int   jumps = 0;
+  int   unlocks = 0;
+  int   failovers = 0;
+  int   clean_after_jump     [LINKS];
+  real  phantom_ns = 0.0;
+  bit   check_phantom = 1'b0;
+  logic locked_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (status.jumped) begin
+        servo_steps++;
+      end
+      if (ts.jump) begin
+        jumps++;
+        for (int l = 0; l < LINKS; l++) begin
+          clean_after_jump[l] = 0;
+        end
+      end
+      if (status.failover) begin
+        failovers++;
+      end
+      if (!status.locked && locked_q) begin
+        unlocks++;
+      end
+      locked_q <= status.locked;
+    end
+  end
+
+  // A clean exchange that pairs stamps across a jump J reads the old offset plus J/2. Each scenario
+  // sets that value, which lies 500 ns from every true offset it sees.
+  for (genvar link = 0; link < LINKS; link++) begin : g_watch
+    always @(posedge clk) begin
+      if (rst_n && xchg[link].valid && xchg[link].clean) begin
+        real offset_ns;
+        offset_ns = real'(xchg[link].offset) * UNIT_NS;
+        clean_after_jump[link]++;
+        if (check_phantom && offset_ns > phantom_ns - PHANTOM_BAND_NS &&
+            offset_ns < phantom_ns + PHANTOM_BAND_NS) begin
+          fail($sformatf("link %0d: phantom offset %0.1f ns after a jump", link, offset_ns));
+        end
+      end
+    end
+  end
+
+  // largest change of the correction in one update
+  bit            watch_correction = 1'b0;
+  longint        correction_change = 0;
+  logic   [31:0] correction_q = '0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      longint step;
+      step = longint'($signed(nco.correction)) - longint'($signed(correction_q));
+      if (step < 0) step = -step;
+      if (watch_correction && step > correction_change) correction_change = step;
+      correction_q <= nco.correction;
+    end
+  end
+
+  // phase error against true server time, once per exchange
+  real    phase_error;
+  longint exchange_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && (cycle % EXCHANGE_CYCLES) == 0) begin
+      phase_error = error_ns(ts.now, server_units(true_time(real'(cycle))));
+      exchange_count++;
+    end
+  end
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  task automatic wait_exchanges(int count);
+    repeat (count * EXCHANGE_CYCLES) @(posedge clk);
+  endtask
+
+  task automatic fail(string message);
+    $error("%s", message);
+    errors++;
+  endtask
+
+  function automatic logic [31:0] units_of(real ns);
+    return 32'(longint'(ns * NS_UNITS));
+  endfunction
+
+  task automatic set_link(int link, real forward, real reverse, real registered_asymmetry);
+    case (link)
+      0: begin
+        g_link[0].u_server.forward_ns = forward;
+        g_link[0].u_server.reverse_ns = reverse;
+      end
+      default: begin
+        g_link[1].u_server.forward_ns = forward;
+        g_link[1].u_server.reverse_ns = reverse;
+      end
+    endcase
+    link_cfg[link].asymmetry = units_of(registered_asymmetry);
+  endtask
+
+  task automatic set_line(int link, bit up);
+    if (link == 0) g_link[0].u_server.line_up = up;
+    else g_link[1].u_server.line_up = up;
+  endtask
+
+  task automatic set_errors(real rate);
+    g_link[0].u_server.error_rate = rate;
+    g_link[1].u_server.error_rate = rate;
+  endtask
+
+  // waits for lock and returns the exchanges it took, or -1
+  task automatic wait_lock(int limit, output int taken);
+    longint start;
+    start = exchange_count;
+    taken = -1;
+    while (exchange_count - start < limit) begin
+      @(posedge clk);
+      if (status.locked) begin
+        taken = int'(exchange_count - start);
+        break;
+      end
+    end
+  endtask
+
+  // phase error statistics over a number of exchanges
+  task automatic measure(int count, output real rms, output real mean, output real peak,
+                         output real max_change);
+    real sum;
+    real sum_squares;
+    real previous;
+    sum         = 0.0;
+    sum_squares = 0.0;
+    peak        = 0.0;
+    max_change  = 0.0;
+    @(posedge clk);
+    while ((cycle % EXCHANGE_CYCLES) != 1) @(posedge clk);
+    previous = phase_error;
+    for (int i = 0; i < count; i++) begin
+      wait_exchanges(1);
+      sum += phase_error;
+      sum_squares += phase_error * phase_error;
+      if ((phase_error < 0 ? -phase_error : phase_error) > peak) begin
+        peak = phase_error < 0 ? -phase_error : phase_error;
+      end
+      if ((phase_error - previous < 0 ? previous - phase_error : phase_error - previous) >
+          max_change) begin
+        max_change = phase_error - previous < 0 ? previous - phase_error : phase_error - previous;
+      end
+      previous = phase_error;
+    end
+    mean = sum / count;
+    rms  = $sqrt(sum_squares / count);
+  endtask
+
+  // ===========================================================================
+  // Scenarios
+  // ===========================================================================
+
+  task automatic configure();
+    real noise;
+    servo_cfg                = '0;
+    servo_cfg.servo_enable   = 1'b1;
+    servo_cfg.preferred_link = '0;
+    servo_cfg.step_threshold = units_of(500.0);
+    servo_cfg.lock_threshold = units_of(1.0);
+    servo_cfg.slew_limit     = 32'd2097152;
+    servo_cfg.kp_acquire     = 4'd3;
+    servo_cfg.ki_acquire     = 4'd8;
+    servo_cfg.kp_track       = 4'd6;
+    servo_cfg.ki_track       = 4'd13;
+    servo_cfg.freq_exchanges = 8'd64;
+    servo_cfg.lock_exchanges = 8'd64;
+    servo_cfg.delay_margin   = units_of(6.0);
+    if ($test$plusargs("reset_gains")) begin
+      servo_cfg.step_threshold = 32'h000A_0000;
+      servo_cfg.lock_threshold = 32'h0000_0540;
+      servo_cfg.slew_limit     = 32'h0002_0000;
+      servo_cfg.kp_acquire     = 4'd2;
+      servo_cfg.ki_acquire     = 4'd6;
+      servo_cfg.kp_track       = 4'd4;
+      servo_cfg.ki_track       = 4'd10;
+      servo_cfg.freq_exchanges = 8'd16;
+      servo_cfg.lock_exchanges = 8'd16;
+      servo_cfg.delay_margin   = 32'h0000_2000;
+    end
+    for (int l = 0; l < LINKS; l++) begin
+      link_cfg[l].enable      = 1'b1;
+      link_cfg[l].down_frames = 8'd4;
+    end
+    set_link(0, 51000.0, 49000.0, 2000.0);
+    set_link(1, 30000.0, 30000.0, 0.0);
+    set_errors(0.02);
+    set_frequency(0, 20.0);
+    if ($value$plusargs("noise_ns=%f", noise)) begin
+      g_link[0].u_server.noise_ns = noise;
+      g_link[1].u_server.noise_ns = noise;
+    end
+  endtask
+
+  // the timestamp starts 1 us ahead of the server when reset ends
+  task automatic start(real initial_offset_ns);
+    server_origin = -initial_offset_ns * NS_UNITS - true_time(real'(RESET_CYCLES + 1)) / UNIT_NS;
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic check_lock(output int taken);
+    wait_lock(LOCK_LIMIT, taken);
+    if (taken < 0) begin
+      fail($sformatf("no lock within %0d exchanges", LOCK_LIMIT));
+    end
+  endtask
+
+  task automatic run_acquire();
+    int  taken;
+    real rms;
+    real mean;
+    real peak;
+    real change;
+
+    configure();
+    set_line(0, 1'b1);
+    check_phantom = 1'b1;
+    phantom_ns    = 500.0;
+    start(1000.0);
+    check_lock(taken);
+    $display("servo_lock_exchanges %0d (make test: servo_acquire)", taken);
+    if (taken < 0) return;
+    measure(RMS_EXCHANGES, rms, mean, peak, change);
+    $display("servo_rms_phase_ns %0.3f (make test: servo_acquire)", rms);
+    $display("servo mean %0.3f ns, peak %0.3f ns, unlocks %0d, steps %0d", mean, peak, unlocks,
+             servo_steps);
+    if (rms > RMS_LIMIT_NS) fail($sformatf("RMS phase error %0.3f ns over limit", rms));
+    if (servo_steps != 1) fail($sformatf("%0d servo steps, expected exactly one", servo_steps));
+    if (unlocks != 0) fail($sformatf("lock lost %0d times", unlocks));
+  endtask
+
+  task automatic run_dr4();
+    int  taken;
+    int  steps_before;
+    real rms;
+    real mean;
+    real peak;
+    real change;
+
+    configure();
+    set_line(0, 1'b1);
+    start(1000.0);
+    check_lock(taken);
+    if (taken < 0) return;
+    wait_exchanges(64);
+
+    // software jump of +1 us with about 7 client frames in flight
+    steps_before  = servo_steps;
+    phantom_ns    = 500.0;
+    check_phantom = 1'b1;
+    @(posedge clk);
+    jump_valid  <= 1'b1;
+    jump_amount <= ts_t'(48'(longint'(1000.0 * NS_UNITS)));
+    @(posedge clk);
+    jump_valid <= 1'b0;
+
+    // the step back comes after 16 clean exchanges, and the filter must keep passing after it
+    wait_exchanges(72);
+    if (servo_steps != steps_before + 1) begin
+      fail($sformatf("%0d servo steps after the jump, expected one", servo_steps - steps_before));
+    end
+    if (clean_after_jump[0] < 32) begin
+      fail($sformatf("only %0d clean exchanges since the servo step", clean_after_jump[0]));
+    end
+    wait_lock(LOCK_LIMIT, taken);
+    if (taken < 0) fail("no lock after the software jump");
+    wait_exchanges(SETTLE_EXCHANGES);
+    measure(256, rms, mean, peak, change);
+    $display("servo_dr4 relock %0d exchanges, rms %0.3f ns, mean %0.3f ns, steps %0d", taken, rms,
+             mean, servo_steps - steps_before);
+    if (servo_steps != steps_before + 1) fail("second servo step");
+    if (rms > RMS_LIMIT_NS) fail($sformatf("RMS phase error %0.3f ns after the jump", rms));
+  endtask
+
+  task automatic run_failover();
+    int  taken;
+    int  steps_before;
+    real rms;
+    real mean;
+    real peak;
+    real change;
+    int  unlocks_before;
+
+    configure();
+    set_link(1, 30000.0, 30000.0, 40.0);
+    set_line(0, 1'b1);
+    set_line(1, 1'b1);
+    start(1000.0);
+    check_lock(taken);
+    if (taken < 0) return;
+    wait_exchanges(128);
+    measure(64, rms, mean, peak, change);
+    $display("servo_failover before: rms %0.3f ns, mean %0.3f ns, largest change %0.3f ns", rms,
+             mean, change);
+
+    steps_before     = servo_steps;
+    unlocks_before   = unlocks;
+    watch_correction = 1'b1;
+    set_line(0, 1'b0);
+    measure(384, rms, mean, peak, change);
+    $display("servo_failover after: rms %0.3f ns, mean %0.3f ns, peak %0.3f ns, change %0.3f ns",
+             rms, mean, peak, change);
+    if (failovers != 1) fail($sformatf("%0d failovers, expected one", failovers));
+    if (status.active_link != 1'b1) fail("active link did not change");
+    if (servo_steps != steps_before) fail("servo stepped at failover");
+    if (status.holdover) fail("holdover with the other link up");
+    if (unlocks != unlocks_before) fail("lock lost at failover");
+    $display("servo_failover largest correction change %0d", correction_change);
+    if (change > PHASE_STEP_NS) fail($sformatf("phase moved %0.3f ns in one exchange", change));
+    if (correction_change > CORRECTION_STEP) begin
+      fail($sformatf("correction changed by %0d in one update", correction_change));
+    end
+  endtask
+
+  task automatic run_holdover();
+    int          taken;
+    int          steps_before;
+    logic [31:0] held;
+    real         rms;
+    real         mean;
+    real         peak;
+    real         change;
+
+    configure();
+    set_line(0, 1'b1);
+    start(1000.0);
+    check_lock(taken);
+    if (taken < 0) return;
+    wait_exchanges(64);
+
+    // link 0 fails with link 1 down, and the oscillator drifts by 2 ppm in holdover
+    steps_before = servo_steps;
+    set_line(0, 1'b0);
+    wait_exchanges(16);
+    if (!status.holdover) fail("no holdover after the link went down");
+    held = nco.correction;
+    set_frequency(cycle, 22.0);
+    wait_exchanges(150);
+    if (nco.correction != held) fail("correction moved in holdover");
+    $display("servo_holdover drift %0.3f ns before failover", phase_error);
+
+    set_line(1, 1'b1);
+    wait_exchanges(16);
+    if (failovers != 1) fail($sformatf("%0d failovers, expected one", failovers));
+    if (status.active_link != 1'b1) fail("active link did not change");
+    wait_lock(LOCK_LIMIT, taken);
+    if (taken < 0) fail("no lock after failover");
+    wait_exchanges(SETTLE_EXCHANGES);
+    measure(256, rms, mean, peak, change);
+    $display("servo_holdover relock %0d exchanges, rms %0.3f ns, mean %0.3f ns", taken, rms, mean);
+    if (servo_steps != steps_before) fail("servo stepped after holdover");
+    if ((mean < 0 ? -mean : mean) > 0.5) fail($sformatf("residual bias %0.3f ns", mean));
+    if (rms > RMS_LIMIT_NS) fail($sformatf("RMS phase error %0.3f ns after holdover", rms));
+  endtask
+
+  task automatic run_resume();
+    int  taken;
+    int  unlocks_before;
+    real rms;
+    real mean;
+    real peak;
+    real change;
+
+    // link 1 is preferred but down, and the frequency estimate is off
+    configure();
+    servo_cfg.preferred_link = 1'b1;
+    servo_cfg.freq_exchanges = 8'd1;
+    set_line(0, 1'b1);
+    start(1000.0);
+    check_lock(taken);
+    if (taken < 0) return;
+    if (status.active_link != 1'b0) fail("servo did not take link 0");
+    wait_exchanges(32);
+
+    // holdover, then the same link returns
+    set_line(0, 1'b0);
+    wait_exchanges(16);
+    if (!status.holdover) fail("no holdover after the link went down");
+    wait_exchanges(48);
+    set_line(0, 1'b1);
+    wait_lock(LOCK_LIMIT, taken);
+    if (taken < 0) fail("no lock after the link returned");
+    if (status.holdover) fail("still in holdover");
+    if (status.active_link != 1'b0) fail("active link changed");
+
+    // disabled, the timestamp free-runs at the nominal rate
+    servo_cfg.servo_enable = 1'b0;
+    wait_exchanges(1);
+    if (nco.correction != '0 || status.state != SERVO_FREE) fail("servo not idle when disabled");
+    wait_exchanges(8);
+    servo_cfg.servo_enable = 1'b1;
+    wait_lock(LOCK_LIMIT, taken);
+    if (taken < 0) fail("no lock after enable");
+    wait_exchanges(SETTLE_EXCHANGES);
+    measure(256, rms, mean, peak, change);
+    $display("servo_resume relock %0d exchanges, rms %0.3f ns, mean %0.3f ns, steps %0d", taken,
+             rms, mean, servo_steps);
+    if (failovers != 0) fail($sformatf("%0d failovers, expected none", failovers));
+    if (servo_steps != 1) fail($sformatf("%0d servo steps, expected one", servo_steps));
+    if (rms > RMS_LIMIT_NS) fail($sformatf("RMS phase error %0.3f ns after enable", rms));
+
+    // a 10 ppm frequency step pulls the track loop out of lock, and acquisition takes over
+    set_frequency(cycle, 30.0);
+    unlocks_before = unlocks;
+    wait_exchanges(64);
+    if (unlocks == unlocks_before) fail("lock held through a 10 ppm step");
+    wait_lock(LOCK_LIMIT, taken);
+    if (taken < 0) fail("no lock after the frequency step");
+    $display("servo_resume relock after a frequency step %0d exchanges", taken);
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    string  scenario;
+    longint limit;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "acquire";
+    test_name = {"servo_", scenario};
+    void'($value$plusargs("test=%s", test_name));
+    case (scenario)
+      "acquire":  run_acquire();
+      "dr4":      run_dr4();
+      "failover": run_failover();
+      "holdover": run_holdover();
+      "resume":   run_resume();
+      default:    fail($sformatf("unknown scenario %s", scenario));
+    endcase
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s %0d errors", test_name, errors);
+    $finish;
+  end
+
+  // cycle watchdog
+  initial begin
+    longint limit;
+    if (!$value$plusargs("timeout_cycles=%d", limit)) limit = 64'd12_000_000;
+    while (cycle < limit) @(posedge clk);
+    $display("FAIL %s watchdog at cycle %0d", test_name, cycle);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,91 @@
+// =============================================================================
+// ftr_servo_chk.sv
+// Servo state and correction assertions
+// =============================================================================
+
+module ftr_servo_chk
+  import ftr_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          enable,
+    input logic         [          31:0] slew_limit,
+    input servo_state_e                  state,
+    input logic                          locked,
+    input logic                          holdover,
+    input logic                          jumped,
+    input logic                          jump,
+    input logic                          accepted,
+    input logic signed  [NCO_CORR_W-1:0] correction
+);
+
+  localparam int CLEAN_HOLD = 16;
+
+  logic        [           4:0] clean_q;
+  logic signed [  NCO_CORR_W:0] change;
+
+  logic signed [NCO_CORR_W-1:0] previous_q;
+
+  always_ff @(posedge clk) begin
+    previous_q <= correction;
+  end
+
+  assign change = {correction[NCO_CORR_W-1], correction} - {previous_q[NCO_CORR_W-1], previous_q};
+
+  // exchanges taken by the loop since the last jump
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clean_q <= 5'(CLEAN_HOLD);
+    end else if (jump) begin
+      clean_q <= '0;
+    end else if (accepted && clean_q != 5'(CLEAN_HOLD)) begin
+      clean_q <= clean_q + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) state inside {SERVO_FREE, SERVO_STEP,
+      SERVO_FREQ, SERVO_PHASE, SERVO_LOCKED, SERVO_HOLDOVER});
+
+  a_locked_state :
+  assert property (@(posedge clk) disable iff (!rst_n) locked == (state == SERVO_LOCKED));
+
+  a_holdover_state :
+  assert property (@(posedge clk) disable iff (!rst_n) holdover == (state == SERVO_HOLDOVER));
+
+  a_disabled_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !enable |=> correction == '0);
+
+  a_slew_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) enable && $past(
+      enable
+  ) && $past(
+      rst_n
+  ) |-> (change <= $signed(
+      {1'b0, slew_limit}
+  )) && (change >= -$signed(
+      {1'b0, slew_limit}
+  )));
+
+  a_step_hold_off :
+  assert property (@(posedge clk) disable iff (!rst_n) jumped |-> clean_q == 5'(CLEAN_HOLD));
+
+endmodule
+
+bind ftr_servo ftr_servo_chk u_servo_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .enable    (cfg.servo.servo_enable),
+    .slew_limit(cfg.servo.slew_limit),
+    .state     (status.state),
+    .locked    (status.locked),
+    .holdover  (status.holdover),
+    .jumped    (status.jumped),
+    .jump      (ts.jump),
+    .accepted  (consume[active_q]),
+    .correction(nco.correction)
+);
