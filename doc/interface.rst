@@ -275,6 +275,9 @@ sequence number that increases by one per frame and wraps at 2^16.
 A received frame with a CRC error, an unknown type, or a delimiter that breaks into it is dropped and
 counted (LINK_CRC_ERRORS, LINK_FRAMING_ERRORS). A link is up after 2 consecutive good server frames and
 down after DOWN_FRAMES frame periods (16 us each) without a good server frame, counted in LINK_MISSING.
+The first missing period is counted 768 cycles after the expected frame, because the server's frame
+spacing varies by up to one bit. A good client-type frame is counted as a good frame but neither raises
+an exchange nor brings the link up.
 
 Exchanges
 ---------
@@ -303,18 +306,25 @@ The servo updates once per passed exchange of the active link. Its behaviour at 
 - With SERVO_ENABLE clear the correction is zero and the timestamp free-runs.
 - If |offset| exceeds STEP_THRESHOLD, the servo jumps the timestamp by -offset. It makes no further step
   until 16 clean exchanges have passed, and the minimum filters restart after each jump.
-- It then estimates the frequency error over FREQ_EXCHANGES exchanges, closes a PI loop with the acquire
-  gains, and changes to the track gains when |offset| has stayed below LOCK_THRESHOLD for
-  LOCK_EXCHANGES exchanges. ts_locked rises then and falls if |offset| later exceeds 4 x LOCK_THRESHOLD.
+- It then estimates the frequency error over the largest power of two of exchanges not above
+  FREQ_EXCHANGES (none below 2), and closes a PI loop with the acquire gains. Lock is judged on the
+  filtered offset (an average of weight 1/16, less any failover bias). When it has stayed below
+  LOCK_THRESHOLD for LOCK_EXCHANGES exchanges, ts_locked rises and the gains step towards the track
+  gains by one shift every 32 updates. ts_locked falls if the filtered offset later exceeds
+  4 x LOCK_THRESHOLD.
+- Within the 16 exchanges after a jump, an exchange beyond STEP_THRESHOLD is skipped rather than fed to
+  the loop.
 - The change of the correction per update is limited to SLEW_LIMIT.
 - When the active link goes down the servo holds the last averaged frequency (ts_holdover high). If the
   other link is up it fails over to it (ts_active_link changes).
 - A failover between two current links latches the difference of their filtered offsets as a bias,
-  which is then slewed to zero within the slew limit, so neither phase nor frequency steps. After
-  holdover no bias is latched and the measured offset is removed through the loop.
+  which then ramps to zero by 3 x SLEW_LIMIT / 2^18 per update, so neither phase nor frequency steps.
+  A link's offset is current when it is from the last 16 exchange periods. After holdover no bias is
+  latched and the measured offset is removed through the loop.
 
 The targets are lock within 512 exchanges from a 20 ppm frequency error and a 1 us offset, then an RMS
-phase error of at most 0.5 ns over 1,024 exchanges, with 2 ns RMS timestamp noise and 50 us of cable.
+phase error of at most 0.5 ns over 1,024 exchanges, with 2 ns RMS noise on the server's timestamps and
+50 us of cable.
 
 Samples
 =======
@@ -600,8 +610,8 @@ Resets of one domain
 ====================
 
 A clk reset clears every clk-domain state and every queued grant without reports. During it
-s_sample_tready and s_grant_tready are low, every output valid is low, the timing link transmitter sends
-idle fill, and an APB transfer completes with PSLVERR. After it the timestamp restarts at zero, every
+s_sample_tready and s_grant_tready are low, every output valid is low, link_tx_bit is held at 0, and an
+APB transfer completes with PSLVERR. After it the timestamp restarts at zero, every
 anchor is invalid, and the registers hold their reset values.
 
 A pclk reset alone aborts the APB transfer in progress. The clk side finishes or drops it without a
@@ -627,7 +637,8 @@ Where requests can meet on one resource the outcome is fixed as follows.
    * - Sync beat in the cycle of a jump
      - The anchor is computed in the new time scale and is correct
    * - Software jump and servo step in one cycle
-     - The software jump is applied, the servo step is dropped and retried on the next exchange
+     - The software jump is applied and the servo step is dropped. The servo judges the offset again
+       after the 16-exchange hold-off that follows every jump
    * - Profile, coefficient or preamble write while a grant using it is queued or in flight
      - Grants past the head of the window queue keep their snapshot. The coefficient set of a channel
        changes only at a rate boundary
