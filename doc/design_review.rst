@@ -34,7 +34,9 @@ reconfiguration, and low where it needs a rare edge case.
      - high
      - The profile in effect changes only at a rate boundary in the guard. B's anchor is derived from the
        boundary and checked by the sync beat. Profile fields are snapshotted per grant
-     - Rate change at minimum guard: not yet written
+     - grant_rate (boundary placement, both directions), tbase_rate and front_rate (anchor from the
+       boundary, four channels across the wrap), mf_switch (coefficients switch at the boundary index).
+       The top-level rate change at minimum guard is not yet written
    * - DR-3
      - An on-time burst with a nonzero channelizer latency reads an offset equal to that latency, because
        the latency was removed on both sides
@@ -47,27 +49,29 @@ reconfiguration, and low where it needs a rare edge case.
      - high
      - Jump epoch per t3 entry, straddling exchanges dropped, filters restarted, no step for 16 clean
        exchanges, J applied inside the anchor write path
-     - Servo testbench acquisition, timebase jump test: not yet written
+     - servo_dr4 (jump with 7 frames in flight), servo_acquire, tbase_jump (jump in the cycle of a
+       sync beat)
    * - DR-5
      - Random context RAMs after power-up or a clk reset keep a random correlator energy and random
        statistics forever
      - medium
      - Valid bits in reset flops for every RAM context, zero on an invalid read, fill counts before
        running sums, statistics sweep after reset
-     - Top-level tests from random initial state: not yet written
+     - Unit tests start their unit from random state (pdet_reset, mf_reset, ingest_reset and the rest).
+       Top-level tests from random state are not yet written
    * - DR-6
      - A grant accepted in the first cycle after a clk reset is converted with the reset anchor, lies
        minutes ahead, fills its queue and blocks every channel
      - high
      - Anchor valid bit, immediate in-order report for an unanchored, early or late window, conversion
        again on every anchor change
-     - clk reset in mid-traffic with a grant in the first cycle after reset: not yet written
+     - grant_reset and grant_skip at unit level. The top-level reset test is not yet written
    * - DR-7
      - Grant A with coefficient set 0 and B with set 1. The filter followed the window pointer and filtered
        A's last symbols with B's coefficients. A profile rewrite during a burst gave neither outcome
      - medium
      - Profile snapshot at the window pointer, coefficient set switched at the rate boundary
-     - Back-to-back grants with different coefficient sets: not yet written
+     - grant_profile (snapshot kept across a rewrite), mf_switch. The top-level test is not yet written
    * - DR-8
      - An APB write in flight meets a 4-cycle clk reset, is executed twice, and the next transfer completes
        on a stale acknowledge
@@ -87,3 +91,45 @@ reconfiguration, and low where it needs a rare edge case.
      - low
      - Half-open window of [x - 1,024, x + 1,024) samples, saturation with the out-of-window flag
      - Initial ranging at k = 6 with bursts at both window edges: not yet written
+   * - R2-1
+     - One channel's samples stop with 16 grants queued. No rule reports its grants, the 17th grant holds
+       s_grant_tready low and blocks every channel until a clk reset
+     - high
+     - A deadline per grant. A window still open at the deadline is closed, missing symbols are emitted as
+       zero, and the report has truncated and deadline set
+     - grant_deadline, pdet_deadline. The demodulator's truncation at the deadline is not yet covered
+   * - R2-2
+     - An initial-ranging grant A is followed by B at another rate. The boundary at the middle of the gap
+       after A's granted symbols lies inside A's search window, so a late modem is missed, and B's
+       profile is read only after A's window closes
+     - high
+     - The boundary is placed between A's latest possible burst end and B's earliest window start, and
+       B's rate and coefficient set are taken when B is accepted
+     - grant_rate
+   * - R2-3
+     - Noise-free pulse at roll-off 0.25 with the peak on a sample. The cubic Lagrange derivative is -0.082
+       per sample where it should be 0, a ranging bias of up to 0.048 symbol
+     - high
+     - The derivative is computed at sample instants by a longer antisymmetric filter and interpolated to
+       mu
+     - make model-budget prints the bias over mu. The RTL check is not yet written
+   * - R2-4
+     - Failover out of holdover latches the drift accumulated in holdover as a permanent bias, so the servo
+       locks 10 ns from the server
+     - high
+     - A bias is latched only when both links' offsets are current, and ramps to zero. After holdover the
+       offset is removed through the loop
+     - servo_holdover, servo_failover
+   * - R2-5
+     - Two bursts 20 symbols apart in one initial-ranging slot. The second peak is kept only more than one
+       preamble away, so no collision is flagged, and in a window of plus or minus 4 symbols never
+     - medium
+     - The second peak is the strongest position at least 4 samples from the main peak, judged against a
+       relative threshold
+     - pdet_collision
+   * - R2-6
+     - A grant reaches the window stage 100 samples after its expected start. Its window start is still in
+       the ring, but the correlator only sees arriving samples, so no position is searched
+     - medium
+     - A grant is late when its first position can no longer be completed by the correlator
+     - grant_skip
