@@ -6,9 +6,68 @@
 interface ftr_derot_if;
   import ftr_pkg::*;
 
-  logic                 valid;
-  logic [CHANNEL_W-1:0] channel;
+  // ===========================================================================
+  // Symbols in Q2.13 on the unit constellation
+  // ===========================================================================
 
-  modport carrier(output valid, output channel);
-  modport ted(input valid, input channel);
+  logic                        valid;
+  logic        [CHANNEL_W-1:0] channel;
+  logic                        first;
+  logic                        last;
+  logic                        preamble;
+  logic                        pre_last;
+  logic                        zero;
+  qpsk_t                       pre_symbol;
+  logic        [  FLAGS_W-1:0] flags;
+  iq_t                         on_time;
+  iq_t                         mid;
+  iq_t                         derivative;
+
+  // on-time interpolant before derotation, and the carrier frequency
+  iq_t                         raw;
+  logic signed [    CFO_W-1:0] cfo;
+
+  // ===========================================================================
+  // Job start, passed on by the carrier
+  // ===========================================================================
+
+  logic                        start_valid;
+  job_t                        start_job;
+
+  modport carrier(
+      output valid,
+      output channel,
+      output first,
+      output last,
+      output preamble,
+      output pre_last,
+      output zero,
+      output pre_symbol,
+      output flags,
+      output on_time,
+      output mid,
+      output derivative,
+      output raw,
+      output cfo,
+      output start_valid,
+      output start_job
+  );
+  modport ted(
+      input valid,
+      input channel,
+      input first,
+      input last,
+      input preamble,
+      input pre_last,
+      input zero,
+      input pre_symbol,
+      input flags,
+      input on_time,
+      input mid,
+      input derivative,
+      input raw,
+      input cfo,
+      input start_valid,
+      input start_job
+  );
 endinterface

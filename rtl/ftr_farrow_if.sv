@@ -6,9 +6,74 @@
 interface ftr_farrow_if;
   import ftr_pkg::*;
 
-  logic                 valid;
-  logic [CHANNEL_W-1:0] channel;
+  // ===========================================================================
+  // Symbol interpolants
+  // ===========================================================================
 
-  modport interp(output valid, output channel);
-  modport carrier(input valid, input channel);
+  // Interpolants are 0.75 of the sample scale; the carrier gain absorbs the factor.
+  logic                  valid;
+  logic  [CHANNEL_W-1:0] channel;
+  logic                  first;
+  logic                  last;
+  logic                  preamble;
+  logic                  pre_last;
+  logic                  zero;
+  qpsk_t                 pre_symbol;
+  logic  [  FLAGS_W-1:0] flags;
+  iq_t                   on_time;
+  iq_t                   mid;
+  iq_t                   derivative;
+
+  // ===========================================================================
+  // Job start
+  // ===========================================================================
+
+  logic                  start_valid;
+  logic                  start_ready;
+  job_t                  start_job;
+
+  // carrier context loaded, first symbol may issue
+  logic                  started_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  logic  [CHANNEL_W-1:0] started_channel;
+  // verilator lint_on UNUSEDSIGNAL
+
+  modport interp(
+      output valid,
+      output channel,
+      output first,
+      output last,
+      output preamble,
+      output pre_last,
+      output zero,
+      output pre_symbol,
+      output flags,
+      output on_time,
+      output mid,
+      output derivative,
+      output start_valid,
+      input start_ready,
+      output start_job,
+      input started_valid,
+      input started_channel
+  );
+  modport carrier(
+      input valid,
+      input channel,
+      input first,
+      input last,
+      input preamble,
+      input pre_last,
+      input zero,
+      input pre_symbol,
+      input flags,
+      input on_time,
+      input mid,
+      input derivative,
+      input start_valid,
+      output start_ready,
+      input start_job,
+      output started_valid,
+      output started_channel
+  );
 endinterface

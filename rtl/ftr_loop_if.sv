@@ -6,9 +6,26 @@
 interface ftr_loop_if;
   import ftr_pkg::*;
 
-  logic                 valid;
-  logic [CHANNEL_W-1:0] channel;
+  // Step to the next symbol in samples, unsigned Q8.24, within [1, 3).
+  localparam int STEP_W = 32;
 
-  modport ted(output valid, output channel);
-  modport interp(input valid, input channel);
+  logic                 valid;
+  // The lane bit of the channel is implied by the lane.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [CHANNEL_W-1:0] channel;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [   STEP_W-1:0] step;
+
+  // one output FIFO entry freed
+  logic                 symbol_credit;
+  logic                 summary_credit;
+
+  modport ted(
+      output valid,
+      output channel,
+      output step,
+      output symbol_credit,
+      output summary_credit
+  );
+  modport interp(input valid, input channel, input step, input symbol_credit, input summary_credit);
 endinterface

@@ -26,8 +26,13 @@ ftr_grant_decide.sv
 ftr_grant_lane.sv
 ftr_grant_window.sv
 ftr_grant.sv
+ftr_cordic.sv
+ftr_interp_farrow.sv
 ftr_interp.sv
+ftr_carrier_start.sv
 ftr_carrier.sv
+ftr_ted_error.sv
+ftr_ted_summary.sv
 ftr_ted.sv
 ftr_sym_merge.sv
 ftr_rpt.sv

@@ -1,0 +1,131 @@
+// =============================================================================
+// ftr_interp_chk.sv
+// Assertions on the scheduler, prefetch and loop write-back
+// =============================================================================
+
+module ftr_interp_chk
+  import ftr_pkg::*;
+#(
+    parameter int LANE          = 0,
+    parameter int LANE_CHANNELS = 16,
+    parameter int LC_W          = 4
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic [LANE_CHANNELS-1:0]               active,
+    input logic [LANE_CHANNELS-1:0]               in_flight,
+    input logic                                   issue_take,
+    input logic [         LC_W-1:0]               issue_lc,
+    input logic                                   loop_valid,
+    input logic [    CHANNEL_W-1:0]               loop_channel,
+    input logic [              7:0]               loop_advance,
+    input logic                                   ring_req_valid,
+    input logic                                   ring_req_ready,
+    input logic [    CHANNEL_W-1:0]               ring_req_channel,
+    input logic [        IDX_W-1:0]               ring_req_index,
+    input logic                                   ring_resp_valid,
+    input logic                                   fetch_fifo_valid,
+    input logic                                   back_valid_q,
+    input logic [         LC_W-1:0]               back_lc_q,
+    input logic [LANE_CHANNELS-1:0][LENGTH_W-1:0] count,
+    input logic [LANE_CHANNELS-1:0][LENGTH_W-1:0] length,
+    input logic [              5:0]               symbol_credits,
+    input logic [              5:0]               summary_credits
+);
+
+  // The round trip adds three cycles to issue-to-write-back (two context
+  // stages and the ready register), so 21 here bounds it at 24.
+  localparam int ISSUE_TO_WRITE_BACK_MAX = 21;
+
+  // ===========================================================================
+  // One symbol in flight per channel
+  // ===========================================================================
+
+  a_issue_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_take |-> active[issue_lc] && !in_flight[issue_lc]);
+
+  a_write_back_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loop_valid |-> (loop_channel[0] == LANE[0]) && in_flight[loop_channel[LC_W:1]]);
+
+  // ===========================================================================
+  // Step within one sample of nominal, so mu stays in [0, 1) with one pair
+  // ===========================================================================
+
+  a_step_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loop_valid |-> (loop_advance == 8'd1) || (loop_advance == 8'd2));
+
+  // ===========================================================================
+  // Symbols per burst
+  // ===========================================================================
+
+  a_burst_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      back_valid_q |-> count[back_lc_q] <= length[back_lc_q]);
+
+  for (genvar lc = 0; lc < LANE_CHANNELS; lc++) begin : g_channel
+    a_end_at_length :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+        active[lc]
+    ) |-> count[lc] == length[lc]);
+
+    // loop round trip bound
+    a_round_trip :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        in_flight[lc]
+    ) |-> ##[1:ISSUE_TO_WRITE_BACK_MAX] (loop_valid && loop_channel[LC_W:1] == LC_W'(lc)));
+  end
+
+  // ===========================================================================
+  // Ring port and credits
+  // ===========================================================================
+
+  a_ring_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_req_valid && !ring_req_ready |=> ring_req_valid && $stable(
+      ring_req_channel
+  ) && $stable(
+      ring_req_index
+  ));
+
+  a_ring_even :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_req_valid |-> !ring_req_index[0]);
+
+  a_ring_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_resp_valid |-> fetch_fifo_valid);
+
+  a_credits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (symbol_credits <= 6'd32) && (summary_credits <= 6'd4));
+
+endmodule
+
+bind ftr_interp ftr_interp_chk #(
+    .LANE         (LANE),
+    .LANE_CHANNELS(LANE_CHANNELS),
+    .LC_W         (LC_W)
+) u_interp_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .active          (active),
+    .in_flight       (in_flight),
+    .issue_take      (issue_take),
+    .issue_lc        (issue_pick[LC_W-1:0]),
+    .loop_valid      (loop.valid),
+    .loop_channel    (loop.channel),
+    .loop_advance    (loop.step[31:24]),
+    .ring_req_valid  (ring.req_valid),
+    .ring_req_ready  (ring.req_ready),
+    .ring_req_channel(ring.req_channel),
+    .ring_req_index  (ring.req_index),
+    .ring_resp_valid (ring.resp_valid),
+    .fetch_fifo_valid(fetch_fifo_valid),
+    .back_valid_q    (back_valid_q),
+    .back_lc_q       (back_lc_q),
+    .count           (count),
+    .length          (length),
+    .symbol_credits  (symbol_credits),
+    .summary_credits (summary_credits)
+);

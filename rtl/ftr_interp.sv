@@ -1,0 +1,606 @@
+// =============================================================================
+// ftr_interp.sv
+// Demodulator scheduler, ring prefetch and Farrow front end
+// =============================================================================
+
+module ftr_interp
+  import ftr_pkg::*;
+#(
+    parameter int LANE     = 0,
+    parameter int CHANNELS = 32
+) (
+    input logic                clk,
+    input logic                rst_n,
+          ftr_cfg_if.unit      cfg,
+          ftr_ts_if.sink       ts,
+          ftr_level_if.reader  level,
+          ftr_job_if.lane      job,
+          ftr_ring_if.reader   ring,
+          ftr_farrow_if.interp farrow,
+          ftr_loop_if.interp   loop
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  localparam int LANE_CHANNELS = CHANNELS / LANES;
+  localparam int LC_W = $clog2(LANE_CHANNELS);
+  localparam int WORD_W = IDX_W - 1;
+  localparam int POS_FRAC_W = 24;
+  localparam int MU_W = 14;
+  localparam int STEP_W = 32;
+  localparam int SLOTS = 8;
+  localparam int SLOT_W = 3;
+  localparam int FETCH_FIFO_DEPTH = RING_READ_LATENCY + 4;
+
+  // Farrow span is x[n-4] .. x[n+5]. The next base is at most n+3, so the
+  // prefetch runs up to sample n+8 while the current symbol is in the loop.
+  localparam int SPAN_BEFORE = 4;
+  localparam int SPAN_AFTER = 5;
+  localparam int SPAN = SPAN_BEFORE + SPAN_AFTER + 1;
+
+  // Only preamble symbols that enter the ranging sums need the derivative.
+  // The others wait for the cubic nodes alone, up to sample n+2, which keeps
+  // the last symbol of a burst from waiting for three more samples.
+  localparam int VALUE_AFTER = 2;
+  localparam int FETCH_AHEAD = 8;
+
+  localparam int SYMBOL_CREDITS = 32;
+  localparam int SUMMARY_CREDITS = 4;
+  localparam int CREDIT_W = 6;
+
+  typedef struct packed {
+    logic [CHANNEL_W-1:0] channel;
+    logic                 first;
+    logic                 last;
+    logic                 preamble;
+    logic                 pre_last;
+    logic                 zero;
+    qpsk_t                pre_symbol;
+    logic [FLAGS_W-1:0]   flags;
+  } token_t;
+
+  localparam int TOKEN_W = $bits(token_t);
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [WORD_W-1:0] word_of(input logic [IDX_W-1:0] sample);
+    return sample[IDX_W-1:1];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic [CHANNEL_W-1:0] global_channel(input logic [LC_W-1:0] lc);
+    return CHANNEL_W'({lc, LANE[0]});
+  endfunction
+
+  // Round robin: first request after the previous grant
+  function automatic logic [LC_W:0] rr_pick(input logic [LANE_CHANNELS-1:0] request,
+                                            input logic [LC_W-1:0] previous);
+    logic [LC_W-1:0] index;
+    for (int k = 1; k <= LANE_CHANNELS; k++) begin
+      index = previous + LC_W'(k);
+      if (request[index]) begin
+        return {1'b1, index};
+      end
+    end
+    return '0;
+  endfunction
+
+  // ===========================================================================
+  // Channel context
+  // ===========================================================================
+
+  logic [LANE_CHANNELS-1:0]                                         active;
+  logic [LANE_CHANNELS-1:0]                                         started;
+  logic [LANE_CHANNELS-1:0]                                         in_flight;
+  logic [LANE_CHANNELS-1:0]                                         zero_mode;
+  logic [LANE_CHANNELS-1:0]                                         generation;
+  logic [LANE_CHANNELS-1:0]                                         truncated;
+  logic [LANE_CHANNELS-1:0]                                         deadline_hit;
+  logic [LANE_CHANNELS-1:0][       IDX_W-1:0]                       base;
+  logic [LANE_CHANNELS-1:0][  POS_FRAC_W-1:0]                       mu;
+  logic [LANE_CHANNELS-1:0][    LENGTH_W-1:0]                       count;
+  logic [LANE_CHANNELS-1:0][    LENGTH_W-1:0]                       length;
+  logic [LANE_CHANNELS-1:0][   PRE_LEN_W-1:0]                       pre_length;
+  logic [LANE_CHANNELS-1:0][PRE_OFFSET_W-1:0]                       pre_offset;
+  logic [LANE_CHANNELS-1:0][      TICK_W-1:0]                       deadline;
+  logic [LANE_CHANNELS-1:0][      WORD_W-1:0]                       req_word;
+  logic [LANE_CHANNELS-1:0][      WORD_W-1:0]                       rcv_word;
+  logic [LANE_CHANNELS-1:0][       SLOTS-1:0][1:0][$bits(iq_t)-1:0] buffer;
+  logic [LANE_CHANNELS-1:0][       SLOTS-1:0]                       bad;
+
+  // ===========================================================================
+  // Job accept
+  // ===========================================================================
+
+  logic                                                             job_take;
+  logic                                                             job_skip;
+  logic [         LC_W-1:0]                                         job_lc;
+  logic [        IDX_W-1:0]                                         job_base;
+  logic [   POS_FRAC_W-1:0]                                         job_mu;
+  logic [        IDX_W-1:0]                                         job_first_sample;
+  logic                                                             start_pending;
+  job_t                                                             start_job_q;
+  logic [     CREDIT_W-1:0]                                         symbol_credits;
+  logic [     CREDIT_W-1:0]                                         summary_credits;
+
+  assign job_lc = job.desc.channel[LC_W:1];
+  assign job_skip = job.desc.skip || (job.desc.length == '0);
+  assign job.ready = rst_n && !start_pending && !active[job_lc]
+      && (!job_skip || (summary_credits > CREDIT_W'(1)));
+  assign job_take = job.valid && job.ready;
+
+  // Start from the refined peak, or from the expected index plus the MF delay
+  // when nothing was found. The fraction of a negative refine is its low bits.
+  always_comb begin
+    if (job.desc.det.found) begin
+      job_base = job.desc.det.peak_index + {IDX_W{job.desc.det.refine[REFINE_W-1]}};
+      job_first_sample = job.desc.det.peak_index
+          - (job.desc.det.refine[REFINE_W-1] ? IDX_W'(SPAN_BEFORE + 1) : IDX_W'(SPAN_BEFORE));
+      job_mu = {job.desc.det.refine[IDX_FRAC_W-1:0], {(POS_FRAC_W - IDX_FRAC_W) {1'b0}}};
+    end else begin
+      job_base = job.desc.expected[IDX_FIX_W-1:IDX_FRAC_W] + IDX_W'(MF_DELAY);
+      job_first_sample = job.desc.expected[IDX_FIX_W-1:IDX_FRAC_W] + IDX_W'(MF_DELAY - SPAN_BEFORE);
+      job_mu = {job.desc.expected[IDX_FRAC_W-1:0], {(POS_FRAC_W - IDX_FRAC_W) {1'b0}}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_pending <= 1'b0;
+    end else if (job_take) begin
+      start_pending <= 1'b1;
+    end else if (farrow.start_ready) begin
+      start_pending <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_take) begin
+      start_job_q      <= job.desc;
+      start_job_q.skip <= job_skip;
+    end
+  end
+
+  assign farrow.start_valid = start_pending;
+  assign farrow.start_job   = start_job_q;
+
+  // ===========================================================================
+  // Channel state views
+  // ===========================================================================
+
+  logic [LANE_CHANNELS-1:0] fetch_want_q;
+  logic [LANE_CHANNELS-1:0] issue_ready_q;
+  logic [LANE_CHANNELS-1:0] next_last_q;
+  logic [LANE_CHANNELS-1:0] expire_q;
+
+  for (genvar lc = 0; lc < LANE_CHANNELS; lc++) begin : g_view
+    logic [IDX_W-1:0] write_index;
+    logic [IDX_W-1:0] fetch_room;
+    logic [IDX_W-1:0] written_room;
+    logic [IDX_W-1:0] have_room;
+    logic [IDX_W-1:0] have_values;
+    logic             slope_needed;
+    logic             missing;
+    logic             late;
+
+    assign write_index = level.write_index[2*lc+LANE];
+
+    // next word within reach of the next symbol, and both its samples written
+    assign fetch_room = base[lc] + IDX_W'(FETCH_AHEAD) - {req_word[lc], 1'b0};
+    assign written_room = write_index - {req_word[lc], 1'b0} - IDX_W'(2);
+
+    // every word up to sample base + 5 received
+    assign have_room = {rcv_word[lc], 1'b0} - base[lc] - IDX_W'(SPAN_AFTER + 2)
+        + IDX_W'(!base[lc][0]);
+
+    // every word up to sample base + 2 received
+    assign have_values = {rcv_word[lc], 1'b0} - base[lc] - IDX_W'(VALUE_AFTER + 2)
+        + IDX_W'(!base[lc][0]);
+
+    assign slope_needed = (count[lc] + LENGTH_W'(1)) < LENGTH_W'(pre_length[lc]);
+    assign missing = slope_needed ? have_room[IDX_W-1] : have_values[IDX_W-1];
+
+    assign late = ($signed(ts.now.tick - deadline[lc]) >= 0);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        fetch_want_q[lc]  <= 1'b0;
+        issue_ready_q[lc] <= 1'b0;
+        expire_q[lc]      <= 1'b0;
+        next_last_q[lc]   <= 1'b0;
+      end else begin
+        fetch_want_q[lc] <= active[lc] && !zero_mode[lc] && !fetch_room[IDX_W-1]
+            && !written_room[IDX_W-1];
+        issue_ready_q[lc] <= active[lc] && started[lc] && !in_flight[lc]
+            && (zero_mode[lc] || !missing);
+        expire_q[lc] <= active[lc] && started[lc] && !in_flight[lc] && !zero_mode[lc] && missing
+            && late;
+        next_last_q[lc] <= (count[lc] == length[lc] - LENGTH_W'(1));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Ring prefetch
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [LC_W-1:0]   lc;
+    logic [SLOT_W-1:0] slot;
+    logic              generation;
+  } fetch_tag_t;
+
+  logic                           fetch_valid_q;
+  logic       [         LC_W-1:0] fetch_lc_q;
+  logic       [       WORD_W-1:0] fetch_word_q;
+  logic                           fetch_generation_q;
+  logic                           fetch_current;
+  logic                           fetch_fifo_ready;
+  logic                           fetch_accept;
+  logic                           fetch_accept_q;
+  logic       [         LC_W-1:0] fetch_accept_lc_q;
+  logic       [LANE_CHANNELS-1:0] fetch_mask;
+  logic       [           LC_W:0] fetch_pick;
+  logic                           fetch_advance;
+  logic                           fetch_fifo_valid;
+  fetch_tag_t                     fetch_fifo_tag;
+  logic                           tag_ready;
+
+  assign fetch_accept  = fetch_valid_q && ring.req_ready;
+
+  // A request left over from an ended job still goes out, but counts for nothing.
+  assign fetch_current = active[fetch_lc_q] && (fetch_generation_q == generation[fetch_lc_q]);
+  assign fetch_advance = !fetch_valid_q || fetch_accept;
+
+  always_comb begin
+    fetch_mask = '1;
+    if (fetch_valid_q) begin
+      fetch_mask[fetch_lc_q] = 1'b0;
+    end
+    if (fetch_accept_q) begin
+      fetch_mask[fetch_accept_lc_q] = 1'b0;
+    end
+  end
+
+  assign fetch_pick = rr_pick(fetch_want_q & fetch_mask & active, fetch_lc_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_valid_q      <= 1'b0;
+      fetch_lc_q         <= '0;
+      fetch_word_q       <= '0;
+      fetch_generation_q <= 1'b0;
+      fetch_accept_q     <= 1'b0;
+      fetch_accept_lc_q  <= '0;
+    end else begin
+      fetch_accept_q    <= fetch_accept;
+      fetch_accept_lc_q <= fetch_lc_q;
+      if (fetch_advance) begin
+        fetch_valid_q <= fetch_pick[LC_W] && tag_ready;
+        if (fetch_pick[LC_W]) begin
+          fetch_lc_q <= fetch_pick[LC_W-1:0];
+          fetch_word_q <= req_word[fetch_pick[LC_W-1:0]];
+          fetch_generation_q <= generation[fetch_pick[LC_W-1:0]];
+        end
+      end
+    end
+  end
+
+  assign ring.req_valid   = fetch_valid_q;
+  assign ring.req_channel = global_channel(fetch_lc_q);
+  assign ring.req_index   = {fetch_word_q, 1'b0};
+
+  // Responses come back in request order, so the tags queue beside them.
+  logic [$clog2(FETCH_FIFO_DEPTH+1)-1:0] tag_count;
+
+  assign tag_ready = fetch_fifo_ready && (tag_count < ($clog2(
+      FETCH_FIFO_DEPTH + 1
+  ))'(FETCH_FIFO_DEPTH - 1));
+
+  ftr_fifo #(
+      .WIDTH($bits(fetch_tag_t)),
+      .DEPTH(FETCH_FIFO_DEPTH)
+  ) u_tags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fetch_accept),
+      .in_ready (fetch_fifo_ready),
+      .in_data  ({fetch_lc_q, fetch_word_q[SLOT_W-1:0], fetch_generation_q}),
+      .out_valid(fetch_fifo_valid),
+      .out_ready(ring.resp_valid),
+      .out_data (fetch_fifo_tag),
+      .count    (tag_count)
+  );
+
+  logic response_take;
+
+  assign response_take = ring.resp_valid && fetch_fifo_valid
+      && (fetch_fifo_tag.generation == generation[fetch_fifo_tag.lc]) && active[fetch_fifo_tag.lc];
+
+  // ===========================================================================
+  // Symbol issue
+  // ===========================================================================
+
+  logic                     issue_valid_q;
+  logic [         LC_W-1:0] issue_lc_q;
+  logic [LANE_CHANNELS-1:0] issue_mask;
+  logic [LANE_CHANNELS-1:0] issue_request;
+  logic [           LC_W:0] issue_pick;
+  logic                     issue_take;
+  logic                     issue_last;
+
+  always_comb begin
+    issue_mask = '1;
+    if (issue_valid_q) begin
+      issue_mask[issue_lc_q] = 1'b0;
+    end
+    issue_request = issue_ready_q & issue_mask & ~expire_q;
+    if (summary_credits == '0) begin
+      issue_request = issue_request & ~next_last_q;
+    end
+    if (symbol_credits == '0) begin
+      issue_request = '0;
+    end
+  end
+
+  assign issue_pick = rr_pick(issue_request, issue_lc_q);
+  assign issue_take = issue_pick[LC_W];
+  assign issue_last = next_last_q[issue_pick[LC_W-1:0]];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_valid_q <= 1'b0;
+      issue_lc_q    <= '0;
+    end else begin
+      issue_valid_q <= issue_take;
+      if (issue_take) begin
+        issue_lc_q <= issue_pick[LC_W-1:0];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Credits for the detector's output FIFOs
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      symbol_credits  <= CREDIT_W'(SYMBOL_CREDITS);
+      summary_credits <= CREDIT_W'(SUMMARY_CREDITS);
+    end else begin
+      symbol_credits <= symbol_credits - CREDIT_W'(issue_take) + CREDIT_W'(loop.symbol_credit);
+      summary_credits <= summary_credits - CREDIT_W'(issue_take && issue_last)
+          - CREDIT_W'(job_take && job_skip) + CREDIT_W'(loop.summary_credit);
+    end
+  end
+
+  // ===========================================================================
+  // Read and align (stage 2)
+  // ===========================================================================
+
+  logic   [             3:0]                                   read_base;
+  logic   [             3:0]                                   read_start;
+  logic   [      SLOT_W-1:0]                                   read_rotate;
+  logic                                                        read_odd;
+  logic   [       SLOTS-1:0][            1:0][$bits(iq_t)-1:0] read_words;
+  logic   [     2*SLOTS-1:0][$bits(iq_t)-1:0]                  read_samples;
+  logic   [        SPAN/2:0]                                   read_bad;
+  logic                                                        read_missing;
+  logic                                                        read_slope;
+  logic   [PRE_OFFSET_W-1:0]                                   read_ref_index;
+  iq_t    [        SPAN-1:0]                                   align_samples;
+  token_t                                                      read_token;
+
+  assign read_base   = base[issue_lc_q][3:0];
+  assign read_start  = read_base - 4'(SPAN_BEFORE);
+  assign read_rotate = read_start[3:1];
+  assign read_odd    = read_start[0];
+
+  always_comb begin
+    for (int w = 0; w < SLOTS; w++) begin
+      read_words[w] = buffer[issue_lc_q][SLOT_W'(w)+read_rotate];
+    end
+    for (int w = 0; w <= SPAN / 2; w++) begin
+      read_bad[w] = bad[issue_lc_q][SLOT_W'(w)+read_rotate];
+    end
+    read_samples = read_words;
+    for (int s = 0; s < SPAN; s++) begin
+      align_samples[s] = read_odd ? iq_t'(read_samples[s+1]) : iq_t'(read_samples[s]);
+    end
+  end
+
+  // Values use samples 2 .. 6 of the aligned span, which sit in words 1 .. 3.
+  assign read_slope = (count[issue_lc_q] + LENGTH_W'(1)) < LENGTH_W'(pre_length[issue_lc_q]);
+  assign read_missing = read_slope ? ((|read_bad[SPAN/2-1:0]) || (read_odd && read_bad[SPAN/2]))
+      : (|read_bad[3:1]);
+  assign read_ref_index = pre_offset[issue_lc_q] + PRE_OFFSET_W'(count[issue_lc_q]);
+
+  always_comb begin
+    read_token.channel = global_channel(issue_lc_q);
+    read_token.first = (count[issue_lc_q] == '0);
+    read_token.last = (count[issue_lc_q] == length[issue_lc_q] - LENGTH_W'(1));
+    read_token.preamble = (count[issue_lc_q] < LENGTH_W'(pre_length[issue_lc_q]));
+    read_token.pre_last = (count[issue_lc_q] == LENGTH_W'(pre_length[issue_lc_q]) - LENGTH_W'(1))
+        && (pre_length[issue_lc_q] != '0);
+    read_token.zero = zero_mode[issue_lc_q] || read_missing;
+    read_token.pre_symbol = cfg.preamble[read_ref_index];
+    read_token.flags = '0;
+    read_token.flags[FLAG_TRUNCATED] = truncated[issue_lc_q] || read_token.zero;
+    read_token.flags[FLAG_DEADLINE] = deadline_hit[issue_lc_q];
+  end
+
+  logic              farrow_in_valid;
+  iq_t    [SPAN-1:0] farrow_in_samples;
+  logic   [MU_W-1:0] farrow_in_mu;
+  token_t            farrow_in_token;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      farrow_in_valid <= 1'b0;
+    end else begin
+      farrow_in_valid <= issue_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    farrow_in_samples <= read_token.zero ? '0 : align_samples;
+    farrow_in_mu      <= mu[issue_lc_q][POS_FRAC_W-1-:MU_W];
+    farrow_in_token   <= read_token;
+  end
+
+  // ===========================================================================
+  // Farrow (stages 3 to 8)
+  // ===========================================================================
+
+  logic   farrow_out_valid;
+  token_t farrow_out_token;
+
+  ftr_interp_farrow #(
+      .MU_W  (MU_W),
+      .USER_W(TOKEN_W)
+  ) u_farrow (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (farrow_in_valid),
+      .in_samples    (farrow_in_samples),
+      .in_mu         (farrow_in_mu),
+      .in_user       (farrow_in_token),
+      .out_valid     (farrow_out_valid),
+      .out_on_time   (farrow.on_time),
+      .out_mid       (farrow.mid),
+      .out_derivative(farrow.derivative),
+      .out_user      (farrow_out_token)
+  );
+
+  assign farrow.valid      = farrow_out_valid;
+  assign farrow.channel    = farrow_out_token.channel;
+  assign farrow.first      = farrow_out_token.first;
+  assign farrow.last       = farrow_out_token.last;
+  assign farrow.preamble   = farrow_out_token.preamble;
+  assign farrow.pre_last   = farrow_out_token.pre_last;
+  assign farrow.zero       = farrow_out_token.zero;
+  assign farrow.pre_symbol = farrow_out_token.pre_symbol;
+  assign farrow.flags      = farrow_out_token.flags;
+
+  // ===========================================================================
+  // Loop write-back
+  // ===========================================================================
+
+  logic              back_valid_q;
+  logic [  LC_W-1:0] back_lc_q;
+  logic [STEP_W-1:0] back_sum_q;
+  logic [STEP_W-1:0] back_sum;
+  logic [  LC_W-1:0] loop_lc;
+
+  assign loop_lc  = loop.channel[LC_W:1];
+  assign back_sum = {{(STEP_W - POS_FRAC_W) {1'b0}}, mu[loop_lc]} + loop.step;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      back_valid_q <= 1'b0;
+    end else begin
+      back_valid_q <= loop.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    back_lc_q  <= loop_lc;
+    back_sum_q <= back_sum;
+  end
+
+  // ===========================================================================
+  // Context update
+  // ===========================================================================
+
+  logic [LC_W-1:0] tag_lc;
+
+  assign tag_lc = fetch_fifo_tag.lc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active       <= '0;
+      started      <= '0;
+      in_flight    <= '0;
+      zero_mode    <= '0;
+      generation   <= '0;
+      truncated    <= '0;
+      deadline_hit <= '0;
+    end else begin
+      // job start
+      if (job_take && !job_skip) begin
+        active[job_lc]       <= 1'b1;
+        started[job_lc]      <= 1'b0;
+        in_flight[job_lc]    <= 1'b0;
+        zero_mode[job_lc]    <= 1'b0;
+        truncated[job_lc]    <= 1'b0;
+        deadline_hit[job_lc] <= 1'b0;
+        generation[job_lc]   <= !generation[job_lc];
+      end
+
+      if (farrow.started_valid) begin
+        started[farrow.started_channel[LC_W:1]] <= 1'b1;
+      end
+
+      // issue and read
+      if (issue_take) begin
+        in_flight[issue_pick[LC_W-1:0]] <= 1'b1;
+      end
+      if (issue_valid_q && read_missing && !zero_mode[issue_lc_q]) begin
+        truncated[issue_lc_q] <= 1'b1;
+      end
+
+      // samples missing at the deadline
+      for (int lc = 0; lc < LANE_CHANNELS; lc++) begin
+        if (expire_q[lc] && active[lc] && !in_flight[lc] && !zero_mode[lc]) begin
+          zero_mode[lc]    <= 1'b1;
+          truncated[lc]    <= 1'b1;
+          deadline_hit[lc] <= 1'b1;
+        end
+      end
+
+      // write-back ends the symbol, the last one ends the job
+      if (back_valid_q) begin
+        in_flight[back_lc_q] <= 1'b0;
+        if (count[back_lc_q] == length[back_lc_q]) begin
+          active[back_lc_q] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Context fields in flops without reset; active qualifies every use.
+  always_ff @(posedge clk) begin
+    if (job_take && !job_skip) begin
+      base[job_lc]       <= job_base;
+      mu[job_lc]         <= job_mu;
+      count[job_lc]      <= '0;
+      length[job_lc]     <= job.desc.length;
+      pre_length[job_lc] <= job.desc.profile.pre_length;
+      pre_offset[job_lc] <= job.desc.profile.pre_offset;
+      deadline[job_lc]   <= job.desc.deadline;
+      req_word[job_lc]   <= word_of(job_first_sample);
+      rcv_word[job_lc]   <= word_of(job_first_sample);
+    end
+
+    if (fetch_accept && fetch_current && !(job_take && !job_skip && (job_lc == fetch_lc_q))) begin
+      req_word[fetch_lc_q] <= req_word[fetch_lc_q] + WORD_W'(1);
+    end
+
+    if (response_take) begin
+      rcv_word[tag_lc] <= rcv_word[tag_lc] + WORD_W'(1);
+      buffer[tag_lc][fetch_fifo_tag.slot] <= ring.resp_data;
+      bad[tag_lc][fetch_fifo_tag.slot] <= !ring.resp_ok;
+    end
+
+    if (issue_valid_q) begin
+      count[issue_lc_q] <= count[issue_lc_q] + LENGTH_W'(1);
+    end
+
+    if (back_valid_q) begin
+      mu[back_lc_q]   <= back_sum_q[POS_FRAC_W-1:0];
+      base[back_lc_q] <= base[back_lc_q] + IDX_W'(back_sum_q[STEP_W-1:POS_FRAC_W]);
+    end
+  end
+
+endmodule
