@@ -1,0 +1,78 @@
+// =============================================================================
+// ftr_carrier_chk.sv
+// Assertions on carrier context readiness
+// =============================================================================
+
+module ftr_carrier_chk
+  import ftr_pkg::*;
+#(
+    parameter int LANE_CHANNELS = 16,
+    parameter int LC_W          = 4
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic            start_take,
+    input logic [LC_W-1:0] start_lc,
+    input logic            estimate_valid,
+    input logic [LC_W-1:0] estimate_lc,
+    input logic            symbol_valid,
+    input logic [LC_W-1:0] symbol_lc,
+    input logic            update_valid,
+    input logic [LC_W-1:0] update_lc,
+    input logic            rotate_valid,
+    input logic [LC_W-1:0] rotate_lc
+);
+
+  // Shadow state: estimate loaded, phasor update outstanding
+  logic [LANE_CHANNELS-1:0] loaded;
+  logic [LANE_CHANNELS-1:0] updating;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loaded   <= '0;
+      updating <= '0;
+    end else begin
+      if (start_take) begin
+        loaded[start_lc] <= 1'b0;
+      end
+      if (estimate_valid) begin
+        loaded[estimate_lc] <= 1'b1;
+      end
+      if (update_valid) begin
+        updating[update_lc] <= 1'b1;
+      end
+      if (rotate_valid) begin
+        updating[rotate_lc] <= 1'b0;
+      end
+    end
+  end
+
+  // A symbol only meets a loaded context whose last phasor update has landed.
+  a_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) symbol_valid |-> loaded[symbol_lc]);
+
+  a_phasor_current :
+  assert property (@(posedge clk) disable iff (!rst_n) symbol_valid |-> !updating[symbol_lc]);
+
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start_take |-> !updating[start_lc]);
+
+endmodule
+
+bind ftr_carrier ftr_carrier_chk #(
+    .LANE_CHANNELS(LANE_CHANNELS),
+    .LC_W         (LC_W)
+) u_carrier_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .start_take    (start_take),
+    .start_lc      (start_lc),
+    .estimate_valid(estimate_valid),
+    .estimate_lc   (estimate_lc),
+    .symbol_valid  (farrow.valid),
+    .symbol_lc     (farrow_lc),
+    .update_valid  (u2_valid),
+    .update_lc     (u2_lc),
+    .rotate_valid  (rotate_valid),
+    .rotate_lc     (rotate_lc)
+);

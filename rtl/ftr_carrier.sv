@@ -1,0 +1,388 @@
+// =============================================================================
+// ftr_carrier.sv
+// Carrier estimation, derotation and tracking
+// =============================================================================
+
+module ftr_carrier
+  import ftr_pkg::*;
+#(
+    // verilator lint_off UNUSEDPARAM
+    parameter int LANE     = 0,
+    // verilator lint_on UNUSEDPARAM
+    parameter int CHANNELS = 32
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+          ftr_cfg_if.unit       cfg,
+          ftr_farrow_if.carrier farrow,
+          ftr_derot_if.carrier  derot
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  localparam int LANE_CHANNELS = CHANNELS / LANES;
+  localparam int LC_W = $clog2(LANE_CHANNELS);
+  localparam int TURN_W = 32;
+  localparam int SCALE_W = 16;
+  localparam int SHIFT_W = 5;
+  localparam int PRODUCT_W = 2 * SAMPLE_W;
+  localparam int SUM_W = PRODUCT_W + 1;
+  localparam int ERROR_W = SAMPLE_W + 1;
+  localparam int ROTATE_ANGLE_W = 20;
+  localparam int ROTATE_ITERATIONS = 14;
+  localparam int SAMPLE_MAX = 2 ** (SAMPLE_W - 1) - 1;
+  localparam int SAMPLE_MIN = -(2 ** (SAMPLE_W - 1));
+  localparam int CFO_SHIFT = TURN_W - 20;
+  localparam int CFO_MAX = 2 ** (CFO_W - 1) - 1;
+  localparam int CFO_MIN = -(2 ** (CFO_W - 1));
+
+  // Phase error of a QPSK decision is about 11585 per radian. Shifted up by 15
+  // it is about half a unit of 2^-32 turn per radian before the loop gain.
+  localparam int PHASE_ERROR_SHIFT = 15;
+
+  // ===========================================================================
+  // Context
+  // ===========================================================================
+
+  logic [LANE_CHANNELS-1:0][      TURN_W-1:0] theta;
+  logic [LANE_CHANNELS-1:0][      TURN_W-1:0] freq;
+  logic [LANE_CHANNELS-1:0][     SCALE_W-1:0] scale;
+  logic [LANE_CHANNELS-1:0][     SHIFT_W-1:0] shift;
+  iq_t  [LANE_CHANNELS-1:0]                   phasor;
+  logic [LANE_CHANNELS-1:0]                   track;
+  logic [LANE_CHANNELS-1:0][GAIN_SHIFT_W-1:0] kc_phase;
+  logic [LANE_CHANNELS-1:0][GAIN_SHIFT_W-1:0] kc_freq;
+
+  // ===========================================================================
+  // Job start
+  // ===========================================================================
+
+  logic                                       start_take;
+  logic [         LC_W-1:0]                   start_lc;
+  logic                                       estimate_valid;
+  logic [    CHANNEL_W-1:0]                   estimate_channel;
+  logic [       TURN_W-1:0]                   estimate_phase;
+  logic [       TURN_W-1:0]                   estimate_freq;
+  logic [      SCALE_W-1:0]                   estimate_scale;
+  logic [      SHIFT_W-1:0]                   estimate_shift;
+  iq_t                                        estimate_phasor;
+  logic [         LC_W-1:0]                   estimate_lc;
+
+  assign farrow.start_ready = 1'b1;
+  assign start_take = farrow.start_valid && !farrow.start_job.skip;
+  assign start_lc = farrow.start_job.channel[LC_W:1];
+  assign estimate_lc = estimate_channel[LC_W:1];
+
+  ftr_carrier_start u_start (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .pdet_shift (cfg.burst.pdet_shift),
+      .in_valid   (start_take),
+      .in_channel (farrow.start_job.channel),
+      .in_corr    (farrow.start_job.det.corr),
+      .in_first   (farrow.start_job.det.corr_first),
+      .in_second  (farrow.start_job.det.corr_second),
+      .out_valid  (estimate_valid),
+      .out_channel(estimate_channel),
+      .out_phase  (estimate_phase),
+      .out_freq   (estimate_freq),
+      .out_scale  (estimate_scale),
+      .out_shift  (estimate_shift),
+      .out_phasor (estimate_phasor)
+  );
+
+  // The detector learns of the job at once, long before its first symbol.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      derot.start_valid    <= 1'b0;
+      farrow.started_valid <= 1'b0;
+    end else begin
+      derot.start_valid    <= farrow.start_valid;
+      farrow.started_valid <= estimate_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    derot.start_job        <= farrow.start_job;
+    farrow.started_channel <= estimate_channel;
+  end
+
+  // ===========================================================================
+  // Derotation (stages C1 to C4)
+  // ===========================================================================
+
+  // Written out because a bare '0 in a conditional would make the shift logical.
+  function automatic logic signed [TURN_W-1:0] gain_shift(input logic signed [TURN_W-1:0] value,
+                                                          input logic [GAIN_SHIFT_W-1:0] gain);
+    if (gain == GAIN_OFF) begin
+      return '0;
+    end
+    return value >>> gain;
+  endfunction
+
+  typedef struct packed {
+    logic [CHANNEL_W-1:0] channel;
+    logic                 first;
+    logic                 last;
+    logic                 preamble;
+    logic                 pre_last;
+    logic                 zero;
+    qpsk_t                pre_symbol;
+    logic [FLAGS_W-1:0]   flags;
+    iq_t                  raw;
+  } token_t;
+
+  typedef struct packed {
+    logic [TURN_W-1:0]       theta;
+    logic [TURN_W-1:0]       freq;
+    logic [SCALE_W-1:0]      scale;
+    logic [GAIN_SHIFT_W-1:0] kc_phase;
+    logic [GAIN_SHIFT_W-1:0] kc_freq;
+  } loop_state_t;
+
+  logic        [     4:1]              stage_valid;
+  token_t      [     4:1]              stage_token;
+  loop_state_t [     4:1]              stage_state;
+  logic        [     3:1][SHIFT_W-1:0] stage_shift;
+  logic        [     4:1]              stage_track;
+  logic        [LC_W-1:0]              farrow_lc;
+
+  assign farrow_lc = farrow.channel[LC_W:1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[3:1], farrow.valid};
+    end
+  end
+
+  // C1: context read
+  iq_t c1_on;
+  iq_t c1_mid;
+  iq_t c1_der;
+  iq_t c1_phasor;
+
+  always_ff @(posedge clk) begin
+    stage_token[1].channel    <= farrow.channel;
+    stage_token[1].first      <= farrow.first;
+    stage_token[1].last       <= farrow.last;
+    stage_token[1].preamble   <= farrow.preamble;
+    stage_token[1].pre_last   <= farrow.pre_last;
+    stage_token[1].zero       <= farrow.zero;
+    stage_token[1].pre_symbol <= farrow.pre_symbol;
+    stage_token[1].flags      <= farrow.flags;
+    stage_token[1].raw        <= farrow.on_time;
+    stage_state[1].theta      <= theta[farrow_lc];
+    stage_state[1].freq       <= freq[farrow_lc];
+    stage_state[1].scale      <= scale[farrow_lc];
+    stage_track[1]            <= track[farrow_lc];
+    stage_state[1].kc_phase   <= kc_phase[farrow_lc];
+    stage_state[1].kc_freq    <= kc_freq[farrow_lc];
+    stage_shift[1]            <= shift[farrow_lc];
+    c1_on                     <= farrow.on_time;
+    c1_mid                    <= farrow.mid;
+    c1_der                    <= farrow.derivative;
+    c1_phasor                 <= phasor[farrow_lc];
+  end
+
+  for (genvar stage = 2; stage <= 4; stage++) begin : g_carry
+    always_ff @(posedge clk) begin
+      stage_token[stage] <= stage_token[stage-1];
+      stage_state[stage] <= stage_state[stage-1];
+      stage_track[stage] <= stage_track[stage-1];
+      if (stage <= 3) begin
+        stage_shift[stage] <= stage_shift[stage-1];
+      end
+    end
+  end
+
+  // C2 to C4 per interpolant: multiply, add, scale
+  iq_t derot_value[3];
+
+  for (genvar point = 0; point < 3; point++) begin : g_point
+    iq_t                         value;
+    logic signed [PRODUCT_W-1:0] ii_q;
+    logic signed [PRODUCT_W-1:0] qq_q;
+    logic signed [PRODUCT_W-1:0] iq_q;
+    logic signed [PRODUCT_W-1:0] qi_q;
+    logic signed [    SUM_W-1:0] real_q;
+    logic signed [    SUM_W-1:0] imag_q;
+    logic signed [    SUM_W-1:0] real_shift;
+    logic signed [    SUM_W-1:0] imag_shift;
+    logic signed [ SAMPLE_W-1:0] real_out;
+    logic signed [ SAMPLE_W-1:0] imag_out;
+
+    assign value = (point == 0) ? c1_on : ((point == 1) ? c1_mid : c1_der);
+
+    always_ff @(posedge clk) begin
+      ii_q   <= value.i * c1_phasor.i;
+      qq_q   <= value.q * c1_phasor.q;
+      iq_q   <= value.i * c1_phasor.q;
+      qi_q   <= value.q * c1_phasor.i;
+      real_q <= SUM_W'(ii_q) - SUM_W'(qq_q);
+      imag_q <= SUM_W'(iq_q) + SUM_W'(qi_q);
+    end
+
+    assign real_shift = real_q >>> stage_shift[3];
+    assign imag_shift = imag_q >>> stage_shift[3];
+
+    always_ff @(posedge clk) begin
+      real_out <= (real_shift > SUM_W'(SAMPLE_MAX)) ? SAMPLE_W'(SAMPLE_MAX) :
+          ((real_shift < SUM_W'(SAMPLE_MIN)) ? SAMPLE_W'(SAMPLE_MIN) : SAMPLE_W'(real_shift));
+      imag_out <= (imag_shift > SUM_W'(SAMPLE_MAX)) ? SAMPLE_W'(SAMPLE_MAX) :
+          ((imag_shift < SUM_W'(SAMPLE_MIN)) ? SAMPLE_W'(SAMPLE_MIN) : SAMPLE_W'(imag_shift));
+    end
+
+    assign derot_value[point] = '{q: imag_out, i: real_out};
+  end
+
+  logic signed [TURN_W-1:0] cfo_turn;
+
+  assign cfo_turn = $signed(stage_state[4].freq) >>> CFO_SHIFT;
+
+  assign derot.valid = stage_valid[4];
+  assign derot.channel = stage_token[4].channel;
+  assign derot.first = stage_token[4].first;
+  assign derot.last = stage_token[4].last;
+  assign derot.preamble = stage_token[4].preamble;
+  assign derot.pre_last = stage_token[4].pre_last;
+  assign derot.zero = stage_token[4].zero;
+  assign derot.pre_symbol = stage_token[4].pre_symbol;
+  assign derot.flags = stage_token[4].flags;
+  assign derot.raw = stage_token[4].raw;
+  assign derot.on_time = derot_value[0];
+  assign derot.mid = derot_value[1];
+  assign derot.derivative = derot_value[2];
+  assign derot.cfo        = (cfo_turn > TURN_W'(CFO_MAX)) ? CFO_W'(CFO_MAX) :
+      ((cfo_turn < TURN_W'(CFO_MIN)) ? CFO_W'(CFO_MIN) : CFO_W'(cfo_turn));
+
+  // ===========================================================================
+  // Decision-directed phase tracking (stages U1, U2 and the rotation)
+  // ===========================================================================
+
+  logic                      u1_valid;
+  logic        [   LC_W-1:0] u1_lc;
+  logic signed [ERROR_W-1:0] u1_error;
+  loop_state_t               u1_state;
+  iq_t                       decided;
+
+  assign decided = derot_value[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      u1_valid <= 1'b0;
+    end else begin
+      u1_valid <= stage_valid[4];
+    end
+  end
+
+  // Im(y * conj(d)) with d the hard decision on each axis
+  always_ff @(posedge clk) begin
+    u1_lc    <= stage_token[4].channel[LC_W:1];
+    u1_state <= stage_state[4];
+    if (stage_track[4] && !stage_token[4].preamble && !stage_token[4].zero) begin
+      u1_error <= (decided.i[SAMPLE_W-1] ? -ERROR_W'(decided.q) : ERROR_W'(decided.q))
+          - (decided.q[SAMPLE_W-1] ? -ERROR_W'(decided.i) : ERROR_W'(decided.i));
+    end else begin
+      u1_error <= '0;
+    end
+  end
+
+  logic signed [TURN_W-1:0] phase_error;
+  logic signed [TURN_W-1:0] phase_step;
+  logic signed [TURN_W-1:0] freq_step;
+  logic        [TURN_W-1:0] theta_next;
+  logic        [TURN_W-1:0] freq_next;
+
+  assign phase_error = TURN_W'(u1_error) <<< PHASE_ERROR_SHIFT;
+  assign phase_step  = gain_shift(phase_error, u1_state.kc_phase);
+  assign freq_step   = gain_shift(phase_error, u1_state.kc_freq);
+  assign freq_next   = u1_state.freq + freq_step;
+  assign theta_next  = u1_state.theta + u1_state.freq + phase_step;
+
+  logic                      u2_valid;
+  logic [          LC_W-1:0] u2_lc;
+  logic [       SCALE_W-1:0] u2_scale;
+  logic [ROTATE_ANGLE_W-1:0] u2_theta;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      u2_valid <= 1'b0;
+    end else begin
+      u2_valid <= u1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    u2_lc    <= u1_lc;
+    u2_scale <= u1_state.scale;
+    u2_theta <= theta_next[TURN_W-1-:ROTATE_ANGLE_W];
+  end
+
+  logic                             rotate_valid;
+  logic        [          LC_W-1:0] rotate_lc;
+  // verilator lint_off UNUSEDSIGNAL
+  logic signed [       SCALE_W+1:0] rotate_i;
+  logic signed [       SCALE_W+1:0] rotate_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [ROTATE_ANGLE_W-1:0] rotate_angle;
+
+  assign rotate_angle = -u2_theta;
+
+  // verilator lint_off PINCONNECTEMPTY
+  ftr_cordic #(
+      .VECTORING (1'b0),
+      .DATA_W    (SCALE_W),
+      .ANGLE_W   (ROTATE_ANGLE_W),
+      .ITERATIONS(ROTATE_ITERATIONS),
+      .PER_STAGE (2),
+      .USER_W    (LC_W)
+  ) u_rotate (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (u2_valid),
+      .in_x     (u2_scale),
+      .in_y     ('0),
+      .in_angle (rotate_angle),
+      .in_user  (u2_lc),
+      .out_valid(rotate_valid),
+      .out_x    (rotate_i),
+      .out_y    (rotate_q),
+      .out_angle(),
+      .out_user (rotate_lc)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // ===========================================================================
+  // Context update
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (start_take) begin
+      track[start_lc]    <= (farrow.start_job.profile.modulation == MOD_QPSK);
+      kc_phase[start_lc] <= farrow.start_job.profile.kc_phase;
+      kc_freq[start_lc]  <= farrow.start_job.profile.kc_freq;
+    end
+
+    if (estimate_valid) begin
+      theta[estimate_lc]  <= estimate_phase;
+      freq[estimate_lc]   <= estimate_freq;
+      scale[estimate_lc]  <= estimate_scale;
+      shift[estimate_lc]  <= estimate_shift;
+      phasor[estimate_lc] <= estimate_phasor;
+    end
+
+    if (u1_valid) begin
+      theta[u1_lc] <= theta_next;
+      freq[u1_lc]  <= freq_next;
+    end
+
+    if (rotate_valid) begin
+      phasor[rotate_lc] <= '{q: SAMPLE_W'(rotate_q), i: SAMPLE_W'(rotate_i)};
+    end
+  end
+
+endmodule
