@@ -1,0 +1,541 @@
+The demodulator has two identical lanes, lane 0 for the even channels and lane 1 for the odd ones. A
+lane is ftr_interp, ftr_carrier and ftr_ted in a ring: interp issues one symbol, carrier derotates it,
+ted forms the timing error and writes the next step back to interp. A channel has at most one symbol in
+the ring, so its loop delay is exactly one symbol. ftr_sym_merge joins the symbol streams of both lanes.
+The lane modules are listed below.
+
+.. list-table:: Demodulator modules
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Function
+   * - ftr_interp
+     - Job accept, channel context, ring prefetch, issue scheduler, loop write-back
+   * - ftr_interp_farrow
+     - Cubic Farrow for the on-time and mid-symbol points, quintic interpolation of the derivative
+   * - ftr_carrier
+     - Derotation and gain, decision-directed phase tracking, carrier context
+   * - ftr_carrier_start
+     - Phase, frequency and gain of a burst from its detection record
+   * - ftr_cordic
+     - Pipelined CORDIC, vectoring or rotation
+   * - ftr_ted
+     - Detector context, loop filter, ranging sums, symbol and summary FIFOs
+   * - ftr_ted_error
+     - ZCD, MZCD, ELD, MELD and MMD errors
+   * - ftr_ted_summary
+     - Ranging correction, power and MER of a burst
+   * - ftr_sym_merge
+     - One FIFO per lane and a round-robin merge to the symbol port
+
+Lane interfaces
+---------------
+
+Three interfaces close the ring. ftr_farrow_if carries the interpolants and, separately, the job start
+to the carrier. ftr_derot_if carries the derotated values and the job to ted. ftr_loop_if carries the
+step back to interp together with the credits of ted's output FIFOs. The signals are listed below.
+
+.. list-table:: Lane interface signals
+   :header-rows: 1
+   :widths: 22 24 54
+
+   * - Interface
+     - Signal
+     - Meaning
+   * - ftr_farrow_if
+     - valid, channel
+     - One symbol of that channel
+   * -
+     - first, last, preamble, pre_last
+     - Symbol 0, symbol length - 1, symbol index below pre_length, symbol pre_length - 1
+   * -
+     - zero, flags
+     - Samples missing (the values are zero), TRUNCATED and DEADLINE so far
+   * -
+     - pre_symbol
+     - cfg.preamble[pre_offset + n]
+   * -
+     - on_time, mid, derivative
+     - 0.75 y(t), 0.75 y(t - 1) and 0.9375 y'(t), in sample units per sample
+   * -
+     - start_valid, start_ready, start_job
+     - Job start, accepted when start_ready is high
+   * -
+     - started_valid, started_channel
+     - Carrier context loaded, the first symbol may issue
+   * - ftr_derot_if
+     - valid ... pre_symbol
+     - As in ftr_farrow_if, four cycles later
+   * -
+     - on_time, mid, derivative
+     - Derotated and scaled, Q2.13 on the unit constellation. The derivative reads 1.25 times its
+       unit value
+   * -
+     - raw, cfo
+     - On-time point before derotation, carrier frequency in 2^-20 cycle per symbol
+   * -
+     - start_valid, start_job
+     - The job, one cycle after the carrier took it
+   * - ftr_loop_if
+     - valid, channel, step
+     - Step to the next symbol in samples, unsigned Q8.24, within [1, 3)
+   * -
+     - symbol_credit, summary_credit
+     - One entry left the symbol or summary FIFO
+
+Jobs and the start point
+------------------------
+
+interp accepts a job when the channel has no active job and no other start is waiting for the carrier.
+A skip job, or a job of length 0, goes to the carrier and ted as a start with skip set. It produces a
+summary at once and no symbols. Any other job loads the channel context and starts the carrier
+estimate. Its symbols issue only after started_valid.
+
+The start point t0 = base + mu is in the ring's own index, which is the raw index of the filtered beat.
+With a detection, t0 = peak_index + refine / 8192. A negative refine lowers the base by one and its low
+13 bits become mu. Without one, t0 = x + 8, the expected index plus the MF delay. mu is kept in 24 bits,
+and the Farrow uses its top 14.
+
+Prefetch and issue
+------------------
+
+Symbol n with base b needs samples b - 4 to b + 5: the cubic nodes b - 1 to b + 2, the mid-symbol nodes
+b - 2 to b + 1, and the five-tap derivative around each of the quintic nodes b - 2 to b + 3. The loop
+moves the base by one to three samples, so the next symbol needs at most sample b + 8. The channel keeps
+eight ring words (16 samples) in flops as a circular buffer indexed by word[2:0]. The prefetch rules are
+listed below.
+
+.. list-table:: Prefetch and issue rules
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Rule
+     - Condition
+   * - Request word w
+     - Channel active and not in zero mode, 2w <= b + 8, 2w + 2 <= write_index
+   * - Ring port
+     - One request per lane per cycle, round robin over channels, held while req_ready is low
+   * - Responses
+     - Matched to requests through an 8-entry tag FIFO, so any fixed latency below 7 cycles works. A
+       response of an ended job is dropped by its generation bit
+   * - Issue
+     - Channel active, started, no symbol in flight, every word up to sample b + 5 received for a
+       symbol that enters the ranging sums (index below pre_length - 1), up to sample b + 2 for any
+       other, a free symbol credit, and a free summary credit for the last symbol
+   * - Overwrite safety
+     - Word w replaces word w - 8, which is below word (b - 3) / 2 of the next symbol
+
+The last symbol of a burst therefore needs ring samples up to b + 2, and up to b + 3 when the word is
+completed by its second sample. With the MF delay this is 11 raw samples after the last symbol's
+instant. A symbol whose needed words include a response with resp_ok low is issued with zero samples and
+zero set, and the job's TRUNCATED flag is set. A channel that waits for samples after its deadline tick
+enters zero mode: every remaining symbol issues at once with zero set, and TRUNCATED and DEADLINE are
+set. Either way the burst gives exactly its length in symbols. The symbol and summary FIFOs in ted hold
+32 and 4 entries, and interp issues against those credits, so ted never stalls. Backpressure on the
+symbol or report port therefore stops issue and never drops a symbol.
+
+Farrow
+------
+
+For nodes x[-1] to x[2] around a base the interpolant is y(mu) = c0 + c1 mu + c2 mu^2 + c3 mu^3 with
+the coefficients below, kept as six times their value so that only shifts and adds are needed.
+
+.. list-table:: Farrow coefficients (times six)
+   :header-rows: 1
+
+   * - Term
+     - x[-1]
+     - x[0]
+     - x[1]
+     - x[2]
+   * - 6 c0
+     - 0
+     - 6
+     - 0
+     - 0
+   * - 6 c1
+     - -2
+     - -3
+     - 6
+     - -1
+   * - 6 c2
+     - 3
+     - -6
+     - 3
+     - 0
+   * - 6 c3
+     - -1
+     - 3
+     - -3
+     - 1
+
+The on-time point uses nodes b - 1 to b + 2, and the mid-symbol point, one sample earlier, nodes b - 2
+to b + 1 with the same mu. Both are 6 y shifted right by 3 and saturated to 16 bits, which is 0.75 y.
+The carrier gain restores the scale.
+
+The derivative is taken at the sample instants b - 2 to b + 3 with the maximally flat five-tap FIR
+d[k] = (h1 (x[k + 1] - x[k - 1]) + h2 (x[k + 2] - x[k - 2])) >> 14, with h1 = 10,923 and h2 = -1,365
+(2/3 and -1/12 in Q1.14). A six-point (quintic) Lagrange Farrow takes d to mu, with the weights below
+times 120. The cubic slope is not used because it biases ranging by up to 0.048 symbol, and the cubic
+interpolation of d would leave 0.004 symbol. The sum of the six terms is 120 y', and the bits dropped on
+the way leave 0.9375 y' at the output.
+
+.. list-table:: Quintic derivative weights (times 120)
+   :header-rows: 1
+
+   * - Power of mu
+     - d[b-2]
+     - d[b-1]
+     - d[b]
+     - d[b+1]
+     - d[b+2]
+     - d[b+3]
+   * - 0
+     - 0
+     - 0
+     - 120
+     - 0
+     - 0
+     - 0
+   * - 1
+     - 6
+     - -60
+     - -40
+     - 120
+     - -30
+     - 4
+   * - 2
+     - -5
+     - 80
+     - -150
+     - 80
+     - -5
+     - 0
+   * - 3
+     - -5
+     - -5
+     - 50
+     - -70
+     - 35
+     - -5
+   * - 4
+     - 5
+     - -20
+     - 30
+     - -20
+     - 5
+     - 0
+   * - 5
+     - -1
+     - 5
+     - -10
+     - 10
+     - -5
+     - 1
+
+Carrier
+-------
+
+ftr_carrier_start takes the correlation c and the half sums c1 (symbols 0 to 15) and c2 (16 to 31) of
+the detection record. Three vectoring CORDICs (18 iterations, 24-bit angles) give phi = arg c, delta =
+arg c2 - arg c1 and K abs(c). The frequency is delta / 16 per symbol, and the phase of symbol 0 is phi -
+delta x 31 / 32, because phi belongs to the centre of the 32 symbols. The gain follows from the
+correlator's scale: a unit symbol of amplitude g gives abs(c) = 32 sqrt(2) g / 2^pdet_shift. The divider
+computes q = floor(N / (K abs(c) << z)) with N = 8192 / 0.75 x 32 sqrt(2) x 2^20 = 518,314,751,996 and z
+the leading zeros of K abs(c) in 26 bits. A rotation CORDIC turns (q, 0) by minus the phase, and its
+gain K cancels the one in the magnitude. Every derotated value is then (y x P) >> (20 + pdet_shift - z),
+with P the stored phasor. A start takes about 50 cycles and one start can enter every cycle.
+
+Each symbol is derotated in four stages: context read, twelve 16 x 16 products, complex sums, and the
+shift with saturation to Q2.13. On QPSK data outside the preamble the phase error
+e = Im(y conj(d)) of the hard decision d updates phase and frequency:
+theta += f + (e << 15) >>> kc_phase and f += (e << 15) >>> kc_freq, in 2^-32 turn, with GAIN_OFF
+switching a term off. A rotation CORDIC of 14 iterations, two per stage, makes the next phasor. It is
+written 11 cycles after the symbol leaves the carrier, well before the channel's next symbol arrives 22
+cycles after the last one. BPSK data and modulations above QPSK keep the preamble frequency.
+
+Timing error detectors and loop
+-------------------------------
+
+The detectors work on the derotated points, with d[n] the decision of symbol n: the known symbol on
+the preamble and the hard decision after it. Decisions are signs per axis. The errors, summed over
+both axes, are listed below.
+
+.. list-table:: Detector errors per axis
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Detector
+     - Error
+     - History needed
+   * - ZCD
+     - (d[n-1] - d[n]) mid[n]
+     - one symbol
+   * - MZCD
+     - Table weight w(d[n-1], d[n]) in {-1, 0, +1} times mid[n]. The table mean is 0 wherever the
+       weight is not, so the S-curve is half that of the ZCD
+     - one symbol
+   * - ELD
+     - d[n-1] (mid[n] - mid[n-1]), the error of symbol n - 1
+     - one symbol
+   * - MELD
+     - As ELD where d[n-2] = d[n] on that axis, else 0
+     - two symbols
+   * - MMD
+     - d[n-1] on[n] - d[n] on[n-1]
+     - one symbol
+
+BPSK data uses the I axis only. After the preamble the loop holds (error 0) for modulations above QPSK,
+and it never runs for a burst without a detection or for a symbol with zero set.
+
+The error is multiplied by the detector gain, the inverse of the detector's S-curve slope, so that it
+reads in 2^-24 sample of timing error. The table below gives the gains for roll-off 0.25 (ftr_ted
+parameter DETECTOR_GAIN, in 2^-4 units) and the slopes they were taken from.
+
+.. list-table:: Detector gains at roll-off 0.25
+   :header-rows: 1
+
+   * - Detector
+     - Slope (error per sample, unit points scaled by sqrt(2))
+     - DETECTOR_GAIN
+   * - ZCD
+     - -2.434
+     - 19,036
+   * - MZCD
+     - -1.217
+     - 38,072
+   * - ELD
+     - -2.435
+     - 19,034
+   * - MELD
+     - -1.177
+     - 39,361
+   * - MMD
+     - -1.873
+     - 24,742
+
+The loop is step = 2 + (e >>> kp) + I with I += e >>> ki, where kp and ki are kp_pre and ki_pre on the
+preamble and kp_data and ki_data after it (the gear shift). ki = GAIN_OFF gives the first-order loop.
+I is held within +-0.5 sample and the correction (e >>> kp) + I within +-(1 - 2^-24) sample, so the
+step stays in (1, 3) and the base moves one to three samples.
+
+With kp_pre = GAIN_OFF, a detection and a preamble of two symbols or more, the loop holds t0 over the
+preamble (every step is 2) and the step after the last preamble symbol carries the ranging load
+defined below, so the data loop starts from the ranging estimate. This is the setting for ranging.
+
+Loop round trip
+---------------
+
+The round trip of a channel, from its pick to the earliest next pick, is 22 cycles. The stage list is
+given below, with cycle 1 the pick.
+
+.. list-table:: Loop round trip stage list
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Cycle
+     - Unit
+     - Work
+   * - 1
+     - interp
+     - Round-robin pick over ready channels, in_flight set
+   * - 2
+     - interp
+     - Context and buffer read, word rotation, sample alignment, preamble symbol lookup
+   * - 3
+     - interp
+     - Cubic coefficients, derivative differences, mu^2
+   * - 4
+     - interp
+     - Derivative tap products, mu^3 and mu^4
+   * - 5
+     - interp
+     - Derivative at the six nodes, mu^5
+   * - 6
+     - interp
+     - Value terms c_p mu^p, weighted derivative points
+   * - 7
+     - interp
+     - On-time and mid-symbol sums, quintic coefficients
+   * - 8
+     - interp
+     - Derivative terms
+   * - 9
+     - interp
+     - Derivative sum, ftr_farrow_if valid
+   * - 10
+     - carrier
+     - Context read (phasor, shift)
+   * - 11
+     - carrier
+     - Products
+   * - 12
+     - carrier
+     - Complex sums
+   * - 13
+     - carrier
+     - Shift and saturation, ftr_derot_if valid
+   * - 14
+     - ted
+     - Context read, decisions, detector terms
+   * - 15
+     - ted
+     - Sum of the axes
+   * - 16
+     - ted
+     - Error times detector gain
+   * - 17
+     - ted
+     - Gain shifts, integral
+   * - 18
+     - ted
+     - Proportional plus integral, or the hold and the load
+   * - 19
+     - ted
+     - Clamp and step, ftr_loop_if valid
+   * - 20
+     - interp
+     - mu plus step
+   * - 21
+     - interp
+     - Base plus the integer advance, in_flight cleared
+   * - 22
+     - interp
+     - Ready vector registered
+
+The bound checker asserts that every write-back comes within 21 cycles of its issue (19 by design),
+which holds the round trip at 24 cycles or less. A lane issues at most one symbol per cycle, so 16 busy
+channels keep a lane issuing on 16 of every 22 cycles.
+
+Ranging estimator
+-----------------
+
+The ranging estimator is fixed and does not depend on the profile's detector. It is built from the
+data-aided maximum-likelihood errors of the preamble symbols, started from the refined detector position
+t0. For each preamble symbol n < L - 1 with its samples present (the last preamble symbol is left out,
+because the unknown data after it adds self-noise), with c[n] the known symbol and D[n] the derotated
+derivative:
+
+* s[n] = sum over both axes of sign(c[n]) D[n], in Q2.13 per sample
+* late[n] = -s[n] x RANGE_GAIN / 16 in 2^-24 sample, which is Re(conj(c[n]) y'(t[n])) / p''(0) with
+  RANGE_GAIN = 21,791 = 2048 x 16 / (1.25 sqrt(2) abs(p''(0) / p(0))) for the combined pulse at
+  roll-off 0.25
+* drift[n] = the sum of the loop corrections (step - 2) of symbols 0 to n - 1, in 2^-24 sample
+* E = sum of late[n], D0 = mean of drift[n], over the same symbols
+
+The estimate less t0 is D0 + (C - E) / S, where S is the sum of the preamble's slope weights
+w[n] = sum over m of Re(conj(c[n]) c[m]) p''(2(n - m)) / p''(0) and C the sum of its pattern offsets
+with p' in place of p'', both over n < L - 1. With the loop held over the preamble D0 is 0, and
+(C - E) / S is the load of the step after the last preamble symbol. The block takes S = L - 1 and C = 0,
+computing 2^16 / (L - 1) with the divider when the job starts. (C - E) is taken in 2^-16 sample.
+
+The summary correction is the estimate less t0 in 1/8192 sample, saturated to +-32,767. The burst's
+ranged position in the ring is peak_index + (refine + correction) / 8192 samples, and the arrival is
+
+    a = peak_index x 8192 + refine + correction - 65,536 (1/8192 sample)
+
+The pipeline constant is therefore exactly 65,536, the MF group delay of 8 samples. The interpolator
+adds no delay of its own, because it evaluates y(base + mu) on the ring's index. Without a detection the
+summary carries peak_index = round(x) + 8 and refine = x - round(x), so the same formula holds.
+
+Summary fields
+--------------
+
+ted sends one summary per job, after the job's last symbol, through ftr_ted_summary (22 cycles, one
+summary per cycle). The fields it computes are listed below. The other fields are copied from the job.
+
+.. list-table:: Summary fields from the demodulator
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Value
+   * - flags
+     - Job flags, FOUND, NO_ENERGY, OUT_OF_WINDOW and COLLISION from the detection record, TRUNCATED and
+       DEADLINE from the demodulator
+   * - correction
+     - As defined above, 0 for a skip job
+   * - cfo
+     - Carrier frequency at the last symbol, 2^-20 cycle per symbol, saturated
+   * - power
+     - sum(I^2 + Q^2) of the 0.75-scaled on-time points over the counted preamble symbols, shifted
+       right by 12, divided by N and by 9 (as x 7,282 >> 16), saturated. This is the mean of the
+       unscaled points over 2^16
+   * - mer
+     - 10 log10(N / E) in 1/256 dB with E the sum of abs(y - c)^2 on the unit constellation, from
+       log2 values with a 32-entry mantissa table, saturated to [0, 65,535]
+
+Symbol merge
+------------
+
+ftr_sym_merge has a 4-entry FIFO per lane and an output register. When both lanes have a symbol it
+alternates between them. tuser is {first, channel, tag}, tlast marks the last symbol of a burst, and
+symbols of different channels interleave.
+
+Checkers
+--------
+
+The bound checkers assert the properties below.
+
+.. list-table:: Demodulator assertions
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Checker
+     - Property
+   * - ftr_interp_chk
+     - A pick finds its channel active and idle, a write-back finds its channel in flight, the step
+       advance is 1 or 2 samples plus a fraction (mu stays in [0, 1)), a job ends with count equal to
+       length, the write-back comes within 21 cycles of the issue, ring requests hold until accepted
+       and are even, a response has a tag waiting, credits stay in range
+   * - ftr_carrier_chk
+     - A symbol meets a loaded carrier context whose last phasor update has landed
+   * - ftr_ted_chk
+     - No push into a full FIFO, symbol and summary streams hold until ready, no start or last symbol
+       while the channel's summary is pending
+
+Verification
+------------
+
+The detector-loop testbench (dv/unit/ted) runs one lane of ftr_interp, ftr_carrier and ftr_ted with
+the checkers bound, a ring model with random retries and a latency of 4 cycles, and random backpressure
+on the symbol and summary streams. gen_ted_case.py writes the case from the float model: five QPSK
+bursts at roll-off 0.25 and Es/N0 = 30 dB, one per detector, each with a 32-symbol preamble, 64 data
+symbols, a random timing offset, phase and frequency offset, and the integer detection record. The
+expected estimate is the model's, run from the same start with the loop held over the preamble, and
+rebuilt with S = L - 1 and C = 0. The results are given below.
+
+.. list-table:: Detector-loop results
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Test
+     - Result
+   * - ted_lock
+     - Every detector locks (final loop position within 0.2 sample of the true peak), the estimate is
+       within 0.0002 sample of the expected one, 96 symbols per burst with no wrong decision. The
+       model's own estimate, with the preamble's own S and C, differs from it by up to 0.022 sample,
+       which the profile constants remove
+   * - ted_edge
+     - A hole of bad ring reads gives zero symbols and TRUNCATED, samples that stop give zero symbols,
+       TRUNCATED and DEADLINE at the deadline tick, a burst without a detection runs from x + 8 with
+       FOUND clear, skip jobs give a summary with no symbols, a 16-QAM profile holds the loop after
+       the preamble and a BPSK profile tracks on the I axis. Every burst has its length in symbols
+   * - ted_load
+     - Sixteen bursts of 192 symbols at Es/N0 = 20 dB on all channels of the lane at once, every
+       detector, each estimate within 0.0003 sample of the expected one. The lane issues 0.706 symbols
+       per cycle, against 16 / 22 for 16 channels
+   * - sym_merge
+     - 4,000 symbols per lane with random gaps and 30 percent output backpressure arrive in lane order
+       with their markers
+
+Synthesis of both lanes and the merge at the slow corner (RVT cells) estimates 312,600 cells, 93,600 of
+them flops, and the 2.604 ns clock met with 4 ps to spare. The latest paths are single multiplies of
+about 16 x 16 bits. Layout was not run.
+
+The delay variance runs use ftr_ted_ndv_tb, with one lane per roll-off (0.25, 0.5, 1.0) and
+DETECTOR_GAIN set for a first-order loop at B_L T = 0.01 (K = 0.04 / 1.02 over each detector's slope).
+Each stream of 4,096 symbols runs decision-directed from a start at sample 16, and the timing estimate
+t[n] - 2n of every symbol is written to tau_<detector>_r<roll-off x 100>_e<Es/N0>.txt for the model's
+comparison.

@@ -1,0 +1,748 @@
+// =============================================================================
+// ftr_ted_tb.sv
+// Detector-loop testbench of one demodulator lane
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module ftr_ted_tb;
+  import ftr_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int CHANNELS = 32;
+  localparam int LANE = 0;
+  localparam int RING_LATENCY = RING_READ_LATENCY;
+  localparam int MAX_BURSTS = 16;
+  localparam real REFINE_ONE = 8192.0;
+  localparam real STEP_ONE = 16777216.0;
+  // 15 dB in 1/256 dB, well under the preamble MER at Es/N0 = 30 dB
+  localparam int MER_FLOOR = 15 * 256;
+  localparam int PRE_SYMBOLS = 32;
+
+  string  name;
+  string  case_dir;
+  int     seed;
+  int     timeout_cycles;
+  int     ring_stall;
+  int     sink_stall;
+  real    estimate_tolerance;
+  real    lock_tolerance;
+  int     errors;
+  longint cycle;
+
+  // ===========================================================================
+  // Clock, reset and interfaces
+  // ===========================================================================
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+
+  always #1.302 clk = ~clk;
+
+  ftr_cfg_if #(.CHANNELS(CHANNELS)) cfg ();
+  ftr_ts_if ts ();
+  ftr_level_if #(.CHANNELS(CHANNELS)) level ();
+  ftr_job_if job ();
+  ftr_ring_if ring ();
+  ftr_farrow_if farrow ();
+  ftr_derot_if derot ();
+  ftr_loop_if loop ();
+  ftr_sym_if sym ();
+  ftr_sum_if sum ();
+
+  ftr_interp #(
+      .LANE    (LANE),
+      .CHANNELS(CHANNELS)
+  ) u_interp (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cfg   (cfg),
+      .ts    (ts),
+      .level (level),
+      .job   (job),
+      .ring  (ring),
+      .farrow(farrow),
+      .loop  (loop)
+  );
+
+  ftr_carrier #(
+      .LANE    (LANE),
+      .CHANNELS(CHANNELS)
+  ) u_carrier (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cfg   (cfg),
+      .farrow(farrow),
+      .derot (derot)
+  );
+
+  ftr_ted #(
+      .LANE    (LANE),
+      .CHANNELS(CHANNELS)
+  ) u_ted (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg),
+      .derot(derot),
+      .loop (loop),
+      .sym  (sym),
+      .sum  (sum)
+  );
+
+  // ===========================================================================
+  // Case data
+  // ===========================================================================
+
+  typedef enum {
+    BURST_NORMAL,
+    BURST_HOLE,
+    BURST_STOP,
+    BURST_LOST,
+    BURST_SKIP,
+    BURST_HELD,
+    BURST_BPSK
+  } burst_mode_e;
+
+  typedef struct {
+    int          channel;
+    int          length;
+    real         block_estimate;
+    real         model_estimate;
+    real         true_peak;
+    real         power;
+    real         start;
+    burst_mode_e mode;
+  } burst_info_t;
+
+  job_t              jobs         [             $];
+  burst_info_t       bursts       [int];
+  iq_t               ring_memory  [int]            [int];
+  int                ring_last    [int];
+  int                sent_code    [int]            [int];
+  logic        [1:0] preamble_code[PRE_STORE_SYMS];
+
+  function automatic int open_case(string file);
+    int handle;
+    handle = $fopen({case_dir, "/", file}, "r");
+    if (handle == 0) begin
+      $error("cannot open %s/%s", case_dir, file);
+      $display("FAIL %s missing case file %s", name, file);
+      $finish;
+    end
+    return handle;
+  endfunction
+
+  // Skips comment lines; returns 0 at the end of the file.
+  function automatic int next_line(int handle, output string line);
+    while (!$feof(
+        handle
+    )) begin
+      line = "";
+      void'($fgets(line, handle));
+      if (line.len() > 1 && line[0] != "#") begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  task automatic read_case();
+    int    handle;
+    string line;
+    int    count;
+
+    foreach (preamble_code[n]) begin
+      preamble_code[n] = '0;
+    end
+    handle = open_case("preamble.txt");
+    count  = 0;
+    while (next_line(
+        handle, line
+    )) begin
+      void'($sscanf(line, "%d", preamble_code[count]));
+      count++;
+    end
+    $fclose(handle);
+
+    handle = open_case("jobs.txt");
+    while (next_line(
+        handle, line
+    )) begin
+      job_t job_desc;
+      int fields[19];
+      void'($sscanf(
+          line,
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          fields[0],
+          fields[1],
+          fields[2],
+          fields[3],
+          fields[4],
+          fields[5],
+          fields[6],
+          fields[7],
+          fields[8],
+          fields[9],
+          fields[10],
+          fields[11],
+          fields[12],
+          fields[13],
+          fields[14],
+          fields[15],
+          fields[16],
+          fields[17],
+          fields[18]
+      ));
+      job_desc                    = '0;
+      job_desc.channel            = CHANNEL_W'(fields[0]);
+      job_desc.tag                = TAG_W'(fields[1]);
+      job_desc.length             = LENGTH_W'(fields[2]);
+      job_desc.deadline           = 32'h7FFF_FFFF;
+      job_desc.profile.k          = K_W'(1);
+      job_desc.profile.modulation = MOD_QPSK;
+      job_desc.profile.pre_length = PRE_LEN_W'(fields[3]);
+      job_desc.profile.pre_offset = '0;
+      job_desc.profile.detector   = ted_e'(fields[4]);
+      job_desc.profile.kp_pre     = GAIN_SHIFT_W'(fields[5]);
+      job_desc.profile.ki_pre     = GAIN_SHIFT_W'(fields[6]);
+      job_desc.profile.kp_data    = GAIN_SHIFT_W'(fields[7]);
+      job_desc.profile.ki_data    = GAIN_SHIFT_W'(fields[8]);
+      job_desc.profile.kc_phase   = GAIN_SHIFT_W'(6);
+      job_desc.profile.kc_freq    = GAIN_SHIFT_W'(12);
+      job_desc.det.found          = fields[9][0];
+      job_desc.det.peak_index     = IDX_W'(fields[10]);
+      job_desc.det.refine         = REFINE_W'(fields[11]);
+      job_desc.det.corr.i         = CORR_W'(fields[12]);
+      job_desc.det.corr.q         = CORR_W'(fields[13]);
+      job_desc.det.corr_first.i   = CORR_W'(fields[14]);
+      job_desc.det.corr_first.q   = CORR_W'(fields[15]);
+      job_desc.det.corr_second.i  = CORR_W'(fields[16]);
+      job_desc.det.corr_second.q  = CORR_W'(fields[17]);
+      job_desc.flags[FLAG_FOUND]  = fields[9][0];
+      cfg.burst.pdet_shift        = 3'(fields[18]);
+      jobs.push_back(job_desc);
+      bursts[fields[0]].channel = fields[0];
+      bursts[fields[0]].length  = fields[2];
+      bursts[fields[0]].start   = real'(fields[10]) + real'(fields[11]) / REFINE_ONE;
+    end
+    $fclose(handle);
+
+    handle = open_case("expect.txt");
+    while (next_line(
+        handle, line
+    )) begin
+      int  channel;
+      real block_estimate;
+      real model_estimate;
+      real true_peak;
+      real power;
+      void'($sscanf(
+          line, "%d %f %f %f %f", channel, block_estimate, model_estimate, true_peak, power
+      ));
+      bursts[channel].power          = power;
+      bursts[channel].block_estimate = block_estimate;
+      bursts[channel].model_estimate = model_estimate;
+      bursts[channel].true_peak      = true_peak;
+    end
+    $fclose(handle);
+
+    handle = open_case("symbols.txt");
+    while (next_line(
+        handle, line
+    )) begin
+      int channel;
+      int n;
+      int code;
+      void'($sscanf(line, "%d %d %d", channel, n, code));
+      sent_code[channel][n] = code;
+    end
+    $fclose(handle);
+
+    handle = open_case("samples.txt");
+    while (next_line(
+        handle, line
+    )) begin
+      int channel;
+      int index;
+      int i;
+      int q;
+      void'($sscanf(line, "%d %d %d %d", channel, index, i, q));
+      ring_memory[channel][index] = '{q: SAMPLE_W'(q), i: SAMPLE_W'(i)};
+      if (!ring_last.exists(channel) || index > ring_last[channel]) begin
+        ring_last[channel] = index;
+      end
+    end
+    $fclose(handle);
+  endtask
+
+  // ===========================================================================
+  // Special cases
+  // ===========================================================================
+
+  // +hole=<channel>,<first>,<last>: reads of samples first..last come back bad
+  // +stop=<channel>,<index>,<tick>: samples stop at index, deadline at tick
+  // +lost=<channel>: no peak, the burst runs from the expected index
+  // +skip=<count>: skip jobs on free channels, reported with no symbols
+  // +held=<channel>: 16-QAM profile, the loop holds after the preamble
+  // +bpsk=<channel>: BPSK profile, the data loop runs on the I axis
+  int hole_channel = -1;
+  int hole_first;
+  int hole_last;
+  int stop_channel = -1;
+  int stop_index;
+  int stop_tick;
+  int lost_channel = -1;
+  int held_channel = -1;
+  int bpsk_channel = -1;
+  int skip_count = 0;
+
+  task automatic apply_modes();
+    string text;
+    if ($value$plusargs("hole=%s", text)) begin
+      void'($sscanf(text, "%d,%d,%d", hole_channel, hole_first, hole_last));
+      bursts[hole_channel].mode = BURST_HOLE;
+    end
+    if ($value$plusargs("stop=%s", text)) begin
+      void'($sscanf(text, "%d,%d,%d", stop_channel, stop_index, stop_tick));
+      bursts[stop_channel].mode = BURST_STOP;
+      ring_last[stop_channel]   = stop_index - 1;
+    end
+    if ($value$plusargs("lost=%d", lost_channel)) begin
+      bursts[lost_channel].mode = BURST_LOST;
+    end
+    void'($value$plusargs("skip=%d", skip_count));
+    if ($value$plusargs("held=%d", held_channel)) begin
+      bursts[held_channel].mode = BURST_HELD;
+    end
+    if ($value$plusargs("bpsk=%d", bpsk_channel)) begin
+      bursts[bpsk_channel].mode = BURST_BPSK;
+    end
+    foreach (jobs[k]) begin
+      int channel;
+      channel = int'(jobs[k].channel);
+      if (channel == stop_channel) begin
+        jobs[k].deadline = TICK_W'(stop_tick);
+      end
+      if (channel == held_channel) begin
+        jobs[k].profile.modulation = MOD_QAM16;
+      end
+      if (channel == bpsk_channel) begin
+        jobs[k].profile.modulation = MOD_BPSK;
+      end
+      if (channel == lost_channel) begin
+        jobs[k].det = '0;
+        jobs[k].flags[FLAG_FOUND] = 1'b0;
+        jobs[k].expected = IDX_FIX_W'(longint'((bursts[channel].true_peak - 8.0) * REFINE_ONE));
+      end
+    end
+    for (int k = 0; k < skip_count; k++) begin
+      job_t skip_job;
+      int   channel;
+      channel = 2 * (MAX_BURSTS - 1 - k);
+      skip_job = '0;
+      skip_job.channel = CHANNEL_W'(channel);
+      skip_job.tag = TAG_W'(16'h0E00 + k);
+      skip_job.length = LENGTH_W'(40);
+      skip_job.skip = 1'b1;
+      skip_job.flags[FLAG_LATE] = 1'b1;
+      jobs.push_back(skip_job);
+      bursts[channel].channel = channel;
+      bursts[channel].length = 0;
+      bursts[channel].mode = BURST_SKIP;
+    end
+  endtask
+
+  // ===========================================================================
+  // Configuration and timestamp
+  // ===========================================================================
+
+  initial begin
+    cfg.servo              = '0;
+    cfg.burst              = '0;
+    cfg.link               = '0;
+    cfg.chan               = '0;
+    cfg.profile            = '0;
+    cfg.coef               = '0;
+    cfg.preamble           = '0;
+    cfg.jump_valid         = 1'b0;
+    cfg.jump_amount        = '0;
+    ts.now                 = '0;
+    ts.jump                = 1'b0;
+    ts.jump_amount         = '0;
+    ts.epoch               = '0;
+    level.overflow         = 1'b0;
+    level.overflow_channel = '0;
+    level.stray            = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    ts.now.tick <= ts.now.tick + 1;
+  end
+
+  always_comb begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      level.write_index[channel] = ring_last.exists(channel) ? IDX_W'(ring_last[channel] + 1) : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Ring read port with retry and fixed latency
+  // ===========================================================================
+
+  typedef struct {
+    longint due;
+    logic   ok;
+    iq_t    low;
+    iq_t    high;
+  } response_t;
+
+  response_t responses[$];
+
+  always @(posedge clk) begin
+    ring.req_ready <= rst_n && (($urandom % 100) >= ring_stall);
+  end
+
+  always @(posedge clk) begin
+    ring.resp_valid <= 1'b0;
+    if (ring.req_valid && ring.req_ready) begin
+      response_t response;
+      int channel;
+      int index;
+      channel = int'(ring.req_channel);
+      index   = int'(ring.req_index);
+      if (index[0] != 1'b0) begin
+        $error("odd ring index %0d", index);
+        errors++;
+      end
+      response.due = cycle + RING_LATENCY - 1;
+      response.ok = ring_memory.exists(channel) && ring_memory[channel].exists(index) &&
+          ring_memory[channel].exists(index + 1) &&
+          !(channel == hole_channel && index + 1 >= hole_first && index <= hole_last) &&
+          !(channel == stop_channel && index + 1 >= stop_index);
+      response.low = response.ok ? ring_memory[channel][index] : '0;
+      response.high = response.ok ? ring_memory[channel][index+1] : '0;
+      responses.push_back(response);
+    end
+    if (responses.size() > 0 && responses[0].due <= cycle) begin
+      response_t response;
+      response = responses.pop_front();
+      ring.resp_valid <= 1'b1;
+      ring.resp_ok <= response.ok;
+      ring.resp_data <= {response.high, response.low};
+    end
+  end
+
+  // ===========================================================================
+  // Jobs
+  // ===========================================================================
+
+  // Sampled in a clocked block, so the handshake reads the values of the edge.
+  int job_gap;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job.valid <= 1'b0;
+      job.desc  <= '0;
+      job_gap   <= 4;
+    end else begin
+      if (job.valid && job.ready) begin
+        void'(jobs.pop_front());
+        job.valid <= 1'b0;
+        job_gap   <= $urandom % 4;
+      end else if (!job.valid && job_gap > 0) begin
+        job_gap <= job_gap - 1;
+      end else if (!job.valid && jobs.size() > 0) begin
+        job.valid <= 1'b1;
+        job.desc  <= jobs[0];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Loop monitor
+  // ===========================================================================
+
+  real position[int];
+  int steps[int];
+  int  moved   [int];
+
+  always @(posedge clk) begin
+    if (loop.valid) begin
+      int channel;
+      channel = int'(loop.channel);
+      if (!position.exists(channel)) begin
+        position[channel] = bursts[channel].start;
+        steps[channel] = 0;
+      end
+      position[channel] += real'(loop.step) / STEP_ONE - 2.0;
+      if (steps[channel] >= PRE_SYMBOLS && loop.step != 32'h0200_0000) begin
+        moved[channel] = (moved.exists(channel) ? moved[channel] : 0) + 1;
+      end
+      steps[channel]++;
+    end
+  end
+
+  // ===========================================================================
+  // Trace
+  // ===========================================================================
+
+  int trace_channel;
+
+  always @(posedge clk) begin
+    if (trace_channel >= 0 && farrow.start_valid && int'(farrow.start_job.channel) == trace_channel)
+        begin
+      $display("trace start %0d", cycle);
+    end
+    if (trace_channel >= 0 && farrow.started_valid && int'(farrow.started_channel) == trace_channel)
+        begin
+      $display("trace started %0d", cycle);
+    end
+    if (trace_channel >= 0 && derot.valid && int'(derot.channel) == trace_channel) begin
+      $display("trace derot %0d raw %0d %0d on %0d %0d mid %0d %0d der %0d %0d", cycle,
+               derot.raw.i, derot.raw.q, derot.on_time.i, derot.on_time.q, derot.mid.i,
+               derot.mid.q, derot.derivative.i, derot.derivative.q);
+    end
+    if (trace_channel >= 0 && loop.valid && int'(loop.channel) == trace_channel) begin
+      $display("trace loop %0d step %0.6f", cycle, real'(loop.step) / STEP_ONE);
+    end
+  end
+
+  // ===========================================================================
+  // Issue rate
+  // ===========================================================================
+
+  longint first_issue = -1;
+  longint last_issue;
+  int     issued_symbols = 0;
+
+  always @(posedge clk) begin
+    if (farrow.valid) begin
+      if (first_issue < 0) begin
+        first_issue = cycle;
+      end
+      last_issue = cycle;
+      issued_symbols++;
+    end
+  end
+
+  // ===========================================================================
+  // Symbol and summary sinks
+  // ===========================================================================
+
+  int       symbol_count[int];
+  int       symbol_zero [int];
+  int       symbol_miss [int];
+  summary_t summaries   [int];
+
+  always @(posedge clk) begin
+    sym.ready <= ($urandom % 100) >= sink_stall;
+    sum.ready <= ($urandom % 100) >= sink_stall;
+  end
+
+  always @(posedge clk) begin
+    if (sym.valid && sym.ready) begin
+      int    channel;
+      int    n;
+      qpsk_t decided;
+      channel = int'(sym.symbol.channel);
+      n = symbol_count.exists(channel) ? symbol_count[channel] : 0;
+      if (sym.symbol.first != (n == 0)) begin
+        $error("channel %0d symbol %0d first %0b", channel, n, sym.symbol.first);
+        errors++;
+      end
+      if (sym.symbol.last != (n == bursts[channel].length - 1)) begin
+        $error("channel %0d symbol %0d last %0b", channel, n, sym.symbol.last);
+        errors++;
+      end
+      if (sym.symbol.iq == '0) begin
+        symbol_zero[channel] = (symbol_zero.exists(channel) ? symbol_zero[channel] : 0) + 1;
+      end
+      decided = {sym.symbol.iq.q[SAMPLE_W-1], sym.symbol.iq.i[SAMPLE_W-1]};
+      if (sent_code[channel].exists(n) && int'(decided) != sent_code[channel][n]) begin
+        symbol_miss[channel] = (symbol_miss.exists(channel) ? symbol_miss[channel] : 0) + 1;
+      end
+      symbol_count[channel] = n + 1;
+    end
+    if (sum.valid && sum.ready) begin
+      int channel;
+      channel = int'(sum.summary.channel);
+      if (summaries.exists(channel)) begin
+        $error("second summary for channel %0d", channel);
+        errors++;
+      end
+      summaries[channel] = sum.summary;
+      if (trace_channel >= 0) begin
+        $display("trace summary %0d channel %0d", cycle, channel);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  task automatic check_results();
+    foreach (bursts[channel]) begin
+      real      estimate;
+      real      difference;
+      real      lock_error;
+      int       count;
+      int       zeros;
+      int       misses;
+      summary_t summary;
+      if (!summaries.exists(channel)) begin
+        $error("channel %0d has no summary", channel);
+        errors++;
+        continue;
+      end
+      summary = summaries[channel];
+      count = symbol_count.exists(channel) ? symbol_count[channel] : 0;
+      zeros = symbol_zero.exists(channel) ? symbol_zero[channel] : 0;
+      misses = symbol_miss.exists(channel) ? symbol_miss[channel] : 0;
+      estimate = real'(summary.peak_index) + real'(summary.refine) / REFINE_ONE
+          + real'(summary.correction) / REFINE_ONE;
+      difference = estimate - bursts[channel].block_estimate;
+      lock_error = position.exists(channel) ? position[channel] - bursts[channel].true_peak : 0.0;
+      $display("channel %0d mode %s flags %h symbols %0d zeros %0d misses %0d", channel,
+               bursts[channel].mode.name(), summary.flags, count, zeros, misses);
+      $display(
+          "channel %0d estimate %0.4f expected %0.4f difference %0.4f model %0.4f true %0.4f lock %0.4f",
+          channel, estimate, bursts[channel].block_estimate, difference,
+          bursts[channel].model_estimate, bursts[channel].true_peak, lock_error);
+      $display("channel %0d power %0d mer %0.2f dB cfo %0d", channel, summary.power,
+               real'(summary.mer) / 256.0, summary.cfo);
+      if (count != bursts[channel].length) begin
+        $error("channel %0d gave %0d symbols for %0d", channel, count, bursts[channel].length);
+        errors++;
+      end
+      case (bursts[channel].mode)
+        BURST_NORMAL: begin
+          if (difference > estimate_tolerance || difference < -estimate_tolerance) begin
+            $error("channel %0d estimate off the model by %0.4f sample", channel, difference);
+            errors++;
+          end
+          if (lock_error > lock_tolerance || lock_error < -lock_tolerance) begin
+            $error("channel %0d loop not locked, %0.4f sample off", channel, lock_error);
+            errors++;
+          end
+          if (misses != 0 || zeros != 0) begin
+            $error("channel %0d has %0d wrong and %0d zero symbols", channel, misses, zeros);
+            errors++;
+          end
+          if (!summary.flags[FLAG_FOUND] || summary.flags[FLAG_TRUNCATED]) begin
+            $error("channel %0d flags %h", channel, summary.flags);
+            errors++;
+          end
+          if (real'(summary.power) > 1.02 * bursts[channel].power + 1.0
+              || real'(summary.power) < 0.98 * bursts[channel].power - 1.0
+              || summary.mer < MER_FLOOR) begin
+            $error("channel %0d power %0d for %0.1f, mer %0d", channel, summary.power,
+                   bursts[channel].power, summary.mer);
+            errors++;
+          end
+        end
+        BURST_HOLE: begin
+          if (!summary.flags[FLAG_TRUNCATED] || summary.flags[FLAG_DEADLINE] || zeros == 0) begin
+            $error("channel %0d hole: flags %h zeros %0d", channel, summary.flags, zeros);
+            errors++;
+          end
+        end
+        BURST_STOP: begin
+          if (!summary.flags[FLAG_TRUNCATED] || !summary.flags[FLAG_DEADLINE] || zeros == 0) begin
+            $error("channel %0d stop: flags %h zeros %0d", channel, summary.flags, zeros);
+            errors++;
+          end
+        end
+        BURST_LOST: begin
+          if (summary.flags[FLAG_FOUND] || lock_error > 0.5 || lock_error < -0.5) begin
+            $error("channel %0d lost: flags %h lock %0.4f", channel, summary.flags, lock_error);
+            errors++;
+          end
+        end
+        BURST_HELD, BURST_BPSK: begin
+          if (lock_error > lock_tolerance || lock_error < -lock_tolerance || misses != 0) begin
+            $error("channel %0d %s: lock %0.4f misses %0d", channel, bursts[channel].mode.name(),
+                   lock_error, misses);
+            errors++;
+          end
+          if (bursts[channel].mode == BURST_HELD && moved.exists(channel)) begin
+            $error("channel %0d loop moved on %0d data symbols", channel, moved[channel]);
+            errors++;
+          end
+          if (bursts[channel].mode == BURST_BPSK && !moved.exists(channel)) begin
+            $error("channel %0d loop never moved on data", channel);
+            errors++;
+          end
+        end
+        BURST_SKIP: begin
+          if (!summary.flags[FLAG_LATE] || summary.correction != '0) begin
+            $error("channel %0d skip: flags %h", channel, summary.flags);
+            errors++;
+          end
+        end
+        default: ;
+      endcase
+    end
+  endtask
+
+  // ===========================================================================
+  // Run
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  initial begin
+    cycle  = 0;
+    errors = 0;
+    if (!$value$plusargs("name=%s", name)) name = "ted_lock";
+    if (!$value$plusargs("case=%s", case_dir)) case_dir = "dv/unit/ted/cases/lock_r25";
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("timeout_cycles=%d", timeout_cycles)) timeout_cycles = 200000;
+    if (!$value$plusargs("ring_stall=%d", ring_stall)) ring_stall = 10;
+    if (!$value$plusargs("sink_stall=%d", sink_stall)) sink_stall = 20;
+    if (!$value$plusargs("estimate_tolerance=%f", estimate_tolerance)) estimate_tolerance = 0.01;
+    if (!$value$plusargs("lock_tolerance=%f", lock_tolerance)) lock_tolerance = 0.2;
+    if (!$value$plusargs("trace=%d", trace_channel)) trace_channel = -1;
+    read_case();
+    apply_modes();
+    foreach (preamble_code[n]) begin
+      cfg.preamble[n] = preamble_code[n];
+    end
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    fork
+      begin
+        while (summaries.size() != bursts.size()) begin
+          @(posedge clk);
+        end
+        repeat (50) @(posedge clk);
+      end
+      begin
+        repeat (timeout_cycles) @(posedge clk);
+        $error("watchdog after %0d cycles", timeout_cycles);
+        errors++;
+      end
+    join_any
+    disable fork;
+
+    check_results();
+    if (issued_symbols > 1) begin
+      $display("lane issue rate %0.3f symbols per cycle over %0d symbols",
+               real'(issued_symbols) / real'(last_issue - first_issue + 1), issued_symbols);
+    end
+    if (errors == 0) begin
+      $display("PASS %s", name);
+    end else begin
+      $display("FAIL %s %0d errors", name, errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,150 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_ted_case.py
+# Detector-loop test case from the float model
+# =============================================================================
+"""Writes one case folder for the detector-loop testbench.
+
+Each burst sits on its own even channel of lane 0. The ring holds the matched
+filter output indexed by raw sample index, so a symbol sent at raw instant tau
+peaks at ring index tau + 8. The detection record follows the correlator's
+integer form: 8-bit samples (16-bit >> pdet_shift, saturated), references
++-1+-1j, two 16-symbol half sums and a parabolic refine in 1/8192 sample.
+The expected ranging estimate comes from ftr_model.ranging.demodulate started
+from the same record, with the loop held over the preamble and loaded with the
+estimate after it. The model weighs the preamble with its own slope S and
+pattern offset C. The block takes S = L - 1 and C = 0 until the profile carries
+them, so the case also gives the model's estimate rebuilt with those values.
+"""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
+
+from ftr_model import burst, farrow, ranging, rrc  # noqa: E402
+
+MF_DELAY = 8
+PDET_SYMBOLS = 32
+REFINE_ONE = 8192
+DETECTORS = {"zcd": 0, "mzcd": 1, "eld": 2, "meld": 3, "mmd": 4}
+GAIN_SHIFTS = {"kp_pre": 15, "ki_pre": 15, "kp_data": 4, "ki_data": 9}
+
+
+def pdet_record(filtered, codes, pdet_shift, around):
+    """Integer correlator record near the expected peak."""
+    def narrow(part):
+        return np.clip(np.floor(part / 2**pdet_shift), -128, 127)
+
+    s8 = narrow(np.real(filtered)) + 1j * narrow(np.imag(filtered))
+    ref = (1 - 2 * (codes & 1)) + 1j * (1 - 2 * ((codes >> 1) & 1))
+    best = None
+    mags = {}
+    for p in range(around - 6, around + 7):
+        c1 = sum(np.conj(ref[n]) * s8[p + 2 * n] for n in range(PDET_SYMBOLS // 2))
+        c2 = sum(np.conj(ref[n]) * s8[p + 2 * n] for n in range(PDET_SYMBOLS // 2, PDET_SYMBOLS))
+        mags[p] = (c1 + c2, c1, c2, abs(c1 + c2) ** 2)
+        if best is None or mags[p][3] > mags[best][3]:
+            best = p
+    left, centre, right = mags[best - 1][3], mags[best][3], mags[best + 1][3]
+    denominator = left - 2 * centre + right
+    refine = 0.5 * (left - right) / denominator if denominator < 0 else 0.0
+    refine_q = int(np.clip(np.round(refine * REFINE_ONE), -REFINE_ONE // 2, REFINE_ONE // 2 - 1))
+    corr, c1, c2, _ = mags[best]
+    return best, refine_q, corr, c1, c2
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=7)
+    parser.add_argument("--esn0", type=float, default=30.0)
+    parser.add_argument("--rolloff", type=float, default=0.25)
+    parser.add_argument("--data", type=int, default=64)
+    parser.add_argument("--detectors", default="zcd,mzcd,eld,meld,mmd")
+    parser.add_argument("--pdet-shift", type=int, default=7)
+    options = parser.parse_args()
+
+    rng = np.random.default_rng(options.seed)
+    codes_pre = burst.default_preamble(PDET_SYMBOLS)
+    reference = burst.qpsk(codes_pre)
+    coefficients = rrc.mf_coefficients(options.rolloff)
+    detectors = options.detectors.split(",")
+    length = PDET_SYMBOLS + options.data
+    span = 2 * length + 120
+
+    os.makedirs(options.out, exist_ok=True)
+    origin = (f"# written by dv/unit/ted/gen_ted_case.py --seed {options.seed} --esn0 {options.esn0} "
+              f"--rolloff {options.rolloff}\n")
+    jobs = open(os.path.join(options.out, "jobs.txt"), "w")
+    samples = open(os.path.join(options.out, "samples.txt"), "w")
+    expect = open(os.path.join(options.out, "expect.txt"), "w")
+    symbols_out = open(os.path.join(options.out, "symbols.txt"), "w")
+    for out in (jobs, samples, expect, symbols_out):
+        out.write(origin)
+    jobs.write("# channel tag length pre_length detector kp_pre ki_pre kp_data ki_data found "
+               "peak refine corr_i corr_q first_i first_q second_i second_q pdet_shift\n")
+    expect.write("# channel block_estimate model_estimate true_peak (ring index, samples) power\n")
+    symbols_out.write("# channel n code (data symbols sent)\n")
+
+    with open(os.path.join(options.out, "preamble.txt"), "w") as out:
+        out.write(origin)
+        out.write("# preamble codes {q_negative, i_negative}\n")
+        for code in codes_pre:
+            out.write(f"{int(code)}\n")
+
+    for index, name in enumerate(detectors):
+        channel = 2 * index
+        tau = 60.0 + rng.uniform(0, 2)
+        codes = np.concatenate([codes_pre, rng.integers(0, 4, options.data)])
+        raw = burst.burst_waveform(
+            burst.qpsk(codes)[None, :], tau, span, options.rolloff, esn0_db=options.esn0,
+            cfo=rng.uniform(-2e-4, 2e-4), phase=rng.uniform(-np.pi, np.pi), rng=rng)
+        i, q = burst.quantize(raw[0])
+        filtered = rrc.mf_apply_int(i + 1j * q, coefficients)
+        true_peak = tau + MF_DELAY
+
+        peak, refine_q, corr, c1, c2 = pdet_record(
+            filtered, codes_pre, options.pdet_shift, int(round(true_peak)))
+
+        # Float model from the same start and record
+        scale = 2**options.pdet_shift / np.sqrt(2)
+        det = ranging.Detection(np.array([peak]), np.array([refine_q / REFINE_ONE]),
+                                np.array([corr * scale]), np.array([c1 * scale]),
+                                np.array([c2 * scale]), None)
+        phase, freq, gain = ranging.carrier(det, PDET_SYMBOLS)
+        result = ranging.demodulate(
+            filtered[None, :].astype(complex),
+            np.array([peak + refine_q / REFINE_ONE]), reference, length, options.rolloff,
+            phase, freq, gain, detector=name)
+        start = peak + refine_q / REFINE_ONE
+        weights, offsets = ranging.preamble_constants(reference, options.rolloff, skip=1)
+        late_sum = (start - result.estimate[0]) * weights.sum() + offsets.sum()
+        block_estimate = start - late_sum / (PDET_SYMBOLS - 1)
+
+        # Preamble power of the on-time points, held at t0 + 2n, over 2^16
+        held = start + 2.0 * np.arange(PDET_SYMBOLS)
+        on_time = farrow.interpolate(np.repeat(filtered[None, :], PDET_SYMBOLS, axis=0).astype(complex), held)
+        power = np.mean(np.abs(on_time) ** 2) / 2**16
+
+        jobs.write(f"{channel} {0x100 + index} {length} {PDET_SYMBOLS} {DETECTORS[name]} "
+                   f"{GAIN_SHIFTS['kp_pre']} {GAIN_SHIFTS['ki_pre']} {GAIN_SHIFTS['kp_data']} "
+                   f"{GAIN_SHIFTS['ki_data']} 1 {peak} {refine_q} "
+                   f"{int(corr.real)} {int(corr.imag)} {int(c1.real)} {int(c1.imag)} "
+                   f"{int(c2.real)} {int(c2.imag)} {options.pdet_shift}\n")
+        expect.write(f"{channel} {block_estimate:.6f} {result.estimate[0]:.6f} {true_peak:.6f} "
+                     f"{power:.2f}\n")
+        for n, code in enumerate(codes):
+            symbols_out.write(f"{channel} {n} {int(code)}\n")
+        for k in range(span):
+            samples.write(f"{channel} {k} {int(filtered[k].real)} {int(filtered[k].imag)}\n")
+        print(f"{name}: channel {channel} true {true_peak:.4f} start "
+              f"{start:.4f} model {result.estimate[0]:.4f} block {block_estimate:.4f}")
+
+
+if __name__ == "__main__":
+    main()

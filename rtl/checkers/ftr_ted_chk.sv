@@ -1,0 +1,90 @@
+// =============================================================================
+// ftr_ted_chk.sv
+// Assertions on the detector output FIFOs and summaries
+// =============================================================================
+
+module ftr_ted_chk
+  import ftr_pkg::*;
+#(
+    parameter int LANE_CHANNELS = 16,
+    parameter int LC_W          = 4
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         symbol_push,
+    input logic                         symbol_room,
+    input logic                         summary_push,
+    input logic                         summary_room,
+    input logic                         sym_valid,
+    input logic                         sym_ready,
+    input symbol_t                      sym_symbol,
+    input logic                         sum_valid,
+    input logic                         sum_ready,
+    input summary_t                     sum_summary,
+    input logic                         start_valid,
+    input logic     [         LC_W-1:0] start_lc,
+    input logic     [LANE_CHANNELS-1:0] pending,
+    input logic                         last_valid,
+    input logic     [         LC_W-1:0] last_lc
+);
+
+  // ===========================================================================
+  // Credits keep the FIFOs from overflowing
+  // ===========================================================================
+
+  a_symbol_room :
+  assert property (@(posedge clk) disable iff (!rst_n) symbol_push |-> symbol_room);
+
+  a_summary_room :
+  assert property (@(posedge clk) disable iff (!rst_n) summary_push |-> summary_room);
+
+  // ===========================================================================
+  // Stream handshakes
+  // ===========================================================================
+
+  a_sym_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sym_valid && !sym_ready |=> sym_valid && $stable(
+      sym_symbol
+  ));
+
+  a_sum_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sum_valid && !sum_ready |=> sum_valid && $stable(
+      sum_summary
+  ));
+
+  // ===========================================================================
+  // One summary per burst
+  // ===========================================================================
+
+  a_start_after_summary :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> !pending[start_lc]);
+
+  a_last_once :
+  assert property (@(posedge clk) disable iff (!rst_n) last_valid |-> !pending[last_lc]);
+
+endmodule
+
+bind ftr_ted ftr_ted_chk #(
+    .LANE_CHANNELS(LANE_CHANNELS),
+    .LC_W         (LC_W)
+) u_ted_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .symbol_push (symbol_push),
+    .symbol_room (symbol_room),
+    .summary_push(summary_valid),
+    .summary_room(summary_room),
+    .sym_valid   (sym.valid),
+    .sym_ready   (sym.ready),
+    .sym_symbol  (sym.symbol),
+    .sum_valid   (sum.valid),
+    .sum_ready   (sum.ready),
+    .sum_summary (sum.summary),
+    .start_valid (derot.start_valid),
+    .start_lc    (start_lc),
+    .pending     (pending),
+    .last_valid  (stage_valid[5] && stage_token[5].last),
+    .last_lc     (stage_token[5].lc)
+);

@@ -1,0 +1,735 @@
+// =============================================================================
+// ftr_ted.sv
+// Timing error detectors, timing loop and ranging estimator
+// =============================================================================
+
+module ftr_ted
+  import ftr_pkg::*;
+#(
+    parameter int LANE = 0,
+    parameter int CHANNELS = 32,
+    // Inverse detector slopes (ZCD, MZCD, ELD, MELD, MMD) and the ranging
+    // scale, for roll-off 0.25, in 2^-4 of a 2^-24 sample per error unit.
+    // The ranging scale takes the derivative at 1.25 times the unit scale.
+    parameter logic [15:0] DETECTOR_GAIN[5] = '{
+        16'd19036,
+        16'd38072,
+        16'd19034,
+        16'd39361,
+        16'd24742
+    },
+    parameter logic [15:0] RANGE_GAIN = 16'd21791
+) (
+    input logic            clk,
+    input logic            rst_n,
+          ftr_cfg_if.unit  cfg,
+          ftr_derot_if.ted derot,
+          ftr_loop_if.ted  loop,
+          ftr_sym_if.tx    sym,
+          ftr_sum_if.lane  sum
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  localparam int LANE_CHANNELS = CHANNELS / LANES;
+  localparam int LC_W = $clog2(LANE_CHANNELS);
+  localparam int ERROR_W = SAMPLE_W;
+  localparam int GAIN_W = 16;
+  localparam int GAIN_FRAC_W = 4;
+  localparam int LOOP_W = 32;
+  localparam int LOOP_FRAC_W = 24;
+  localparam int SUM_W = 40;
+  localparam int SQUARE_W = 2 * SAMPLE_W;
+  localparam int HISTORY_W = 2;
+  localparam int SYMBOL_FIFO_DEPTH = 32;
+  localparam int SUMMARY_FIFO_DEPTH = 4;
+  localparam int SAMPLE_MAX = 2 ** (SAMPLE_W - 1) - 1;
+  localparam int INVERSE_W = 17;
+  localparam int INVERSE_FRAC_W = 16;
+  localparam int GAP_W = 18;
+  localparam int GAP_DROP = 16;
+
+  // Correction per symbol is kept inside (-1, 1) sample, so the base index
+  // moves by at most one sample from the nominal two.
+  localparam logic signed [LOOP_W-1:0] CORRECTION_MAX = LOOP_W'(2 ** LOOP_FRAC_W - 1);
+  localparam logic [LOOP_W-1:0] NOMINAL_STEP = LOOP_W'(2) << LOOP_FRAC_W;
+  localparam logic signed [LOOP_W-1:0] INTEGRAL_MAX = LOOP_W'(2 ** (LOOP_FRAC_W - 1));
+
+  // QPSK point on one axis, 8192 / sqrt(2)
+  localparam int AXIS_POINT = 5793;
+
+  function automatic logic signed [SAMPLE_W:0] by_sign(input logic negative,
+                                                       input logic signed [SAMPLE_W-1:0] value);
+    return negative ? -(SAMPLE_W + 1)'(value) : (SAMPLE_W + 1)'(value);
+  endfunction
+
+  // Codes past MMD have no gain, which holds the loop.
+  function automatic logic [GAIN_W-1:0] detector_gain(input ted_e detector);
+    case (detector)
+      TED_ZCD:  return DETECTOR_GAIN[0];
+      TED_MZCD: return DETECTOR_GAIN[1];
+      TED_ELD:  return DETECTOR_GAIN[2];
+      TED_MELD: return DETECTOR_GAIN[3];
+      TED_MMD:  return DETECTOR_GAIN[4];
+      default:  return '0;
+    endcase
+  endfunction
+
+  // Written out because a bare '0 in a conditional would make the shift logical.
+  function automatic logic signed [LOOP_W-1:0] gain_shift(input logic signed [LOOP_W-1:0] value,
+                                                          input logic [GAIN_SHIFT_W-1:0] shift);
+    if (shift == GAIN_OFF) begin
+      return '0;
+    end
+    return value >>> shift;
+  endfunction
+
+  function automatic logic signed [LOOP_W-1:0] clamp(input logic signed [LOOP_W:0] value,
+                                                     input logic signed [LOOP_W-1:0] limit);
+    if (value > (LOOP_W + 1)'(limit)) begin
+      return limit;
+    end else if (value < -(LOOP_W + 1)'(limit)) begin
+      return -limit;
+    end
+    return LOOP_W'(value);
+  endfunction
+
+  // ===========================================================================
+  // Context
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [TAG_W-1:0]           tag;
+    logic [K_W-1:0]             k;
+    logic [FLAGS_W-1:0]         flags;
+    idx_fix_t                   expected;
+    logic [IDX_W-1:0]           peak_index;
+    logic signed [REFINE_W-1:0] refine;
+    logic                       found;
+    logic                       hold;
+    ted_e                       detector;
+    modulation_e                modulation;
+    logic [GAIN_SHIFT_W-1:0]    kp_pre;
+    logic [GAIN_SHIFT_W-1:0]    ki_pre;
+    logic [GAIN_SHIFT_W-1:0]    kp_data;
+    logic [GAIN_SHIFT_W-1:0]    ki_data;
+  } burst_t;
+
+  burst_t [LANE_CHANNELS-1:0]                burst;
+  logic   [LANE_CHANNELS-1:0]                pending;
+  logic   [LANE_CHANNELS-1:0]                empty;
+  logic   [LANE_CHANNELS-1:0][HISTORY_W-1:0] history;
+  qpsk_t  [LANE_CHANNELS-1:0]                previous_decision;
+  qpsk_t  [LANE_CHANNELS-1:0]                older_decision;
+  iq_t    [LANE_CHANNELS-1:0]                previous_on;
+  iq_t    [LANE_CHANNELS-1:0]                previous_mid;
+  logic   [LANE_CHANNELS-1:0][   LOOP_W-1:0] integral;
+  logic   [LANE_CHANNELS-1:0][   LOOP_W-1:0] drift;
+  logic   [LANE_CHANNELS-1:0][    SUM_W-1:0] drift_sum;
+  logic   [LANE_CHANNELS-1:0][    SUM_W-1:0] late_sum;
+  logic   [LANE_CHANNELS-1:0][PRE_LEN_W-1:0] drift_count;
+  logic   [LANE_CHANNELS-1:0][   LOOP_W-1:0] load;
+  logic   [LANE_CHANNELS-1:0][INVERSE_W-1:0] inverse;
+  logic   [LANE_CHANNELS-1:0][    SUM_W-1:0] power_sum;
+  logic   [LANE_CHANNELS-1:0][    SUM_W-1:0] error_sum;
+  logic   [LANE_CHANNELS-1:0][PRE_LEN_W-1:0] pre_count;
+  logic   [LANE_CHANNELS-1:0][  FLAGS_W-1:0] demod_flags;
+  logic   [LANE_CHANNELS-1:0][    CFO_W-1:0] cfo;
+
+  // ===========================================================================
+  // Job start
+  // ===========================================================================
+
+  logic   [         LC_W-1:0]                start_lc;
+  burst_t                                    start_burst;
+  // verilator lint_off UNUSEDSIGNAL
+  job_t                                      start_job;
+
+  assign start_job = derot.start_job;
+  assign start_lc  = start_job.channel[LC_W:1];
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    logic [IDX_FRAC_W-1:0] fraction;
+    logic                  round_up;
+    fraction = start_job.expected[IDX_FRAC_W-1:0];
+    round_up = fraction[IDX_FRAC_W-1];
+    start_burst.tag = start_job.tag;
+    start_burst.k = start_job.profile.k;
+    start_burst.flags = start_job.flags;
+    start_burst.flags[FLAG_FOUND] = start_job.flags[FLAG_FOUND] || start_job.det.found;
+    start_burst.flags[FLAG_NO_ENERGY] = start_job.flags[FLAG_NO_ENERGY] || start_job.det.no_energy;
+    start_burst.flags[FLAG_OUT_OF_WINDOW] = start_job.flags[FLAG_OUT_OF_WINDOW]
+        || start_job.det.out_of_window;
+    start_burst.flags[FLAG_COLLISION] = start_job.flags[FLAG_COLLISION] || start_job.det.collision;
+    start_burst.expected = start_job.expected;
+    start_burst.found = start_job.det.found && !start_job.skip;
+
+    // With kp_pre off the loop holds t0 over the preamble and is loaded with
+    // the ranging estimate after it.
+    start_burst.hold = start_burst.found && (start_job.profile.kp_pre == GAIN_OFF)
+        && (start_job.profile.pre_length > PRE_LEN_W'(1));
+    start_burst.detector = start_job.profile.detector;
+    start_burst.modulation = start_job.profile.modulation;
+    start_burst.kp_pre = start_job.profile.kp_pre;
+    start_burst.ki_pre = start_job.profile.ki_pre;
+    start_burst.kp_data = start_job.profile.kp_data;
+    start_burst.ki_data = start_job.profile.ki_data;
+
+    // Without a peak the burst runs at the expected index plus the MF delay,
+    // given here as a peak index and refine like a detection.
+    if (start_job.det.found) begin
+      start_burst.peak_index = start_job.det.peak_index;
+      start_burst.refine     = start_job.det.refine;
+    end else begin
+      start_burst.peak_index = start_job.expected[IDX_FIX_W-1:IDX_FRAC_W] + IDX_W'(MF_DELAY)
+          + IDX_W'(round_up);
+      start_burst.refine = {round_up, fraction};
+    end
+  end
+
+  // ===========================================================================
+  // 1 / S for the load, with S = pre_length - 1 until the profile carries it
+  // ===========================================================================
+
+  logic                 inverse_valid;
+  logic [INVERSE_W-1:0] inverse_value;
+  logic [     LC_W-1:0] inverse_lc;
+
+  // verilator lint_off PINCONNECTEMPTY
+  ftr_div #(
+      .NUM_W (INVERSE_W + 1),
+      .DEN_W (PRE_LEN_W),
+      .QUO_W (INVERSE_W),
+      .USER_W(LC_W)
+  ) u_inverse (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (derot.start_valid && !start_job.skip),
+      .numerator  ((INVERSE_W + 1)'(1) << INVERSE_FRAC_W),
+      .denominator(start_job.profile.pre_length - PRE_LEN_W'(1)),
+      .in_user    (start_lc),
+      .out_valid  (inverse_valid),
+      .quotient   (inverse_value),
+      .remainder  (),
+      .saturated  (),
+      .out_user   (inverse_lc)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // ===========================================================================
+  // Detector error (T1, T2)
+  // ===========================================================================
+
+  logic        [   LC_W-1:0] derot_lc;
+  // verilator lint_off UNUSEDSIGNAL
+  burst_t                    derot_burst;
+  // verilator lint_on UNUSEDSIGNAL
+  qpsk_t                     decision;
+  logic                      loop_enable;
+  logic                      q_enable;
+  logic signed [ERROR_W-1:0] error;
+
+  assign derot_lc = derot.channel[LC_W:1];
+  assign derot_burst = burst[derot_lc];
+  assign decision = derot.preamble ? derot.pre_symbol :
+      {derot.on_time.q[SAMPLE_W-1], derot.on_time.i[SAMPLE_W-1]};
+
+  // Above QPSK the loop holds after the preamble. Without a peak it never runs.
+  assign loop_enable = derot_burst.found && !derot.zero
+      && (derot.preamble || (derot_burst.modulation == MOD_QPSK)
+          || (derot_burst.modulation == MOD_BPSK));
+  assign q_enable = derot.preamble || (derot_burst.modulation != MOD_BPSK);
+
+  ftr_ted_error #(
+      .ERROR_W(ERROR_W)
+  ) u_error (
+      .clk         (clk),
+      .detector    (derot_burst.detector),
+      .enable      (loop_enable),
+      .q_enable    (q_enable),
+      .history     (history[derot_lc]),
+      .decision    (decision),
+      .previous    (previous_decision[derot_lc]),
+      .older       (older_decision[derot_lc]),
+      .on_time     (derot.on_time),
+      .mid         (derot.mid),
+      .previous_on (previous_on[derot_lc]),
+      .previous_mid(previous_mid[derot_lc]),
+      .error       (error)
+  );
+
+  // ===========================================================================
+  // Symbol pipeline fields (T1 .. T6)
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [LC_W-1:0]         lc;
+    logic                    last;
+    logic                    preamble;
+    logic                    pre_last;
+    logic                    hold;
+    logic                    zero;
+    logic [FLAGS_W-1:0]      flags;
+    logic [CFO_W-1:0]        cfo;
+    logic [GAIN_SHIFT_W-1:0] kp;
+    logic [GAIN_SHIFT_W-1:0] ki;
+    ted_e                    detector;
+  } token_t;
+
+  logic   [5:1] stage_valid;
+  token_t [6:1] stage_token;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[4:1], derot.valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_token[1].lc       <= derot_lc;
+    stage_token[1].last     <= derot.last;
+    stage_token[1].preamble <= derot.preamble;
+    stage_token[1].pre_last <= derot.pre_last;
+    stage_token[1].hold     <= derot_burst.hold && derot.preamble;
+    stage_token[1].zero     <= derot.zero;
+    stage_token[1].flags    <= derot.flags;
+    stage_token[1].cfo      <= derot.cfo;
+    stage_token[1].kp       <= derot.preamble ? derot_burst.kp_pre : derot_burst.kp_data;
+    stage_token[1].ki       <= derot.preamble ? derot_burst.ki_pre : derot_burst.ki_data;
+    stage_token[1].detector <= derot_burst.detector;
+    for (int stage = 2; stage <= 6; stage++) begin
+      stage_token[stage] <= stage_token[stage-1];
+    end
+  end
+
+  // ===========================================================================
+  // Loop filter (T3 .. T6)
+  // ===========================================================================
+
+  logic        [      GAIN_W-1:0] gain_q;
+  logic signed [ERROR_W+GAIN_W:0] scaled_q;
+  logic signed [      LOOP_W-1:0] proportional_q;
+  logic signed [      LOOP_W-1:0] integral_q;
+  logic signed [        LOOP_W:0] correction_q;
+  logic signed [      LOOP_W-1:0] normalized;
+  logic signed [      LOOP_W-1:0] integral_next;
+  logic signed [      LOOP_W-1:0] correction;
+  logic signed [      LOOP_W-1:0] load_q;
+
+  // T2: gain of the detector
+  always_ff @(posedge clk) begin
+    gain_q <= detector_gain(stage_token[1].detector);
+  end
+
+  // T3: error (halved) over the detector slope
+  always_ff @(posedge clk) begin
+    scaled_q <= error * $signed({1'b0, gain_q});
+  end
+
+  // T4: gains and integral
+  assign normalized = LOOP_W'(scaled_q >>> (GAIN_FRAC_W - 1));
+  assign integral_next = clamp(
+      (LOOP_W + 1)'($signed(
+          integral[stage_token[3].lc]
+      )) + (LOOP_W + 1)'(gain_shift(
+          normalized, stage_token[3].ki
+      )),
+      INTEGRAL_MAX
+  );
+
+  always_ff @(posedge clk) begin
+    proportional_q <= gain_shift(normalized, stage_token[3].kp);
+    integral_q     <= integral_next;
+  end
+
+  // T5: proportional plus integral, or while holding nothing until the load
+  always_ff @(posedge clk) begin
+    if (stage_token[4].hold) begin
+      correction_q <= stage_token[4].pre_last ? (LOOP_W + 1)'($signed(load_q)) : '0;
+    end else begin
+      correction_q <= (LOOP_W + 1)'(proportional_q) + (LOOP_W + 1)'(integral_q);
+    end
+  end
+
+  // T6: write-back step
+  assign correction = clamp(correction_q, CORRECTION_MAX);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loop.valid <= 1'b0;
+    end else begin
+      loop.valid <= stage_valid[5];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    loop.channel <= CHANNEL_W'({stage_token[5].lc, LANE[0]});
+    loop.step    <= NOMINAL_STEP + correction;
+  end
+
+  // ===========================================================================
+  // Ranging, power and MER on the preamble (T1 .. T4)
+  // ===========================================================================
+
+  logic signed [       SAMPLE_W+1:0] late_sum_q;
+  iq_t                               raw_q;
+  logic signed [       SAMPLE_W-1:0] miss_i_q;
+  logic signed [       SAMPLE_W-1:0] miss_q_q;
+  logic signed [SAMPLE_W+GAIN_W+2:0] late_q;
+  logic        [       SQUARE_W-1:0] raw_ii_q;
+  logic        [       SQUARE_W-1:0] raw_qq_q;
+  logic        [       SQUARE_W-1:0] miss_ii_q;
+  logic        [       SQUARE_W-1:0] miss_qq_q;
+  logic signed [           LOOP_W:0] late_term_q;
+  logic signed [          GAP_W-1:0] gap_q;
+  logic        [      INVERSE_W-1:0] inverse_q;
+  logic signed [  GAP_W+INVERSE_W:0] scaled_gap_q;
+  logic signed [         LOOP_W-1:0] drift_q;
+  logic        [         SQUARE_W:0] power_q;
+  logic        [       SQUARE_W+4:0] miss_q;
+  qpsk_t                             known;
+
+  assign known = derot.pre_symbol;
+
+  // Misses beyond +-4 on the unit constellation are clipped before squaring.
+  function automatic logic signed [SAMPLE_W-1:0] narrow(input logic signed [SAMPLE_W+1:0] value);
+    if (value > (SAMPLE_W + 2)'(SAMPLE_MAX)) begin
+      return SAMPLE_W'(SAMPLE_MAX);
+    end else if (value < -(SAMPLE_W + 2)'(SAMPLE_MAX)) begin
+      return -SAMPLE_W'(SAMPLE_MAX);
+    end
+    return SAMPLE_W'(value);
+  endfunction
+
+  logic signed [SAMPLE_W+1:0] miss_i_wide;
+  logic signed [SAMPLE_W+1:0] miss_q_wide;
+
+  assign miss_i_wide = (SAMPLE_W + 2)'(derot.on_time.i) - (known[0] ? -(SAMPLE_W + 2)'(AXIS_POINT)
+      : (SAMPLE_W + 2)'(AXIS_POINT));
+  assign miss_q_wide = (SAMPLE_W + 2)'(derot.on_time.q) - (known[1] ? -(SAMPLE_W + 2)'(AXIS_POINT)
+      : (SAMPLE_W + 2)'(AXIS_POINT));
+
+  // T1: derivative against the known symbol, decision miss
+  always_ff @(posedge clk) begin
+    late_sum_q <= (SAMPLE_W + 2)'(by_sign(
+        known[0], derot.derivative.i
+    )) + (SAMPLE_W + 2)'(by_sign(
+        known[1], derot.derivative.q
+    ));
+    raw_q <= derot.raw;
+    miss_i_q <= narrow(miss_i_wide);
+    miss_q_q <= narrow(miss_q_wide);
+  end
+
+  // T2: products; C - E for the load, with C = 0 until the profile carries it
+  always_ff @(posedge clk) begin
+    late_q    <= late_sum_q * $signed({1'b0, RANGE_GAIN});
+    gap_q     <= GAP_W'(-($signed(late_sum[stage_token[1].lc]) >>> GAP_DROP));
+    inverse_q <= inverse[stage_token[1].lc];
+    drift_q   <= drift[stage_token[1].lc];
+    raw_ii_q  <= SQUARE_W'(raw_q.i * raw_q.i);
+    raw_qq_q  <= SQUARE_W'(raw_q.q * raw_q.q);
+    miss_ii_q <= SQUARE_W'(miss_i_q * miss_i_q);
+    miss_qq_q <= SQUARE_W'(miss_q_q * miss_q_q);
+  end
+
+  // T3: late[n] = Re(conj(c) d) / p''(0) in 2^-24 sample, (C - E) / S
+  always_ff @(posedge clk) begin
+    late_term_q <= -(LOOP_W + 1)'(late_q >>> GAIN_FRAC_W);
+    scaled_gap_q <= gap_q * $signed({1'b0, inverse_q});
+    power_q <= (SQUARE_W + 1)'(raw_ii_q) + (SQUARE_W + 1)'(raw_qq_q);
+    miss_q <= (SQUARE_W + 5)'(miss_ii_q) + (SQUARE_W + 5)'(miss_qq_q);
+  end
+
+  // T4: sums read ahead of their update, which comes a cycle later to keep
+  // the read mux and the 40-bit add in separate stages
+  typedef struct packed {
+    logic [SUM_W-1:0]     late;
+    logic [SUM_W-1:0]     drift;
+    logic [SUM_W-1:0]     power;
+    logic [SUM_W-1:0]     error;
+    logic [PRE_LEN_W-1:0] drift_count;
+    logic [PRE_LEN_W-1:0] pre_count;
+  } sums_t;
+
+  sums_t                      sums_q;
+  logic signed [    LOOP_W:0] late_term_d;
+  logic signed [  LOOP_W-1:0] drift_d;
+  logic        [  SQUARE_W:0] power_d;
+  logic        [SQUARE_W+4:0] miss_d;
+  logic signed [  LOOP_W-1:0] drift_t3;
+
+  always_ff @(posedge clk) begin
+    drift_t3           <= drift_q;
+    sums_q.late        <= late_sum[stage_token[3].lc];
+    sums_q.drift       <= drift_sum[stage_token[3].lc];
+    sums_q.power       <= power_sum[stage_token[3].lc];
+    sums_q.error       <= error_sum[stage_token[3].lc];
+    sums_q.drift_count <= drift_count[stage_token[3].lc];
+    sums_q.pre_count   <= pre_count[stage_token[3].lc];
+    late_term_d        <= late_term_q;
+    drift_d            <= drift_t3;
+    power_d            <= power_q;
+    miss_d             <= miss_q;
+  end
+
+  // T4: load, the estimate less t0
+  always_ff @(posedge clk) begin
+    load_q <= clamp((LOOP_W + 1)'(scaled_gap_q >>> (INVERSE_FRAC_W - GAP_DROP)), CORRECTION_MAX);
+  end
+
+  // ===========================================================================
+  // Output symbols
+  // ===========================================================================
+
+  // FIFO room is read only by the bound checker; the credits guarantee it.
+  // verilator lint_off UNUSEDSIGNAL
+  logic    symbol_room;
+  logic    summary_room;
+  // verilator lint_on UNUSEDSIGNAL
+  symbol_t symbol_in;
+  logic    symbol_fifo_valid;
+  symbol_t symbol_fifo_data;
+  logic    symbol_push;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      symbol_push <= 1'b0;
+    end else begin
+      symbol_push <= derot.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    symbol_in.channel <= derot.channel;
+    symbol_in.tag     <= derot_burst.tag;
+    symbol_in.first   <= derot.first;
+    symbol_in.last    <= derot.last;
+    symbol_in.iq      <= derot.zero ? '0 : derot.on_time;
+  end
+
+  // verilator lint_off PINCONNECTEMPTY
+  ftr_fifo #(
+      .WIDTH($bits(symbol_t)),
+      .DEPTH(SYMBOL_FIFO_DEPTH)
+  ) u_symbols (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (symbol_push),
+      .in_ready (symbol_room),
+      .in_data  (symbol_in),
+      .out_valid(symbol_fifo_valid),
+      .out_ready(sym.ready),
+      .out_data (symbol_fifo_data),
+      .count    ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign sym.valid  = symbol_fifo_valid;
+  assign sym.symbol = symbol_fifo_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loop.symbol_credit <= 1'b0;
+    end else begin
+      loop.symbol_credit <= sym.valid && sym.ready;
+    end
+  end
+
+  // ===========================================================================
+  // Summary launch
+  // ===========================================================================
+
+  logic     [       LC_W:0] launch_pick;
+  logic     [     LC_W-1:0] launch_last_q;
+  logic                     launch_valid_q;
+  summary_t                 launch_summary_q;
+  logic     [    SUM_W-1:0] launch_range_q;
+  logic     [    SUM_W-1:0] launch_power_q;
+  logic     [    SUM_W-1:0] launch_error_q;
+  logic     [PRE_LEN_W-1:0] launch_count_q;
+  logic     [   LOOP_W-1:0] launch_load_q;
+  logic     [PRE_LEN_W-1:0] launch_drift_count_q;
+  logic     [     LC_W-1:0] launch_lc;
+
+  always_comb begin
+    launch_pick = '0;
+    for (int k = LANE_CHANNELS; k >= 1; k--) begin
+      if (pending[launch_last_q+LC_W'(k)]) begin
+        launch_pick = {1'b1, launch_last_q + LC_W'(k)};
+      end
+    end
+  end
+
+  assign launch_lc = launch_pick[LC_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      launch_valid_q <= 1'b0;
+      launch_last_q  <= '0;
+    end else begin
+      launch_valid_q <= launch_pick[LC_W];
+      if (launch_pick[LC_W]) begin
+        launch_last_q <= launch_lc;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    launch_summary_q.channel    <= CHANNEL_W'({launch_lc, LANE[0]});
+    launch_summary_q.tag        <= burst[launch_lc].tag;
+    launch_summary_q.k          <= burst[launch_lc].k;
+    launch_summary_q.flags      <= burst[launch_lc].flags | demod_flags[launch_lc];
+    launch_summary_q.expected   <= burst[launch_lc].expected;
+    launch_summary_q.peak_index <= burst[launch_lc].peak_index;
+    launch_summary_q.refine     <= burst[launch_lc].refine;
+    launch_summary_q.correction <= '0;
+    launch_summary_q.cfo        <= cfo[launch_lc];
+    launch_summary_q.power      <= '0;
+    launch_summary_q.mer        <= '0;
+    launch_range_q              <= drift_sum[launch_lc];
+    launch_load_q               <= load[launch_lc];
+    launch_drift_count_q        <= empty[launch_lc] ? '0 : drift_count[launch_lc];
+    launch_power_q              <= power_sum[launch_lc];
+    launch_error_q              <= error_sum[launch_lc];
+    launch_count_q              <= empty[launch_lc] ? '0 : pre_count[launch_lc];
+  end
+
+  logic     summary_valid;
+  summary_t summary_data;
+
+  ftr_ted_summary #(
+      .SUM_W(SUM_W)
+  ) u_summary (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (launch_valid_q),
+      .in_summary    (launch_summary_q),
+      .in_range_sum  (launch_range_q),
+      .in_load       (launch_load_q),
+      .in_drift_count(launch_drift_count_q),
+      .in_power_sum  (launch_power_q),
+      .in_error_sum  (launch_error_q),
+      .in_count      (launch_count_q),
+      .out_valid     (summary_valid),
+      .out_summary   (summary_data)
+  );
+
+  // verilator lint_off PINCONNECTEMPTY
+  ftr_fifo #(
+      .WIDTH($bits(summary_t)),
+      .DEPTH(SUMMARY_FIFO_DEPTH)
+  ) u_summaries (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (summary_valid),
+      .in_ready (summary_room),
+      .in_data  (summary_data),
+      .out_valid(sum.valid),
+      .out_ready(sum.ready),
+      .out_data (sum.summary),
+      .count    ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loop.summary_credit <= 1'b0;
+    end else begin
+      loop.summary_credit <= sum.valid && sum.ready;
+    end
+  end
+
+  // ===========================================================================
+  // Context update
+  // ===========================================================================
+
+  logic start_take;
+
+  assign start_take = derot.start_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= '0;
+    end else begin
+      if (launch_pick[LC_W]) begin
+        pending[launch_lc] <= 1'b0;
+      end
+      if (start_take && start_job.skip) begin
+        pending[start_lc] <= 1'b1;
+      end
+      if (stage_valid[5] && stage_token[5].last) begin
+        pending[stage_token[5].lc] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_take) begin
+      burst[start_lc]       <= start_burst;
+      empty[start_lc]       <= start_job.skip;
+      history[start_lc]     <= '0;
+      integral[start_lc]    <= '0;
+      drift[start_lc]       <= '0;
+      drift_sum[start_lc]   <= '0;
+      late_sum[start_lc]    <= '0;
+      drift_count[start_lc] <= '0;
+      load[start_lc]        <= '0;
+      power_sum[start_lc]   <= '0;
+      error_sum[start_lc]   <= '0;
+      pre_count[start_lc]   <= '0;
+      demod_flags[start_lc] <= '0;
+      cfo[start_lc]         <= '0;
+    end
+
+    if (inverse_valid) begin
+      inverse[inverse_lc] <= inverse_value;
+    end
+
+    // T1: detector history
+    if (derot.valid) begin
+      previous_decision[derot_lc] <= decision;
+      older_decision[derot_lc]    <= previous_decision[derot_lc];
+      previous_on[derot_lc]       <= derot.on_time;
+      previous_mid[derot_lc]      <= derot.mid;
+      history[derot_lc]           <= (history[derot_lc] == '1) ? '1 : history[derot_lc] + 1'b1;
+    end
+
+    // T4: integral
+    if (stage_valid[3]) begin
+      integral[stage_token[3].lc] <= integral_next;
+    end
+
+    // T5: preamble sums; the last preamble symbol is left out of the ranging sums
+    if (stage_valid[4] && stage_token[4].preamble && !stage_token[4].zero) begin
+      if (!stage_token[4].pre_last) begin
+        late_sum[stage_token[4].lc]    <= sums_q.late + SUM_W'(late_term_d);
+        drift_sum[stage_token[4].lc]   <= sums_q.drift + SUM_W'(drift_d);
+        drift_count[stage_token[4].lc] <= sums_q.drift_count + 1'b1;
+      end
+      power_sum[stage_token[4].lc] <= sums_q.power + SUM_W'(power_d);
+      error_sum[stage_token[4].lc] <= sums_q.error + SUM_W'(miss_d);
+      pre_count[stage_token[4].lc] <= sums_q.pre_count + 1'b1;
+    end
+
+    // T5: ranging estimate less t0
+    if (stage_valid[4] && stage_token[4].pre_last) begin
+      load[stage_token[4].lc] <= load_q;
+    end
+
+    // T6: position relative to nominal, flags and frequency of the last symbol
+    if (stage_valid[5]) begin
+      drift[stage_token[5].lc] <= drift[stage_token[5].lc] + correction;
+      if (stage_token[5].last) begin
+        demod_flags[stage_token[5].lc] <= stage_token[5].flags;
+        cfo[stage_token[5].lc]         <= stage_token[5].cfo;
+      end
+    end
+  end
+
+endmodule
