@@ -19,7 +19,7 @@ PARAMS_reduced     := -GCHANNELS=4 -GLINKS=2
 RTL_FLIST := rtl/ftr_top.f
 SIM_MODELS := rtl/common/sim/fakeram_256x64.sv rtl/common/sim/fakeregfile_128x64.sv
 
-.PHONY: all lint elab test sim sim-one build-one lint-one model-test model-budget mutants clean
+.PHONY: all lint elab test sim sim-one build-one lint-one model-test model-budget ted-ndv mutants clean
 
 all: lint elab test
 
@@ -56,7 +56,7 @@ elab:
 # Simulation
 # =============================================================================
 
-test: model-test
+test: model-test ted-ndv
 	$(PYTHON) dv/run_tests.py --list dv/tests.list --build $(BUILD_DIR)/tests
 
 sim:
@@ -83,6 +83,15 @@ model-test:
 
 model-budget:
 	$(PYTHON) dv/model/budget.py --build $(BUILD_DIR)/model
+
+# detector delay variance of the RTL loop against the float model, same noise draws
+ted-ndv:
+	$(PYTHON) dv/model/ted_ndv.py gen
+	@mkdir -p $(BUILD_DIR)/ted_ndv/tau
+	$(MAKE) -s sim-one TOP=ftr_ted_ndv_tb FLIST=dv/unit/ted/ted_ndv.f SEED=1 \
+	  BUILD=$(BUILD_DIR)/ted_ndv \
+	  ARGS="+ndv_dir=$(abspath build)/model/ted +out_dir=$(abspath $(BUILD_DIR))/ted_ndv/tau"
+	$(PYTHON) dv/model/ted_ndv.py compare $(BUILD_DIR)/ted_ndv/tau
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,0 +1,198 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check_case.py
+# Float receiver over a case folder
+# =============================================================================
+"""Run the float receiver over a case folder and compare with its expect.txt.
+
+  check_case.py CASE_DIR
+
+Reads case.txt, regs.txt, samples.txt, grants.txt and expect.txt, places
+each grant from the channel's first sync beat as the anchor rule does, and
+prints the found flag and offset of every grant that expects a burst.  Exits
+1 when a found flag differs or an offset misses its tolerance.
+"""
+
+import math
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from ftr_model import burst, expect, receiver, regs, rrc  # noqa: E402
+from ftr_model.case import CYCLES_PER_TICK, WRAP, Case, Slot, wrap_signed  # noqa: E402
+
+ROLLOFFS = (0.25, 0.5, 1.0)
+
+# Marks a grant the receiver leaves alone
+NOT_CHECKED = 1 << 15
+
+# ----------------------------------------------------------------------------
+# Readers
+# ----------------------------------------------------------------------------
+
+
+def rows(path):
+    for line in Path(path).read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            yield line.split()
+
+
+def keys(path):
+    return {r[0]: r[1] for r in rows(path) if len(r) >= 2}
+
+
+def register_image(path):
+    """Profiles, channels, coefficient sets and preamble store after the writes."""
+    image = regs.RegisterImage()
+    image.profiles = {p: regs.Profile(k=p % 6 + 1) for p in range(16)}
+    coefficients = {s: list(rrc.mf_coefficients(r)) for s, r in enumerate((0.25, 0.5, 1.0, 0.25))}
+    channels = {}
+    store = burst.reset_preamble_store()
+    for address, data in ((int(a, 16), int(d, 16)) for a, d in rows(path)):
+        if address == regs.BURST_CTRL:
+            image.sync_shift = data & 0x1F
+        elif regs.PROFILE_BASE <= address < regs.COEF_BASE:
+            profile = image.profiles[(address - regs.PROFILE_BASE) // regs.PROFILE_STRIDE]
+            decode_profile(profile, address % regs.PROFILE_STRIDE, data)
+        elif regs.CHANNEL_BASE <= address < regs.PROFILE_BASE:
+            number = (address - regs.CHANNEL_BASE) // regs.CHANNEL_STRIDE
+            channel = channels.setdefault(number, regs.Channel())
+            offset = address % regs.CHANNEL_STRIDE
+            if offset == regs.CHAN_CTRL:
+                channel.minislot_shift = (data >> 4) & 7
+            elif offset == regs.CHAN_LATENCY:
+                channel.latency = (data & 0xFFFFFF) / 256
+            elif offset == regs.CHAN_CALIBRATION:
+                channel.calibration = (data & 0xFFFF) - ((data & 0x8000) << 1)
+        elif regs.COEF_BASE <= address < regs.PREAMBLE_BASE:
+            number = (address - regs.COEF_BASE) // regs.COEF_STRIDE
+            index = (address % regs.COEF_STRIDE) // 4
+            coefficients[number][index] = (data & 0xFFFF) - ((data & 0x8000) << 1)
+        elif regs.PREAMBLE_BASE <= address < regs.PREAMBLE_BASE + 0x100:
+            word = (address - regs.PREAMBLE_BASE) // 4
+            for j in range(16):
+                store[16 * word + j] = (data >> (2 * j)) & 3
+    image.channels = channels
+    image.preamble = store
+    image.coefficient_sets = {s: closest_rolloff(c) for s, c in coefficients.items()}
+    return image
+
+
+def decode_profile(profile, offset, data):
+    if offset == regs.PROF_MODE:
+        profile.k = data & 7
+        profile.detector = {v: k for k, v in regs.DETECTORS.items()}.get((data >> 8) & 7, "zcd")
+        profile.coef_set = (data >> 12) & 3
+    elif offset == regs.PROF_PREAMBLE:
+        profile.pre_offset, profile.pre_length = data & 0x3FF, (data >> 16) & 0x1FF
+    elif offset == regs.PROF_WINDOW:
+        profile.window_pre, profile.window_post = data & 0xFF, (data >> 8) & 0xFF
+    elif offset == regs.PROF_DETECT:
+        profile.energy_thr, profile.peak_thr = data & 0xFFFF, (data >> 16) & 0xFF
+        profile.collision_thr = (data >> 24) & 0xFF
+
+
+def closest_rolloff(coefficients):
+    errors = [np.abs(np.array(coefficients) - rrc.mf_coefficients(r)).sum() for r in ROLLOFFS]
+    return ROLLOFFS[int(np.argmin(errors))]
+
+
+# ----------------------------------------------------------------------------
+# Placement and check
+# ----------------------------------------------------------------------------
+
+
+def anchors_of(case, beats):
+    """Sync beats per channel as (rate k, sample index n, boundary B), in order.
+
+    The rate comes from the spacing to the channel's next beat, so anchors of
+    both sides of a rate switch are kept.
+    """
+    step = 1 << case.regs.sync_shift
+    by_channel = {}
+    for cycle, channel, _, _, sync in beats:
+        by_channel.setdefault(channel, []).append((cycle, sync))
+    out = {}
+    for channel, items in by_channel.items():
+        latency = case.channel_config(channel).latency
+        for n, (cycle, sync) in enumerate(items):
+            if not sync or n + 1 >= len(items):
+                continue
+            k = 1 + round(math.log2(max(items[n + 1][0] - cycle, 1) / CYCLES_PER_TICK))
+            instant = case.ts_start + cycle / CYCLES_PER_TICK - latency
+            out.setdefault(channel, []).append((k, n, round(instant / step) * step))
+    return out
+
+
+def pick_anchor(anchors, k, start):
+    """Last anchor of the rate at or before the expected start, else the first of it."""
+    same = [a for a in anchors if a[0] == k]
+    before = [a for a in same if wrap_signed(start - a[2]) >= 0]
+    return (before or same)[-1 if before else 0]
+
+
+def load(folder):
+    folder = Path(folder)
+    settings = keys(folder / "case.txt")
+    case = Case(folder.name, channels=32, ts_start=int(settings.get("ts_start", 0)))
+    case.regs = register_image(folder / "regs.txt")
+    beats = [tuple(int(v) for v in r[:5]) for r in rows(folder / "samples.txt")]
+
+    # Sample indices restart after a clk reset, and earlier grants are not checked
+    reset_end = -1
+    if "reset_cycle" in settings:
+        reset_end = int(settings["reset_cycle"]) + int(settings.get("reset_length", 16))
+    case.beats = [b for b in beats if b[0] >= reset_end]
+    expected = {(int(r[0]), int(r[1])): r for r in rows(folder / "expect.txt")}
+    anchors = anchors_of(case, case.beats)
+
+    for r in rows(folder / "grants.txt"):
+        cycle, channel, tag, minislot, length, grant_class, profile, window = (int(v) for v in r[:8])
+        if (channel, tag) not in expected or cycle < reset_end:
+            continue
+        g = expect.Grant(cycle, channel, tag, minislot, length, grant_class, profile, window)
+        report = expected[channel, tag]
+        slot = Slot(g, [])
+        slot.immediate = 0 if int(report[6]) else NOT_CHECKED
+        prof = case.regs.profiles[profile]
+        config = case.channel_config(channel)
+        start = (minislot << (6 + config.minislot_shift)) % WRAP + config.calibration / 256
+        if not slot.immediate and any(a[0] == prof.k for a in anchors.get(channel, [])):
+            _, n, boundary = pick_anchor(anchors[channel], prof.k, start)
+            slot.x = n + wrap_signed(start - boundary) / (1 << (prof.k - 1))
+            slot.span = expect.window(g, prof, slot.x)
+        elif not slot.immediate:
+            slot.immediate = NOT_CHECKED
+        case.slots.append(slot)
+    return case, expected
+
+
+def check(folder):
+    case, expected = load(folder)
+    seen = receiver.receive(case)
+    misses = 0
+    for slot in case.slots:
+        g = slot.grant
+        if slot.immediate:
+            continue
+        report = expected[g.channel, g.tag]
+        flags, offset, tolerance = int(report[2], 16), int(report[4]), int(report[5])
+        found, measured = seen[g.tag]
+        want = bool(flags & expect.FOUND)
+        miss = found != want or (want and abs(measured - offset) > tolerance)
+        misses += miss
+        mark = "MISS" if miss else ""
+        status = f"found {int(found)}/{int(want)} offset {measured:8d} {offset:8d} +-{tolerance}"
+        print(f"{g.channel:3d} {g.tag:6d} {status} {mark}")
+    print(f"check_case {Path(folder).name}: {misses} misses")
+    return 1 if misses else 0
+
+
+if __name__ == "__main__":
+    if len(sys.argv) != 2:
+        print(__doc__)
+        sys.exit(2)
+    sys.exit(check(sys.argv[1]))

@@ -1,0 +1,343 @@
+# =============================================================================
+# case.py
+# Top-level test case builder
+# =============================================================================
+
+import math
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import numpy as np
+
+from . import burst, expect
+from .regs import Channel, Profile, RegisterImage
+
+CYCLES_PER_TICK = 75 / 2
+WRAP = 1 << 32
+GRANT_LEAD_SAMPLES = 2
+TAIL_SAMPLES = 64
+RULE_MARGIN = 50
+SILENT_GRANT_CYCLE = 4000
+UNIT_POINT = 5793
+SYMBOL_TOLERANCE = 819
+SYMBOL_ESN0_DB = 30.0
+
+# Report field bounds: cfo in 2^-20 cycle per symbol, MER in 1/256 dB
+CFO_TOLERANCE = 1024
+POWER_TOLERANCE_DB = 0.5
+MER_TOLERANCE = 256
+
+# The testbench jumps the timestamp onto the case timeline before this cycle
+FIRST_SAMPLE_CYCLE = 1600
+
+
+def wrap_signed(value):
+    value = math.fmod(value, WRAP)
+    if value >= WRAP / 2:
+        value -= WRAP
+    elif value < -WRAP / 2:
+        value += WRAP
+    return value
+
+
+@dataclass
+class Arrival:
+    """A burst sent in a grant's slot: offset in ticks, level in dB."""
+
+    offset: float
+    level_db: float = 0.0
+    cfo: float = 0.0
+    phase: float = 0.0
+    codes: np.ndarray = None
+
+
+@dataclass
+class Slot:
+    grant: expect.Grant
+    arrivals: list
+    offer: int = GRANT_LEAD_SAMPLES  # channel sample at whose beat the grant is offered
+    x: float = 0.0
+    span: tuple = (0, 0)
+    immediate: int = 0  # flags of a grant reported at once
+
+
+@dataclass
+class Case:
+    name: str
+    seed: int = 1
+    esn0_db: float = 30.0
+    rolloff: float = 0.25
+    channels: int = 32
+    ts_start: int = 0x0100_0000  # timestamp at case cycle 0, ticks
+    regs: RegisterImage = field(default_factory=RegisterImage)
+    slots: list = field(default_factory=list)
+    silent: set = field(default_factory=set)  # channels that never get a sample
+    bound_symbol: float = expect.BOUND_SYMBOL  # offset tolerance of one report
+    keys: dict = field(default_factory=dict)  # extra case.txt keys
+    generator: str = "dv/model/make_case.py"
+
+    def __post_init__(self):
+        self.rng = np.random.default_rng(self.seed)
+        self.regs.sync_shift = 5
+        self.regs.coefficient_sets = {0: 0.25, 1: 0.5, 2: 1.0, 3: 0.25}
+        self.regs.preamble = burst.default_preamble(32)
+
+    # ------------------------------------------------------------------------
+    # Set-up
+    # ------------------------------------------------------------------------
+
+    def profile(self, number, **fields):
+        self.regs.profiles[number] = Profile(**fields)
+
+    def channel(self, number, **fields):
+        self.regs.channels[number] = Channel(**fields)
+
+    def channel_config(self, number):
+        return self.regs.channels.get(number, Channel())
+
+    def rate(self, number):
+        rates = {self.regs.profiles[s.grant.profile].k for s in self.slots if s.grant.channel == number}
+        if len(rates) != 1:
+            raise ValueError(f"channel {number} needs exactly one rate, has {sorted(rates)}")
+        return rates.pop()
+
+    def slot_rolloff(self, slot):
+        """Roll-off of the coefficient set the slot's profile selects."""
+        return self.regs.coefficient_sets[self.regs.profiles[slot.grant.profile].coef_set]
+
+    def time_at_cycle(self, cycle):
+        """Timestamp (ticks, unwrapped) at a case cycle."""
+        return self.ts_start + cycle / CYCLES_PER_TICK
+
+    def first_instant(self, number):
+        """Instant of the channel's sample 0, the first sync boundary with room for its latency."""
+        step = 1 << self.regs.sync_shift
+        earliest = self.time_at_cycle(FIRST_SAMPLE_CYCLE) - self.channel_config(number).latency
+        return math.ceil(earliest / step) * step
+
+    def minislot_at(self, number, sample):
+        """Minislot whose start lies at or after a sample index of a channel."""
+        unit = 1 << (6 + self.channel_config(number).minislot_shift)
+        instant = self.first_instant(number) + sample * (1 << (self.rate(number) - 1))
+        return math.ceil(instant / unit) % WRAP
+
+    def grant(self, channel, tag, sample, length, grant_class, profile, ir_window=0, arrivals=(), offer=None):
+        """Queue a grant whose expected start is at or just after a sample index."""
+        g = expect.Grant(0, channel, tag, 0, length, grant_class, profile, ir_window)
+        slot = Slot(g, list(arrivals), GRANT_LEAD_SAMPLES if offer is None else offer)
+        self.slots.append(slot)
+        g.minislot = self.minislot_at(channel, sample)
+        return slot
+
+    # ------------------------------------------------------------------------
+    # Build
+    # ------------------------------------------------------------------------
+
+    def place(self):
+        """Expected index, window and grant cycle of every slot."""
+        last_stop = {}
+        for slot in self.slots:
+            g = slot.grant
+            profile = self.regs.profiles[g.profile]
+            config = self.channel_config(g.channel)
+            period = 1 << (profile.k - 1)
+            start = (g.minislot << (6 + config.minislot_shift)) % WRAP
+            expected = start + config.calibration / 256
+            slot.x = wrap_signed(expected - self.first_instant(g.channel)) / period
+            lo, hi = expect.window(g, profile, slot.x)
+            lo = max(lo, last_stop.get(g.channel, lo))
+            slot.span = (lo, max(hi, lo))
+            slot.immediate = self.immediate(slot, profile)
+            if slot.immediate:
+                continue
+            last_stop[g.channel] = slot.span[1]
+
+    def immediate(self, slot, profile):
+        """Flags of a grant reported at once, with margins that leave no doubt."""
+        g = slot.grant
+        if expect.invalid(g, profile, self.channels):
+            return expect.INVALID
+        if g.channel in self.silent:
+            return expect.UNANCHORED
+
+        # Write index when the grant is offered, window start in input samples
+        written = slot.offer + 1
+        start = slot.span[0]
+        if start + 62 + RULE_MARGIN < written:
+            return expect.LATE
+        if start > written + self.regs.horizon + RULE_MARGIN:
+            return expect.EARLY
+        if start + 62 - RULE_MARGIN < written or start > written + self.regs.horizon - RULE_MARGIN:
+            raise ValueError(f"grant {g.tag} is too close to the late or early limit")
+        return 0
+
+    def build(self):
+        self.place()
+        beats = []
+        for number in sorted({s.grant.channel for s in self.slots} - self.silent):
+            beats += self.stream(number)
+        beats.sort(key=lambda b: (b[0], b[1]))
+
+        # At most one beat per cycle, channel order kept
+        cycle, merged = -1, []
+        for wanted, number, i, q, sync in beats:
+            cycle = max(cycle + 1, wanted)
+            merged.append((cycle, number, i, q, sync))
+        self.beats = merged
+        self.beat_cycles = {}
+        for beat in merged:
+            self.beat_cycles.setdefault(beat[1], []).append(beat[0])
+
+        # Grants follow the channel's first sync beat, in order per channel
+        offered = {}
+        for order, slot in enumerate(self.slots):
+            g = slot.grant
+            if g.channel in self.silent:
+                wanted = SILENT_GRANT_CYCLE
+            else:
+                wanted = self.sample_cycle(g.channel, slot.offer)
+            g.cycle = max(wanted, offered.get(g.channel, 0)) + order
+            offered[g.channel] = g.cycle
+        return self
+
+    def sample_cycle(self, number, sample):
+        return self.beat_cycles[number][sample]
+
+    def stream(self, number):
+        """Beats of one channel: (cycle, channel, i, q, sync)."""
+        k = self.rate(number)
+        period = 1 << (k - 1)
+        config = self.channel_config(number)
+        slots = [s for s in self.slots if s.grant.channel == number and not s.immediate]
+        ends = [s.span[1] + 2 * s.grant.length for s in slots]
+        ends += [s.offer for s in self.slots if s.grant.channel == number]
+        n_samples = int(max(ends)) + TAIL_SAMPLES
+        amplitude = burst.amplitude_for_rms(burst.DEFAULT_RMS)
+        wave = burst.noise((n_samples,), amplitude, self.esn0_db, self.rng)
+        store = self.regs.store()
+
+        for slot in slots:
+            g = slot.grant
+            profile = self.regs.profiles[g.profile]
+            pre = store[profile.pre_offset : profile.pre_offset + profile.pre_length]
+            for arrival in slot.arrivals:
+                data = self.rng.integers(0, 4, max(g.length - len(pre), 0))
+                codes = np.concatenate([pre, data])[: g.length]
+                arrival.codes = codes
+                tau = slot.x + arrival.offset / period
+                shaped = burst.burst_waveform(
+                    burst.qpsk(codes)[None, :],
+                    tau,
+                    n_samples,
+                    self.slot_rolloff(slot),
+                    cfo=arrival.cfo / 2,
+                    phase=arrival.phase,
+                )[0]
+                wave += shaped * 10 ** (arrival.level_db / 20)
+
+        i, q = burst.quantize(wave)
+        first = self.first_instant(number)
+        origin = self.time_at_cycle(0)
+        out = []
+        for n in range(n_samples):
+            instant = first + n * period
+            cycle = math.ceil((instant + config.latency - origin) * CYCLES_PER_TICK)
+            sync = int(instant % (1 << self.regs.sync_shift) == 0)
+            out.append((cycle, number, int(i[n]), int(q[n]), sync))
+        return out
+
+    def reports(self):
+        out = []
+        for slot in self.slots:
+            g = slot.grant
+            profile = self.regs.profiles[g.profile]
+            if slot.immediate:
+                out.append(expect.Report(g.channel, g.tag, slot.immediate, expect.ALL_FLAGS))
+                continue
+            if slot.span[0] < GRANT_LEAD_SAMPLES + 70:
+                raise ValueError(f"grant {g.tag} window starts too close to the stream start")
+            period = 1 << (profile.k - 1)
+            positions = self._positions(g.channel)
+            arrivals = [(pos, level, (pos - slot.x) * period) for pos, level, _ in positions]
+            report = expect.report(g, profile, self.channels, slot.span, arrivals, profile.k)
+            if report.flags & expect.FOUND:
+                report.tolerance = expect.offset_tolerance(profile.k, self.bound_symbol)
+            out.append(report)
+        return out
+
+    def _positions(self, number):
+        for slot in self.slots:
+            if slot.grant.channel != number:
+                continue
+            period = 1 << (self.regs.profiles[slot.grant.profile].k - 1)
+            for a in slot.arrivals:
+                yield slot.x + a.offset / period, 10 ** (a.level_db / 20), a.offset
+
+    # ------------------------------------------------------------------------
+    # Files
+    # ------------------------------------------------------------------------
+
+    def write(self, folder):
+        folder = Path(folder)
+        folder.mkdir(parents=True, exist_ok=True)
+        header = f"# {self.generator} {self.name}"
+        used = sorted({s.grant.channel for s in self.slots})
+
+        lines = [header, f"channels {len(used)}", f"seed {self.seed}"]
+        lines += [f"esn0_db {self.esn0_db}", f"rolloff {self.rolloff}"]
+        lines += [f"k_{number} {self.rate(number)}" for number in used]
+        lines += [f"ts_start {self.ts_start % WRAP}"]
+        lines += [f"{key} {value}" for key, value in self.keys.items()]
+        (folder / "case.txt").write_text("\n".join(lines) + "\n")
+
+        (folder / "regs.txt").write_text(self.regs.text(f"{self.generator} {self.name}"))
+
+        lines = [header, "# cycle channel i q sync"]
+        lines += [f"{c} {ch} {i} {q} {s}" for c, ch, i, q, s in self.beats]
+        (folder / "samples.txt").write_text("\n".join(lines) + "\n")
+
+        lines = [header, "# cycle channel tag minislot length class profile ir_window"]
+        lines += [s.grant.line() for s in sorted(self.slots, key=lambda s: s.grant.cycle)]
+        (folder / "grants.txt").write_text("\n".join(lines) + "\n")
+
+        lines = [header, "# channel tag flags mask offset offset_tol symbols"]
+        lines += [r.line() for r in self.reports()]
+        (folder / "expect.txt").write_text("\n".join(lines) + "\n")
+
+        lines = [header, "# channel tag n i q tol"]
+        for g, codes in self.expected_symbols():
+            for n, point in enumerate(burst.qpsk(codes) * np.sqrt(2) * UNIT_POINT):
+                i, q = round(point.real), round(point.imag)
+                lines.append(f"{g.channel} {g.tag} {n} {i} {q} {SYMBOL_TOLERANCE}")
+        (folder / "symbols.txt").write_text("\n".join(lines) + "\n")
+        self.write_fields(folder, header)
+
+    def write_fields(self, folder, header):
+        """cfo, power and MER of each found burst with one arrival, with their bounds."""
+        from .receiver import receive
+
+        measured = receive(self, fields=True)
+        lines = [header, "# channel tag cfo cfo_tol power power_tol mer mer_tol, tolerance -1 unchecked"]
+        for slot, report in zip(self.slots, self.reports()):
+            if report.flags != expect.FOUND or len(slot.arrivals) != 1:
+                continue
+            found, _, power, mer = measured[slot.grant.tag]
+            if not found:
+                continue
+            cfo = round(slot.arrivals[0].cfo * 2**20)
+            cfo_tol = CFO_TOLERANCE if self.esn0_db >= 20 else -1
+            power_tol = math.ceil(power * (10 ** (POWER_TOLERANCE_DB / 10) - 1))
+            mer_tol = MER_TOLERANCE if 10 <= mer <= 30 else -1
+            lines.append(
+                f"{slot.grant.channel} {slot.grant.tag} {cfo} {cfo_tol} "
+                f"{round(power)} {power_tol} {round(mer * 256)} {mer_tol}"
+            )
+        (Path(folder) / "fields.txt").write_text("\n".join(lines) + "\n")
+
+    def expected_symbols(self):
+        """Sent symbols of each found burst with one arrival, at high Es/N0 only."""
+        if self.esn0_db < SYMBOL_ESN0_DB:
+            return
+        for slot, report in zip(self.slots, self.reports()):
+            if report.flags == expect.FOUND and len(slot.arrivals) == 1:
+                yield slot.grant, slot.arrivals[0].codes

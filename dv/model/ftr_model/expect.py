@@ -1,0 +1,118 @@
+# =============================================================================
+# expect.py
+# Expected reports from grants and bursts
+# =============================================================================
+
+import math
+from dataclasses import dataclass
+
+FOUND = 1 << 0
+NO_ENERGY = 1 << 1
+OUT_OF_WINDOW = 1 << 2
+COLLISION = 1 << 3
+TRUNCATED = 1 << 4
+LATE = 1 << 5
+EARLY = 1 << 6
+UNANCHORED = 1 << 7
+INVALID = 1 << 8
+DEADLINE = 1 << 9
+ALL_FLAGS = 0xFFFF
+
+CLASS_DATA, CLASS_PERIODIC, CLASS_INITIAL, CLASS_RESERVED = 0, 1, 2, 3
+OFFSET_MAX = (1 << 23) - 1
+OFFSET_MIN = -(1 << 23)
+BOUND_SYMBOL = 0.05  # offset bound at Es/N0 of 20 dB or more
+
+
+@dataclass
+class Grant:
+    cycle: int
+    channel: int
+    tag: int
+    minislot: int
+    length: int
+    grant_class: int
+    profile: int
+    ir_window: int = 0
+
+    def line(self):
+        return (
+            f"{self.cycle} {self.channel} {self.tag} {self.minislot} {self.length} "
+            f"{self.grant_class} {self.profile} {self.ir_window}"
+        )
+
+
+@dataclass
+class Report:
+    channel: int
+    tag: int
+    flags: int
+    mask: int
+    offset: int = 0
+    tolerance: int = 0
+    symbols: int = 0
+
+    def line(self):
+        return (
+            f"{self.channel} {self.tag} {self.flags:04x} {self.mask:04x} "
+            f"{self.offset} {self.tolerance} {self.symbols}"
+        )
+
+
+def offset_tolerance(k, symbols=BOUND_SYMBOL):
+    """Offset bound in 1/256 tick for a rate k."""
+    return int(symbols * (1 << k) * 256)
+
+
+def saturate(offset):
+    return max(OFFSET_MIN, min(OFFSET_MAX, offset))
+
+
+def invalid(grant, profile, channels):
+    return (
+        grant.grant_class == CLASS_RESERVED
+        or grant.length == 0
+        or profile.pre_length == 0
+        or grant.channel >= channels
+    )
+
+
+def window(grant, profile, x):
+    """Search window [start, stop) in input samples, before any overlap rule.
+
+    The block keeps it in filtered-sample positions, 8 higher.
+    """
+    if grant.grant_class == CLASS_INITIAL:
+        pre = post = 2 * grant.ir_window
+    else:
+        pre, post = 2 * profile.window_pre, 2 * profile.window_post
+    return math.ceil(x) - pre, math.ceil(x) + post
+
+
+def report(grant, profile, channels, span=None, arrivals=(), k=1):
+    """Expected report of one grant.
+
+    span is the search window [start, stop) in samples after the overlap rule,
+    and arrivals a list of (position in samples, amplitude, offset in ticks)
+    of the bursts sent on this channel.
+    """
+    if invalid(grant, profile, channels):
+        return Report(grant.channel, grant.tag, INVALID, ALL_FLAGS)
+
+    start, stop = span
+    inside = [a for a in arrivals if start <= round(a[0]) < stop]
+    if not inside:
+        return Report(grant.channel, grant.tag, 0, ALL_FLAGS, symbols=grant.length)
+
+    strongest = max(inside, key=lambda a: a[1])
+    flags = FOUND
+    others = [a for a in inside if a is not strongest and abs(a[0] - strongest[0]) >= 4]
+    if any((a[1] / strongest[1]) ** 2 * 256 > profile.collision_thr for a in others):
+        flags |= COLLISION
+
+    offset = int(round(strongest[2] * 256))
+    if saturate(offset) != offset or round(strongest[0]) in (start, stop - 1):
+        flags |= OUT_OF_WINDOW
+    return Report(
+        grant.channel, grant.tag, flags, ALL_FLAGS, saturate(offset), offset_tolerance(k), grant.length
+    )

@@ -1,0 +1,397 @@
+# =============================================================================
+# ranging.py
+# Preamble detection, carrier estimate and ranging estimator
+# =============================================================================
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import farrow
+from .rrc import SAMPLES_PER_SYMBOL, combined_pulse, pulse_curvature
+from .ted import Detector, decide
+
+# ----------------------------------------------------------------------------
+# Correlator
+# ----------------------------------------------------------------------------
+
+
+@dataclass
+class Detection:
+    peak: np.ndarray  # integer position of symbol 0 in the filtered stream
+    refine: np.ndarray  # parabolic fraction in samples, [-0.5, 0.5]
+    corr: np.ndarray
+    first: np.ndarray
+    second: np.ndarray
+    magnitude: np.ndarray  # |corr|^2 per window position
+
+
+def correlate(y, reference, first, count):
+    """Correlation of every second sample with the reference, per window position."""
+    y = np.atleast_2d(y)
+    half = len(reference) // 2
+    positions = first + np.arange(count)
+    c1 = np.zeros((y.shape[0], count), dtype=complex)
+    c2 = np.zeros_like(c1)
+    for n, a in enumerate(reference):
+        term = np.conj(a) * y[:, positions + SAMPLES_PER_SYMBOL * n]
+        if n < half:
+            c1 += term
+        else:
+            c2 += term
+    return c1 + c2, c1, c2
+
+
+def detect(y, reference, first, count):
+    """Peak position with parabolic refinement through three squared magnitudes."""
+    corr, c1, c2 = correlate(y, reference, first, count)
+    mag = np.abs(corr) ** 2
+    rows = np.arange(mag.shape[0])
+    best = np.argmax(mag, axis=1)
+    left = mag[rows, np.maximum(best - 1, 0)]
+    right = mag[rows, np.minimum(best + 1, count - 1)]
+    centre = mag[rows, best]
+    denominator = left - 2 * centre + right
+    refine = np.where(denominator < 0, 0.5 * (left - right) / np.where(denominator < 0, denominator, -1), 0.0)
+    refine = np.clip(refine, -0.5, 0.5)
+    return Detection(first + best, refine, corr[rows, best], c1[rows, best], c2[rows, best], mag)
+
+
+# ----------------------------------------------------------------------------
+# Carrier and gain from the preamble
+# ----------------------------------------------------------------------------
+
+
+def carrier(det, length, rolloff=None):
+    """Phase at the preamble centre, frequency in rad per symbol, and amplitude.
+
+    With a roll-off the amplitude is corrected for the refinement fraction,
+    because the integer peak can sit half a sample off the pulse centre.
+    """
+    half = length // 2
+    phase = np.angle(det.corr)
+    freq = np.angle(det.second * np.conj(det.first)) / half
+    gain = np.abs(det.corr) / length
+    if rolloff is not None:
+        gain = gain / (combined_pulse(det.refine, rolloff) / combined_pulse(np.zeros(1), rolloff))
+    return phase, freq, gain
+
+
+# ----------------------------------------------------------------------------
+# Demodulator loop
+# ----------------------------------------------------------------------------
+
+
+@dataclass
+class LoopGains:
+    """Loop gains as fractions, defaults from the profile reset (shifts 3, 7, 5, 9)."""
+
+    kp_preamble: float = 2.0**-3
+    ki_preamble: float = 2.0**-7
+    kp_data: float = 2.0**-5
+    ki_data: float = 2.0**-9
+
+    @classmethod
+    def from_shifts(cls, kp_pre, ki_pre, kp_data, ki_data, off=15):
+        gain = [0.0 if n == off else 2.0**-n for n in (kp_pre, ki_pre, kp_data, ki_data)]
+        return cls(*gain)
+
+
+# Five-tap derivative FIR in Q1.14, then a 6-point Lagrange to mu
+DERIVATIVE_TAPS_Q14 = (10923, -1365)
+
+# Nine-tap derivative FIR in Q1.15 with cubic interpolation (first plan)
+PLANNED_TAPS_Q15 = (26214, -6554, 1248, -117)
+
+
+def default_derivative():
+    return farrow.Derivative(np.array(DERIVATIVE_TAPS_Q14) / 2**14, "lagrange6")
+
+
+def planned_derivative():
+    return farrow.Derivative(np.array(PLANNED_TAPS_Q15) / 2**15, "cubic")
+
+
+@dataclass
+class RangingConfig:
+    """Ranging estimator options.
+
+    hold: the timing loop holds its start position over the preamble and is
+    loaded with the ranging estimate after it.  skip: last preamble symbols
+    left out of the error sum.  plan: plain mean of per-symbol estimates over
+    the nominal pulse slope, as first planned (for comparison).
+    """
+
+    derivative: farrow.Derivative = field(default_factory=default_derivative)
+    hold: bool = True
+    skip: int = 1
+    plan: bool = False
+    nominal: bool = False  # S = L - skip and C = 0 instead of the preamble's own
+
+
+def design_ranging():
+    """Estimator of the design document: held loop, last symbol left out, S = L - 1, C = 0."""
+    return RangingConfig(nominal=True)
+
+
+def planned_ranging():
+    """First plan: loop running, plain mean, nine-tap FIR with cubic interpolation."""
+    return RangingConfig(planned_derivative(), hold=False, skip=0, plan=True)
+
+
+_SLOPE_CACHE = {}
+
+
+def detector_slope(kind, rolloff, derivative=None, symbols=768, step=0.02):
+    """Mean error per sample of timing offset (S-curve slope at 0), noise free."""
+    derivative = derivative or farrow.Derivative()
+    taps = None if derivative.taps is None else tuple(np.round(derivative.taps, 6))
+    key = (kind, rolloff, derivative.name, taps)
+    if key in _SLOPE_CACHE:
+        return _SLOPE_CACHE[key]
+
+    # Long random QPSK sequence, evaluated early and late in one pass
+    rng = np.random.default_rng(1)
+    data = (rng.choice([-1.0, 1.0], symbols) + 1j * rng.choice([-1.0, 1.0], symbols)) / np.sqrt(2)
+    span = np.arange(-40, 41)
+    pulse_shifted = combined_pulse(span - 0.25, rolloff)
+    # Centres sit a quarter sample off the grid, so no Farrow segment edge is crossed
+    y = np.zeros(2 * symbols + 96, dtype=complex)
+    for s, a in enumerate(data):
+        y[48 + 2 * s + span] += a * pulse_shifted
+    y = np.vstack([y, y])
+    prepared = derivative.prepare(y)
+    offsets = np.array([-step, step])
+    det = Detector(kind, 2)
+    errors = []
+    for s in range(24, symbols - 24):
+        t = 48.25 + 2 * s + offsets
+        on = farrow.interpolate(y, t) * np.sqrt(2)
+        mid = farrow.interpolate(y, t - 1) * np.sqrt(2)
+        der = derivative.at(prepared, t) * np.sqrt(2)
+        errors.append(det.error(on, mid, der, decide(on)))
+    means = np.mean(errors[4:], axis=0)
+    slope = (means[1] - means[0]) / (2 * step)
+    _SLOPE_CACHE[key] = slope
+    return slope
+
+
+_CONSTANT_CACHE = {}
+
+
+def preamble_constants(reference, rolloff, skip=0, step=1e-3):
+    key = (tuple(np.round(reference, 9)), rolloff, skip, step)
+    if key not in _CONSTANT_CACHE:
+        _CONSTANT_CACHE[key] = _preamble_constants(reference, rolloff, skip, step)
+    weights, offsets = _CONSTANT_CACHE[key]
+    return weights.copy(), offsets.copy()
+
+
+def _preamble_constants(reference, rolloff, skip, step):
+    """Per-symbol slope weights and pattern offset of a known preamble.
+
+    Symbol n's DA derivative error, over the pulse curvature, is
+    c_n + w_n * (timing error) with
+      c_n = sum_m Re{a_n* a_m} p'(2(n - m)) / p''(0)
+      w_n = sum_m Re{a_n* a_m} p''(2(n - m)) / p''(0)
+    over the preamble.  The c_n cancel in the full sum, but not once the last
+    skip symbols are left out of it.  Skipped symbols get weight 0.
+    """
+    length = len(reference)
+    lags = SAMPLES_PER_SYMBOL * (np.arange(length)[:, None] - np.arange(length)[None, :])
+    t = lags.astype(float).ravel()
+    p = combined_pulse(np.concatenate([t - step, t, t + step]), rolloff).reshape(3, length, length)
+    first = (p[2] - p[0]) / (2 * step)
+    second = (p[0] - 2 * p[1] + p[2]) / step**2
+    curvature = second[0, 0]
+    pairs = np.real(np.conj(reference)[:, None] * reference[None, :])
+    weights = (pairs * second).sum(axis=1) / curvature
+    offsets = (pairs * first).sum(axis=1) / curvature
+    used = np.arange(length) < length - skip
+    return np.where(used, weights, 0.0), np.where(used, offsets, 0.0)
+
+
+INTEGRAL_LIMIT = 0.5
+
+# Phase loop step per unit error before the gain shift, 2^15 x 2^-32 turn per 2^-13
+PHASE_STEP = 2 * np.pi / 16
+STEP_LIMIT = 1 - 2.0**-24
+
+
+@dataclass
+class DemodResult:
+    estimate: np.ndarray  # ranging estimate of symbol 0 position (samples)
+    timing: np.ndarray  # loop position per symbol, bursts x symbols
+    symbols: np.ndarray  # derotated on-time soft symbols (unit constellation)
+
+
+def demodulate(
+    y,
+    start,
+    reference,
+    n_symbols,
+    rolloff,
+    phase,
+    freq,
+    gain,
+    detector="zcd",
+    ranging=None,
+    gains=None,
+    first_order=False,
+    phase_gains=None,
+):
+    """Symbol loop with the design's one-symbol loop delay and the DA ML ranging estimate.
+
+    phase_gains (kc_phase, kc_freq) as shifts turn on decision-directed phase
+    tracking after the preamble.
+    """
+    y = np.atleast_2d(y)
+    bursts = y.shape[0]
+    length = len(reference)
+    ranging = ranging or RangingConfig()
+    derivative = ranging.derivative
+    gains = gains or LoopGains()
+    curvature = pulse_curvature(rolloff)
+    slope = detector_slope(detector, rolloff, derivative)
+    prepared = derivative.prepare(y)
+    ted = Detector(detector, bursts)
+    weights, offsets = preamble_constants(reference, rolloff, ranging.skip)
+    used = weights != 0
+    if ranging.nominal:
+        weights, offsets = used.astype(float), np.zeros(length)
+
+    t = np.asarray(start, dtype=float).copy()
+    integral = np.zeros(bursts)
+    timing = np.zeros((bursts, n_symbols))
+    out = np.zeros((bursts, n_symbols), dtype=complex)
+    position = np.zeros((bursts, length))
+    late = np.zeros((bursts, length))
+    estimate = None
+    centre = (length - 1) / 2
+
+    theta = np.zeros(bursts)
+    drift = np.zeros(bursts)
+    for n in range(n_symbols):
+        rotation = np.exp(-1j * (phase + freq * (n - centre) + theta)) / gain
+        on = farrow.interpolate(y, t) * rotation
+        mid = farrow.interpolate(y, t - 1) * rotation
+        der = derivative.at(prepared, t) * rotation
+        timing[:, n] = t
+        out[:, n] = on
+
+        # DA ML error on the preamble
+        if n < length:
+            known = reference[n]
+            dec = decide(np.full(bursts, known))
+            late[:, n] = np.real(np.conj(known) * der) / (abs(known) ** 2 * curvature)
+            position[:, n] = t - SAMPLES_PER_SYMBOL * n
+            kp, ki = (0.0, 0.0) if ranging.hold else (gains.kp_preamble, gains.ki_preamble)
+        else:
+            dec = decide(on)
+            kp, ki = gains.kp_data, gains.ki_data
+            if phase_gains is not None:
+                error = np.imag(on * np.conj(dec / np.sqrt(2)))
+                drift += PHASE_STEP * error * 2.0 ** -phase_gains[1]
+                theta += drift + PHASE_STEP * error * 2.0 ** -phase_gains[0]
+
+        error = ted.error(on * np.sqrt(2), mid * np.sqrt(2), der * np.sqrt(2), dec) / slope
+        if not first_order:
+            integral = np.clip(integral + ki * error, -INTEGRAL_LIMIT, INTEGRAL_LIMIT)
+        correction = np.clip(kp * error + integral, -STEP_LIMIT, STEP_LIMIT)
+        t = t + SAMPLES_PER_SYMBOL - correction
+
+        # Ranging estimate at the end of the preamble
+        if n == length - 1:
+            if ranging.plan:
+                estimate = (position - late).mean(axis=1)
+            else:
+                estimate = (position @ weights - late @ used + offsets.sum()) / weights.sum()
+            if ranging.hold:
+                t = estimate + SAMPLES_PER_SYMBOL * length
+
+    return DemodResult(estimate, timing, out)
+
+
+# ----------------------------------------------------------------------------
+# Monte Carlo ranging and noise-free bias
+# ----------------------------------------------------------------------------
+
+GUARD_SAMPLES = 40
+WINDOW_SAMPLES = 16
+
+
+def ranging_errors(
+    bursts,
+    esn0_db,
+    rolloff,
+    preamble,
+    detector="zcd",
+    ranging=None,
+    seed=1,
+    data_symbols=32,
+    chunk=500,
+    gains=None,
+):
+    """Ranging error in symbols for bursts at random offsets and carrier phases."""
+    from .burst import burst_waveform, qpsk
+    from .rrc import MF_HALF, mf_apply_float, mf_coefficients
+
+    rng = np.random.default_rng(seed)
+    coefficients = mf_coefficients(rolloff)
+    reference = qpsk(preamble)
+    length = len(reference)
+    n_symbols = length + data_symbols
+    n_samples = GUARD_SAMPLES + WINDOW_SAMPLES + 2 * n_symbols + 2 * GUARD_SAMPLES
+    errors = []
+    for done in range(0, bursts, chunk):
+        count = min(chunk, bursts - done)
+        tau = GUARD_SAMPLES + rng.uniform(0, WINDOW_SAMPLES - 2 * MF_HALF + 8, count)
+        symbols = np.concatenate(
+            [np.tile(reference, (count, 1)), qpsk(rng.integers(0, 4, (count, data_symbols)))], axis=1
+        )
+        phase = rng.uniform(-np.pi, np.pi, count)
+        x = burst_waveform(symbols, tau, n_samples, rolloff, esn0_db, phase=phase, rng=rng)
+        y = mf_apply_float(x, coefficients)
+        det = detect(y, reference, GUARD_SAMPLES + MF_HALF - 4, WINDOW_SAMPLES + 8)
+        car_phase, car_freq, gain = carrier(det, length)
+        result = demodulate(
+            y,
+            det.peak + det.refine,
+            reference,
+            n_symbols,
+            rolloff,
+            car_phase,
+            car_freq,
+            gain,
+            detector=detector,
+            ranging=ranging,
+            gains=gains,
+        )
+        errors.append((result.estimate - (tau + MF_HALF)) / SAMPLES_PER_SYMBOL)
+    return np.concatenate(errors)
+
+
+def derivative_bias(rolloff, derivative, mus, preamble=None):
+    """Noise-free preamble-average ML error in symbols at exact timing, per mu.
+
+    The estimator is linear in the signal, so the mean over random data after
+    the preamble equals the estimate with no data at all.  With preamble=None a
+    single isolated symbol is used, which is the bias over random preambles.
+    """
+    from .burst import burst_waveform, qpsk
+    from .rrc import MF_HALF, mf_apply_float, mf_coefficients
+
+    reference = np.array([1.0 + 0j]) if preamble is None else qpsk(preamble)
+    length = len(reference)
+    mus = np.asarray(mus, dtype=float)
+    start = GUARD_SAMPLES + mus
+    n_samples = 2 * GUARD_SAMPLES + 2 * length + 2 * MF_HALF
+    x = burst_waveform(np.tile(reference, (len(mus), 1)), start - MF_HALF, n_samples, rolloff, rms=0.5)
+    y = mf_apply_float(x, mf_coefficients(rolloff)) / combined_pulse(np.zeros(1), rolloff)[0]
+    prepared = derivative.prepare(y)
+    curvature = pulse_curvature(rolloff)
+    late = np.zeros((len(mus), length))
+    for n in range(length):
+        der = derivative.at(prepared, start + SAMPLES_PER_SYMBOL * n)
+        late[:, n] = np.real(np.conj(reference[n]) * der) / (abs(reference[n]) ** 2 * curvature)
+    return late.mean(axis=1) / SAMPLES_PER_SYMBOL

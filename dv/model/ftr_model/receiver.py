@@ -1,0 +1,90 @@
+# =============================================================================
+# receiver.py
+# Float receive chain over a case's sample stream
+# =============================================================================
+
+from collections import defaultdict
+
+import numpy as np
+
+from . import burst, ranging
+from .rrc import MF_HALF, mf_apply_float, mf_coefficients
+
+SEGMENT_LEAD = 16
+
+
+def channel_samples(case, number):
+    values = [complex(i, q) for _, channel, i, q, _ in case.beats if channel == number]
+    return np.array(values)
+
+
+def receive(case, config=None, fields=False):
+    """Found flag and offset in 1/256 tick per grant tag, from the float model.
+
+    Slots with the same profile, roll-off, window width and length run as one
+    batch on segments cut from their channels' filtered streams.  With fields
+    the preamble power (mean I^2 + Q^2 of the on-time points over 2^16) and
+    MER (dB) follow the offset.
+    """
+    store = case.regs.store()
+    filtered = {}
+    groups = defaultdict(list)
+    for slot in case.slots:
+        if slot.immediate:
+            continue
+        g = slot.grant
+        rolloff = case.slot_rolloff(slot)
+        if (g.channel, rolloff) not in filtered:
+            x = channel_samples(case, g.channel)
+            filtered[g.channel, rolloff] = mf_apply_float(x, mf_coefficients(rolloff))[0]
+        width = slot.span[1] - slot.span[0]
+        groups[g.profile, rolloff, width, g.length].append(slot)
+
+    results = {}
+    for (number, rolloff, width, length), slots in groups.items():
+        profile = case.regs.profiles[number]
+        period = 1 << (profile.k - 1)
+        reference = burst.qpsk(store[profile.pre_offset : profile.pre_offset + 32])
+        size = SEGMENT_LEAD + width + 2 * length + 64
+        segments = np.zeros((len(slots), size), dtype=complex)
+        for row, slot in enumerate(slots):
+            y = filtered[slot.grant.channel, rolloff]
+            first = slot.span[0] + MF_HALF - SEGMENT_LEAD
+            piece = y[max(first, 0) : first + size]
+            segments[row, : len(piece)] = piece
+        det = ranging.detect(segments, reference, SEGMENT_LEAD, width)
+
+        # Normalized correlation against PEAK_THR, energy over the 32 symbol samples
+        rows = np.arange(len(slots))
+        best = det.peak - SEGMENT_LEAD
+        taps = det.peak[:, None] + 2 * np.arange(32)[None, :]
+        energy = np.sum(np.abs(segments[rows[:, None], taps]) ** 2, axis=1)
+        found = det.magnitude[rows, best] * 256 > profile.peak_thr * 32 * energy
+
+        phase, freq, gain = ranging.carrier(det, len(reference), rolloff)
+        gain = np.where(gain > 0, gain, 1.0)
+        count = min(length, (size - int(det.peak.max()) - 8) // 2)
+        result = ranging.demodulate(
+            segments,
+            det.peak + det.refine,
+            reference,
+            count,
+            rolloff,
+            phase,
+            freq,
+            gain,
+            profile.detector,
+            config,
+        )
+        preamble = result.symbols[:, : len(reference)]
+        power = np.mean(np.abs(preamble * gain[:, None]) ** 2, axis=1) / 2**16
+        error = np.sum(np.abs(preamble - reference[None, :]) ** 2, axis=1)
+        mer = 10 * np.log10(len(reference) / np.maximum(error, 1e-12))
+        for row, slot in enumerate(slots):
+            origin = slot.span[0] + MF_HALF - SEGMENT_LEAD
+            arrival = result.estimate[row] + origin - MF_HALF
+            offset = int(round((arrival - slot.x) * period * 256)) if found[row] else 0
+            results[slot.grant.tag] = (bool(found[row]), offset)
+            if fields:
+                results[slot.grant.tag] += (float(power[row]), float(mer[row]))
+    return results

@@ -1,0 +1,203 @@
+#!/usr/bin/env python3
+# =============================================================================
+# make_case.py
+# Top-level test case generator
+# =============================================================================
+"""Write a case folder for the top-level testbench.
+
+  make_case.py NAME [--out DIR] [--seed N] [--esn0 DB]
+
+Names: one_k1, one_k6, zero_offset, four_channels, ir_empty_double,
+backpressure, immediate, ranging, wrap.  The ranging case (2,000 bursts at
+10 dB on 32 channels) also stores the float model's RMS error on its own
+streams and the resulting limit.  The folder defaults to build/model/cases/NAME.
+"""
+
+import argparse
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import numpy as np  # noqa: E402
+
+from ftr_model import expect, ranging, receiver  # noqa: E402
+from ftr_model.case import Arrival, Case  # noqa: E402
+
+ROOT = Path(__file__).resolve().parents[2]
+DATA, INITIAL = expect.CLASS_DATA, expect.CLASS_INITIAL
+
+# ----------------------------------------------------------------------------
+# Cases
+# ----------------------------------------------------------------------------
+
+
+def one_k1(case):
+    case.profile(0, k=1)
+    case.grant(0, 0x101, 200, 64, DATA, 0, arrivals=[Arrival(2.6, phase=0.7)])
+    case.grant(0, 0x102, 400, 64, DATA, 0, arrivals=[Arrival(-3.1, phase=-2.0, cfo=2e-3)])
+
+
+def one_k6(case):
+    case.profile(5, k=6)
+    case.grant(0, 0x601, 200, 64, DATA, 5, arrivals=[Arrival(44.8, phase=1.1)])
+
+
+def zero_offset(case):
+    case.profile(0, k=1)
+    case.profile(5, k=6)
+    case.channel(0, latency=12.5, calibration=300)
+    case.channel(1, latency=12.5, calibration=-200)
+    case.grant(0, 0x111, 200, 64, DATA, 0, arrivals=[Arrival(0.0)])
+    case.grant(1, 0x611, 200, 64, DATA, 5, arrivals=[Arrival(0.0)])
+
+
+def four_channels(case):
+    rates = {0: 1, 1: 2, 2: 3, 3: 1}
+    detectors = {0: "zcd", 1: "mmd", 2: "eld", 3: "meld"}
+    for channel, k in rates.items():
+        case.profile(channel, k=k, detector=detectors[channel], coef_set=channel % 3)
+    offsets = case.rng.uniform(-3, 3, (4, 2))
+    for channel, k in rates.items():
+        for n in range(2):
+            symbols = offsets[channel, n]
+            case.grant(
+                channel,
+                0x400 + 16 * channel + n,
+                150 + 250 * n,
+                64,
+                DATA,
+                channel,
+                arrivals=[Arrival(symbols * (1 << k), phase=case.rng.uniform(-3, 3))],
+            )
+
+
+def ir_empty_double(case):
+    # Noise alone must stay clear of no energy
+    case.profile(1, k=2, energy_thr=32)
+    case.grant(0, 0x201, 300, 64, INITIAL, 1, ir_window=64)
+    case.grant(
+        0,
+        0x202,
+        900,
+        64,
+        INITIAL,
+        1,
+        ir_window=64,
+        arrivals=[Arrival(-40 * 4.0 + 1.3, 0.0), Arrival(25 * 4.0 + 0.7, -1.5, phase=2.0)],
+    )
+
+
+def backpressure(case):
+    case.profile(0, k=1)
+    case.profile(1, k=1, detector="mmd")
+    for channel in range(4):
+        for n in range(3):
+            case.grant(
+                channel,
+                0x500 + 16 * channel + n,
+                150 + 320 * n,
+                128,
+                DATA,
+                channel % 2,
+                arrivals=[Arrival(case.rng.uniform(-6, 6), phase=case.rng.uniform(-3, 3))],
+            )
+
+
+def immediate(case):
+    case.profile(0, k=1)
+    case.grant(0, 0x701, 200, 64, DATA, 0, arrivals=[Arrival(1.5)])
+    case.grant(1, 0x702, 200, 64, expect.CLASS_RESERVED, 0)
+    case.grant(2, 0x703, 200, 0, DATA, 0)
+    case.grant(3, 0x704, 200, 64, DATA, 0)
+    case.silent.add(3)
+    case.grant(4, 0x705, 150, 64, DATA, 0, offer=600)
+    case.grant(5, 0x706, 9000, 64, DATA, 0)
+    case.grant(0, 0x707, 400, 64, DATA, 0, arrivals=[Arrival(-2.0)])
+
+
+def ranging_case(case):
+    case.esn0_db = 10.0
+    case.bound_symbol = RANGING_OUTLIER_SYMBOL
+    case.profile(0, k=1)
+    spacing = 200
+    for number in range(RANGING_BURSTS):
+        channel, slot = number % 32, number // 32
+        start = 100 + spacing * slot
+        case.grant(
+            channel,
+            0x8000 + number,
+            start,
+            64,
+            DATA,
+            0,
+            arrivals=[Arrival(case.rng.uniform(-6, 6), phase=case.rng.uniform(-3.2, 3.2))],
+            offer=max(GRANT_LEAD, start - 8 * spacing),
+        )
+
+
+def wrap(case):
+    case.profile(2, k=3)
+    case.grant(0, 0x301, 250, 64, DATA, 2, arrivals=[Arrival(-5.5)])
+
+
+CASES = {
+    "one_k1": one_k1,
+    "one_k6": one_k6,
+    "zero_offset": zero_offset,
+    "four_channels": four_channels,
+    "ir_empty_double": ir_empty_double,
+    "backpressure": backpressure,
+    "immediate": immediate,
+    "ranging": ranging_case,
+    "wrap": wrap,
+}
+
+RANGING_BURSTS = 2000
+RANGING_OUTLIER_SYMBOL = 0.25
+GRANT_LEAD = 2
+
+# Case timeline start that puts the slot across the 2^32 tick wrap
+WRAP_TS_START = (1 << 32) - 1280
+
+
+def make(name, seed=1, esn0=30.0):
+    case = Case(name, seed=seed, esn0_db=esn0)
+    if name == "wrap":
+        case.ts_start = WRAP_TS_START
+    CASES[name](case)
+    case.build()
+    if name == "ranging":
+        add_ranging_keys(case)
+    return case
+
+
+def add_ranging_keys(case):
+    """Float ranging error on the same streams, for the 1.25 times rule."""
+    seen = receiver.receive(case, ranging.design_ranging())
+    errors = []
+    for report in case.reports():
+        found, offset = seen[report.tag]
+        if found and report.flags & expect.FOUND:
+            errors.append((offset - report.offset) / 256 / 2)
+    rms = float(np.sqrt(np.mean(np.square(errors))))
+    case.keys["model_rms_symbol"] = f"{rms:.5f}"
+    case.keys["rms_limit_symbol"] = f"{min(0.025, 1.25 * rms):.5f}"
+    print(f"ranging case: float RMS {rms:.4f} symbol over {len(errors)} bursts")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write a top-level test case.")
+    parser.add_argument("name", choices=sorted(CASES))
+    parser.add_argument("--out", type=Path)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--esn0", type=float, default=30.0)
+    args = parser.parse_args()
+    folder = args.out or ROOT / "build" / "model" / "cases" / args.name
+    make(args.name, args.seed, args.esn0).write(folder)
+    print(folder)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,156 @@
+# =============================================================================
+# test_case.py
+# Case generator, expected reports and register image
+# =============================================================================
+
+import importlib.util
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+from ftr_model import expect, receiver, regs
+from ftr_model.regs import Profile
+
+SCRIPT = Path(__file__).resolve().parents[1] / "make_case.py"
+spec = importlib.util.spec_from_file_location("make_case", SCRIPT)
+make_case = importlib.util.module_from_spec(spec)
+spec.loader.exec_module(make_case)
+
+
+SMALL_CASES = sorted(set(make_case.CASES) - {"ranging"})
+
+
+@pytest.mark.parametrize("name", SMALL_CASES)
+def test_float_receiver_meets_expected_reports(name):
+    case = make_case.make(name)
+    seen = receiver.receive(case)
+    for report in case.reports():
+        if report.tag not in seen:
+            assert report.symbols == 0 and not report.flags & expect.FOUND
+            continue
+        found, offset = seen[report.tag]
+        assert found == bool(report.flags & expect.FOUND), hex(report.tag)
+        if found:
+            assert abs(offset - report.offset) <= report.tolerance, hex(report.tag)
+
+
+@pytest.mark.parametrize("name", SMALL_CASES)
+def test_stream_rules(name):
+    case = make_case.make(name)
+    cycles = [beat[0] for beat in case.beats]
+    assert cycles == sorted(cycles) and len(set(cycles)) == len(cycles)
+    assert min(cycles) >= 0
+    first = {}
+    for beat in case.beats:
+        first.setdefault(beat[1], beat)
+    for slot in case.slots:
+        if slot.grant.channel in case.silent:
+            continue
+        assert first[slot.grant.channel][4] == 1, "first beat of a channel carries sync"
+        assert slot.grant.cycle > first[slot.grant.channel][0]
+
+
+def test_ranging_case_meets_budget():
+    case = make_case.make("ranging")
+    assert len(case.slots) == 2000
+    assert all(r.flags == expect.FOUND for r in case.reports())
+    assert float(case.keys["model_rms_symbol"]) <= 0.025
+
+    # Grants ahead of the bursts stay well inside the 16-entry queue
+    for slot in case.slots:
+        g = slot.grant
+        cycles = case.beat_cycles[g.channel]
+        ahead = [
+            s
+            for s in case.slots
+            if s.grant.channel == g.channel
+            and s.grant.cycle <= g.cycle
+            and cycles[min(int(s.span[1]) + 2 * s.grant.length, len(cycles) - 1)] > g.cycle
+        ]
+        assert len(ahead) <= 12
+
+
+def test_case_files(tmp_path):
+    case = make_case.make("one_k1")
+    case.write(tmp_path)
+    for name in ("case.txt", "regs.txt", "samples.txt", "grants.txt", "expect.txt", "symbols.txt"):
+        text = (tmp_path / name).read_text()
+        assert text.startswith("# dv/model/make_case.py one_k1")
+    rows = [line.split() for line in (tmp_path / "expect.txt").read_text().splitlines() if line[0] != "#"]
+    assert [int(r[1]) for r in rows] == [0x101, 0x102]
+    assert all(r[2] == "0001" and r[3] == "ffff" and r[6] == "64" for r in rows)
+    symbols = [line for line in (tmp_path / "symbols.txt").read_text().splitlines() if line[0] != "#"]
+    assert len(symbols) == 128
+
+
+def test_immediate_flags():
+    case = make_case.make("immediate")
+    flags = {r.tag: r.flags for r in case.reports()}
+    assert flags == {
+        0x701: expect.FOUND,
+        0x702: expect.INVALID,
+        0x703: expect.INVALID,
+        0x704: expect.UNANCHORED,
+        0x705: expect.LATE,
+        0x706: expect.EARLY,
+        0x707: expect.FOUND,
+    }
+
+
+def test_invalid_and_empty_reports():
+    profile = Profile()
+    bad = expect.Grant(0, 0, 7, 0, 64, expect.CLASS_RESERVED, 0)
+    assert expect.report(bad, profile, 32).flags == expect.INVALID
+    assert expect.report(bad, profile, 32).symbols == 0
+    empty = expect.Grant(0, 0, 8, 0, 64, expect.CLASS_DATA, 0)
+    report = expect.report(empty, profile, 32, (100, 116), [])
+    assert report.flags == 0 and report.symbols == 64
+
+
+def test_edge_and_saturation():
+    profile = Profile()
+    g = expect.Grant(0, 0, 9, 0, 64, expect.CLASS_INITIAL, 0, 1024)
+    edge = expect.report(g, profile, 32, (100, 116), [(100.2, 1.0, -8.0)], k=1)
+    assert edge.flags == expect.FOUND | expect.OUT_OF_WINDOW
+    far = expect.report(g, profile, 32, (0, 5000), [(2500.0, 1.0, 40000.0)], k=6)
+    assert far.flags & expect.OUT_OF_WINDOW and far.offset == (1 << 23) - 1
+
+
+def test_profile_reset_words():
+    words = dict(Profile().words())
+    assert words[regs.PROF_PREAMBLE] == 0x00200000
+    assert words[regs.PROF_WINDOW] == 0x00000404
+    assert words[regs.PROF_DETECT] == 0x80800100
+    assert words[regs.PROF_LOOP] == 0x00009573
+    assert words[regs.PROF_CARRIER] == 0x00000083
+
+
+def test_register_image_order_and_jump():
+    image = regs.RegisterImage(jump=-(5 << 16))
+    image.profiles[3] = Profile(k=4, detector="mmd", coef_set=2)
+    image.coefficient_sets = {1: 0.5}
+    writes = image.writes()
+    assert writes[0] == (regs.CTRL, 0)
+    assert (0x0C40, 13169) in writes
+    assert (0x0860, 4 | 1 << 4 | 4 << 8 | 2 << 12) in writes
+    assert writes[-3:] == [(regs.JUMP_LO, 0xFFFB0000), (regs.JUMP_HI, 0xFFFF), (regs.JUMP_CMD, 1)]
+
+
+def test_preamble_store_writes():
+    image = regs.RegisterImage(preamble=np.array([3, 2, 1, 0] * 8))
+    writes = dict(image.writes())
+    assert writes[regs.PREAMBLE_BASE] == int("00011011" * 4, 2)
+    assert writes[regs.PREAMBLE_BASE + 4] == int("00011011" * 4, 2)
+    assert regs.PREAMBLE_BASE + 8 not in writes
+
+
+CASES_DIR = Path(__file__).resolve().parents[2] / "tests" / "cases"
+spec_check = importlib.util.spec_from_file_location("check_case", SCRIPT.parent / "check_case.py")
+check_case = importlib.util.module_from_spec(spec_check)
+spec_check.loader.exec_module(check_case)
+
+
+@pytest.mark.parametrize("folder", sorted(p.name for p in CASES_DIR.iterdir() if (p / "case.txt").exists()))
+def test_committed_case_agrees_with_float_receiver(folder):
+    assert check_case.check(CASES_DIR / folder) == 0
