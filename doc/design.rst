@@ -138,8 +138,11 @@ figures are in the README with the make target that measured them.
        all). The two lanes issue about 1.3 symbols per cycle together, so the backlog drains in about
        1,400 cycles, before the burst's last sample at 4,763 cycles
    * - Report latency
-     - MF tail and interpolator look-ahead (9 samples, 338 cycles) plus ring write, issue, datapath,
-       ranging arithmetic and queued reports (under 170 cycles), under 512 cycles in all
+     - The last symbol needs raw samples up to 11 after its instant (8 for the MF, 2 for the Farrow, 1 for
+       the word pair), 412 cycles at 5.12 Msym/s, plus ring write, issue, datapath, ranging arithmetic
+       and queued reports (under 170 cycles). Counted from the last symbol's instant this exceeds 512
+       cycles. Counted from the burst's last sample at the port, which trails the last symbol's instant
+       by the 8-sample pulse tail, it is about 280 cycles
    * - Stage depth
      - One 16 x 16 multiply (1.5 ns) or one 32-bit add (1.1 ns) per stage at the slow corner
    * - Memories

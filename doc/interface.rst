@@ -570,7 +570,8 @@ preamble symbol's centre (32.13), offset = ((a - x) << (k - 1)) >>> 5 in 1/256 t
 24 bits, in which case out of window is set. cfo, power and mer are zero when found is clear.
 
 Each report leaves within 512 clk cycles of the last sample of its burst, unless the report port is
-backpressured.
+backpressured. The last sample of a burst is the sample 8 after the instant of its last symbol, where
+the received pulse of that symbol ends within the matched filter's span.
 
 Verification bounds
 -------------------
