@@ -42,6 +42,13 @@ module ftr_carrier
   // it is about half a unit of 2^-32 turn per radian before the loop gain.
   localparam int PHASE_ERROR_SHIFT = 15;
 
+  // derotated interpolants
+  localparam int POINT_ON = 0;
+  localparam int POINT_MID = 1;
+  localparam int POINT_DERIVATIVE = 2;
+  localparam int POINT_SOFT = 3;
+  localparam int POINTS = 4;
+
   // ===========================================================================
   // Context
   // ===========================================================================
@@ -81,6 +88,7 @@ module ftr_carrier
       .pdet_shift (cfg.burst.pdet_shift),
       .in_valid   (start_take),
       .in_channel (farrow.start_job.channel),
+      .in_refine  (farrow.start_job.det.refine),
       .in_corr    (farrow.start_job.det.corr),
       .in_first   (farrow.start_job.det.corr_first),
       .in_second  (farrow.start_job.det.corr_second),
@@ -163,6 +171,7 @@ module ftr_carrier
   iq_t c1_on;
   iq_t c1_mid;
   iq_t c1_der;
+  iq_t c1_soft;
   iq_t c1_phasor;
 
   always_ff @(posedge clk) begin
@@ -185,6 +194,7 @@ module ftr_carrier
     c1_on                     <= farrow.on_time;
     c1_mid                    <= farrow.mid;
     c1_der                    <= farrow.derivative;
+    c1_soft                   <= farrow.soft_symbol;
     c1_phasor                 <= phasor[farrow_lc];
   end
 
@@ -200,9 +210,15 @@ module ftr_carrier
   end
 
   // C2 to C4 per interpolant: multiply, add, scale
-  iq_t derot_value[3];
+  iq_t interpolant[POINTS];
+  iq_t derot_value[POINTS];
 
-  for (genvar point = 0; point < 3; point++) begin : g_point
+  assign interpolant[POINT_ON] = c1_on;
+  assign interpolant[POINT_MID] = c1_mid;
+  assign interpolant[POINT_DERIVATIVE] = c1_der;
+  assign interpolant[POINT_SOFT] = c1_soft;
+
+  for (genvar point = 0; point < POINTS; point++) begin : g_point
     iq_t                         value;
     logic signed [PRODUCT_W-1:0] ii_q;
     logic signed [PRODUCT_W-1:0] qq_q;
@@ -215,7 +231,7 @@ module ftr_carrier
     logic signed [ SAMPLE_W-1:0] real_out;
     logic signed [ SAMPLE_W-1:0] imag_out;
 
-    assign value = (point == 0) ? c1_on : ((point == 1) ? c1_mid : c1_der);
+    assign value = interpolant[point];
 
     always_ff @(posedge clk) begin
       ii_q   <= value.i * c1_phasor.i;
@@ -253,9 +269,10 @@ module ftr_carrier
   assign derot.pre_symbol = stage_token[4].pre_symbol;
   assign derot.flags = stage_token[4].flags;
   assign derot.raw = stage_token[4].raw;
-  assign derot.on_time = derot_value[0];
-  assign derot.mid = derot_value[1];
-  assign derot.derivative = derot_value[2];
+  assign derot.on_time = derot_value[POINT_ON];
+  assign derot.mid = derot_value[POINT_MID];
+  assign derot.derivative = derot_value[POINT_DERIVATIVE];
+  assign derot.soft_symbol = derot_value[POINT_SOFT];
   assign derot.cfo        = (cfo_turn > TURN_W'(CFO_MAX)) ? CFO_W'(CFO_MAX) :
       ((cfo_turn < TURN_W'(CFO_MIN)) ? CFO_W'(CFO_MIN) : CFO_W'(cfo_turn));
 
@@ -269,7 +286,7 @@ module ftr_carrier
   loop_state_t               u1_state;
   iq_t                       decided;
 
-  assign decided = derot_value[0];
+  assign decided = derot_value[POINT_ON];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

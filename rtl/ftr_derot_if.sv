@@ -22,6 +22,7 @@ interface ftr_derot_if;
   iq_t                         on_time;
   iq_t                         mid;
   iq_t                         derivative;
+  iq_t                         soft_symbol;
 
   // on-time interpolant before derotation, and the carrier frequency
   iq_t                         raw;
@@ -47,6 +48,7 @@ interface ftr_derot_if;
       output on_time,
       output mid,
       output derivative,
+      output soft_symbol,
       output raw,
       output cfo,
       output start_valid,
@@ -65,6 +67,7 @@ interface ftr_derot_if;
       input on_time,
       input mid,
       input derivative,
+      input soft_symbol,
       input raw,
       input cfo,
       input start_valid,

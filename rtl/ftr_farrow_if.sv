@@ -11,6 +11,7 @@ interface ftr_farrow_if;
   // ===========================================================================
 
   // Interpolants are 0.75 of the sample scale; the carrier gain absorbs the factor.
+  // soft_symbol is the on-time value from the quintic nodes, for the symbol output.
   logic                  valid;
   logic  [CHANNEL_W-1:0] channel;
   logic                  first;
@@ -23,6 +24,7 @@ interface ftr_farrow_if;
   iq_t                   on_time;
   iq_t                   mid;
   iq_t                   derivative;
+  iq_t                   soft_symbol;
 
   // ===========================================================================
   // Job start
@@ -51,6 +53,7 @@ interface ftr_farrow_if;
       output on_time,
       output mid,
       output derivative,
+      output soft_symbol,
       output start_valid,
       input start_ready,
       output start_job,
@@ -70,6 +73,7 @@ interface ftr_farrow_if;
       input on_time,
       input mid,
       input derivative,
+      input soft_symbol,
       input start_valid,
       output start_ready,
       input start_job,

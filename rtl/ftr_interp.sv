@@ -41,9 +41,9 @@ module ftr_interp
   localparam int SPAN = SPAN_BEFORE + SPAN_AFTER + 1;
 
   // Only preamble symbols that enter the ranging sums need the derivative.
-  // The others wait for the cubic nodes alone, up to sample n+2, which keeps
-  // the last symbol of a burst from waiting for three more samples.
-  localparam int VALUE_AFTER = 2;
+  // The others wait for the soft value nodes alone, up to sample n+3, which
+  // keeps the last symbol of a burst from waiting for two more samples.
+  localparam int VALUE_AFTER = 3;
   localparam int FETCH_AHEAD = 8;
 
   localparam int SYMBOL_CREDITS = 32;
@@ -194,7 +194,7 @@ module ftr_interp
     assign have_room = {rcv_word[lc], 1'b0} - base[lc] - IDX_W'(SPAN_AFTER + 2)
         + IDX_W'(!base[lc][0]);
 
-    // every word up to sample base + 2 received
+    // every word up to sample base + 3 received
     assign have_values = {rcv_word[lc], 1'b0} - base[lc] - IDX_W'(VALUE_AFTER + 2)
         + IDX_W'(!base[lc][0]);
 
@@ -410,10 +410,11 @@ module ftr_interp
     end
   end
 
-  // Values use samples 2 .. 6 of the aligned span, which sit in words 1 .. 3.
+  // Values use samples 2 .. 7 of the aligned span, which sit in words 1 .. 3,
+  // and also in word 4 for an odd start.
   assign read_slope = (count[issue_lc_q] + LENGTH_W'(1)) < LENGTH_W'(pre_length[issue_lc_q]);
   assign read_missing = read_slope ? ((|read_bad[SPAN/2-1:0]) || (read_odd && read_bad[SPAN/2]))
-      : (|read_bad[3:1]);
+      : ((|read_bad[3:1]) || (read_odd && read_bad[4]));
   assign read_ref_index = pre_offset[issue_lc_q] + PRE_OFFSET_W'(count[issue_lc_q]);
 
   always_comb begin
@@ -470,6 +471,7 @@ module ftr_interp
       .out_on_time   (farrow.on_time),
       .out_mid       (farrow.mid),
       .out_derivative(farrow.derivative),
+      .out_soft      (farrow.soft_symbol),
       .out_user      (farrow_out_token)
   );
 

@@ -1,6 +1,6 @@
 // =============================================================================
 // ftr_interp_farrow.sv
-// Cubic Farrow values and quintic derivative interpolation
+// Farrow values, soft value and derivative interpolation
 // =============================================================================
 
 module ftr_interp_farrow
@@ -19,6 +19,7 @@ module ftr_interp_farrow
     output iq_t               out_on_time,
     output iq_t               out_mid,
     output iq_t               out_derivative,
+    output iq_t               out_soft,
     output logic [USER_W-1:0] out_user
 );
 
@@ -48,6 +49,15 @@ module ftr_interp_farrow
   localparam int VALUE_W = TERM_W + 2;
   localparam int DSUM_W = DTERM_W + MU_W + 4;
 
+  // soft value widths and rounding
+  localparam int SWEIGHT_W = 16;
+  localparam int SWEIGHT_FRAC_W = 14;
+  localparam int SPRODUCT_W = SAMPLE_W + SWEIGHT_W;
+  localparam int SCOEF_SUM_W = SPRODUCT_W + 3;
+  localparam logic signed [DTERM_W+MU_W:0] SOFT_ROUND = (DTERM_W + MU_W + 1)'(2 ** (MU_W - 1));
+  localparam int SOFT_FIRST = CENTRE - 2;
+  localparam int SOFT_DELAY = 3;
+
   // Six times the value gives 0.75 of it after a shift by 3, two of which
   // are taken before the multiply to keep it near 16 x 16. The quintic
   // coefficients are 120 / 256 of their value, so a shift by -1 leaves 0.9375.
@@ -69,6 +79,18 @@ module ftr_interp_farrow
       '{-9'sd5, -9'sd5, 9'sd50, -9'sd70, 9'sd35, -9'sd5},
       '{9'sd5, -9'sd20, 9'sd30, -9'sd20, 9'sd5, 9'sd0},
       '{-9'sd1, 9'sd5, -9'sd10, 9'sd10, -9'sd5, 9'sd1}
+  };
+
+  // Quintic weights times 0.75 x 2^14 / 120, which gives the soft value the
+  // 0.75 scale of the cubic ones. The 0.4 LSB dropped on the powers 1 and 5
+  // keeps each row sum at zero.
+  localparam logic signed [SWEIGHT_W-1:0] SOFT_WEIGHT[ORDER][POINTS] = '{
+      '{16'sd0, 16'sd0, 16'sd12288, 16'sd0, 16'sd0, 16'sd0},
+      '{16'sd614, -16'sd6144, -16'sd4096, 16'sd12288, -16'sd3072, 16'sd410},
+      '{-16'sd512, 16'sd8192, -16'sd15360, 16'sd8192, -16'sd512, 16'sd0},
+      '{-16'sd512, -16'sd512, 16'sd5120, -16'sd7168, 16'sd3584, -16'sd512},
+      '{16'sd512, -16'sd2048, 16'sd3072, -16'sd2048, 16'sd512, 16'sd0},
+      '{-16'sd102, 16'sd512, -16'sd1024, 16'sd1024, -16'sd512, 16'sd102}
   };
 
   typedef logic signed [COEF6_W-1:0] coef6_t[4];
@@ -168,9 +190,10 @@ module ftr_interp_farrow
   // Per axis datapath (0 = I, 1 = Q)
   // ===========================================================================
 
-  logic signed [SAMPLE_W-1:0] on_axis [2];
-  logic signed [SAMPLE_W-1:0] mid_axis[2];
-  logic signed [SAMPLE_W-1:0] der_axis[2];
+  logic signed [SAMPLE_W-1:0] on_axis  [2];
+  logic signed [SAMPLE_W-1:0] mid_axis [2];
+  logic signed [SAMPLE_W-1:0] der_axis [2];
+  logic signed [SAMPLE_W-1:0] soft_axis[2];
 
   for (genvar axis = 0; axis < 2; axis++) begin : g_axis
     logic signed [SAMPLE_W-1:0] x[SPAN];
@@ -207,6 +230,18 @@ module ftr_interp_farrow
         mid_coef_q[2][p] <= mid_coef_q[1][p];
         on_narrow_q[p]   <= NARROW_W'(on_coef_q[2][p] >>> COEF_DROP);
         mid_narrow_q[p]  <= NARROW_W'(mid_coef_q[2][p] >>> COEF_DROP);
+      end
+    end
+
+    // soft value nodes n-2 .. n+3 wait for the derivative
+    logic signed [SAMPLE_W-1:0] node_q[1:SOFT_DELAY][POINTS];
+
+    always_ff @(posedge clk) begin
+      for (int point = 0; point < POINTS; point++) begin
+        node_q[1][point] <= x[SOFT_FIRST+point];
+        for (int stage = 2; stage <= SOFT_DELAY; stage++) begin
+          node_q[stage][point] <= node_q[stage-1][point];
+        end
       end
     end
 
@@ -251,12 +286,13 @@ module ftr_interp_farrow
     end
 
     // -------------------------------------------------------------------------
-    // Stage 4: value terms, weighted derivative points
+    // Stage 4: value terms, weighted derivative points and soft nodes
     // -------------------------------------------------------------------------
 
     logic signed [TERM_W-1:0] on_term_q[4];
     logic signed [TERM_W-1:0] mid_term_q[4];
     logic signed [WEIGHTED_W-1:0] weighted_q[ORDER][POINTS];
+    logic signed [SPRODUCT_W-1:0] soft_weighted_q[ORDER][POINTS];
 
     always_ff @(posedge clk) begin
       on_term_q[0]  <= TERM_W'(on_narrow_q[0]) <<< MU_W;
@@ -269,13 +305,14 @@ module ftr_interp_farrow
       mid_term_q[3] <= mid_narrow_q[3] * $signed(mu3_q[3]);
       for (int p = 0; p < ORDER; p++) begin
         for (int point = 0; point < POINTS; point++) begin
-          weighted_q[p][point] <= deriv_q[point] * LAGRANGE[p][point];
+          weighted_q[p][point]      <= deriv_q[point] * LAGRANGE[p][point];
+          soft_weighted_q[p][point] <= node_q[SOFT_DELAY][point] * SOFT_WEIGHT[p][point];
         end
       end
     end
 
     // -------------------------------------------------------------------------
-    // Stage 5: value sums, derivative coefficients
+    // Stage 5: value sums, derivative and soft coefficients
     // -------------------------------------------------------------------------
 
     logic signed [SAMPLE_W-1:0] on_q[5:7];
@@ -283,6 +320,7 @@ module ftr_interp_farrow
     logic signed [VALUE_W-1:0] on_sum;
     logic signed [VALUE_W-1:0] mid_sum;
     logic signed [DTERM_W-1:0] dcoef_q[ORDER];
+    logic signed [DTERM_W-1:0] soft_coef_q[ORDER];
 
     assign on_sum = VALUE_W'(on_term_q[0]) + VALUE_W'(on_term_q[1]) + VALUE_W'(on_term_q[2])
         + VALUE_W'(on_term_q[3]);
@@ -291,16 +329,20 @@ module ftr_interp_farrow
 
     for (genvar p = 0; p < ORDER; p++) begin : g_dcoef
       logic signed [DCOEF_W-1:0] weight_sum;
+      logic signed [SCOEF_SUM_W-1:0] soft_weight_sum;
 
       always_comb begin
-        weight_sum = '0;
+        weight_sum      = '0;
+        soft_weight_sum = '0;
         for (int point = 0; point < POINTS; point++) begin
-          weight_sum = weight_sum + DCOEF_W'(weighted_q[p][point]);
+          weight_sum      = weight_sum + DCOEF_W'(weighted_q[p][point]);
+          soft_weight_sum = soft_weight_sum + SCOEF_SUM_W'(soft_weighted_q[p][point]);
         end
       end
 
       always_ff @(posedge clk) begin
-        dcoef_q[p] <= DTERM_W'(weight_sum >>> DCOEF_DROP);
+        dcoef_q[p]     <= DTERM_W'(weight_sum >>> DCOEF_DROP);
+        soft_coef_q[p] <= DTERM_W'(soft_weight_sum >>> SWEIGHT_FRAC_W);
       end
     end
 
@@ -314,45 +356,62 @@ module ftr_interp_farrow
     end
 
     // -------------------------------------------------------------------------
-    // Stage 6: derivative terms
+    // Stage 6: derivative and soft terms
     // -------------------------------------------------------------------------
 
+    logic [MU_W:0] mu_power[1:ORDER-1];
     logic signed [DTERM_W+MU_W:0] dterm_q[ORDER];
+    logic signed [DTERM_W+MU_W:0] soft_term_q[ORDER];
 
+    assign mu_power[1] = mu_q[5];
+    assign mu_power[2] = mu2_q[5];
+    assign mu_power[3] = mu3_q[5];
+    assign mu_power[4] = mu4_q[5];
+    assign mu_power[5] = mu5_q[5];
+
+    // The rounding half of the soft sum sits in the clear low bits of its
+    // power 0 term, so it costs no adder input.
     always_ff @(posedge clk) begin
-      dterm_q[0] <= (DTERM_W + MU_W + 1)'(dcoef_q[0]) <<< MU_W;
-      dterm_q[1] <= dcoef_q[1] * $signed(mu_q[5]);
-      dterm_q[2] <= dcoef_q[2] * $signed(mu2_q[5]);
-      dterm_q[3] <= dcoef_q[3] * $signed(mu3_q[5]);
-      dterm_q[4] <= dcoef_q[4] * $signed(mu4_q[5]);
-      dterm_q[5] <= dcoef_q[5] * $signed(mu5_q[5]);
+      dterm_q[0]     <= (DTERM_W + MU_W + 1)'(dcoef_q[0]) <<< MU_W;
+      soft_term_q[0] <= ((DTERM_W + MU_W + 1)'(soft_coef_q[0]) <<< MU_W) | SOFT_ROUND;
+      for (int p = 1; p < ORDER; p++) begin
+        dterm_q[p]     <= dcoef_q[p] * $signed(mu_power[p]);
+        soft_term_q[p] <= soft_coef_q[p] * $signed(mu_power[p]);
+      end
     end
 
     // -------------------------------------------------------------------------
-    // Stage 7: derivative sum
+    // Stage 7: derivative and soft sums
     // -------------------------------------------------------------------------
 
     logic signed [  DSUM_W-1:0] dsum;
+    logic signed [  DSUM_W-1:0] soft_sum;
     logic signed [SAMPLE_W-1:0] der_q;
+    logic signed [SAMPLE_W-1:0] soft_q;
 
     always_comb begin
-      dsum = '0;
+      dsum     = '0;
+      soft_sum = '0;
       for (int p = 0; p < ORDER; p++) begin
-        dsum = dsum + DSUM_W'(dterm_q[p]);
+        dsum     = dsum + DSUM_W'(dterm_q[p]);
+        soft_sum = soft_sum + DSUM_W'(soft_term_q[p]);
       end
     end
 
     always_ff @(posedge clk) begin
-      der_q <= saturate(dsum >>> DERIV_SHIFT);
+      der_q  <= saturate(dsum >>> DERIV_SHIFT);
+      soft_q <= saturate(soft_sum >>> MU_W);
     end
 
-    assign on_axis[axis]  = on_q[7];
-    assign mid_axis[axis] = mid_q[7];
-    assign der_axis[axis] = der_q;
+    assign on_axis[axis]   = on_q[7];
+    assign mid_axis[axis]  = mid_q[7];
+    assign der_axis[axis]  = der_q;
+    assign soft_axis[axis] = soft_q;
   end
 
   assign out_on_time    = '{q: on_axis[1], i: on_axis[0]};
   assign out_mid        = '{q: mid_axis[1], i: mid_axis[0]};
   assign out_derivative = '{q: der_axis[1], i: der_axis[0]};
+  assign out_soft       = '{q: soft_axis[1], i: soft_axis[0]};
 
 endmodule

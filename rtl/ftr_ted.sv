@@ -510,7 +510,7 @@ module ftr_ted
     symbol_in.tag     <= derot_burst.tag;
     symbol_in.first   <= derot.first;
     symbol_in.last    <= derot.last;
-    symbol_in.iq      <= derot.zero ? '0 : derot.on_time;
+    symbol_in.iq      <= derot.zero ? '0 : derot.soft_symbol;
   end
 
   // verilator lint_off PINCONNECTEMPTY

@@ -13,7 +13,8 @@ The lane modules are listed below.
    * - ftr_interp
      - Job accept, channel context, ring prefetch, issue scheduler, loop write-back
    * - ftr_interp_farrow
-     - Cubic Farrow for the on-time and mid-symbol points, quintic interpolation of the derivative
+     - Cubic Farrow for the on-time and mid-symbol points, quintic soft value and quintic
+       interpolation of the derivative
    * - ftr_carrier
      - Derotation and gain, decision-directed phase tracking, carrier context
    * - ftr_carrier_start
@@ -59,6 +60,9 @@ step back to interp together with the credits of ted's output FIFOs. The signals
      - on_time, mid, derivative
      - 0.75 y(t), 0.75 y(t - 1) and 0.9375 y'(t), in sample units per sample
    * -
+     - soft_symbol
+     - 0.75 y(t) from the six quintic nodes, for the symbol output
+   * -
      - start_valid, start_ready, start_job
      - Job start, accepted when start_ready is high
    * -
@@ -67,6 +71,9 @@ step back to interp together with the credits of ted's output FIFOs. The signals
    * - ftr_derot_if
      - valid ... pre_symbol
      - As in ftr_farrow_if, four cycles later
+   * -
+     - soft_symbol
+     - Derotated and scaled like on_time, the value sent to the symbol port
    * -
      - on_time, mid, derivative
      - Derotated and scaled, Q2.13 on the unit constellation. The derivative reads 1.25 times its
@@ -101,7 +108,8 @@ Prefetch and issue
 ------------------
 
 Symbol n with base b needs samples b - 4 to b + 5: the cubic nodes b - 1 to b + 2, the mid-symbol nodes
-b - 2 to b + 1, and the five-tap derivative around each of the quintic nodes b - 2 to b + 3. The loop
+b - 2 to b + 1, the soft value nodes b - 2 to b + 3, and the five-tap derivative around each of the
+quintic nodes b - 2 to b + 3. The loop
 moves the base by one to three samples, so the next symbol needs at most sample b + 8. The channel keeps
 eight ring words (16 samples) in flops as a circular buffer indexed by word[2:0]. The prefetch rules are
 listed below.
@@ -121,13 +129,13 @@ listed below.
        response of an ended job is dropped by its generation bit
    * - Issue
      - Channel active, started, no symbol in flight, every word up to sample b + 5 received for a
-       symbol that enters the ranging sums (index below pre_length - 1), up to sample b + 2 for any
+       symbol that enters the ranging sums (index below pre_length - 1), up to sample b + 3 for any
        other, a free symbol credit, and a free summary credit for the last symbol
    * - Overwrite safety
      - Word w replaces word w - 8, which is below word (b - 3) / 2 of the next symbol
 
-The last symbol of a burst therefore needs ring samples up to b + 2, and up to b + 3 when the word is
-completed by its second sample. With the MF delay this is 11 raw samples after the last symbol's
+Words are taken whole, so the last symbol of a burst needs ring samples up to b + 3 for an even base and
+up to b + 4 for an odd one. With the MF delay this is 11 or 12 raw samples after the last symbol's
 instant. A symbol whose needed words include a response with resp_ok low is issued with zero samples and
 zero set, and the job's TRUNCATED flag is set. A channel that waits for samples after its deadline tick
 enters zero mode: every remaining symbol issues at once with zero set, and TRUNCATED and DEADLINE are
@@ -234,6 +242,15 @@ the way leave 0.9375 y' at the output.
      - -5
      - 1
 
+The symbol port takes its value from a third interpolant, the soft value, which applies the same
+quintic weights to the samples b - 2 to b + 3. The cubic on-time point misses the unit constellation
+point by up to 0.095 at mu = 0.5 (roll-off 0.25) on a noise-free burst, and the six-point form cuts this
+to 0.039. Its weights are those of the table times 0.75 x 2^14 / 120 (12,288 for the x[b] term of
+power 0), so the soft value has the 0.75 scale of the other interpolants. The terms of powers 1 and 5
+that fall on 0.4 LSB are rounded so that every row still sums to zero. The coefficients and the sum are
+rounded to nearest. The timing and phase loops, power and MER keep the cubic points, which are the
+points of the float model that the delay variance and ranging figures are compared with.
+
 Carrier
 -------
 
@@ -241,13 +258,19 @@ ftr_carrier_start takes the correlation c and the half sums c1 (symbols 0 to 15)
 the detection record. Three vectoring CORDICs (18 iterations, 24-bit angles) give phi = arg c, delta =
 arg c2 - arg c1 and K abs(c). The frequency is delta / 16 per symbol, and the phase of symbol 0 is phi -
 delta x 31 / 32, because phi belongs to the centre of the 32 symbols. The gain follows from the
-correlator's scale: a unit symbol of amplitude g gives abs(c) = 32 sqrt(2) g / 2^pdet_shift. The divider
-computes q = floor(N / (K abs(c) << z)) with N = 8192 / 0.75 x 32 sqrt(2) x 2^20 = 518,314,751,996 and z
-the leading zeros of K abs(c) in 26 bits. A rotation CORDIC turns (q, 0) by minus the phase, and its
-gain K cancels the one in the magnitude. Every derotated value is then (y x P) >> (20 + pdet_shift - z),
-with P the stored phasor. A start takes about 50 cycles and one start can enter every cycle.
+correlator's scale: a unit symbol of amplitude g gives abs(c) = 32 sqrt(2) g p(r) / 2^pdet_shift, where
+p(r) is the combined pulse normalized to p(0) = 1 and r the refine fraction, because the integer peak
+sits r off the pulse peak. The divider computes q = floor(N p(r) / (K abs(c) << z)) with
+N = 8192 / 0.75 x 32 sqrt(2) x 2^20 = 518,314,751,996 and z the leading zeros of K abs(c) in 26 bits.
+N p(r) comes from a 64-entry table indexed by abs(refine) in bins of 1/128 sample, each entry taken at
+the centre of its bin (p = 0.8987 in the last one). A negative refine is folded by its one's complement.
+The table holds for roll-off 0.25 with the block's 17-tap matched filter. Without the factor the
+symbols come out up to 11.5 percent large when the peak lies half a sample off the grid. A rotation
+CORDIC turns (q, 0) by minus the phase, and its gain K cancels the one in the magnitude. Every
+derotated value is then (y x P) >> (20 + pdet_shift - z), with P the stored phasor. A start takes
+about 50 cycles and one start can enter every cycle.
 
-Each symbol is derotated in four stages: context read, twelve 16 x 16 products, complex sums, and the
+Each symbol is derotated in four stages: context read, sixteen 16 x 16 products, complex sums, and the
 shift with saturation to Q2.13. On QPSK data outside the preamble the phase error
 e = Im(y conj(d)) of the hard decision d updates phase and frequency:
 theta += f + (e << 15) >>> kc_phase and f += (e << 15) >>> kc_freq, in 2^-32 turn, with GAIN_OFF
@@ -354,16 +377,16 @@ given below, with cycle 1 the pick.
      - Derivative at the six nodes, mu^5
    * - 6
      - interp
-     - Value terms c_p mu^p, weighted derivative points
+     - Value terms c_p mu^p, weighted derivative points and soft value nodes
    * - 7
      - interp
-     - On-time and mid-symbol sums, quintic coefficients
+     - On-time and mid-symbol sums, quintic derivative and soft value coefficients
    * - 8
      - interp
-     - Derivative terms
+     - Derivative and soft value terms
    * - 9
      - interp
-     - Derivative sum, ftr_farrow_if valid
+     - Derivative and soft value sums, ftr_farrow_if valid
    * - 10
      - carrier
      - Context read (phasor, shift)
@@ -503,8 +526,14 @@ the checkers bound, a ring model with random retries and a latency of 4 cycles, 
 on the symbol and summary streams. gen_ted_case.py writes the case from the float model: five QPSK
 bursts at roll-off 0.25 and Es/N0 = 30 dB, one per detector, each with a 32-symbol preamble, 64 data
 symbols, a random timing offset, phase and frequency offset, and the integer detection record. The
-expected estimate is the model's, run from the same start with the loop held over the preamble, and
-rebuilt with S = L - 1 and C = 0. The results are given below.
+expected estimate is the model's, run from the same start and the refine-corrected gain with the loop
+held over the preamble, and rebuilt with S = L - 1 and C = 0.
+
+With +soft_bound set, every soft symbol of a normal burst is compared with the unit constellation point
+of the symbol that was sent, and a symbol farther away than the bound is an error. The soft_r25 case
+holds 16 bursts at Es/N0 = 30 dB whose peaks sit 0 to 15/16 sample past the ring grid in steps of
+1/16, which covers mu in [0, 1) and refine from -0.37 to +0.47 sample. ted_soft runs it with the reset
+carrier gains (kc_phase 3, kc_freq 8). The results are given below.
 
 .. list-table:: Detector-loop results
    :header-rows: 1
@@ -526,13 +555,22 @@ rebuilt with S = L - 1 and C = 0. The results are given below.
      - Sixteen bursts of 192 symbols at Es/N0 = 20 dB on all channels of the lane at once, every
        detector, each estimate within 0.0003 sample of the expected one. The lane issues 0.706 symbols
        per cycle, against 16 / 22 for 16 channels
+   * - ted_soft
+     - Fails. Every burst has its estimate within 0.0003 sample of the expected one and no wrong
+       decision, but 99 of 1,536 symbols lie more than 0.1 from their point. The worst distance is 0.075
+       at mu = 0 and 0.12 to 0.17 for mu from 0.19 to 0.81, with magnitude errors up to 0.14 and angle
+       errors up to 0.16 rad. The float model on the same streams, with the corrected gain and its
+       cubic interpolant, reaches 0.08 to 0.20. The carrier start from the half sums at the integer
+       peak and the preamble timing held at the refined peak (up to 0.09 sample off in this case)
+       remain as error sources
    * - sym_merge
      - 4,000 symbols per lane with random gaps and 30 percent output backpressure arrive in lane order
        with their markers
 
-Synthesis of both lanes and the merge at the slow corner (RVT cells) estimates 312,600 cells, 93,600 of
+Synthesis of both lanes and the merge at the slow corner (RVT cells) estimated 312,600 cells, 93,600 of
 them flops, and the 2.604 ns clock met with 4 ps to spare. The latest paths are single multiplies of
-about 16 x 16 bits. Layout was not run.
+about 16 x 16 bits. That run was made before the soft value path and the gain table were added, and it
+has not been repeated. Layout was not run.
 
 The delay variance runs use ftr_ted_ndv_tb, with one lane per roll-off (0.25, 0.5, 1.0) and
 DETECTOR_GAIN set for a first-order loop at B_L T = 0.01 (K = 0.04 / 1.02 over each detector's slope).

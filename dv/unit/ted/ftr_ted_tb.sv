@@ -21,6 +21,8 @@ module ftr_ted_tb;
   // 15 dB in 1/256 dB, well under the preamble MER at Es/N0 = 30 dB
   localparam int MER_FLOOR = 15 * 256;
   localparam int PRE_SYMBOLS = 32;
+  localparam real UNIT_ONE = 8192.0;
+  localparam int SOFT_REPORTS = 8;
 
   string  name;
   string  case_dir;
@@ -30,6 +32,9 @@ module ftr_ted_tb;
   int     sink_stall;
   real    estimate_tolerance;
   real    lock_tolerance;
+  real    soft_bound;
+  int     kc_phase;
+  int     kc_freq;
   int     errors;
   longint cycle;
 
@@ -123,10 +128,19 @@ module ftr_ted_tb;
   int                ring_last    [int];
   int                sent_code    [int]            [int];
   logic        [1:0] preamble_code[PRE_STORE_SYMS];
+  int                jobs_refine  [int];
 
+  // The case path is relative to the build folder, whose depth varies, so a
+  // missing file is looked for one and two folders further up.
   function automatic int open_case(string file);
-    int handle;
-    handle = $fopen({case_dir, "/", file}, "r");
+    int    handle;
+    string prefix;
+    prefix = "";
+    handle = 0;
+    for (int level = 0; level < 3 && handle == 0; level++) begin
+      handle = $fopen({prefix, case_dir, "/", file}, "r");
+      prefix = {prefix, "../"};
+    end
     if (handle == 0) begin
       $error("cannot open %s/%s", case_dir, file);
       $display("FAIL %s missing case file %s", name, file);
@@ -210,8 +224,8 @@ module ftr_ted_tb;
       job_desc.profile.ki_pre     = GAIN_SHIFT_W'(fields[6]);
       job_desc.profile.kp_data    = GAIN_SHIFT_W'(fields[7]);
       job_desc.profile.ki_data    = GAIN_SHIFT_W'(fields[8]);
-      job_desc.profile.kc_phase   = GAIN_SHIFT_W'(6);
-      job_desc.profile.kc_freq    = GAIN_SHIFT_W'(12);
+      job_desc.profile.kc_phase   = GAIN_SHIFT_W'(kc_phase);
+      job_desc.profile.kc_freq    = GAIN_SHIFT_W'(kc_freq);
       job_desc.det.found          = fields[9][0];
       job_desc.det.peak_index     = IDX_W'(fields[10]);
       job_desc.det.refine         = REFINE_W'(fields[11]);
@@ -227,6 +241,7 @@ module ftr_ted_tb;
       bursts[fields[0]].channel = fields[0];
       bursts[fields[0]].length  = fields[2];
       bursts[fields[0]].start   = real'(fields[10]) + real'(fields[11]) / REFINE_ONE;
+      jobs_refine[fields[0]]    = fields[11];
     end
     $fclose(handle);
 
@@ -288,6 +303,8 @@ module ftr_ted_tb;
   // +skip=<count>: skip jobs on free channels, reported with no symbols
   // +held=<channel>: 16-QAM profile, the loop holds after the preamble
   // +bpsk=<channel>: BPSK profile, the data loop runs on the I axis
+  // +soft_bound=<distance>: soft symbols of normal bursts within that distance of their point
+  // +kc_phase=<shift>, +kc_freq=<shift>: carrier loop gains of every job, 6 and 12 by default
   int hole_channel = -1;
   int hole_first;
   int hole_last;
@@ -536,6 +553,32 @@ module ftr_ted_tb;
   int       symbol_zero [int];
   int       symbol_miss [int];
   summary_t summaries   [int];
+  real      soft_worst  [int];
+  real      soft_power  [int];
+  real      soft_size   [int];
+  real      soft_angle  [int];
+  int       soft_over   [int];
+
+  // Distance of a soft symbol from the unit point of the code sent, and the
+  // magnitude and angle of the symbol over that point
+  function automatic void soft_error(input iq_t iq, input int code, output real distance,
+                                     output real size, output real angle);
+    real expected_i;
+    real expected_q;
+    real error_i;
+    real error_q;
+    real along;
+    real across;
+    expected_i = (code[0] ? -1.0 : 1.0) / $sqrt(2.0);
+    expected_q = (code[1] ? -1.0 : 1.0) / $sqrt(2.0);
+    error_i = real'(iq.i) / UNIT_ONE - expected_i;
+    error_q = real'(iq.q) / UNIT_ONE - expected_q;
+    distance = $sqrt(error_i * error_i + error_q * error_q);
+    along = (real'(iq.i) * expected_i + real'(iq.q) * expected_q) / UNIT_ONE;
+    across = (real'(iq.q) * expected_i - real'(iq.i) * expected_q) / UNIT_ONE;
+    size = $sqrt(along * along + across * across);
+    angle = $atan2(across, along);
+  endfunction
 
   always @(posedge clk) begin
     sym.ready <= ($urandom % 100) >= sink_stall;
@@ -547,6 +590,7 @@ module ftr_ted_tb;
       int    channel;
       int    n;
       qpsk_t decided;
+      logic  soft_checked;
       channel = int'(sym.symbol.channel);
       n = symbol_count.exists(channel) ? symbol_count[channel] : 0;
       if (sym.symbol.first != (n == 0)) begin
@@ -563,6 +607,41 @@ module ftr_ted_tb;
       decided = {sym.symbol.iq.q[SAMPLE_W-1], sym.symbol.iq.i[SAMPLE_W-1]};
       if (sent_code[channel].exists(n) && int'(decided) != sent_code[channel][n]) begin
         symbol_miss[channel] = (symbol_miss.exists(channel) ? symbol_miss[channel] : 0) + 1;
+      end
+      soft_checked = soft_bound > 0.0 && bursts[channel].mode == BURST_NORMAL;
+      if (soft_checked && !sent_code[channel].exists(n)) begin
+        $error("channel %0d symbol %0d has no sent code", channel, n);
+        errors++;
+      end else if (soft_checked) begin
+        real distance;
+        real size;
+        real angle;
+        soft_error(sym.symbol.iq, sent_code[channel][n], distance, size, angle);
+        if (!soft_worst.exists(channel)) begin
+          soft_worst[channel] = 0.0;
+          soft_power[channel] = 0.0;
+          soft_size[channel]  = 0.0;
+          soft_angle[channel] = 0.0;
+          soft_over[channel]  = 0;
+        end
+        soft_power[channel] += distance * distance;
+        if (size - 1.0 > soft_size[channel] || 1.0 - size > soft_size[channel]) begin
+          soft_size[channel] = (size > 1.0) ? size - 1.0 : 1.0 - size;
+        end
+        if (angle > soft_angle[channel] || -angle > soft_angle[channel]) begin
+          soft_angle[channel] = (angle > 0.0) ? angle : -angle;
+        end
+        if (distance > soft_worst[channel]) begin
+          soft_worst[channel] = distance;
+        end
+        if (distance > soft_bound) begin
+          if (soft_over[channel] < SOFT_REPORTS) begin
+            $error("channel %0d symbol %0d soft symbol %0d %0d is %0.4f from its point", channel,
+                   n, sym.symbol.iq.i, sym.symbol.iq.q, distance);
+          end
+          soft_over[channel]++;
+          errors++;
+        end
       end
       symbol_count[channel] = n + 1;
     end
@@ -614,6 +693,18 @@ module ftr_ted_tb;
           bursts[channel].model_estimate, bursts[channel].true_peak, lock_error);
       $display("channel %0d power %0d mer %0.2f dB cfo %0d", channel, summary.power,
                real'(summary.mer) / 256.0, summary.cfo);
+      if (soft_worst.exists(channel)) begin
+        real peak;
+        peak = bursts[channel].true_peak;
+        $display("channel %0d mu %0.4f refine %0d soft worst %0.4f rms %0.4f over %0.3f: %0d",
+                 channel, peak - $floor(peak), jobs_refine[channel], soft_worst[channel],
+                 $sqrt(soft_power[channel] / real'(count)), soft_bound, soft_over[channel]);
+        $display("channel %0d soft magnitude worst %0.4f angle worst %0.4f rad", channel,
+                 soft_size[channel], soft_angle[channel]);
+      end else if (soft_bound > 0.0 && bursts[channel].mode == BURST_NORMAL) begin
+        $error("channel %0d has no checked soft symbols", channel);
+        errors++;
+      end
       if (count != bursts[channel].length) begin
         $error("channel %0d gave %0d symbols for %0d", channel, count, bursts[channel].length);
         errors++;
@@ -707,6 +798,9 @@ module ftr_ted_tb;
     if (!$value$plusargs("sink_stall=%d", sink_stall)) sink_stall = 20;
     if (!$value$plusargs("estimate_tolerance=%f", estimate_tolerance)) estimate_tolerance = 0.01;
     if (!$value$plusargs("lock_tolerance=%f", lock_tolerance)) lock_tolerance = 0.2;
+    if (!$value$plusargs("soft_bound=%f", soft_bound)) soft_bound = 0.0;
+    if (!$value$plusargs("kc_phase=%d", kc_phase)) kc_phase = 6;
+    if (!$value$plusargs("kc_freq=%d", kc_freq)) kc_freq = 12;
     if (!$value$plusargs("trace=%d", trace_channel)) trace_channel = -1;
     read_case();
     apply_modes();

@@ -11,10 +11,13 @@ peaks at ring index tau + 8. The detection record follows the correlator's
 integer form: 8-bit samples (16-bit >> pdet_shift, saturated), references
 +-1+-1j, two 16-symbol half sums and a parabolic refine in 1/8192 sample.
 The expected ranging estimate comes from ftr_model.ranging.demodulate started
-from the same record, with the loop held over the preamble and loaded with the
-estimate after it. The model weighs the preamble with its own slope S and
-pattern offset C. The block takes S = L - 1 and C = 0 until the profile carries
-them, so the case also gives the model's estimate rebuilt with those values.
+from the same record and the refine-corrected burst gain, with the loop held
+over the preamble and loaded with the estimate after it. The model weighs the
+preamble with its own slope S and pattern offset C. The block takes S = L - 1
+and C = 0 until the profile carries them, so the case also gives the model's
+estimate rebuilt with those values.
+With --fractions every burst peaks at that fraction of a sample past the ring
+grid, which sets mu of every symbol and the refine of the record.
 """
 
 import argparse
@@ -67,6 +70,8 @@ def main():
     parser.add_argument("--data", type=int, default=64)
     parser.add_argument("--detectors", default="zcd,mzcd,eld,meld,mmd")
     parser.add_argument("--pdet-shift", type=int, default=7)
+    parser.add_argument("--fractions", default=None,
+                        help="comma-separated peak fractions, one burst each")
     options = parser.parse_args()
 
     rng = np.random.default_rng(options.seed)
@@ -74,12 +79,20 @@ def main():
     reference = burst.qpsk(codes_pre)
     coefficients = rrc.mf_coefficients(options.rolloff)
     detectors = options.detectors.split(",")
+    fractions = None
+    if options.fractions:
+        fractions = [float(f) for f in options.fractions.split(",")]
+        detectors = [detectors[k % len(detectors)] for k in range(len(fractions))]
     length = PDET_SYMBOLS + options.data
     span = 2 * length + 120
 
     os.makedirs(options.out, exist_ok=True)
-    origin = (f"# written by dv/unit/ted/gen_ted_case.py --seed {options.seed} --esn0 {options.esn0} "
-              f"--rolloff {options.rolloff}\n")
+    origin = f"--seed {options.seed} --esn0 {options.esn0} --rolloff {options.rolloff}"
+    for option in ("data", "detectors", "pdet_shift", "fractions"):
+        value = getattr(options, option)
+        if value != parser.get_default(option):
+            origin += f" --{option.replace('_', '-')} {value}"
+    origin = f"# written by dv/unit/ted/gen_ted_case.py {origin}\n"
     jobs = open(os.path.join(options.out, "jobs.txt"), "w")
     samples = open(os.path.join(options.out, "samples.txt"), "w")
     expect = open(os.path.join(options.out, "expect.txt"), "w")
@@ -100,6 +113,8 @@ def main():
     for index, name in enumerate(detectors):
         channel = 2 * index
         tau = 60.0 + rng.uniform(0, 2)
+        if fractions is not None:
+            tau = 60.0 + fractions[index]
         codes = np.concatenate([codes_pre, rng.integers(0, 4, options.data)])
         raw = burst.burst_waveform(
             burst.qpsk(codes)[None, :], tau, span, options.rolloff, esn0_db=options.esn0,
@@ -116,7 +131,7 @@ def main():
         det = ranging.Detection(np.array([peak]), np.array([refine_q / REFINE_ONE]),
                                 np.array([corr * scale]), np.array([c1 * scale]),
                                 np.array([c2 * scale]), None)
-        phase, freq, gain = ranging.carrier(det, PDET_SYMBOLS)
+        phase, freq, gain = ranging.carrier(det, PDET_SYMBOLS, options.rolloff)
         result = ranging.demodulate(
             filtered[None, :].astype(complex),
             np.array([peak + refine_q / REFINE_ONE]), reference, length, options.rolloff,
