@@ -1,0 +1,464 @@
+======================
+Fafe-TR Verification
+======================
+
+.. sectnum::
+
+Fafe-TR is verified at the top level by one module-based SystemVerilog testbench, ftr_tb_top, which
+drives ftr_top through its flat ports only. Bus-functional models stand in for the timing server and
+its line transceiver, the channelizer, the MAC, the APB host and the consumers of the symbol and report
+streams. Stimulus and expected results are read from a case folder, so the same testbench runs every
+top-level test. Expected values come from the Python reference model or from the hand-made case
+generator, both written from doc/interface.rst, and never from the RTL.
+
+Testbench structure
+===================
+
+The testbench consists of the modules listed below, all in dv/tb/.
+
+.. list-table:: Testbench modules
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Function
+   * - ftr_tb_top
+     - Clocks, resets, plusargs, case loading, register programming, timestamp set-up, watchdog and the
+       final PASS or FAIL line
+   * - ftr_tb_tserver
+     - Timing server and line transceiver of one link, one instance per link
+   * - ftr_tb_chan
+     - Channelizer, plays samples.txt
+   * - ftr_tb_grant
+     - MAC grant source, plays grants.txt
+   * - ftr_tb_apb
+     - APB4 requester on pclk with checked read and write tasks
+   * - ftr_tb_sink
+     - AXI4-Stream consumer with random backpressure, one for symbols and one for reports
+   * - ftr_tb_scoreboard
+     - Report and symbol checks against expect.txt and symbols.txt
+   * - ftr_tb_pkg
+     - Clock ratios, register offsets, CRC-32 and number helpers
+
+The clocks and resets are listed below. The clocks are free-running and asynchronous to each other.
+No file sets a timescale, so only the ratio of the two periods is fixed.
+
+.. list-table:: Clocks and resets
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - Signal
+     - Value
+     - Use
+   * - clk
+     - 2,604 time units
+     - 384 MHz core clock. All cycle counts in this document are clk cycles
+   * - pclk
+     - 10,010 time units
+     - About 99.9 MHz, with a start phase drawn from the seed
+   * - rst_n, presetn
+     - 16 cycles low at start
+     - Released about one pclk cycle apart. rst_n can be pulsed again in mid-case (section
+       `Case files`_)
+
+A test runs in these steps:
+
+1. Both resets are applied. The DUT starts from a random state, which the simulator draws from the
+   seed for every register and memory of ftr_top.
+2. Without a case folder the smoke test runs (section `Test plan`_). Otherwise the case files are read
+   and regs.txt is written over APB in file order.
+3. The cycle after the last register write is case cycle 0. The channelizer and the grant source start
+   playing, and the timestamp is set, either by a software jump or by locking link 0 to the timing
+   server.
+4. The test waits until the scoreboard has every expected report and burst, then for 4,000 more cycles
+   in which nothing else may arrive, and prints its summary.
+
+The plusargs are listed below.
+
+.. list-table:: Plusargs
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Plusarg
+     - Meaning
+   * - +case=DIR
+     - Case folder. A relative path is tried from the run folder and up to four parent folders
+   * - +test=NAME
+     - Name in the final line. The default is the last part of +build
+   * - +seed=N
+     - Seed of the testbench's random numbers (backpressure, pclk phase, jitter)
+   * - +timeout_cycles=N
+     - Watchdog limit in clk cycles from the start, 2,000,000 by default
+   * - +sym_ready=P, +rpt_ready=P
+     - Percentage of cycles in which the symbol or report sink is ready, 100 by default
+   * - +check_regs
+     - Smoke test also checks the reset values of the identification and control registers
+   * - +verbose
+     - Prints every report
+
+The last line of every run is ``PASS <test>`` or ``FAIL <test> <n> errors``. Each mismatch is reported
+with $error as it is found. The watchdog fails the test and lists what is still missing.
+
+Bus-functional models
+=====================
+
+Timing server
+-------------
+
+The timing server keeps its own time as a real number of ticks, server_time(c) = base + (c - c0) x
+2/75 x (1 + ppm x 10^-6), where c is a local clk cycle. It plays the server and the line transceiver
+of one link, so it produces both the bit strobes and their phases.
+
+- Receive side. Bits leave the server every 18.75 / (1 + ppm x 10^-6) cycles and arrive after the
+  forward cable delay. Each arrival instant is placed on the 1/64 cycle grid. The strobe is raised in
+  the cycle that contains it, with the phase as link_rx_phase. A server frame is started at the first
+  bit after each 163.84 ticks (16 us) of server time, and idle fill (0, 1, 0, ...) is sent between
+  frames. t1 is the server time of the send instant of the delimiter's last bit.
+- Transmit side. Strobes are raised every 18.75 cycles with their phase on link_tx_phase, and
+  link_tx_bit is taken at the end of each strobe cycle. The client frame is deframed and checked for
+  CRC, type 0x02, a sequence number one above the previous one, and a spacing of 6,144 plus or minus 20
+  cycles from the previous frame. t4 is the server time of the delimiter edge plus the reverse cable
+  delay. The first frame after start or after a clk reset is not checked for spacing or sequence.
+- Echo. Each server frame answers the oldest client frame that reached the server before the frame's
+  delimiter was sent, with echo valid set. Without one, echo valid is clear.
+
+The model settings are listed below. They are set from case.txt keys or directly by a test.
+
+.. list-table:: Timing server settings
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Setting
+     - Effect
+   * - forward_cycles, reverse_cycles
+     - Cable delay in each direction. Their difference in ticks is the value for LINK_ASYMMETRY
+   * - ppm
+     - Frequency offset of the server against clk
+   * - jitter_ticks
+     - RMS Gaussian noise added to every t1 and t4
+   * - error_percent
+     - Chance that a server frame has one bit flipped after the delimiter, which breaks its CRC
+   * - line_down
+     - While set, no receive strobes are raised (link drop)
+
+Channelizer
+-----------
+
+The channelizer plays samples.txt. Each beat is presented in its own case cycle and held for exactly
+that cycle. It never waits for s_sample_tready, and it keeps playing through a clk reset as a real
+channelizer would. In every cycle s_sample_tready must equal rst_n. A low tready out of reset or a
+high tready during reset is an error.
+
+Grant source
+------------
+
+The grant source offers the grants of grants.txt in file order, each at or after its cycle, and holds
+tvalid and the descriptor until the grant is taken in a cycle with tready and rst_n high. s_grant_tready
+high while rst_n is low is an error. A grant whose cycle is the first cycle after a mid-case clk reset
+must be taken in that cycle.
+
+APB requester
+-------------
+
+The APB requester runs the setup and access phases on pclk with pprot zero and all strobes set on
+writes. The write and read tasks fail the test on PSLVERR, on unknown read data, and on a transfer
+without PREADY within 2,000 pclk cycles. read_expect compares under a mask.
+
+Sinks
+-----
+
+Each sink drives tready high in a programmable percentage of cycles, drawn at random. It checks the AXI4-Stream rules: tvalid and the payload (tdata, tuser, tlast) must be stable
+until the transfer, tvalid must not be unknown out of reset, and tvalid must be low in every cycle that
+follows a clock edge with rst_n low.
+
+Case files
+==========
+
+A case is a folder. Cases are committed under dv/tests/cases/, and the first line of each file names
+the script that wrote it, the reference model's make_case.py or dv/tb/hand_cases.py. The model can
+also write cases under build/. Numbers are decimal unless the
+column says hex, and lines that start with # are comments.
+
+.. list-table:: Case files
+   :header-rows: 1
+   :widths: 16 84
+
+   * - File
+     - Lines
+   * - case.txt
+     - ``key value``, keys as in the table below
+   * - regs.txt
+     - ``<address hex> <data hex>``, APB writes in order
+   * - samples.txt
+     - ``<cycle> <channel> <i> <q> <sync>``, one beat per line in strictly increasing cycle order, I and Q
+       signed 16-bit
+   * - grants.txt
+     - ``<cycle> <channel> <tag> <minislot> <length> <class> <profile> <window>``, offered at or after
+       the cycle, in file order
+   * - expect.txt
+     - ``<channel> <tag> <flags hex> <mask hex> <offset> <tolerance> <symbols> [<report by>]``, in
+       grant order per channel. The optional last column is the case cycle by which the report must
+       have been taken
+   * - symbols.txt
+     - ``<channel> <tag> <n> <i> <q> <tolerance>``, optional expected soft symbols (n from 0), the
+       tolerance a distance
+
+The keys of case.txt are listed below. Keys that the testbench does not use (channels, seed, esn0_db,
+rolloff, k_<ch>) describe the case for the reader and the model.
+
+.. list-table:: case.txt keys
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Key
+     - Default
+     - Meaning
+   * - ts_start
+     - 0
+     - Timestamp tick at case cycle 0
+   * - time_source
+     - jump
+     - ``jump`` sets the timestamp by software, ``link`` locks it over link 0
+   * - lock_cycle
+     - 600000
+     - Case cycle by which ts_locked must be high (link only). ts_locked's first rise is printed
+   * - cable_ns
+     - 1000
+     - Cable delay in each direction (link only)
+   * - jitter_ps
+     - 0
+     - RMS noise on t1 and t4 (link only)
+   * - cable_reverse_ns
+     - cable_ns
+     - Cable delay from the block to the server (link only)
+   * - ppm_milli
+     - 0
+     - Server frequency offset in 0.001 ppm (link only)
+   * - frame_error_percent
+     - 0
+     - Chance of a CRC error in each server frame (link only)
+   * - lock_tolerance_ps
+     - 2000
+     - Largest timestamp error at lock_cycle (link only)
+   * - measure_exchanges
+     - none
+     - Exchange periods after lock_cycle over which the RMS timestamp error is measured
+   * - rms_limit_ps
+     - 500
+     - Largest RMS timestamp error over measure_exchanges
+   * - link_down_cycle, link_down_cycles
+     - none
+     - Link drop: no receive strobes from this case cycle for this many cycles
+   * - down_frames
+     - 4
+     - DOWN_FRAMES as programmed. ts_holdover must be high DOWN_FRAMES + 2 frame periods into a drop
+   * - reset_cycle
+     - none
+     - First case cycle of a mid-case clk reset
+   * - reset_length
+     - 16
+     - Cycles that rst_n stays low
+
+Every case places its timestamps on one timeline. The timestamp in case cycle c is
+
+   ts(c) = ts_start + 2c/75 ticks
+
+and a beat or grant with cycle c is presented in case cycle c. With ``time_source jump`` the testbench
+reads ts_tick and ts_frac in the cycle before case cycle 0 and writes JUMP_LO, JUMP_HI and JUMP_CMD with
+the difference. By case cycle 1,500 the timestamp must lie within 4/65536 tick of the timeline. No beat
+or grant may be placed before case cycle 1,500. With ``time_source link`` the server time follows the
+timeline, and the servo must pull the timestamp onto it. Beats and grants are placed after lock_cycle.
+
+A mid-case clk reset follows the outcome of the specification: queued grants are dropped without a
+report, registers return to their reset values and the timestamp restarts at zero. After rst_n rises the
+testbench writes regs.txt again and jumps the timestamp back onto the timeline, which is checked 1,500
+cycles later. expect.txt lists only the reports that must leave, so a case must not have a burst in
+flight when the reset starts.
+
+Scoreboard rules
+================
+
+Every report and every symbol taken by a sink is checked at once.
+
+- Reports. The report is matched to the oldest outstanding expected report of its channel. The tag must
+  be equal, the flags must be equal under the mask, and bits 127:112 must be zero. When the expected
+  flags have found set under the mask, the offset must be within the tolerance. A report of a channel
+  with nothing outstanding is an error.
+- Symbols. A symbol with first set opens a burst, which is matched to the oldest outstanding expected
+  burst of its channel (expected reports with a nonzero symbol count, in the same order). Every symbol
+  must carry the burst's tag, first must be set on the first symbol only, and tlast must be set on
+  exactly the symbol whose count equals the expected number. A symbol listed in symbols.txt must lie
+  within its tolerance of the listed point, as a distance in the I/Q plane. A symbol without an open burst is an error.
+- Report time. Where expect.txt gives a report-by cycle, a later report is an error. The check is
+  off when the report sink is throttled, and the run prints the smallest margin seen.
+- End. Reports, bursts and open bursts still outstanding at the end are errors.
+
+Order between channels is not checked, because the specification leaves it free. The offset errors of
+all found reports are summed, and the run prints their mean and RMS in 1/256 tick.
+
+The hand-made cases give a report-by cycle for found bursts at k = 1 only. It is 512 cycles after the
+presentation of the sample 9 samples past the centre of the burst's last symbol, which is the last
+sample that the matched filter and the interpolator need. At lower rates those 9 samples alone last
+longer than 512 cycles, so no bound is given there.
+
+The hand-made cases use the bounds of the specification for a burst at Es/N0 of 20 dB or more. The
+offset tolerance is 0.05 symbol (12.8 x 2^k in 1/256 tick) and the symbol tolerance is 819, which is 0.1
+of the unit point.
+
+Test plan
+=========
+
+Hand-made cases
+---------------
+
+The hand-made cases are written by dv/tb/hand_cases.py (``python3 dv/tb/hand_cases.py``). Each burst is
+a QPSK burst without noise: the 32-symbol reset preamble, then random QPSK data, shaped with the
+root-raised-cosine pulse of the profile's coefficient set at 2 samples per symbol. A unit symbol leaves
+the matched filter at 8192, so the input RMS is 4096 per component. The preamble store and the
+coefficient sets keep their reset values. SYNC_SHIFT is 5 in every case.
+
+.. list-table:: Hand-made cases
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Case
+     - Content
+   * - one_k1_jump
+     - Channel 0 at k = 1, latency 3.5 ticks, calibration 100/256 tick. One data grant, burst 1.3 symbols
+       late. Software jump
+   * - one_k6_link
+     - Channel 0 at k = 6, latency 40 ticks, calibration -300/256 tick. Timestamp locked over link 0 with
+       1 us of cable. One data grant, burst 0.8 symbol early
+   * - four_channels
+     - Channels 0 to 3 at k = 1, 2, 4 and 6, profiles 0, 1, 3 and 5 with coefficient sets 0, 1, 2 and 0
+       and detectors ZCD, ELD, MMD and MZCD. Two grants on channels 0 and 1, one on the others
+   * - ir_empty
+     - Initial-ranging window of 48 symbols at k = 2 with no burst. Expected no energy, found clear, 40
+       symbols. Out of window is not compared
+   * - ir_double
+     - Initial-ranging window of 48 symbols at k = 2 with two bursts, +21.25 symbols at full level and
+       -23.5 symbols at 0.85. Expected found and collision, the offset of the stronger burst
+   * - reset_mid
+     - Channel 0 at k = 1 with two grants queued. A 24-cycle clk reset drops them. A grant offered in the
+       first cycle after the reset is reported unanchored with no symbols. A later grant is found
+   * - rate_switch
+     - Channel 0 with three grants: k = 1 (set 0), k = 2 (set 1) 8 symbols after the first burst's last
+       granted symbol, and k = 1 again 16 symbols after the second. The channelizer changes rate at the
+       boundary of the rate change rule and flags the first sample of each new rate with sync
+   * - wrap
+     - Channel 0 at k = 2 with a grant whose expected start is tick 0, so its window straddles the 2^32
+       tick wrap, and a second grant after the wrap
+   * - link_stress
+     - No bursts. Link 0 with 50 us of cable, 200 ns of asymmetry (programmed in LINK_ASYMMETRY), 2 ns RMS
+       stamp noise, a 20 ppm server and 2% corrupted server frames. Lock by 512 exchange periods, RMS
+       error over the next 256, then a drop of 10 frame periods into holdover
+
+Tests
+-----
+
+The top-level tests are listed below. Their lines in dv/tests.list have the form
+``name status ftr_tb_top dv/tb/ftr_tb.f ftr_top seed plusargs``.
+
+.. list-table:: Top-level tests
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Test
+     - Plusargs
+     - Checks
+   * - smoke
+     - none
+     - Reset, a read of ID, 2,000 idle cycles without tvalid, irq or ts_locked
+   * - smoke_regs
+     - +check_regs
+     - As smoke, and the reset values of ID, VERSION, BUILD, CTRL, STATUS, BURST_CTRL and LINK_CTRL
+   * - top_k1
+     - +case=dv/tests/cases/one_k1_jump
+     - One channel end to end at k = 1, DR-3 with latency and calibration set
+   * - top_k6_link
+     - +case=dv/tests/cases/one_k6_link
+     - One channel end to end at k = 6 with the timebase locked over link 0
+   * - top_four
+     - +case=dv/tests/cases/four_channels
+     - Interleaved channels at different rates, profiles and coefficient sets
+   * - top_ir_empty
+     - +case=dv/tests/cases/ir_empty
+     - Empty contention slot
+   * - top_ir_double
+     - +case=dv/tests/cases/ir_double
+     - Doubly occupied contention slot
+   * - top_backpressure
+     - +case=dv/tests/cases/four_channels +sym_ready=30 +rpt_ready=20
+     - Symbol and report sinks stall during the bursts
+   * - top_reset
+     - +case=dv/tests/cases/reset_mid
+     - clk reset in mid-traffic, a grant in the first cycle after it (DR-6)
+   * - top_rate_switch
+     - +case=dv/tests/cases/rate_switch
+     - Rate and coefficient set change at the minimum guard, both directions (DR-2)
+   * - top_wrap
+     - +case=dv/tests/cases/wrap
+     - Window straddling the timestamp wrap
+   * - top_link_stress
+     - +case=dv/tests/cases/link_stress
+     - Lock, phase error, frame errors and holdover at the top level. The first step is made with
+       about six requests in flight, as in DR-4
+
+The cases that the reference model writes (dv/tests/cases/model_*) run on the same testbench with the
+same line format, one test per case folder.
+
+Cover points
+------------
+
+The cover points of the top-level plan are listed below with the test that reaches each.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Cover point
+     - Test
+   * - Rates k = 1, 2, 4 and 6
+     - top_k1, top_four, top_k6_link
+   * - Rate change k = 1 to 2 and 2 to 1 with a coefficient set change
+     - top_rate_switch
+   * - Window across the 2^32 tick wrap
+     - top_wrap
+   * - Coefficient sets 0, 1 and 2, detectors ZCD, MZCD, ELD and MMD
+     - top_four
+   * - Grant classes data and initial ranging
+     - top_four, top_ir_empty, top_ir_double
+   * - Flags found, no energy, collision and unanchored
+     - top_k1, top_ir_empty, top_ir_double, top_reset
+   * - Report and symbol stalls during a burst
+     - top_backpressure
+   * - Software jump and lock over link 0
+     - every case test, top_k6_link
+   * - Server frames with CRC errors, cable asymmetry, 20 ppm, stamp noise, link drop and holdover
+     - top_link_stress
+   * - clk reset with a burst queued, grant in the first cycle after reset
+     - top_reset
+   * - Nonzero latency and calibration, positive and negative
+     - top_k1, top_k6_link, top_four
+   * - APB access in the first pclk cycle after presetn, with rst_n released one cycle earlier
+     - smoke
+
+Running
+=======
+
+One test runs with ``make sim TEST=<name>`` and any testbench with ``make sim-one``, both described in
+the README. The testbench also builds with Verilator, which is used for line and branch coverage:
+
+.. code-block:: sh
+
+   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+     -F dv/tb/ftr_tb.f rtl/common/sim/fakeram_256x64.sv rtl/common/sim/fakeregfile_128x64.sv \
+     --top-module ftr_tb_top -Mdir build/<name>/verilator -o ftr_tb_top
+   build/<name>/verilator/ftr_tb_top +case=... +verilator+rand+reset+2 +verilator+seed+<seed> \
+     +verilator+error+limit+1000
+
+The error limit keeps a run going after the first $error, so that it reaches its FAIL line.
+
+ftr_tb_top has the parameters CHANNELS and LINKS of ftr_top and passes them down. A reduced build is
+simulated by adding ``-GCHANNELS=4 -GLINKS=1`` to a test's arguments. The hand-made cases use
+channels 0 to 3 only, so they run on the reduced build as well.

@@ -1,0 +1,397 @@
+// =============================================================================
+// ftr_tb_scoreboard.sv
+// Report and symbol checks against expected records
+// =============================================================================
+
+module ftr_tb_scoreboard
+  import ftr_pkg::*;
+  import ftr_tb_pkg::*;
+#(
+    parameter int CHANNELS = 32
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           m_sym_tvalid,
+    input logic                           m_sym_tready,
+    input logic [         2*SAMPLE_W-1:0] m_sym_tdata,
+    input logic [TAG_W+CHANNEL_FIELD_W:0] m_sym_tuser,
+    input logic                           m_sym_tlast,
+    input logic                           m_rpt_tvalid,
+    input logic                           m_rpt_tready,
+    input logic [           REPORT_W-1:0] m_rpt_tdata
+);
+
+  typedef struct {
+    int                 channel;
+    int                 tag;
+    logic [FLAGS_W-1:0] flags;
+    logic [FLAGS_W-1:0] mask;
+    int                 offset;
+    int                 tolerance;
+    int                 symbols;
+    longint             report_by;
+  } expect_rec_t;
+
+  typedef struct {
+    int i;
+    int q;
+    int tolerance;
+  } symbol_rec_t;
+
+  expect_rec_t reports_due                   [       $];
+  expect_rec_t bursts_due                    [       $];
+  symbol_rec_t symbol_values                 [longint];
+
+  int          errors = 0;
+  int          reports_seen = 0;
+  int          symbols_seen = 0;
+  int          bursts_seen = 0;
+  int          offsets_checked = 0;
+  real         offset_error_sum = 0.0;
+  real         offset_error_square_sum = 0.0;
+  bit          verbose = 1'b0;
+
+  // Report deadlines hold only while the report port is never stalled
+  bit          check_latency = 1'b1;
+  longint      case_origin = 0;
+  longint      cycle_index = 0;
+  longint      latency_margin = 1 << 40;
+
+  // Per-channel burst in progress
+  bit          active                        [CHANNELS];
+  int          active_tag                    [CHANNELS];
+  int          active_count                  [CHANNELS];
+  int          active_length                 [CHANNELS];
+
+  initial begin
+    for (int c = 0; c < CHANNELS; c++) active[c] = 1'b0;
+  end
+
+  // Signed fields are widened by hand. Under Verilator a signed member of a
+  // struct passed into a task printed with stray upper bits.
+  function automatic int signed_24(input logic [23:0] value);
+    return int'({{8{value[23]}}, value});
+  endfunction
+
+  function automatic int signed_16(input logic [15:0] value);
+    return int'({{16{value[15]}}, value});
+  endfunction
+
+  function automatic longint symbol_key(input int channel, input int tag, input int index);
+    return (longint'(channel) << 48) | (longint'(tag) << 32) | longint'(index);
+  endfunction
+
+  // ===========================================================================
+  // Expected records
+  // ===========================================================================
+
+  task automatic load_expect(input string path, output int count);
+    int          file;
+    int          fields;
+    int          columns;
+    string       line;
+    int          channel;
+    int          tag;
+    int          flags;
+    int          mask;
+    int          offset;
+    int          tolerance;
+    int          symbols;
+    longint      report_by;
+    expect_rec_t record;
+
+    count = 0;
+    file  = $fopen(path, "r");
+    if (file == 0) begin
+      $error("scoreboard: cannot open %s", path);
+      errors++;
+      return;
+    end
+    forever begin
+      if ($fgets(line, file) == 0) break;
+      if (skip_line(line)) continue;
+      // The optional column is read by a second scan. Under Verilator, $sscanf
+      // returns -1 when the line has fewer fields than the format.
+      fields = $sscanf(line, "%d %d %h %h %d %d %d", channel, tag, flags, mask, offset, tolerance,
+                       symbols);
+      columns = $sscanf(
+          line,
+          "%d %d %h %h %d %d %d %d",
+          channel,
+          tag,
+          flags,
+          mask,
+          offset,
+          tolerance,
+          symbols,
+          report_by
+      );
+      if (columns != 8) report_by = -1;
+      if (fields != 7) begin
+        $error("scoreboard: bad line in %s: %s", path, line);
+        errors++;
+        continue;
+      end
+      record.channel   = channel;
+      record.tag       = tag;
+      record.flags     = FLAGS_W'(flags);
+      record.mask      = FLAGS_W'(mask);
+      record.offset    = offset;
+      record.tolerance = tolerance;
+      record.symbols   = symbols;
+      record.report_by = report_by;
+      reports_due.push_back(record);
+      if (symbols > 0) bursts_due.push_back(record);
+      count++;
+    end
+    $fclose(file);
+  endtask
+
+  task automatic load_symbols(input string path, output int count);
+    int          file;
+    int          fields;
+    string       line;
+    int          channel;
+    int          tag;
+    int          index;
+    symbol_rec_t record;
+
+    count = 0;
+    file  = $fopen(path, "r");
+    if (file == 0) return;
+    forever begin
+      if ($fgets(line, file) == 0) break;
+      if (skip_line(line)) continue;
+      fields = $sscanf(line, "%d %d %d %d %d %d", channel, tag, index, record.i, record.q,
+                       record.tolerance);
+      if (fields != 6) begin
+        $error("scoreboard: bad line in %s: %s", path, line);
+        errors++;
+        continue;
+      end
+      symbol_values[symbol_key(channel, tag, index)] = record;
+      count++;
+    end
+    $fclose(file);
+  endtask
+
+  // Bursts cut by a clk reset are not completed
+  task automatic forget_channel_state();
+    for (int c = 0; c < CHANNELS; c++) active[c] = 1'b0;
+  endtask
+
+  function automatic bit done();
+    bit busy;
+    busy = 1'b0;
+    for (int c = 0; c < CHANNELS; c++) busy |= active[c];
+    return reports_due.size() == 0 && bursts_due.size() == 0 && !busy;
+  endfunction
+
+  function automatic int first_due(ref expect_rec_t queue[$], input int channel);
+    foreach (queue[n]) if (queue[n].channel == channel) return n;
+    return -1;
+  endfunction
+
+  // ===========================================================================
+  // Reports
+  // ===========================================================================
+
+  task automatic check_report(input report_t report);
+    int          position;
+    int          channel;
+    int          error;
+    int          offset;
+    int          cfo;
+    longint      report_cycle;
+    expect_rec_t due;
+
+    channel = int'(report.channel);
+    reports_seen++;
+    if (report.reserved !== '0) begin
+      $error("scoreboard: report tag %0d has nonzero bits 127:112 (0x%04h)", report.tag,
+             report.reserved);
+      errors++;
+    end
+
+    position = first_due(reports_due, channel);
+    if (position < 0) begin
+      $error("scoreboard: unexpected report channel %0d tag %0d flags%s", channel, report.tag,
+             flag_names(report.flags));
+      errors++;
+      return;
+    end
+    due = reports_due[position];
+    reports_due.delete(position);
+
+    if (int'(report.tag) != due.tag) begin
+      $error("scoreboard: channel %0d report tag %0d, expected %0d", channel, report.tag, due.tag);
+      errors++;
+    end
+    if ((report.flags & due.mask) !== (due.flags & due.mask)) begin
+      $error("scoreboard: channel %0d tag %0d flags 0x%04h%s, expected 0x%04h%s under 0x%04h",
+             channel, due.tag, report.flags, flag_names(report.flags), due.flags, flag_names(
+             due.flags), due.mask);
+      errors++;
+    end
+    report_cycle = cycle_index - case_origin;
+    if (due.report_by >= 0 && check_latency && report_cycle > due.report_by) begin
+      $error("scoreboard: channel %0d tag %0d report in case cycle %0d, due by %0d", channel,
+             due.tag, report_cycle, due.report_by);
+      errors++;
+    end
+    if (due.report_by >= 0 && due.report_by - report_cycle < latency_margin)
+      latency_margin = due.report_by - report_cycle;
+
+    if (due.mask[FLAG_FOUND] && due.flags[FLAG_FOUND]) begin
+      error = signed_24(report.offset) - due.offset;
+      offsets_checked++;
+      offset_error_sum += real'(error);
+      offset_error_square_sum += real'(error) * real'(error);
+      if (error > due.tolerance || error < -due.tolerance) begin
+        $error("scoreboard: channel %0d tag %0d offset %0d, expected %0d within %0d", channel,
+               due.tag, signed_24(report.offset), due.offset, due.tolerance);
+        errors++;
+      end
+    end
+    if (verbose) begin
+      offset = signed_24(report.offset);
+      cfo    = signed_16(report.cfo);
+      $display("report: channel %0d tag %0d flags%s offset %0d cfo %0d power %0d mer %0d", channel,
+               report.tag, flag_names(report.flags), offset, cfo, report.power, report.mer);
+    end
+  endtask
+
+  // ===========================================================================
+  // Symbols
+  // ===========================================================================
+
+  task automatic check_symbol(input iq_t iq, input logic first, input int channel, input int tag,
+                              input logic last);
+    int          position;
+    symbol_rec_t value;
+    longint      key;
+    int          i_value;
+    int          q_value;
+    real         distance;
+
+    symbols_seen++;
+    if (channel >= CHANNELS) begin
+      $error("scoreboard: symbol for channel %0d outside the build", channel);
+      errors++;
+      return;
+    end
+
+    if (first) begin
+      if (active[channel]) begin
+        $error("scoreboard: channel %0d first symbol of tag %0d inside burst of tag %0d after %0d",
+               channel, tag, active_tag[channel], active_count[channel]);
+        errors++;
+      end
+      position = first_due(bursts_due, channel);
+      if (position < 0) begin
+        $error("scoreboard: unexpected burst channel %0d tag %0d", channel, tag);
+        errors++;
+        active[channel] = 1'b0;
+        return;
+      end
+      if (bursts_due[position].tag != tag) begin
+        $error("scoreboard: channel %0d burst tag %0d, expected %0d", channel, tag,
+               bursts_due[position].tag);
+        errors++;
+      end
+      active[channel]        = 1'b1;
+      active_tag[channel]    = bursts_due[position].tag;
+      active_count[channel]  = 0;
+      active_length[channel] = bursts_due[position].symbols;
+      bursts_due.delete(position);
+    end else if (!active[channel]) begin
+      $error("scoreboard: channel %0d symbol of tag %0d without a first symbol", channel, tag);
+      errors++;
+      return;
+    end
+
+    if (tag != active_tag[channel]) begin
+      $error("scoreboard: channel %0d symbol %0d tag %0d inside burst of tag %0d", channel,
+             active_count[channel], tag, active_tag[channel]);
+      errors++;
+    end
+
+    key = symbol_key(channel, active_tag[channel], active_count[channel]);
+    if (symbol_values.exists(key)) begin
+      value    = symbol_values[key];
+      i_value  = signed_16(iq.i);
+      q_value  = signed_16(iq.q);
+      distance = $sqrt(real'((i_value - value.i) ** 2) + real'((q_value - value.q) ** 2));
+      if (distance > real'(value.tolerance)) begin
+        $error("scoreboard: channel %0d tag %0d symbol %0d is (%0d, %0d), %0.0f from (%0d, %0d)",
+               channel, active_tag[channel], active_count[channel], i_value, q_value, distance,
+               value.i, value.q);
+        errors++;
+      end
+    end
+
+    active_count[channel]++;
+    if (last) begin
+      if (active_count[channel] != active_length[channel]) begin
+        $error("scoreboard: channel %0d tag %0d burst of %0d symbols, expected %0d", channel,
+               active_tag[channel], active_count[channel], active_length[channel]);
+        errors++;
+      end
+      active[channel] = 1'b0;
+      bursts_seen++;
+    end else if (active_count[channel] >= active_length[channel]) begin
+      $error("scoreboard: channel %0d tag %0d has no tlast on symbol %0d of %0d", channel,
+             active_tag[channel], active_count[channel] - 1, active_length[channel]);
+      errors++;
+      active[channel] = 1'b0;
+    end
+  endtask
+
+  // ===========================================================================
+  // Monitors
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    cycle_index <= cycle_index + 1;
+    if (rst_n && m_rpt_tvalid === 1'b1 && m_rpt_tready) check_report(report_t'(m_rpt_tdata));
+    if (rst_n && m_sym_tvalid === 1'b1 && m_sym_tready)
+      check_symbol(iq_t'(m_sym_tdata), m_sym_tuser[TAG_W+CHANNEL_FIELD_W],
+                   int'(m_sym_tuser[TAG_W+:CHANNEL_FIELD_W]), int'(m_sym_tuser[TAG_W-1:0]),
+                   m_sym_tlast);
+  end
+
+  // ===========================================================================
+  // Summary
+  // ===========================================================================
+
+  task automatic summary();
+    real mean;
+    real rms;
+    $display("scoreboard: %0d reports, %0d bursts, %0d symbols", reports_seen, bursts_seen,
+             symbols_seen);
+    if (offsets_checked > 0) begin
+      mean = offset_error_sum / offsets_checked;
+      rms  = $sqrt(offset_error_square_sum / offsets_checked);
+      $display("scoreboard: offset error over %0d reports: mean %0.2f, rms %0.2f (1/256 tick)",
+               offsets_checked, mean, rms);
+    end
+    if (latency_margin < (1 << 40))
+      $display("scoreboard: smallest report margin %0d cycles", latency_margin);
+    foreach (reports_due[n]) begin
+      $error("scoreboard: missing report channel %0d tag %0d", reports_due[n].channel,
+             reports_due[n].tag);
+    end
+    foreach (bursts_due[n]) begin
+      $error("scoreboard: missing burst channel %0d tag %0d", bursts_due[n].channel,
+             bursts_due[n].tag);
+    end
+    errors += reports_due.size() + bursts_due.size();
+    for (int c = 0; c < CHANNELS; c++)
+      if (active[c]) begin
+        $error("scoreboard: channel %0d burst of tag %0d open after %0d symbols", c, active_tag[c],
+               active_count[c]);
+        errors++;
+      end
+  endtask
+
+endmodule

@@ -1,0 +1,698 @@
+// =============================================================================
+// ftr_tb_top.sv
+// Top-level testbench of ftr_top
+// =============================================================================
+
+module ftr_tb_top
+  import ftr_pkg::*;
+  import ftr_tb_pkg::*;
+#(
+    parameter int CHANNELS = 32,
+    parameter int LINKS    = 2
+);
+
+  // ===========================================================================
+  // Clocks and resets
+  // ===========================================================================
+
+  logic   clk = 1'b0;
+  logic   pclk = 1'b0;
+  logic   rst_n = 1'b0;
+  logic   presetn = 1'b0;
+  longint cycle = 0;
+  int     pclk_start;
+
+  always #(CLK_HALF) clk = ~clk;
+
+  initial begin
+    #(pclk_start);
+    forever #(PCLK_HALF) pclk = ~pclk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ===========================================================================
+  // DUT ports
+  // ===========================================================================
+
+  logic [              LINKS-1:0] link_rx_strobe;
+  logic [              LINKS-1:0] link_rx_bit;
+  logic [ LINKS*LINK_PHASE_W-1:0] link_rx_phase;
+  logic [              LINKS-1:0] link_tx_strobe;
+  logic [              LINKS-1:0] link_tx_bit;
+  logic [ LINKS*LINK_PHASE_W-1:0] link_tx_phase;
+
+  logic                           s_sample_tvalid;
+  logic                           s_sample_tready;
+  logic [         2*SAMPLE_W-1:0] s_sample_tdata;
+  logic [            CHANNEL_W:0] s_sample_tuser;
+
+  logic                           s_grant_tvalid;
+  logic                           s_grant_tready;
+  logic [      GRANT_TDATA_W-1:0] s_grant_tdata;
+
+  logic                           m_sym_tvalid;
+  logic                           m_sym_tready;
+  logic [         2*SAMPLE_W-1:0] m_sym_tdata;
+  logic [TAG_W+CHANNEL_FIELD_W:0] m_sym_tuser;
+  logic                           m_sym_tlast;
+
+  logic                           m_rpt_tvalid;
+  logic                           m_rpt_tready;
+  logic [           REPORT_W-1:0] m_rpt_tdata;
+
+  logic [             TICK_W-1:0] ts_tick;
+  logic [             FRAC_W-1:0] ts_frac;
+  logic [           CHANNELS-1:0] sym_strobe;
+  logic [           CHANNELS-1:0] minislot_strobe;
+  logic                           ts_locked;
+  logic                           ts_holdover;
+  logic                           ts_active_link;
+  logic                           irq;
+
+  logic                           psel;
+  logic                           penable;
+  logic                           pwrite;
+  logic [         APB_ADDR_W-1:0] paddr;
+  logic [         APB_DATA_W-1:0] pwdata;
+  logic [                    3:0] pstrb;
+  logic [                    2:0] pprot;
+  logic [         APB_DATA_W-1:0] prdata;
+  logic                           pready;
+  logic                           pslverr;
+
+  ftr_top #(
+      .CHANNELS(CHANNELS),
+      .LINKS   (LINKS)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pclk           (pclk),
+      .presetn        (presetn),
+      .link_rx_strobe (link_rx_strobe),
+      .link_rx_bit    (link_rx_bit),
+      .link_rx_phase  (link_rx_phase),
+      .link_tx_strobe (link_tx_strobe),
+      .link_tx_bit    (link_tx_bit),
+      .link_tx_phase  (link_tx_phase),
+      .s_sample_tvalid(s_sample_tvalid),
+      .s_sample_tready(s_sample_tready),
+      .s_sample_tdata (s_sample_tdata),
+      .s_sample_tuser (s_sample_tuser),
+      .s_grant_tvalid (s_grant_tvalid),
+      .s_grant_tready (s_grant_tready),
+      .s_grant_tdata  (s_grant_tdata),
+      .m_sym_tvalid   (m_sym_tvalid),
+      .m_sym_tready   (m_sym_tready),
+      .m_sym_tdata    (m_sym_tdata),
+      .m_sym_tuser    (m_sym_tuser),
+      .m_sym_tlast    (m_sym_tlast),
+      .m_rpt_tvalid   (m_rpt_tvalid),
+      .m_rpt_tready   (m_rpt_tready),
+      .m_rpt_tdata    (m_rpt_tdata),
+      .ts_tick        (ts_tick),
+      .ts_frac        (ts_frac),
+      .sym_strobe     (sym_strobe),
+      .minislot_strobe(minislot_strobe),
+      .ts_locked      (ts_locked),
+      .ts_holdover    (ts_holdover),
+      .ts_active_link (ts_active_link),
+      .irq            (irq),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .paddr          (paddr),
+      .pwdata         (pwdata),
+      .pstrb          (pstrb),
+      .pprot          (pprot),
+      .prdata         (prdata),
+      .pready         (pready),
+      .pslverr        (pslverr)
+  );
+
+  // ===========================================================================
+  // Bus-functional models
+  // ===========================================================================
+
+  int server_errors[LINKS];
+
+  for (genvar l = 0; l < LINKS; l++) begin : g_link
+    ftr_tb_tserver #(
+        .NAME($sformatf("link %0d", l))
+    ) u_server (
+        .clk        (clk),
+        .rx_strobe  (link_rx_strobe[l]),
+        .rx_bit     (link_rx_bit[l]),
+        .rx_phase   (link_rx_phase[l*LINK_PHASE_W+:LINK_PHASE_W]),
+        .tx_strobe  (link_tx_strobe[l]),
+        .tx_bit     (link_tx_bit[l]),
+        .tx_phase   (link_tx_phase[l*LINK_PHASE_W+:LINK_PHASE_W]),
+        .error_count(server_errors[l])
+    );
+  end
+
+  ftr_tb_chan u_chan (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_sample_tvalid(s_sample_tvalid),
+      .s_sample_tready(s_sample_tready),
+      .s_sample_tdata (s_sample_tdata),
+      .s_sample_tuser (s_sample_tuser)
+  );
+
+  ftr_tb_grant u_grant (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_grant_tvalid(s_grant_tvalid),
+      .s_grant_tready(s_grant_tready),
+      .s_grant_tdata (s_grant_tdata)
+  );
+
+  ftr_tb_apb u_apb (
+      .pclk   (pclk),
+      .presetn(presetn),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
+  ftr_tb_sink #(
+      .WIDTH(2 * SAMPLE_W + TAG_W + CHANNEL_FIELD_W + 2),
+      .NAME ("symbol sink")
+  ) u_sym_sink (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(m_sym_tvalid),
+      .tready(m_sym_tready),
+      .tdata ({m_sym_tlast, m_sym_tuser, m_sym_tdata})
+  );
+
+  ftr_tb_sink #(
+      .WIDTH(REPORT_W),
+      .NAME ("report sink")
+  ) u_rpt_sink (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(m_rpt_tvalid),
+      .tready(m_rpt_tready),
+      .tdata (m_rpt_tdata)
+  );
+
+  ftr_tb_scoreboard #(
+      .CHANNELS(CHANNELS)
+  ) u_board (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .m_sym_tvalid(m_sym_tvalid),
+      .m_sym_tready(m_sym_tready),
+      .m_sym_tdata (m_sym_tdata),
+      .m_sym_tuser (m_sym_tuser),
+      .m_sym_tlast (m_sym_tlast),
+      .m_rpt_tvalid(m_rpt_tvalid),
+      .m_rpt_tready(m_rpt_tready),
+      .m_rpt_tdata (m_rpt_tdata)
+  );
+
+  // ===========================================================================
+  // Test state
+  // ===========================================================================
+
+  string  test_name = "ftr_tb_top";
+  string  case_dir = "";
+  int     seed;
+  longint timeout_cycles = 2_000_000;
+  int     errors = 0;
+  bit     finished = 1'b0;
+
+  // ===========================================================================
+  // Watchdog
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (!finished && cycle >= timeout_cycles) begin
+      $error("watchdog: no end after %0d cycles", timeout_cycles);
+      errors++;
+      if (case_dir != "") case_summary();
+      finish();
+    end
+  end
+
+  // ===========================================================================
+  // End of test
+  // ===========================================================================
+
+  task automatic finish();
+    int total;
+    finished = 1'b1;
+    total = errors + u_apb.errors + u_chan.errors + u_grant.errors + u_sym_sink.errors +
+        u_rpt_sink.errors + u_board.errors;
+    foreach (server_errors[l]) total += server_errors[l];
+    if (total == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s %0d errors", test_name, total);
+    $finish;
+  endtask
+
+  task automatic check(input bit condition, input string message);
+    if (!condition) begin
+      $error("%s", message);
+      errors++;
+    end
+  endtask
+
+  // ===========================================================================
+  // Resets
+  // ===========================================================================
+
+  task automatic reset_both();
+    rst_n   = 1'b0;
+    presetn = 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    @(posedge pclk);
+    presetn <= 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Smoke test
+  // ===========================================================================
+
+  // The first read is set up in the first pclk cycle after presetn rises,
+  // one pclk cycle at most after rst_n.
+  task automatic run_smoke();
+    logic [APB_DATA_W-1:0] id;
+    int                    idle_errors;
+
+    rst_n   = 1'b0;
+    presetn = 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge pclk);
+    presetn <= 1'b1;
+    u_apb.read(REG_ID, id, 1'b1);
+    $display("smoke: identification 0x%08h", id);
+
+    if ($test$plusargs("check_regs")) begin
+      u_apb.read_expect(REG_ID, ID_VALUE, '1);
+      u_apb.read_expect(REG_VERSION, VERSION_VALUE, '1);
+      u_apb.read_expect(REG_BUILD, APB_DATA_W'((LINKS << 8) | CHANNELS), 32'h0000_0FFF);
+      u_apb.read_expect(REG_CTRL, CTRL_RESET, '1);
+      u_apb.read_expect(REG_STATUS, '0, '1);
+      u_apb.read_expect(REG_BURST_CTRL, BURST_CTRL_RESET, '1);
+      u_apb.read_expect(REG_LINK_BASE, LINK_CTRL_RESET, '1);
+    end
+
+    idle_errors = 0;
+    repeat (SMOKE_CYCLES) begin
+      @(posedge clk);
+      if (m_sym_tvalid !== 1'b0 || m_rpt_tvalid !== 1'b0 || irq !== 1'b0 || ts_locked !== 1'b0)
+        idle_errors++;
+    end
+    check(idle_errors == 0, $sformatf("smoke: output activity in %0d idle cycles", idle_errors));
+  endtask
+
+  // ===========================================================================
+  // Case files
+  // ===========================================================================
+
+  string  case_path;
+  string  case_keys            [string];
+  longint ts_start = 0;
+  longint case_origin = 0;
+  bit     link_time = 1'b0;
+  longint lock_seen_cycle = -1;
+
+  always @(posedge clk)
+    if (link_time && lock_seen_cycle < 0 && ts_locked === 1'b1)
+      lock_seen_cycle <= cycle - case_origin;
+
+  function automatic bit readable(input string path);
+    int file;
+    file = $fopen(path, "r");
+    if (file == 0) return 1'b0;
+    $fclose(file);
+    return 1'b1;
+  endfunction
+
+  // Runs start in build/<area>/<test>, so a relative case folder is also
+  // looked up from the parent folders up to the repository root.
+  function automatic string find_case(input string folder);
+    string prefix;
+    prefix = "";
+    for (int up = 0; up < 5; up++) begin
+      if (readable({prefix, folder, "/case.txt"})) return {prefix, folder};
+      prefix = {prefix, "../"};
+    end
+    return "";
+  endfunction
+
+  task automatic read_case_keys(input string path);
+    int    file;
+    string line;
+    string key;
+    string value;
+    file = $fopen(path, "r");
+    forever begin
+      if ($fgets(line, file) == 0) break;
+      if (skip_line(line)) continue;
+      if ($sscanf(line, "%s %s", key, value) != 2) begin
+        $error("case: bad line in %s: %s", path, line);
+        errors++;
+        continue;
+      end
+      case_keys[key] = value;
+    end
+    $fclose(file);
+  endtask
+
+  function automatic longint key_value(input string key, input longint default_value);
+    longint value;
+    if (!case_keys.exists(key)) return default_value;
+    if ($sscanf(case_keys[key], "%d", value) != 1) return default_value;
+    return value;
+  endfunction
+
+  task automatic program_registers(input string path);
+    int                     file;
+    int                     writes;
+    string                  line;
+    logic  [APB_ADDR_W-1:0] address;
+    logic  [APB_DATA_W-1:0] data;
+
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      $error("case: cannot open %s", path);
+      errors++;
+      return;
+    end
+    writes = 0;
+    forever begin
+      if ($fgets(line, file) == 0) break;
+      if (skip_line(line)) continue;
+      if ($sscanf(line, "%h %h", address, data) != 2) begin
+        $error("case: bad line in %s: %s", path, line);
+        errors++;
+        continue;
+      end
+      u_apb.write(address, data);
+      writes++;
+    end
+    $fclose(file);
+    $display("case: %0d register writes from %s", writes, path);
+  endtask
+
+  // ===========================================================================
+  // Timeline
+  // ===========================================================================
+
+  // Timestamp of a case cycle in 1/65536 tick: ts_start + 2c/75 ticks
+  function automatic longint timeline(input longint case_cycle);
+    longint scaled;
+    scaled = case_cycle * 2 * 65536;
+    return (ts_start << 16) + (scaled >= 0 ? scaled / 75 : -((-scaled + 74) / 75));
+  endfunction
+
+  // Server time when the timestamp is locked over the link, else the timeline
+  function automatic longint reference_ts();
+    longint case_cycle;
+    case_cycle = cycle - case_origin;
+    if (!link_time) return timeline(case_cycle);
+    return longint'(g_link[0].u_server.server_time(real'(cycle)) * 65536.0);
+  endfunction
+
+  function automatic longint observed_ts();
+    return longint'({ts_tick, ts_frac});
+  endfunction
+
+  // Signed difference of two 48-bit timestamps
+  function automatic longint ts_difference(input longint a, input longint b);
+    logic [TS_W-1:0] wrapped;
+    wrapped = TS_W'(a - b);
+    return longint'(signed'(wrapped));
+  endfunction
+
+  // Samples the timestamp in the middle of a cycle and jumps it onto the
+  // case timeline. The jump lands a few cycles later, which the amount does
+  // not depend on.
+  task automatic align_timestamp();
+    longint            now_case;
+    logic   [TS_W-1:0] amount;
+
+    @(negedge clk);
+    now_case = cycle - case_origin;
+    amount   = TS_W'(ts_difference(timeline(now_case), observed_ts()));
+    u_apb.write(REG_JUMP_LO, amount[31:0]);
+    u_apb.write(REG_JUMP_HI, APB_DATA_W'(amount[TS_W-1:32]));
+    u_apb.write(REG_JUMP_CMD, 32'h1);
+    $display("case: software jump by 0x%012h at case cycle %0d", amount, now_case);
+  endtask
+
+  task automatic check_timeline(input string when, input longint tolerance);
+    longint error;
+    @(negedge clk);
+    error = ts_difference(observed_ts(), reference_ts());
+    if (error > tolerance || error < -tolerance) begin
+      $error("case: timestamp 0x%08h.%04h is %0d/65536 tick off the case timeline %s", ts_tick,
+             ts_frac, error, when);
+      errors++;
+    end else begin
+      $display("case: timestamp within %0d/65536 tick of the case timeline %s", error, when);
+    end
+  endtask
+
+  // Returns at the clock edge that starts the given case cycle
+  task automatic wait_case_cycle(input longint case_cycle);
+    do @(negedge clk); while (cycle - case_origin < case_cycle - 1);
+    @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Time sources
+  // ===========================================================================
+
+  task automatic start_software_time();
+    align_timestamp();
+    wait_case_cycle(SETTLE_CYCLE);
+    check_timeline("after the software jump", JUMP_TOLERANCE);
+  endtask
+
+  // Server time runs on the case timeline, so the servo has to pull the
+  // timestamp onto it before lock_cycle.
+  task automatic start_link_time();
+    longint lock_cycle;
+    longint exchanges;
+    real    forward_cycles;
+    real    reverse_cycles;
+    real    tolerance_ticks;
+
+    lock_cycle      = key_value("lock_cycle", 600_000);
+    forward_cycles  = real'(key_value("cable_ns", 1000)) * 0.384;
+    reverse_cycles  = real'(key_value("cable_reverse_ns", key_value("cable_ns", 1000))) * 0.384;
+    tolerance_ticks = real'(key_value("lock_tolerance_ps", 2000)) * 1.0e-12 * 10.24e6;
+    g_link[0].u_server.set_cable(forward_cycles, reverse_cycles);
+    g_link[0].u_server.jitter_ticks  = real'(key_value("jitter_ps", 0)) * 1.0e-12 * 10.24e6;
+    g_link[0].u_server.ppm           = real'(key_value("ppm_milli", 0)) * 1.0e-3;
+    g_link[0].u_server.error_percent = int'(key_value("frame_error_percent", 0));
+    g_link[0].u_server.start(real'(ts_start), real'(case_origin));
+    link_time = 1'b1;
+
+    while (cycle - case_origin < lock_cycle - LOCK_REPORT_CYCLES) begin
+      repeat (LOCK_REPORT_CYCLES) @(posedge clk);
+      @(negedge clk);
+      $display("case: cycle %0d, timestamp %0d/65536 tick off the server, locked %b",
+               cycle - case_origin, ts_difference(observed_ts(), reference_ts()), ts_locked);
+    end
+    wait_case_cycle(lock_cycle);
+    check(ts_locked === 1'b1, $sformatf("case: ts_locked low at case cycle %0d", lock_cycle));
+    check_timeline("at lock_cycle", longint'(tolerance_ticks * 65536.0));
+
+    if (lock_seen_cycle >= 0) begin
+      exchanges = lock_seen_cycle / CYCLES_PER_EXCHANGE;
+      $display("case: ts_locked rose at case cycle %0d, after %0d exchange periods",
+               lock_seen_cycle, exchanges);
+    end
+    if (case_keys.exists("measure_exchanges")) measure_phase();
+    if (case_keys.exists("link_down_cycle")) drop_link();
+  endtask
+
+  // RMS of the timestamp error against the server, sampled once per exchange
+  task automatic measure_phase();
+    longint exchanges;
+    real    limit_ticks;
+    real    error;
+    real    square_sum;
+    real    rms_ps;
+    string  message;
+
+    exchanges   = key_value("measure_exchanges", 0);
+    limit_ticks = real'(key_value("rms_limit_ps", 500)) * 1.0e-12 * 10.24e6;
+    square_sum  = 0.0;
+    for (longint n = 0; n < exchanges; n++) begin
+      repeat (CYCLES_PER_EXCHANGE) @(posedge clk);
+      @(negedge clk);
+      error = real'(ts_difference(observed_ts(), reference_ts())) / 65536.0;
+      square_sum += error * error;
+    end
+    rms_ps = $sqrt(square_sum / real'(exchanges)) / 10.24e6 * 1.0e12;
+    $display("case: RMS phase error %0.1f ps over %0d exchanges", rms_ps, exchanges);
+    message = $sformatf("case: RMS phase error %0.1f ps over the limit", rms_ps);
+    check(rms_ps <= limit_ticks / 10.24e6 * 1.0e12, message);
+  endtask
+
+  // The servo must be in holdover once DOWN_FRAMES frame periods have passed
+  // without a good frame.
+  task automatic drop_link();
+    longint down_cycle;
+    longint down_length;
+    longint holdover_cycle;
+    string  message;
+
+    down_cycle     = key_value("link_down_cycle", 0);
+    down_length    = key_value("link_down_cycles", 0);
+    holdover_cycle = down_cycle + (key_value("down_frames", 4) + 2) * CYCLES_PER_EXCHANGE;
+
+    wait_case_cycle(down_cycle);
+    g_link[0].u_server.line_down = 1'b1;
+    if (down_length > holdover_cycle - down_cycle) begin
+      wait_case_cycle(holdover_cycle);
+      message = $sformatf("case: ts_holdover low %0d cycles into the link drop",
+                          holdover_cycle - down_cycle);
+      check(ts_holdover === 1'b1, message);
+    end
+    wait_case_cycle(down_cycle + down_length);
+    g_link[0].u_server.line_down = 1'b0;
+    $display("case: link 0 down from case cycle %0d for %0d cycles", down_cycle, down_length);
+  endtask
+
+  // g_link[LINKS-1] keeps the reference legal in a build with one link
+  task automatic forget_link(input int link);
+    if (link == 0) g_link[0].u_server.forget_client();
+    if (LINKS > 1 && link == 1) g_link[LINKS-1].u_server.forget_client();
+  endtask
+
+  // ===========================================================================
+  // clk reset in mid-case
+  // ===========================================================================
+
+  // rst_n is low from case cycle at_case_cycle for length cycles
+  task automatic reset_core(input longint at_case_cycle, input int length);
+    wait_case_cycle(at_case_cycle);
+    rst_n <= 1'b0;
+    repeat (length) @(posedge clk);
+    rst_n <= 1'b1;
+    u_board.forget_channel_state();
+    for (int l = 0; l < LINKS; l++) forget_link(l);
+    $display("case: clk reset for %0d cycles from case cycle %0d", length, at_case_cycle);
+
+    program_registers({case_path, "/regs.txt"});
+    align_timestamp();
+    repeat (SETTLE_CYCLE) @(posedge clk);
+    check_timeline("after the jump that follows the clk reset", JUMP_TOLERANCE);
+  endtask
+
+  // ===========================================================================
+  // Case run
+  // ===========================================================================
+
+  task automatic run_case();
+    int     count;
+    longint reset_cycle;
+
+    case_path = find_case(case_dir);
+    if (case_path == "") begin
+      $error("case: no case.txt under %s or its parents", case_dir);
+      errors++;
+      return;
+    end
+    read_case_keys({case_path, "/case.txt"});
+    ts_start    = key_value("ts_start", 0);
+    reset_cycle = key_value("reset_cycle", -1);
+    if (reset_cycle >= 0) u_grant.prompt_cycle = reset_cycle + key_value("reset_length", 16);
+
+    u_chan.load({case_path, "/samples.txt"}, count);
+    $display("case: %0d sample beats", count);
+    u_grant.load({case_path, "/grants.txt"}, count);
+    $display("case: %0d grants", count);
+    u_board.load_expect({case_path, "/expect.txt"}, count);
+    $display("case: %0d expected reports", count);
+    u_board.load_symbols({case_path, "/symbols.txt"}, count);
+    if (count > 0) $display("case: %0d expected symbols", count);
+
+    program_registers({case_path, "/regs.txt"});
+
+    @(negedge clk);
+    case_origin = cycle + 1;
+    u_board.case_origin = case_origin;
+    @(posedge clk);
+    fork
+      u_chan.play();
+      u_grant.play();
+      begin
+        if (case_keys.exists("time_source") && case_keys["time_source"] == "link")
+          start_link_time();
+        else start_software_time();
+        if (reset_cycle >= 0) reset_core(reset_cycle, int'(key_value("reset_length", 16)));
+      end
+    join
+
+    while (!u_board.done()) @(posedge clk);
+    repeat (DRAIN_CYCLES) @(posedge clk);
+    case_summary();
+  endtask
+
+  task automatic case_summary();
+    $display("case: %0d beats played (%0d during reset), %0d grants taken, %0d stall cycles",
+             u_chan.played, u_chan.dropped_in_reset, u_grant.sent, u_grant.stall_cycles);
+    if (link_time)
+      $display(
+          "case: link 0 sent %0d server frames (%0d corrupted), took %0d client frames, %0d echoed",
+          g_link[0].u_server.server_frames,
+          g_link[0].u_server.corrupted_frames,
+          g_link[0].u_server.client_frames,
+          g_link[0].u_server.echoes
+      );
+    u_board.summary();
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    string build;
+    int    sym_ready;
+    int    rpt_ready;
+
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    pclk_start = $urandom_range(2 * PCLK_HALF - 1);
+    if ($value$plusargs("build=%s", build)) test_name = base_name(build);
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("case=%s", case_dir));
+    void'($value$plusargs("timeout_cycles=%d", timeout_cycles));
+    if ($value$plusargs("sym_ready=%d", sym_ready)) u_sym_sink.set_ready_percent(sym_ready);
+    if ($value$plusargs("rpt_ready=%d", rpt_ready)) begin
+      u_rpt_sink.set_ready_percent(rpt_ready);
+      u_board.check_latency = rpt_ready >= 100;
+    end
+    u_board.verbose = $test$plusargs("verbose");
+
+    check(crc32_check_value() == 32'h0376_E6E7, "CRC-32 of the check string is wrong");
+
+    if (case_dir == "") begin
+      run_smoke();
+    end else begin
+      reset_both();
+      run_case();
+    end
+    finish();
+  end
+
+endmodule

@@ -1,0 +1,540 @@
+#!/usr/bin/env python3
+# =============================================================================
+# hand_cases.py
+# Writes the hand-made top-level case folders
+# =============================================================================
+
+import argparse
+import math
+import os
+
+import numpy as np
+
+# =============================================================================
+# Block constants
+# =============================================================================
+
+CYCLES_PER_TICK = 37.5
+SETTLE_CYCLE = 1500
+SYMBOL_TOLERANCE = 819
+PREAMBLE_SYMBOLS = 32
+DEADLINE_MARGIN = 256
+REPORT_LATENCY = 512
+REPORT_TAIL_SAMPLES = 9
+
+FOUND, NO_ENERGY, OUT_OF_WINDOW, COLLISION = 0x1, 0x2, 0x4, 0x8
+TRUNCATED, LATE, EARLY, UNANCHORED, INVALID, DEADLINE = 0x10, 0x20, 0x40, 0x80, 0x100, 0x200
+ALL_FLAGS = 0xFFFF
+
+CLASS_DATA, CLASS_PERIODIC, CLASS_INITIAL = 0, 1, 2
+ROLLOFF_OF_SET = {0: 0.25, 1: 0.5, 2: 1.0, 3: 0.25}
+
+# =============================================================================
+# Registers
+# =============================================================================
+
+REG_CTRL = 0x0010
+REG_BURST_CTRL = 0x0140
+REG_LINK_CTRL = 0x0200
+REG_LINK_ASYMMETRY = 0x0204
+REG_CHANNEL = 0x0400
+REG_PROFILE = 0x0800
+PDET_SHIFT = 6
+
+
+def channel_register(channel, offset):
+    return REG_CHANNEL + 0x10 * channel + offset
+
+
+def profile_register(profile, offset):
+    return REG_PROFILE + 0x20 * profile + offset
+
+
+# =============================================================================
+# Signals
+# =============================================================================
+
+
+def reset_preamble(count=PREAMBLE_SYMBOLS):
+    """QPSK codes of the reset preamble store (1 + D^6 + D^7, seven ones)."""
+    bits = [1] * 7
+    while len(bits) < 2 * count:
+        bits.append(bits[-6] ^ bits[-7])
+    return np.array([bits[2 * m] | (bits[2 * m + 1] << 1) for m in range(count)])
+
+
+def qpsk_points(codes):
+    codes = np.asarray(codes)
+    i = np.where(codes & 1, -1.0, 1.0)
+    q = np.where(codes & 2, -1.0, 1.0)
+    return (i + 1j * q) / math.sqrt(2.0)
+
+
+def rrc(t, rolloff):
+    """Root-raised-cosine pulse of unit energy, t in symbols."""
+    t = np.asarray(t, dtype=float)
+    out = np.empty_like(t)
+    beta = rolloff
+    for n, x in np.ndenumerate(t):
+        if abs(x) < 1e-9:
+            out[n] = 1.0 - beta + 4.0 * beta / math.pi
+        elif beta > 0 and abs(abs(x) - 1.0 / (4.0 * beta)) < 1e-9:
+            out[n] = beta / math.sqrt(2.0) * (
+                (1 + 2 / math.pi) * math.sin(math.pi / (4 * beta))
+                + (1 - 2 / math.pi) * math.cos(math.pi / (4 * beta)))
+        else:
+            out[n] = (math.sin(math.pi * x * (1 - beta))
+                      + 4 * beta * x * math.cos(math.pi * x * (1 + beta))) / (
+                          math.pi * x * (1 - (4 * beta * x) ** 2))
+    return out
+
+
+# =============================================================================
+# Case description
+# =============================================================================
+
+
+class Channel:
+    def __init__(self, number, k, profile, coef_set=0, detector=0, latency=3.5,
+                 calibration=0, minislot_shift=0, start_cycle=SETTLE_CYCLE + 100):
+        self.number = number
+        self.start_cycle = start_cycle
+        self.k = k
+        self.profile = profile
+        self.coef_set = coef_set
+        self.detector = detector
+        self.latency = latency
+        self.calibration = calibration
+        self.minislot_shift = minislot_shift
+        self.bursts = []
+
+
+class Burst:
+    """One grant and what arrives for it.
+
+    arrivals lists (delay in symbols, amplitude) pairs, the first the strongest.
+    mode is (k, profile, coef_set, detector) where it differs from the channel's.
+    guard_symbols places the burst that many of its symbols after the previous
+    burst's last granted symbol.
+    """
+
+    def __init__(self, tag, length, arrivals, grant_class=CLASS_DATA, window=0,
+                 lead_symbols=60, flags=None, mask=ALL_FLAGS, grant_cycle=None, mode=None,
+                 guard_symbols=None):
+        self.tag = tag
+        self.mode = mode
+        self.guard_symbols = guard_symbols
+        self.length = length
+        self.arrivals = arrivals
+        self.grant_class = grant_class
+        self.window = window
+        self.lead_symbols = lead_symbols
+        self.flags = flags
+        self.mask = mask
+        self.grant_cycle = grant_cycle
+        self.t_start = None
+        self.minislot = None
+        self.dropped = False
+        self.symbols = []
+
+
+class Case:
+    def __init__(self, name, ts_start, sync_shift=5, seed=1, window=(4, 4)):
+        self.name = name
+        self.ts_start = ts_start
+        self.sync_shift = sync_shift
+        self.seed = seed
+        self.window = window
+        self.channels = []
+        self.keys = {}
+
+    def cycle_of(self, ticks):
+        return math.ceil((ticks - self.ts_start) * CYCLES_PER_TICK)
+
+    def ticks_of(self, cycle):
+        return self.ts_start + cycle / CYCLES_PER_TICK
+
+
+# =============================================================================
+# Case writer
+# =============================================================================
+
+
+def resolve_mode(channel, burst):
+    k, profile, coef_set, detector = burst.mode or (channel.k, channel.profile,
+                                                    channel.coef_set, channel.detector)
+    burst.k, burst.profile, burst.coef_set, burst.detector = k, profile, coef_set, detector
+    burst.symbol_ticks = 2 ** k
+    burst.sample_ticks = 2 ** (k - 1)
+
+
+def window_ticks(case, burst):
+    if burst.grant_class == CLASS_INITIAL:
+        return burst.window * burst.symbol_ticks, burst.window * burst.symbol_ticks
+    return case.window[0] * burst.symbol_ticks, case.window[1] * burst.symbol_ticks
+
+
+def plan_channel(case, channel):
+    """Places the grants of one channel.
+
+    Returns the sample instants and the rate of each sample. The rate changes
+    at the boundary of the specification's rate change rule.
+    """
+    for burst in channel.bursts:
+        resolve_mode(channel, burst)
+    first_burst = channel.bursts[0]
+    sync_period = 2 ** case.sync_shift
+    first = case.ticks_of(channel.start_cycle) - channel.latency
+    first = math.ceil(first / first_burst.sample_ticks) * first_burst.sample_ticks
+    first_sync = math.ceil(first / sync_period) * sync_period
+    anchor_cycle = case.cycle_of(first_sync + channel.latency)
+
+    minislot_ticks = 2 ** (6 + channel.minislot_shift)
+    segments = [(first, first_burst.k)]
+    cursor = first_sync + 24 * first_burst.sample_ticks
+    end = cursor
+    previous = None
+    for burst in channel.bursts:
+        pre_ticks, post_ticks = window_ticks(case, burst)
+        if burst.grant_cycle is None:
+            burst.grant_cycle = anchor_cycle + 200
+        if burst.t_start is None:
+            if burst.guard_symbols is not None and previous is not None:
+                start = (previous.t_start + previous.length * previous.symbol_ticks
+                         + burst.guard_symbols * burst.symbol_ticks)
+            else:
+                start = max(cursor, case.ticks_of(burst.grant_cycle))
+                start += pre_ticks + burst.lead_symbols * burst.symbol_ticks
+            burst.minislot = math.ceil(start / minislot_ticks)
+            burst.t_start = burst.minislot * minislot_ticks
+        if previous is not None and (burst.k, burst.coef_set) != (previous.k, previous.coef_set):
+            previous_post = window_ticks(case, previous)[1]
+            latest = (previous.t_start + channel.calibration / 256.0 + previous_post
+                      + previous.length * previous.symbol_ticks)
+            earliest = burst.t_start + channel.calibration / 256.0 - pre_ticks
+            grid = 2 ** (max(previous.k, burst.k) - 1)
+            boundary = math.ceil((latest + earliest) / 2.0 / grid) * grid
+            segments.append((boundary, burst.k))
+        post_samples = post_ticks // burst.sample_ticks
+        burst.deadline = (burst.t_start + (post_samples // 2 + burst.length + 16)
+                          * burst.symbol_ticks + DEADLINE_MARGIN)
+        latest = burst.t_start + post_ticks + burst.length * burst.symbol_ticks
+        cursor = max(cursor, latest + 8 * burst.symbol_ticks)
+        end = max(end, burst.deadline)
+        previous = burst
+
+    last = end + 16 * channel.bursts[-1].sample_ticks
+    instants, rates, starts = [], [], []
+    for n, (start, k) in enumerate(segments):
+        stop = segments[n + 1][0] if n + 1 < len(segments) else last
+        grid = np.arange(start, stop, 2 ** (k - 1))
+        instants.append(grid)
+        rates.append(np.full(len(grid), k))
+        starts.append(np.arange(len(grid)) == 0 if n > 0 else np.zeros(len(grid), dtype=bool))
+    return np.concatenate(instants), np.concatenate(rates), np.concatenate(starts)
+
+
+def waveform(channel, instants, rates, rng):
+    signal = np.zeros(len(instants), dtype=complex)
+    preamble = qpsk_points(reset_preamble())
+    for burst in channel.bursts:
+        data = qpsk_points(rng.integers(0, 4, max(burst.length - PREAMBLE_SYMBOLS, 0)))
+        burst.symbols = np.concatenate([preamble, data])[:burst.length]
+        rolloff = ROLLOFF_OF_SET[burst.coef_set]
+        own_rate = rates == burst.k
+        for delay, amplitude in burst.arrivals:
+            centre = (burst.t_start + channel.calibration / 256.0
+                      + delay * burst.symbol_ticks)
+            position = (instants - centre) / burst.symbol_ticks
+            for m, symbol in enumerate(burst.symbols):
+                t = position - m
+                near = (np.abs(t) <= 12) & own_rate
+                signal[near] += amplitude * symbol * rrc(t[near], rolloff)
+    # The sampled pulse h/sqrt(2) has unit energy at two samples per symbol, so a
+    # unit symbol leaves the matched filter at 8192 (Q2.13) and the input RMS is 4096.
+    return np.round(signal * 8192.0 / math.sqrt(2.0))
+
+
+def expected_report(channel, burst):
+    if burst.flags is not None:
+        flags = burst.flags
+    elif burst.arrivals:
+        flags = FOUND | (COLLISION if len(burst.arrivals) > 1 else 0)
+    else:
+        flags = NO_ENERGY
+    offset = 0
+    tolerance = 0
+    if flags & FOUND:
+        offset = round(burst.arrivals[0][0] * burst.symbol_ticks * 256)
+        tolerance = int(0.05 * burst.symbol_ticks * 256)
+    symbols = 0 if flags & (LATE | EARLY | UNANCHORED | INVALID) else burst.length
+    return flags, burst.mask, offset, tolerance, symbols
+
+
+def report_deadline(case, channel, burst):
+    """Case cycle by which the report must have left.
+
+    The burst's last sample is taken as the one REPORT_TAIL_SAMPLES after the
+    centre of its last symbol, the last that the matched filter and the
+    interpolator need.
+    """
+    last_centre = (burst.t_start + channel.calibration / 256.0
+                   + (burst.arrivals[0][0] + burst.length - 1) * burst.symbol_ticks)
+    last_sample = (math.floor(last_centre / burst.sample_ticks) + REPORT_TAIL_SAMPLES) \
+        * burst.sample_ticks
+    return case.cycle_of(last_sample + channel.latency) + REPORT_LATENCY
+
+
+def registers(case):
+    lines = [(REG_CTRL, 0x0 if case.keys.get("time_source", "jump") == "jump" else 0x1),
+             (REG_BURST_CTRL, case.sync_shift | (PDET_SHIFT << 8))]
+    if case.keys.get("time_source") == "link":
+        forward = case.keys.get("cable_ns", 1000)
+        reverse = case.keys.get("cable_reverse_ns", forward)
+        asymmetry = round((forward - reverse) * 1e-9 * 10.24e6 * 65536)
+        lines.append((REG_LINK_CTRL, 0x0401))
+        lines.append((REG_LINK_ASYMMETRY, asymmetry & 0xFFFFFFFF))
+    profiles = {}
+    for channel in case.channels:
+        lines.append((channel_register(channel.number, 0x0),
+                      0x1 | (channel.minislot_shift << 4)))
+        lines.append((channel_register(channel.number, 0x4), int(channel.latency * 256)))
+        lines.append((channel_register(channel.number, 0x8), channel.calibration & 0xFFFF))
+        for burst in channel.bursts:
+            resolve_mode(channel, burst)
+            profiles[burst.profile] = (burst.k, burst.coef_set, burst.detector)
+    for profile, (k, coef_set, detector) in sorted(profiles.items()):
+        mode = k | (1 << 4) | (detector << 8) | (coef_set << 12)
+        lines.append((profile_register(profile, 0x00), mode))
+        lines.append((profile_register(profile, 0x04), PREAMBLE_SYMBOLS << 16))
+        lines.append((profile_register(profile, 0x08), case.window[0] | (case.window[1] << 8)))
+    return lines
+
+
+def write_case(case, root):
+    rng = np.random.default_rng(case.seed)
+    folder = os.path.join(root, case.name)
+    os.makedirs(folder, exist_ok=True)
+    header = "# written by dv/tb/hand_cases.py\n"
+
+    beats = {}
+    for channel in case.channels:
+        instants, rates, rate_starts = plan_channel(case, channel)
+        samples = waveform(channel, instants, rates, rng)
+        sync_period = 2 ** case.sync_shift
+        for instant, value, rate_start in zip(instants, samples, rate_starts):
+            cycle = case.cycle_of(instant + channel.latency)
+            while cycle in beats:
+                cycle += 1
+            sync = instant % sync_period == 0 or rate_start
+            beats[cycle] = (channel.number, int(value.real), int(value.imag), int(sync))
+
+    with open(os.path.join(folder, "case.txt"), "w") as out:
+        out.write(header)
+        out.write(f"channels {len(case.channels)}\nseed {case.seed}\nesn0_db 99\n")
+        if case.channels:
+            out.write(f"rolloff {ROLLOFF_OF_SET[case.channels[0].coef_set]}\n")
+        for channel in case.channels:
+            out.write(f"k_{channel.number} {channel.bursts[0].k}\n")
+        out.write(f"ts_start {case.ts_start}\n")
+        for key, value in case.keys.items():
+            out.write(f"{key} {value}\n")
+
+    with open(os.path.join(folder, "regs.txt"), "w") as out:
+        out.write(header)
+        for address, data in registers(case):
+            out.write(f"{address:04x} {data:08x}\n")
+
+    with open(os.path.join(folder, "samples.txt"), "w") as out:
+        out.write(header)
+        for cycle in sorted(beats):
+            channel, i, q, sync = beats[cycle]
+            out.write(f"{cycle} {channel} {max(-32768, min(32767, i))} "
+                      f"{max(-32768, min(32767, q))} {sync}\n")
+
+    grants = []
+    for channel in case.channels:
+        for burst in channel.bursts:
+            grants.append((burst.grant_cycle, channel.number, burst.tag, burst.minislot,
+                           burst.length, burst.grant_class, burst.profile, burst.window))
+    with open(os.path.join(folder, "grants.txt"), "w") as out:
+        out.write(header)
+        for grant in sorted(grants, key=lambda g: g[0]):
+            out.write(" ".join(str(v) for v in grant) + "\n")
+
+    with open(os.path.join(folder, "expect.txt"), "w") as out:
+        out.write(header)
+        for channel in case.channels:
+            for burst in channel.bursts:
+                if burst.dropped:
+                    continue
+                flags, mask, offset, tolerance, symbols = expected_report(channel, burst)
+                line = (f"{channel.number} {burst.tag} {flags:04x} {mask:04x} {offset} "
+                        f"{tolerance} {symbols}")
+                if flags & FOUND and burst.k == 1:
+                    line += f" {report_deadline(case, channel, burst)}"
+                out.write(line + "\n")
+
+    with open(os.path.join(folder, "symbols.txt"), "w") as out:
+        out.write(header)
+        for channel in case.channels:
+            for burst in channel.bursts:
+                flags = expected_report(channel, burst)[0]
+                if not flags & FOUND or burst.dropped:
+                    continue
+                for n, symbol in enumerate(burst.symbols):
+                    out.write(f"{channel.number} {burst.tag} {n} {round(symbol.real * 8192)} "
+                              f"{round(symbol.imag * 8192)} {SYMBOL_TOLERANCE}\n")
+
+
+# =============================================================================
+# Cases
+# =============================================================================
+
+
+def one_channel_k1():
+    case = Case("one_k1_jump", ts_start=0x0123_4000)
+    channel = Channel(0, k=1, profile=0, latency=3.5, calibration=100)
+    channel.bursts.append(Burst(tag=0x11, length=64, arrivals=[(1.3, 1.0)]))
+    case.channels.append(channel)
+    return case
+
+
+def one_channel_k6_link():
+    case = Case("one_k6_link", ts_start=0x0040_0000)
+    lock_cycle = 350000
+    case.keys.update(time_source="link", lock_cycle=lock_cycle, cable_ns=1000)
+    channel = Channel(0, k=6, profile=5, latency=40.0, calibration=-300,
+                      start_cycle=lock_cycle + 2000)
+    channel.bursts.append(Burst(tag=0x61, length=48, arrivals=[(-0.8, 1.0)], lead_symbols=8))
+    case.channels.append(channel)
+    return case
+
+
+def four_channels():
+    case = Case("four_channels", ts_start=0x7FFF_0000)
+    settings = [(0, 1, 0, 0, 0), (1, 2, 1, 1, 2), (2, 4, 3, 2, 4), (3, 6, 5, 0, 1)]
+    delays = [0.4, -1.7, 2.2, 0.9]
+    for (number, k, profile, coef_set, detector), delay in zip(settings, delays):
+        channel = Channel(number, k=k, profile=profile, coef_set=coef_set, detector=detector,
+                          latency=2.0 + number, calibration=40 * number)
+        lead = 60 if k < 6 else 8
+        channel.bursts.append(Burst(tag=0x100 + number, length=48, arrivals=[(delay, 1.0)],
+                                    lead_symbols=lead))
+        if k <= 2:
+            channel.bursts.append(Burst(tag=0x200 + number, length=40,
+                                        arrivals=[(-delay, 0.7)], lead_symbols=20))
+        case.channels.append(channel)
+    return case
+
+
+def initial_ranging_empty():
+    case = Case("ir_empty", ts_start=0x0200_0000)
+    channel = Channel(0, k=2, profile=1, latency=3.0)
+    channel.bursts.append(Burst(tag=0x21, length=40, arrivals=[], grant_class=CLASS_INITIAL,
+                                window=48, mask=ALL_FLAGS & ~OUT_OF_WINDOW))
+    case.channels.append(channel)
+    return case
+
+
+def initial_ranging_double():
+    case = Case("ir_double", ts_start=0x0300_0000)
+    channel = Channel(0, k=2, profile=1, latency=3.0)
+    channel.bursts.append(Burst(tag=0x22, length=40, arrivals=[(21.25, 1.0), (-23.5, 0.85)],
+                                grant_class=CLASS_INITIAL, window=48))
+    case.channels.append(channel)
+    return case
+
+
+def reset_mid_traffic():
+    case = Case("reset_mid", ts_start=0x0500_0000)
+    channel = Channel(0, k=1, profile=0, latency=3.0)
+    queued = [Burst(tag=1, length=64, arrivals=[], lead_symbols=300),
+              Burst(tag=2, length=64, arrivals=[], lead_symbols=40)]
+    for burst in queued:
+        burst.dropped = True
+    channel.bursts += queued
+    case.channels.append(channel)
+    plan_channel(case, channel)
+
+    reset_cycle = queued[0].grant_cycle + 3000
+    reset_length = 24
+    after = reset_cycle + reset_length
+    case.keys.update(reset_cycle=reset_cycle, reset_length=reset_length)
+
+    # Offered in the first cycle after the reset, before any sync beat
+    unanchored = Burst(tag=3, length=64, arrivals=[], flags=UNANCHORED, grant_cycle=after)
+    unanchored.t_start = queued[0].t_start
+    unanchored.minislot = queued[0].minislot
+    channel.bursts.append(unanchored)
+
+    # Offered once the registers, the timestamp and the anchor are back
+    channel.bursts.append(Burst(tag=4, length=64, arrivals=[(0.6, 1.0)],
+                                grant_cycle=after + 8000, lead_symbols=100))
+    return case
+
+
+def rate_switch():
+    """Rate and coefficient set changes at the minimum guard, both directions."""
+    case = Case("rate_switch", ts_start=0x0600_0000)
+    channel = Channel(0, k=1, profile=0, latency=3.0)
+    channel.bursts.append(Burst(tag=0x31, length=64, arrivals=[(0.35, 1.0)]))
+    channel.bursts.append(Burst(tag=0x32, length=64, arrivals=[(-0.4, 1.0)], guard_symbols=8,
+                                mode=(2, 1, 1, 0)))
+    channel.bursts.append(Burst(tag=0x33, length=64, arrivals=[(0.45, 1.0)], guard_symbols=16))
+    case.channels.append(channel)
+    return case
+
+
+def wrap():
+    """Windows on both sides of the 2^32 tick wrap."""
+    case = Case("wrap", ts_start=0xFFFF_FE00)
+    channel = Channel(0, k=2, profile=1, latency=2.5, calibration=-60)
+    straddling = Burst(tag=0x41, length=48, arrivals=[(0.7, 1.0)])
+    straddling.minislot = 2 ** 26
+    straddling.t_start = 2 ** 32
+    channel.bursts.append(straddling)
+    channel.bursts.append(Burst(tag=0x42, length=48, arrivals=[(-1.2, 1.0)], lead_symbols=20))
+    case.channels.append(channel)
+    return case
+
+
+def link_stress():
+    """Lock under the servo's stated conditions, then a link drop into holdover."""
+    case = Case("link_stress", ts_start=0x0A00_0000)
+    lock_cycle = 512 * 6144
+    case.keys.update(time_source="link", lock_cycle=lock_cycle, cable_ns=50000,
+                     cable_reverse_ns=49800, jitter_ps=2000, ppm_milli=20000,
+                     frame_error_percent=2, lock_tolerance_ps=2000, measure_exchanges=256,
+                     rms_limit_ps=500, link_down_cycle=lock_cycle + 257 * 6144,
+                     link_down_cycles=10 * 6144)
+    return case
+
+
+CASES = {
+    "one_k1_jump": one_channel_k1,
+    "one_k6_link": one_channel_k6_link,
+    "four_channels": four_channels,
+    "ir_empty": initial_ranging_empty,
+    "ir_double": initial_ranging_double,
+    "reset_mid": reset_mid_traffic,
+    "rate_switch": rate_switch,
+    "wrap": wrap,
+    "link_stress": link_stress,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    default_out = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..",
+                                                "tests", "cases"))
+    parser.add_argument("--out", default=default_out)
+    parser.add_argument("names", nargs="*", default=sorted(CASES))
+    options = parser.parse_args()
+    for name in options.names:
+        write_case(CASES[name](), options.out)
+        print(f"wrote {os.path.join(options.out, name)}")
+
+
+if __name__ == "__main__":
+    main()
