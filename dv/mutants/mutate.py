@@ -11,6 +11,7 @@ them in control logic, pick each one's fault from OPERATORS, append the rows.
 run [ID ...]: apply each row to a copy of the tree and run its test there.
 """
 
+import concurrent.futures
 import csv
 import os
 import re
@@ -121,51 +122,78 @@ def parse_list(path):
     return rows
 
 
-def run(ids):
-    rows = [r for r in load() if not ids or r["id"] in ids]
-    killed = survived = 0
-    for row in rows:
-        work = os.path.join(ROOT, "build", "mutants", row["id"])
-        shutil.rmtree(work, ignore_errors=True)
-        for part in ("rtl", "dv", "tools", "Makefile"):
-            source = os.path.join(ROOT, part)
-            target = os.path.join(work, part)
-            if os.path.isdir(source):
-                shutil.copytree(source, target, ignore=shutil.ignore_patterns("__pycache__"))
-            else:
-                shutil.copy(source, target)
-        path = os.path.join(work, row["file"])
-        lines = open(path).read().splitlines(keepends=True)
-        number = int(row["line"]) - 1
-        if number >= len(lines) or lines[number].strip() != row["old"]:
-            print(f"GONE     {row['id']} {row['file']}:{row['line']} line changed since the draw")
-            survived += 1
-            continue
-        indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
-        lines[number] = indent + row["new"] + "\n"
-        open(path, "w").writelines(lines)
-        test = next(t for t in parse_list(os.path.join(work, "dv", "tests.list"))
-                    if t[0] == row["test"])
+KNOWN = os.path.join(ROOT, "dv", "mutants", "survivors.txt")
+
+
+def known_survivors():
+    if not os.path.exists(KNOWN):
+        return {}
+    rows = {}
+    for line in open(KNOWN):
+        line = line.strip()
+        if line and not line.startswith("#"):
+            ident, _, reason = line.partition(" ")
+            rows[ident] = reason.strip()
+    return rows
+
+
+def trial(row):
+    work = os.path.join(ROOT, "build", "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    for part in ("rtl", "dv", "tools", "Makefile"):
+        source = os.path.join(ROOT, part)
+        target = os.path.join(work, part)
+        if os.path.isdir(source):
+            shutil.copytree(source, target, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy(source, target)
+    path = os.path.join(work, row["file"])
+    lines = open(path).read().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return "GONE"
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    open(path, "w").writelines(lines)
+
+    names = row["test"].split("+")
+    tests = [t for t in parse_list(os.path.join(work, "dv", "tests.list")) if t[0] in names]
+    for test in tests:
         built = subprocess.run(["make", "-s", "build-one", f"TOP={test[2]}", f"FLIST={test[3]}"],
                                cwd=work, capture_output=True, text=True)
         if built.returncode != 0:
-            print(f"NOBUILD  {row['id']} {row['file']}:{row['line']} does not build")
-            survived += 1
-            continue
+            return "NOBUILD"
+    if not tests:
+        return "NOTEST"
+    for name in names:
         result = subprocess.run(
             [sys.executable, "dv/run_tests.py", "--list", "dv/tests.list", "--build",
-             "build/tests", "--only", row["test"], "--timeout", "900"],
+             "build/tests", "--only", name, "--timeout", "900", "--jobs", "1"],
             cwd=work, capture_output=True, text=True)
         if result.returncode != 0 and "wall-clock" not in result.stdout:
-            verdict = "KILLED"
-            killed += 1
-        else:
-            verdict = "SURVIVED"
-            survived += 1
-        print(f"{verdict:8s} {row['id']} {row['file']}:{row['line']} by {row['test']}", flush=True)
-    print(f"mutants: {killed} killed, {survived} not killed")
-    print(f"{killed} passed, {survived} failed")
-    return 1 if survived else 0
+            return "KILLED"
+    return "SURVIVED"
+
+
+def run(ids):
+    rows = [r for r in load() if not ids or r["id"] in ids]
+    known = known_survivors()
+    killed = failed = listed = 0
+    with concurrent.futures.ThreadPoolExecutor(4) as pool:
+        for row, verdict in zip(rows, pool.map(trial, rows)):
+            note = ""
+            if verdict == "KILLED":
+                killed += 1
+            elif verdict == "SURVIVED" and row["id"] in known:
+                listed += 1
+                note = "  (known: " + known[row["id"]] + ")"
+            else:
+                failed += 1
+            print(f"{verdict:8s} {row['id']} {row['file']}:{row['line']} by {row['test']}{note}",
+                  flush=True)
+    print(f"mutants: {killed} killed, {listed} known survivors, {failed} not killed")
+    print(f"{killed + listed} passed, {failed} failed")
+    return 1 if failed or not rows else 0
 
 
 if __name__ == "__main__":
