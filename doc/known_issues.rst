@@ -24,6 +24,14 @@ The tests below fail and are listed with the status ``known`` in dv/tests.list.
        and the preamble timing is held at the refined position. The float model misses the bound on
        the same bursts too.
 
+Surviving mutants
+=================
+
+Nine of the 28 drawn mutants survive their tests. Each is listed with its reason in
+dv/mutants/survivors.txt (``make mutants``). Four look equivalent (M01, M02, M17, M23) but none is
+proved so, and five show test weaknesses (M04, M05, M07, M26, M27) that need new tests. The two
+mutants of ftr_rpt are not drawn yet.
+
 Missed targets
 ==============
 
