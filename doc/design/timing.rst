@@ -319,6 +319,14 @@ The tests are listed below.
      - Preferred link down at start, frequency estimate off. Holdover and return of the same link,
        then servo disabled and enabled again, then a 10 ppm frequency step that must unlock. No
        failover, one step, lock again each time
+   * - servo_stress
+     - servo_acquire on link 0 with 200 ns of asymmetry registered to match and the server 20 ppm
+       fast. The slew limit may act on at most one update in 20 while locked
+   * - servo_stress_reset
+     - The same with the register reset values of the servo. SLEW_LIMIT (2^17) lies below the
+       proportional term's response to timestamp noise at KP_ACQUIRE 2 and KP_TRACK 4, so the limit
+       acts on about half the updates and the phase swings by about 15 ns. This test fails until the
+       reset values change
    * - tlink_loopback
      - Client frames looped back with random phases, a flipped, a dropped and a repeated bit, reset
        in mid-frame, then server frames with CRC, type and cut-short errors, link up, down after

@@ -15,6 +15,10 @@ module tb_servo;
   localparam real NS_UNITS = 1.0 / UNIT_NS;
   localparam real PHANTOM_BAND_NS = 250.0;
 
+  // A locked loop that meets the slew limit on more than one update in 20 is driven by the limit,
+  // not by the gains, and drifts into a limit cycle.
+  localparam int SLEW_SHARE_LIMIT = 20;
+
   // After a relock the gains take 48 updates to reach the track values, and the phase is measured
   // once they have settled.
   localparam int SETTLE_EXCHANGES = 128;
@@ -190,10 +194,12 @@ module tb_servo;
     end
   end
 
-  // largest change of the correction in one update
+  // largest change of the correction in one update, and updates cut by the slew limit
   bit            watch_correction = 1'b0;
   longint        correction_change = 0;
   logic   [31:0] correction_q = '0;
+  int            updates = 0;
+  int            slewed_updates = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -201,6 +207,10 @@ module tb_servo;
       step = longint'($signed(nco.correction)) - longint'($signed(correction_q));
       if (step < 0) step = -step;
       if (watch_correction && step > correction_change) correction_change = step;
+      if (step != 0) begin
+        updates++;
+        if (step == longint'(servo_cfg.slew_limit)) slewed_updates++;
+      end
       correction_q <= nco.correction;
     end
   end
@@ -208,11 +218,16 @@ module tb_servo;
   // phase error against true server time, once per exchange
   real    phase_error;
   longint exchange_count = 0;
+  bit     trace = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n && (cycle % EXCHANGE_CYCLES) == 0) begin
       phase_error = error_ns(ts.now, server_units(true_time(real'(cycle))));
       exchange_count++;
+      if (trace) begin
+        $display("exchange %0d phase %0.3f ns correction %0d state %0d", exchange_count,
+                 phase_error, $signed(nco.correction), status.state);
+      end
     end
   end
 
@@ -340,6 +355,12 @@ module tb_servo;
     set_link(1, 30000.0, 30000.0, 0.0);
     set_errors(0.02);
     set_frequency(0, 20.0);
+
+    // top-level link stress: 200 ns asymmetry registered to match, server 20 ppm fast
+    if ($test$plusargs("link_stress")) begin
+      set_link(0, 50000.0, 49800.0, 200.0);
+      set_frequency(0, -20.0);
+    end
     if ($value$plusargs("noise_ns=%f", noise)) begin
       g_link[0].u_server.noise_ns = noise;
       g_link[1].u_server.noise_ns = noise;
@@ -375,11 +396,20 @@ module tb_servo;
     start(1000.0);
     check_lock(taken);
     $display("servo_lock_exchanges %0d (make test: servo_acquire)", taken);
+    $display("servo slew limit reached on %0d of %0d updates", slewed_updates, updates);
     if (taken < 0) return;
+    updates        = 0;
+    slewed_updates = 0;
     measure(RMS_EXCHANGES, rms, mean, peak, change);
     $display("servo_rms_phase_ns %0.3f (make test: servo_acquire)", rms);
     $display("servo mean %0.3f ns, peak %0.3f ns, unlocks %0d, steps %0d", mean, peak, unlocks,
              servo_steps);
+    $display("servo slew limit reached on %0d of %0d updates while locked", slewed_updates,
+             updates);
+    if (slewed_updates * SLEW_SHARE_LIMIT > updates) begin
+      fail($sformatf(
+           "slew limit reached on %0d of %0d updates while locked", slewed_updates, updates));
+    end
     if (rms > RMS_LIMIT_NS) fail($sformatf("RMS phase error %0.3f ns over limit", rms));
     if (servo_steps != 1) fail($sformatf("%0d servo steps, expected exactly one", servo_steps));
     if (unlocks != 0) fail($sformatf("lock lost %0d times", unlocks));
@@ -573,6 +603,7 @@ module tb_servo;
     string  scenario;
     longint limit;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "acquire";
+    trace = $test$plusargs("trace");
     test_name = {"servo_", scenario};
     void'($value$plusargs("test=%s", test_name));
     case (scenario)
