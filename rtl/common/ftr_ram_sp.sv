@@ -40,7 +40,7 @@ module ftr_ram_sp #(
     localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-    logic [              ROWS-1:0][COLS*TILE_WIDTH-1:0] row_rdata;
+    logic [        (2**ROW_W)-1:0][COLS*TILE_WIDTH-1:0] row_rdata;
     logic [   COLS*TILE_WIDTH-1:0]                      wide_wdata;
     logic [             ROW_W-1:0]                      row_sel;
     logic [             ROW_W-1:0]                      row_sel_q;
@@ -77,8 +77,12 @@ module ftr_ram_sp #(
       end
     end
 
-    // An address past DEPTH selects no tile and reads as zero.
-    assign rdata = (int'(row_sel_q) < ROWS) ? row_rdata[row_sel_q][WIDTH-1:0] : '0;
+    // Rows past the last tile read as zero, so an address past DEPTH does too.
+    for (genvar row = ROWS; row < 2 ** ROW_W; row++) begin : g_empty_row
+      assign row_rdata[row] = '0;
+    end
+
+    assign rdata = row_rdata[row_sel_q][WIDTH-1:0];
 
   end
 
