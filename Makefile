@@ -4,6 +4,7 @@
 # =============================================================================
 
 include tools/tools.mk
+include formal/formal.mk
 
 BUILD_DIR ?= build
 PYTHON    ?= python3

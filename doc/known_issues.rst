@@ -24,6 +24,14 @@ The tests below fail and are listed with the status ``known`` in dv/tests.list.
        and the preamble timing is held at the refined position. The float model misses the bound on
        the same bursts too.
 
+Failing proofs
+==============
+
+The proof ``ftr_rpt_apb:reset_error`` fails and is listed in FORMAL_KNOWN in formal/formal.mk. A write
+executed in the clk domain, followed by a clk reset before its acknowledge reaches pclk, completes with
+OKAY instead of PSLVERR, although the register reset undoes the write. The window is about two pclk
+cycles, the acknowledge synchronizer delay.
+
 Surviving mutants
 =================
 

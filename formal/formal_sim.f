@@ -1,0 +1,15 @@
+// =============================================================================
+// formal_sim.f
+// Files of the proof harness simulation
+// =============================================================================
+-F ../rtl/ftr_if.f
+../rtl/common/ftr_fifo.sv
+../rtl/common/ftr_sync.sv
+../rtl/common/ftr_div.sv
+../rtl/ftr_sym_merge.sv
+../rtl/ftr_rpt_apb.sv
+ftr_fifo_prove.sv
+ftr_div_prove.sv
+ftr_sym_merge_prove.sv
+ftr_rpt_apb_prove.sv
+ftr_formal_tb.sv
