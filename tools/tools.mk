@@ -19,3 +19,5 @@ ELAB = gatesyn lint --rules chip --no-latches
 ELAB_MACROS = $(foreach model,$(1),--ours $(model))
 ELAB_PARAMS = $(1)
 SIM_ELAB ?= poppy elab
+
+include tools/synth.mk
