@@ -96,3 +96,5 @@ ted-ndv:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+include syn/syn.mk

@@ -3,18 +3,20 @@
 # Clocks and port delays of the top level
 # =============================================================================
 
-# clocks
-set clk_period  2.604
-set pclk_period 10.0
+# clocks, in ps as the ASAP7 libraries count
+set clk_period  2604
+set pclk_period 10000
 create_clock -name clk  -period $clk_period  [get_ports clk]
 create_clock -name pclk -period $pclk_period [get_ports pclk]
 set_clock_groups -asynchronous -group {clk} -group {pclk}
 
 # port budgets: 30% of the period outside the block at most, none at least
 set clk_inputs  [list link_rx_strobe* link_rx_bit* link_rx_phase* link_tx_strobe* link_tx_phase* \
-                     s_sample_* s_grant_* m_sym_tready m_rpt_tready]
-set clk_outputs [list link_tx_bit* s_sample_tready s_grant_tready m_sym_t* m_rpt_t* ts_* \
-                     sym_strobe* minislot_strobe* irq]
+                     s_sample_tvalid s_sample_tdata* s_sample_tuser* s_grant_tvalid s_grant_tdata* \
+                     m_sym_tready m_rpt_tready]
+set clk_outputs [list link_tx_bit* s_sample_tready s_grant_tready m_sym_tvalid m_sym_tdata* \
+                     m_sym_tuser* m_sym_tlast m_rpt_tvalid m_rpt_tdata* ts_* sym_strobe* \
+                     minislot_strobe* irq]
 set pclk_inputs  [list psel penable pwrite paddr* pwdata* pstrb* pprot*]
 set pclk_outputs [list prdata* pready pslverr]
 

@@ -1,0 +1,241 @@
+=======================
+Fafe-TR Synthesis
+=======================
+
+.. sectnum::
+
+Fafe-TR is synthesized for ASAP7 at the slow corner (SS, RVT cells) against its 384 MHz core clock
+(2,604 ps). Synthesis runs on the full block and on each unit alone. A unit is synthesized as the
+top, and every member of its interface ports becomes a port of its own, so no wrapper is needed. The
+commands of the synthesis tool and its script are kept in tools/ (see tools/README.rst).
+
+Running synthesis
+=================
+
+The make targets below run synthesis. Units are synthesized one after another, each run with four
+threads.
+
+.. list-table:: Synthesis targets
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Target
+     - Run
+   * - ``make synth``
+     - ftr_top at CHANNELS = 32 and LINKS = 2, constraints syn/ftr_top.sdc, summary in
+       build/syn/full.txt
+   * - ``make synth-units``
+     - each unit alone, constraints syn/ftr_unit.sdc, one summary line per unit in
+       build/syn/units.txt
+   * - ``make synth-unit-<unit>``
+     - one unit alone, for example ``make synth-unit-ftr_pdet``
+
+The sources are the package and interface lists (rtl/ftr_top.f for the full block, rtl/ftr_if.f for
+a unit) and the unit's own file. Submodules are found by their file names in rtl/ and rtl/common/.
+The checkers in rtl/checkers/ are not read. A unit whose file is missing, or whose run fails, is
+listed as failed and makes the target fail.
+
+The libraries are read in place from ``$FLOW_HOME/platforms/asap7``. Nothing of the platform is
+copied into the project.
+
+.. list-table:: Libraries and settings
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Item
+     - Setting
+   * - Standard cells
+     - asap7sc7p5t AO, INVBUF, OA, SEQ and SIMPLE, RVT, SS corner (lib/NLDM)
+   * - RAM macros
+     - fakeram_256x64 and fakeregfile_128x64 (lib/NLDM), read after the cells
+   * - Wire estimate
+     - technology LEF and the RVT cell LEF (lef/)
+   * - Cells not used
+     - ``*x1p*_ASAP7*``, ``*xp*_ASAP7*``, ``SDF*`` and ``ICG*``, as in the platform's flow
+   * - Registers
+     - Every register stores the RTL value, never its complement, so that the netlist can be checked
+       register by register against the RTL.
+   * - Reset inputs
+     - rst_n, and presetn where the top has it
+
+Constraints
+===========
+
+The full block is synthesized with syn/ftr_top.sdc, the constraints that the layout also uses. A
+unit alone is synthesized with syn/ftr_unit.sdc, whose figures are listed below. Both files are
+plain SDC. Times in syn/ftr_unit.sdc are in ps, the unit of the ASAP7 libraries.
+
+.. list-table:: Unit constraints
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - clk
+     - 2,604 ps
+   * - pclk (ftr_rpt only)
+     - 10,000 ps, asynchronous to clk
+   * - Input and output delay
+     - 30% of the period of the port's clock (maximum), 0 (minimum)
+   * - Ports on pclk
+     - psel, penable, pwrite, paddr, pwdata, pstrb, pprot, prdata, pready and pslverr
+   * - Reset inputs
+     - untimed, because resets are unbuffered before placement
+   * - Timing exceptions
+     - none
+
+Every other unit port, interface members included, is timed on clk. A unit therefore gets 70% of the
+period for the logic between another unit's register and its own first register. Paths that cross
+from one unit into another through logic on both sides are timed only in the full block.
+
+Results
+=======
+
+Synthesis trades spare time for area, so a unit that meets the clock shows a small positive slack.
+The slack is that of the tool's layout estimate, which includes wires, the clock tree and buffer
+trees on wide nets such as RAM addresses. The speed column gives the slack that a build for speed
+would leave, and is the better guide to the headroom of a unit. A negative slack is a missed clock
+and is fixed in the RTL, never by relaxing the clock.
+
+Each run leaves its netlist and reports in build/syn/full/ or build/syn/units/<unit>/. The files are
+listed below.
+
+.. list-table:: Files of one run
+   :header-rows: 1
+   :widths: 24 76
+
+   * - File
+     - Content
+   * - summary.txt
+     - cells, flip-flops, RAM macros, area, worst slack and the worst path
+   * - estimate.txt
+     - the latest paths from and to ports and registers, cell by cell, with the slack of the
+       estimate
+   * - timing.txt, timing_internal.txt, timing_inputs.txt, timing_outputs.txt
+     - the ten worst paths, and the four worst of each kind, timed before buffer trees are built, so
+       they read worse than the estimate on wide nets
+   * - removed.txt
+     - why each register bit of the RTL has no flip-flop (unread, constant, equal to another bit)
+   * - memories.txt, cells.txt, area.txt
+     - arrays built from flip-flops, cell usage and area
+   * - netlist.v, synth.log
+     - the gate netlist and the run's messages
+
+The unit figures below were measured by ``make synth-units`` on commit 0b7ab14, with the files of
+ftr_rpt taken from the working tree because they were not yet committed there. Areas are in um^2 and
+times in ps.
+
+.. list-table:: Units alone (make synth-units)
+   :header-rows: 1
+   :widths: 14 11 10 9 12 10 10
+
+   * - Unit
+     - Cells
+     - Flip-flops
+     - Macros
+     - Area
+     - Slack
+     - Speed
+   * - ftr_tlink
+     - 2,458
+     - 718
+     - 0
+     - 359
+     - 796.7
+     - 873
+   * - ftr_tdelay
+     - 8,320
+     - 2,570
+     - 0
+     - 1,372
+     - 33.1
+     - 975
+   * - ftr_servo
+     - 8,005
+     - 1,607
+     - 0
+     - 1,138
+     - 12.8
+     - 888
+   * - ftr_tbase
+     - 39,793
+     - 9,488
+     - 0
+     - 6,141
+     - 6.7
+     - 1,048
+   * - ftr_ingest
+     - 23,056
+     - 4,163
+     - 144
+     - 102,376
+     - 16.9
+     - 827
+   * - ftr_mf
+     - 14,974
+     - 2,662
+     - 8
+     - 4,478
+     - 0.5
+     - 1,162
+   * - ftr_pdet
+     - 49,194
+     - 14,462
+     - 15
+     - 11,556
+     - 21.7
+     - 1,419
+   * - ftr_grant
+     - 56,067
+     - 12,704
+     - 24
+     - 22,753
+     - 6.8
+     - 707
+   * - ftr_interp
+     - 88,843
+     - 19,141
+     - 0
+     - 13,420
+     - 52.5
+     - 788
+   * - ftr_carrier
+     - 44,937
+     - 11,850
+     - 0
+     - 7,156
+     - 20.1
+     - 1,404
+   * - ftr_ted
+     - 60,075
+     - 18,465
+     - 0
+     - 9,216
+     - -4.1
+     - none
+   * - ftr_rpt
+     - 99,270
+     - 26,995
+     - 0
+     - 14,337
+     - 40.7
+     - 927
+
+One unit misses the clock, on a sum wider than 32 bits in one stage. A unit that misses the clock
+has no speed figure. The failing path is listed below.
+
+.. list-table:: Failing paths of the units
+   :header-rows: 1
+   :widths: 12 10 30 48
+
+   * - Unit
+     - Slack
+     - Path
+     - Logic
+   * - ftr_ted
+     - -4.1
+     - drift_d to drift_sum
+     - 40-bit accumulation of the preamble drift term and the write into the per-channel sum
+
+No figure of the full block is given. Its constraints (syn/ftr_top.sdc) state the periods in ns,
+while the ASAP7 libraries count in ps, so ``make synth`` times the block against a clock of 3 ps.
