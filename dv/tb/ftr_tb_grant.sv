@@ -107,8 +107,11 @@ module ftr_tb_grant
       @(posedge clk);
       cycles++;
     end while (!(s_grant_tready === 1'b1 && rst_n === 1'b1));
+    if (s_grant_tvalid !== 1'b1) begin
+      $error("grant source: grant tag %0d counted as taken without tvalid", grant.tag);
+      errors++;
+    end
     stall_cycles += cycles - 1;
-    s_grant_tvalid <= 1'b0;
     sent++;
   endtask
 
@@ -133,6 +136,11 @@ module ftr_tb_grant
         end
         now += cycles;
         index++;
+
+        // Drop tvalid here, not in send(), so a grant due in the next cycle keeps it high.
+        if (index >= records.size() || records[index].cycle > now) begin
+          s_grant_tvalid <= 1'b0;
+        end
       end else begin
         @(posedge clk);
         now++;
