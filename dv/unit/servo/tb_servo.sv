@@ -321,7 +321,8 @@ module tb_servo;
   // ===========================================================================
 
   task automatic configure();
-    real noise;
+    real         noise;
+    logic [15:0] gains;
     servo_cfg                = '0;
     servo_cfg.servo_enable   = 1'b1;
     servo_cfg.preferred_link = '0;
@@ -364,6 +365,14 @@ module tb_servo;
     if ($value$plusargs("noise_ns=%f", noise)) begin
       g_link[0].u_server.noise_ns = noise;
       g_link[1].u_server.noise_ns = noise;
+    end
+
+    // loop gains in the SERVO_GAINS register layout
+    if ($value$plusargs("servo_gains=%h", gains)) begin
+      servo_cfg.kp_acquire = gains[3:0];
+      servo_cfg.ki_acquire = gains[7:4];
+      servo_cfg.kp_track   = gains[11:8];
+      servo_cfg.ki_track   = gains[15:12];
     end
   endtask
 
