@@ -98,3 +98,4 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 include syn/syn.mk
+include cov/cov.mk

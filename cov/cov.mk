@@ -1,0 +1,36 @@
+# =============================================================================
+# cov.mk
+# Line and branch coverage of the test list
+# =============================================================================
+
+COV_BUILD   ?= $(BUILD_DIR)/cov
+COV_LIST    ?= dv/tests.list
+COV_JOBS    ?= 3
+COV_THREADS ?= 2
+COV_MIN     ?= 90
+COV_ONLY    ?=
+
+VERILATOR_COV ?= verilator
+
+# The default -Os took 9 to 16 minutes to compile the top-level testbench. -O1 on the per-cycle
+# code builds it in about 2 minutes and runs it as fast.
+COV_FLAGS      = --binary --timing --assert --coverage-line --coverage-user \
+                 --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
+                 -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
+
+.PHONY: coverage coverage-report
+
+COV_REPORT = $(PYTHON) cov/cov_report.py --build $(COV_BUILD) --rtl $(RTL_FLIST) --min $(COV_MIN) \
+             --exclusions cov/exclusions.txt --plan doc/verification.rst --list $(COV_LIST)
+
+# The report also runs after a failed test, and the target then exits with the runner's status.
+coverage:
+	@mkdir -p $(COV_BUILD)
+	@$(PYTHON) cov/cov_run.py --list $(COV_LIST) --build $(COV_BUILD) \
+	  --jobs $(COV_JOBS) --threads $(COV_THREADS) --models "$(SIM_MODELS)" \
+	  --verilator "$(VERILATOR_COV) $(COV_FLAGS)" $(if $(COV_ONLY),--only $(COV_ONLY)); \
+	status=$$?; \
+	$(COV_REPORT) && exit $$status
+
+coverage-report:
+	@$(COV_REPORT)

@@ -1,0 +1,215 @@
+#!/usr/bin/env python3
+# =============================================================================
+# cov_run.py
+# Builds and runs the test list with coverage
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import hashlib
+import json
+import os
+import shlex
+import subprocess
+import sys
+import threading
+import time
+
+
+# -----------------------------------------------------------------------------
+# Test list
+# -----------------------------------------------------------------------------
+
+def parse_list(path):
+    tests = []
+    for number, line in enumerate(open(path), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        words = line.split()
+        if len(words) < 6 or words[1] not in ("req", "known"):
+            sys.exit(f"{path}:{number}: cannot parse: {line}")
+        name, status, top, flist, dut, seed = words[:6]
+        extra = words[6:]
+        tests.append(dict(name=name, status=status, top=top, flist=flist, dut=dut, seed=seed,
+                          params=sorted(w for w in extra if w.startswith("-G")),
+                          plusargs=[w for w in extra if not w.startswith("-G")]))
+    return tests
+
+
+def source_bytes(flist):
+    total = 0
+    base = os.path.dirname(flist)
+    for line in open(flist):
+        line = line.split("//", 1)[0].strip()
+        if line.startswith("-F") or line.startswith("-f"):
+            total += source_bytes(os.path.join(base, line[2:].strip()))
+        elif line and not line.startswith(("-", "+")):
+            path = os.path.join(base, line)
+            total += os.path.getsize(path) if os.path.exists(path) else 0
+    return total
+
+
+def build_key(test):
+    return (test["top"], test["flist"], tuple(test["params"]))
+
+
+def build_name(key):
+    top, flist, params = key
+    stem = os.path.splitext(os.path.basename(flist))[0]
+    digest = hashlib.sha1(repr(key).encode()).hexdigest()[:6]
+    return f"{stem}.{top}.{digest}"
+
+
+# -----------------------------------------------------------------------------
+# Build and run
+# -----------------------------------------------------------------------------
+
+def build(key, folder, options):
+    top, flist, params = key
+    os.makedirs(folder, exist_ok=True)
+    log = os.path.join(folder, "build.log")
+    command = (shlex.split(options.verilator)
+               + ["-j", str(options.threads), "-F", os.path.abspath(flist)]
+               + [os.path.abspath(m) for m in options.models.split()]
+               + list(params)
+               + ["--top-module", top, "-Mdir", os.path.join(folder, "obj"), "-o", "sim"])
+    with open(log, "w") as out:
+        out.write(" ".join(shlex.quote(c) for c in command) + "\n")
+        out.flush()
+        code = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT).returncode
+    return code == 0, log
+
+
+def run(test, binary, folder, options):
+    os.makedirs(folder, exist_ok=True)
+    log = os.path.join(folder, "sim.log")
+    data = os.path.join(folder, "coverage.dat")
+    if os.path.exists(data):
+        os.remove(data)
+    command = ([os.path.abspath(binary)]
+               + test["plusargs"]
+               + [f"+build={os.path.abspath(folder)}",
+                  "+verilator+rand+reset+2",
+                  f"+verilator+seed+{test['seed']}",
+                  "+verilator+error+limit+1000",
+                  f"+verilator+coverage+file+{data}"])
+    try:
+        with open(log, "w") as out:
+            out.write(" ".join(shlex.quote(c) for c in command) + "\n")
+            out.flush()
+            code = subprocess.run(command, cwd=folder, stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=options.timeout).returncode
+    except subprocess.TimeoutExpired:
+        return False, f"wall-clock limit {options.timeout} s", log
+
+    text = open(log, errors="replace").read().splitlines()[1:]
+    if code:
+        reason = f"exit {code}"
+    elif not any(line.strip() == f"PASS {test['name']}" for line in text):
+        reason = "no PASS line"
+    elif any("FAIL" in line or "%Error" in line for line in text):
+        reason = "FAIL or %Error in log"
+    elif not os.path.exists(data):
+        reason = "no coverage data"
+    else:
+        return True, "", log
+    for line in text:
+        if "%Error" in line or "FAIL" in line:
+            reason += ": " + line.strip()[:160]
+            break
+    return False, reason, log
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--verilator", required=True)
+    parser.add_argument("--models", default="")
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--threads", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--only", default=None)
+    options = parser.parse_args()
+    options.build = os.path.abspath(options.build)
+
+    tests = parse_list(options.list)
+    if options.only:
+        tests = [t for t in tests if t["name"] in options.only.split(",")]
+        if not tests:
+            sys.exit(f"no test named {options.only}")
+
+    groups = {}
+    for test in tests:
+        groups.setdefault(build_key(test), []).append(test)
+
+    lock = threading.Lock()
+    results = []
+    start = time.time()
+
+    def report(test, passed, reason, seconds, log):
+        with lock:
+            results.append(dict(name=test["name"], status=test["status"], flist=test["flist"],
+                                passed=passed, reason=reason, seconds=round(seconds, 1), log=log,
+                                data=os.path.join(os.path.dirname(log), "coverage.dat")))
+            word = "PASS " if passed else ("KNOWN" if test["status"] == "known" else "FAIL ")
+            print(f"{word} {test['name']:32s} {seconds:7.1f} s  {reason}", flush=True)
+
+    # One pool bounds builds and runs together, so at most --jobs processes are busy.
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+        pending = []
+
+        def run_one(test, binary):
+            began = time.time()
+            # Runs sit as deep as the simulator's, because some plusargs hold relative paths.
+            folder = os.path.join(options.build, test["name"])
+            passed, reason, log = run(test, binary, folder, options)
+            report(test, passed, reason, time.time() - began, log)
+
+        def build_one(key):
+            began = time.time()
+            folder = os.path.join(options.build, "builds", build_name(key))
+            built, log = build(key, folder, options)
+            print(f"BUILD {build_name(key):40s} {time.time() - began:7.1f} s"
+                  f"{'' if built else '  failed (' + log + ')'}", flush=True)
+            for test in groups[key]:
+                if built:
+                    with lock:
+                        pending.append(pool.submit(run_one, test,
+                                                   os.path.join(folder, "obj", "sim")))
+                else:
+                    report(test, False, f"build failed ({log})", 0.0, log)
+
+        # largest sources first, so the longest compile does not start last
+        order = sorted(groups, key=lambda key: -source_bytes(key[1]))
+        builds = [pool.submit(build_one, key) for key in order]
+        for future in builds:
+            future.result()
+        while True:
+            with lock:
+                waiting = [f for f in pending if not f.done()]
+            if not waiting:
+                break
+            concurrent.futures.wait(waiting)
+        for future in pending:
+            future.result()
+
+    results.sort(key=lambda r: r["name"])
+    summary = dict(seconds=round(time.time() - start, 1), tests=results)
+    with open(os.path.join(options.build, "results.json"), "w") as out:
+        json.dump(summary, out, indent=1)
+
+    failed = [r for r in results if not r["passed"] and r["status"] == "req"]
+    known = [r for r in results if not r["passed"] and r["status"] == "known"]
+    print(f"{len(results) - len(failed) - len(known)} passed, {len(failed)} failed, "
+          f"{len(known)} known failing, {summary['seconds']} s")
+    sys.exit(1 if failed or not results else 0)
+
+
+if __name__ == "__main__":
+    main()
