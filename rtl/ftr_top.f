@@ -35,5 +35,12 @@ ftr_ted_error.sv
 ftr_ted_summary.sv
 ftr_ted.sv
 ftr_sym_merge.sv
+ftr_rpt_apb.sv
+ftr_rpt_cfg.sv
+ftr_rpt_irq.sv
+ftr_rpt_range.sv
+ftr_rpt_regs.sv
+ftr_rpt_stats_bank.sv
+ftr_rpt_stats.sv
 ftr_rpt.sv
 ftr_top.sv
