@@ -1,0 +1,238 @@
+ftr_rpt turns each burst summary from the two demodulator lanes into one report beat, keeps the
+per-channel statistics, holds every register and drives the interrupt. It is split into the modules
+below. Only the pclk half of ftr_rpt_apb runs on pclk.
+
+.. list-table:: ftr_rpt modules
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Function
+   * - ftr_rpt_apb
+     - APB4 completer on pclk and the clock-crossing handshake into clk
+   * - ftr_rpt_regs
+     - Operation sequence, status reads, snapshot register, interrupt register writes
+   * - ftr_rpt_cfg
+     - Configuration registers with their reset values, the configuration interface, jump and
+       clear commands
+   * - ftr_rpt_irq
+     - Event edges, IRQ_STATUS, IRQ_ENABLE and the irq level
+   * - ftr_rpt_range
+     - Lane arbitration, ranging arithmetic, report record, report FIFO
+   * - ftr_rpt_stats
+     - Eight counter banks, event registers and the counter read port
+   * - ftr_rpt_stats_bank
+     - One 64-bit counter per channel with read-modify-write and forwarding
+
+APB bridge
+----------
+
+The bridge moves one transfer at a time. The pclk side registers the address, data, strobes and
+direction, then raises req. The clk side sees req through ftr_sync, copies the transfer registers (they
+are stable while req is high), raises busy and passes the operation to the register file. When the
+register file answers it raises ack with the read data and error bit held in clk registers. The pclk
+side completes the transfer when it sees ack, drops req, and raises req for the next transfer only after
+it has seen both busy and ack low. The clk side drops busy and ack after it sees req low.
+
+The signals that cross are listed below. Every control signal goes through its own two-flop
+synchronizer. The multi-bit registers are never synchronized because the handshake holds them stable
+while the other side reads them, and none of them is reset, so a reset of their own domain cannot
+change them under the other side.
+
+.. list-table:: Bridge crossing signals
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - req
+     - pclk to clk
+     - Transfer registers hold a transfer. Synchronizer resets high in clk
+   * - seen
+     - pclk to clk
+     - The pclk side sees reset_flag
+   * - reset_flag
+     - clk to pclk
+     - clk reset handshake in progress
+   * - busy
+     - clk to pclk
+     - The clk side has taken a transfer, or its reset handshake is not over. Synchronizer resets
+       high in pclk
+   * - ack
+     - clk to pclk
+     - The answer is ready. Synchronizer resets high in pclk
+   * - idle_gray
+     - clk to pclk
+     - Three-bit Gray count of clk cycles spent idle with req low
+   * - xfer_addr, xfer_wdata, xfer_strb, xfer_write
+     - pclk to clk
+     - Transfer registers
+   * - resp_rdata, resp_error
+     - clk to pclk
+     - Answer registers
+
+A clk reset sets reset_flag and busy. After the reset the clk side raises the flag, drops it and raises
+it again, each time waiting until seen follows, because the first answer can still belong to an earlier
+reset. busy stays high until the second answer, which keeps pclk from starting a transfer in between.
+Whenever the pclk side sees the flag it completes a transfer in flight with PSLVERR and drops req. After
+the handshake the clk side takes no request until it has seen req low (the armed state), and the
+request synchronizer resets high, so a request raised before pclk saw the reset is never executed. A
+transfer that starts while the flag is visible waits for it to clear, for up to 16 pclk cycles of flag,
+and is refused with PSLVERR only if the reset outlasts that. An access in the first pclk cycle after a
+clk reset therefore waits a few cycles and is served normally.
+
+A pclk reset drops req and the pclk state. The clk side may still hold the cut request in its
+synchronizer, for as long as the clock ratio makes it take, and then completes it from the unchanged
+transfer registers. After the reset the pclk side therefore raises no request until idle_gray has
+visibly moved three times. Each step is a clk cycle spent idle with req low, so by then the clk side
+has looked at req samples taken after the reset and can no longer start the cut transfer or answer a
+new one with its result. Between transfers the pclk side also waits for busy and ack low.
+
+None of these rules depends on the ratio of the two clocks. A bounded formal check in
+dv/unit/rpt/formal drives both clocks and both resets freely and shows that no transfer is executed
+twice, that every OKAY answer comes from executing its own transfer, and that PREADY only rises in an
+access phase. It runs as `sby -f -d <build folder> ftr_rpt_apb.sby bmc` in that folder, and its depth
+and result are given in the verification section below. The unit tests also run the reset sweeps with
+pclk faster than clk.
+
+Register file
+-------------
+
+The register file takes one operation at a time from the bridge. Decode is a compare on the registered
+address. A write lands in the cycle after op_valid and completes one cycle later. A read registers the
+configuration word, the status word and the link status word at the address, selects one of them in the
+next cycle and completes two cycles after op_valid. A low-word read of a
+statistics counter goes to ftr_rpt_stats and completes when the bank answers. Configuration is held as
+32-bit words with a writable mask per word, and the configuration interface is wired straight from the
+words. The coefficient sets and the preamble store reset to the values given in the register map, so a
+test needs few writes before it starts.
+
+Reads of TS_LO, TOD_LO, OFFSET_LO and DELAY_LO load the high half into the shared snapshot in the same
+cycle as the low half is taken, and a statistics low-word read loads it from the bank's answer.
+
+Statistics
+----------
+
+Each of the eight counters has its own bank (ftr_ram_2p, CHANNELS x 64 bits). The sources are the grant
+unit's accepted grants, the reports accepted at the port, the ring overflow event and the anchor slip
+event. A report adds to the REPORTS bank and, by its flags, to the FOUND, NO_ENERGY, COLLISION and
+TRUNCATED banks. No source can give two events in one cycle, so every bank sees at most one event per
+cycle and events that meet in a cycle never queue.
+
+A bank is a three-stage pipeline, shown below. The newest value of a channel is taken from the stage
+ahead, then from the word written in the last cycle, then from the RAM. That covers back-to-back events
+on one channel and the RAM's old-data read during a write.
+
+.. list-table:: Counter bank stages
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - Issue
+     - The event, or a counter read when there is no event, reads the RAM
+   * - Low
+     - Forwarding select, then the low 32 bits plus one (plus zero for a read), carry registered
+   * - High
+     - High 32 bits plus the carry, RAM write and, for a read, the answer
+
+RAM words are never reset. A written bit per channel and bank, in reset flops, makes a channel read as
+zero until its counter is first written. Clearing these bits takes one cycle after a clk reset or a
+STATS_CLEAR, and nothing has to wait for a sweep of the RAM. Events still in the pipeline at a clear are
+dropped with the counts, and a counter read in the pipeline answers with the count before the clear.
+
+A counter read waits for a cycle in which its bank has no event. Events of one counter usually come far
+less often than once per cycle, so the wait is short, but an event in every cycle holds the read off for
+as long as it lasts.
+
+Report assembly
+---------------
+
+The two lanes are served round robin, one summary per cycle, while the report FIFO has room. An
+occupancy count of summaries in the pipeline and in the FIFO gates the lanes' ready, so the FIFO never
+refuses a push. Each lane serves its own channels, so per-channel order is kept. The ranging pipeline is
+listed below.
+
+.. list-table:: Ranging stages
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work, in 1/8192 sample modulo 2^45 unless stated
+   * - 1
+     - Arrival = peak_index x 8192 + refine, and x + PIPE_DELAY
+   * - 2
+     - Arrival plus the ranging correction
+   * - 3
+     - Difference, arrival minus (x + PIPE_DELAY), read as signed
+   * - 4
+     - Difference << (k - 1), then >>> 5, giving 1/256 tick
+   * - 5
+     - Saturation to 24 bits with out of window, report record
+
+PIPE_DELAY is 8 samples (65,536 in 1/8192 sample), the matched filter's group delay, because the
+filtered stream keeps the raw sample index. It is the pipeline constant of the demodulator's summary and
+is subtracted here and nowhere else. The calibration is already in x, so
+an on-time burst reads zero for any latency and calibration. When found is clear the offset, cfo, power
+and mer fields are zero.
+
+The report FIFO holds 8 beats in flops. done.valid pulses with the channel one cycle after each beat is
+taken at the port, and the same event feeds the statistics.
+
+Interrupts
+----------
+
+Level inputs (ts_locked, ts_holdover, the failover indication and each link's up) are turned into events
+by edge detection, and the jump, overflow and slip pulses are taken as they come. The events are
+registered, then set IRQ_STATUS in the next cycle. irq is registered from IRQ_STATUS and IRQ_ENABLE.
+
+Verification
+------------
+
+The unit testbench is dv/unit/rpt/ftr_rpt_tb.sv. It drives the interfaces around ftr_rpt, has an APB
+requester on its own clock and computes every expected value from the register map and the interface
+specification. Its tests are listed below. Each runs with `make sim TEST=<name>`, from random initial
+state of ftr_rpt.
+
+.. list-table:: Unit tests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Checks
+   * - rpt_regs
+     - Every word of the map read after reset (decode, PSLVERR, reset values), write masks and byte
+       strobes of every writable register, the configuration interface against the written words,
+       read-only writes, status and snapshot reads, the software jump pulse, interrupts, STRAY_SAMPLES
+   * - rpt_range
+     - Zero offset for on-time bursts with calibration at k = 1 and k = 6, saturation edges at both
+       rates, 800 random summaries on both lanes against an independent offset model, report
+       backpressure with long stalls, one done per report
+   * - rpt_stats
+     - Every source at once, often on one channel, reads in flight, every counter against a count
+       model, STATS_CLEAR, carry into the high word
+   * - rpt_clk_reset
+     - Short clk resets (1, 2 and 4 cycles) at every clk cycle of a write, then a write in the first pclk
+       cycle after the reset, a refused transfer in a long reset, reset values after a reset
+   * - rpt_pclk_reset
+     - pclk resets at every pclk cycle of a command write and of a data write, then an access in the
+       first cycle after, no write executed twice and none half written
+   * - rpt_clk_reset_fast, rpt_pclk_reset_fast
+     - The two reset tests with pclk at 555 MHz, faster than clk
+   * - rpt_regs_reduced, rpt_range_reduced, rpt_stats_reduced
+     - The same tests at CHANNELS = 4 and LINKS = 1 (testbench top ftr_rpt_tb_reduced)
+
+Every test above passes in the simulator from random initial state, and the same testbench also passes
+under Verilator with assertions on. The bounded formal check of the bridge gives the results below.
+
+.. list-table:: Formal check of the APB bridge
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Task
+     - Result
+   * - bmc, 52 steps
+     - No counterexample (about 25 minutes on one core)
+   * - cover, 48 steps
+     - A refused transfer is reached at step 31 and an OKAY transfer at step 43
