@@ -42,7 +42,8 @@ reconfiguration, and low where it needs a rare edge case.
        the latency was removed on both sides
      - high
      - One sample-index to time mapping for both sides. The calibration sits only in the expected index
-     - Zero-offset bursts at k = 1 and k = 6 with latency and calibration set: not yet written
+     - rpt_range (zero offset with a nonzero calibration, k = 1 and k = 6), model_zero_offset at the top
+       level (known: fails on the soft-symbol bound, its offsets are within tolerance)
    * - DR-4
      - A servo step of -1 us with 7 requests in flight pairs new t2 with old t3, gives a phantom offset,
        starves the minimum filter and steps again. A sync beat in the jump cycle leaves the anchor off by J
@@ -56,9 +57,10 @@ reconfiguration, and low where it needs a rare edge case.
        statistics forever
      - medium
      - Valid bits in reset flops for every RAM context, zero on an invalid read, fill counts before
-       running sums, statistics sweep after reset
-     - Unit tests start their unit from random state (pdet_reset, mf_reset, ingest_reset and the rest).
-       Top-level tests from random state are not yet written
+       running sums. Statistics counters carry a written bit per channel in reset flops instead of a
+       sweep, so an unwritten counter reads zero
+     - Every unit and top-level test starts its unit or ftr_top from random state (pdet_reset, mf_reset,
+       ingest_reset, rpt_regs, smoke, top_k1 and the rest)
    * - DR-6
      - A grant accepted in the first cycle after a clk reset is converted with the reset anchor, lies
        minutes ahead, fills its queue and blocks every channel
@@ -78,14 +80,16 @@ reconfiguration, and low where it needs a rare edge case.
      - medium
      - Reset-aware four-phase handshake: the clk side waits for request low after reset, the clk reset is
        stretched into pclk, the request rises only after the acknowledge is low
-     - Short clk resets at every phase of an APB transfer: not yet written
+     - rpt_clk_reset, rpt_pclk_reset and their fast-pclk variants, make formal (ftr_rpt_apb:safety and
+       progress). ftr_rpt_apb:reset_error fails, see doc/known_issues.rst
    * - DR-9
      - Ranging with the tracking detector: data-aided Mueller-Muller has a floor of 0.030 symbol RMS
        over 31 errors, over the 0.025 target
      - high
      - A fixed data-aided maximum-likelihood ranging estimator, independent of the tracking detector,
        with an error budget shown by the float model first
-     - make model-budget, ranging test of 2,000 bursts: not yet written
+     - make model-budget (0.0211 symbol in the float model), ted_lock with every detector. The RTL
+       ranging test of 2,000 bursts is not yet written
    * - DR-10
      - Initial ranging at k = 6 with a peak at +511.5 symbols overflows the signed 24-bit offset
      - low
@@ -97,7 +101,8 @@ reconfiguration, and low where it needs a rare edge case.
      - high
      - A deadline per grant. A window still open at the deadline is closed, missing symbols are emitted as
        zero, and the report has truncated and deadline set
-     - grant_deadline, pdet_deadline. The demodulator's truncation at the deadline is not yet covered
+     - grant_deadline, pdet_deadline, ted_edge (samples that stop give zero symbols with truncated and
+       deadline set)
    * - R2-2
      - An initial-ranging grant A is followed by B at another rate. The boundary at the middle of the gap
        after A's granted symbols lies inside A's search window, so a late modem is missed, and B's
@@ -112,7 +117,7 @@ reconfiguration, and low where it needs a rare edge case.
      - high
      - The derivative is computed at sample instants by a longer antisymmetric filter and interpolated to
        mu
-     - make model-budget prints the bias over mu. The RTL check is not yet written
+     - make model-budget prints the bias over mu, ted_lock compares the RTL estimate with the model's
    * - R2-4
      - Failover out of holdover latches the drift accumulated in holdover as a permanent bias, so the servo
        locks 10 ns from the server
