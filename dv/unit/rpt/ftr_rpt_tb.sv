@@ -605,7 +605,7 @@ module ftr_rpt_tb #(
     begin
       write_ok(16'h0080, 32'hFF);
       read_ok(16'h0080, data);
-      check(data == 32'h0, $sformatf("IRQ_STATUS ts_after clear 0x%02h", data));
+      check(data == 32'h0, $sformatf("IRQ_STATUS after clear 0x%02h", data));
       write_ok(16'h0084, 32'h0);
       @(posedge clk);
       servo_status.locked <= 1'b0;
@@ -631,7 +631,7 @@ module ftr_rpt_tb #(
       check(irq, "irq with OVERFLOW enabled");
       apb_write(16'h0080, 32'hFFFF_FF40, 4'h1, error);
       repeat (4) @(posedge clk);
-      check(!irq, "irq ts_after clearing OVERFLOW");
+      check(!irq, "irq after clearing OVERFLOW");
       read_ok(16'h0080, data);
       check(data == 32'hBE, $sformatf("IRQ_STATUS 0x%02h, expected 0xBE", data));
       servo_status.locked <= 1'b1;
@@ -662,9 +662,9 @@ module ftr_rpt_tb #(
       check(data == 5, $sformatf("STRAY_SAMPLES %0d", data));
       write_ok(16'h0010, shadow['h10] | 32'h100);
       read_ok(16'h0068, data);
-      check(data == 0, "STRAY_SAMPLES ts_after STATS_CLEAR");
+      check(data == 0, "STRAY_SAMPLES after STATS_CLEAR");
       read_ok(16'h0010, data);
-      check(data == shadow['h10], "CTRL ts_after STATS_CLEAR");
+      check(data == shadow['h10], "CTRL after STATS_CLEAR");
     end
   endtask
 
@@ -1052,7 +1052,7 @@ module ftr_rpt_tb #(
     int refused = 0;
     int lengths[3] = '{1, 2, 4};
 
-    // short resets at every phase of a transfer, then an access in the first cycle ts_after
+    // short resets at every phase of a transfer, then an access in the first cycle after
     for (int length_index = 0; length_index < 3; length_index++) begin
       for (int delay = 0; delay < 56; delay++) begin
         bit first_done = 1'b0;
@@ -1080,23 +1080,23 @@ module ftr_rpt_tb #(
         pulses = jump_pulses;
         @(posedge pclk);
         apb_transfer(1'b1, 16'h001C, 32'h1, 4'hF, data, error, aborted);
-        check(!error, $sformatf("first access ts_after reset refused (delay %0d)", delay));
+        check(!error, $sformatf("first access after reset refused (delay %0d)", delay));
         repeat (40) @(posedge clk);
         check(jump_pulses - pulses == 1, $sformatf(
-              "first access ts_after reset executed %0d times", jump_pulses - pulses));
+              "first access after reset executed %0d times", jump_pulses - pulses));
       end
     end
     $display("clk reset sweep: %0d transfers served, %0d refused", served, refused);
     check(served > 0 && refused > 0, "sweep must hit both outcomes");
 
-    // an access in the first pclk cycle ts_after a reset that ended with no transfer in flight
+    // an access in the first pclk cycle after a reset that ended with no transfer in flight
     for (int n = 0; n < 8; n++) begin
       rst_n <= 1'b0;
       repeat (3 + n) @(posedge clk);
       rst_n <= 1'b1;
       @(posedge pclk);
       apb_read(16'h0000, data, error);
-      check(!error && data == 32'h4654_5231, $sformatf("ID ts_after reset: 0x%08h %0b", data, error
+      check(!error && data == 32'h4654_5231, $sformatf("ID after reset: 0x%08h %0b", data, error
             ));
     end
 
@@ -1116,7 +1116,7 @@ module ftr_rpt_tb #(
     join
     @(posedge pclk);
     apb_read(16'h0000, data, error);
-    check(!error && data == 32'h4654_5231, "ID ts_after a long reset");
+    check(!error && data == 32'h4654_5231, "ID after a long reset");
 
     // the reset restores register values
     write_ok(16'h0104, 32'h1234_5678);
@@ -1125,7 +1125,7 @@ module ftr_rpt_tb #(
     rst_n <= 1'b1;
     @(posedge pclk);
     read_ok(16'h0104, data);
-    check(data == 32'h0000_0540, "LOCK_THRESHOLD ts_after reset");
+    check(data == 32'h0000_029F, "LOCK_THRESHOLD after reset");
   endtask
 
   task automatic test_pclk_reset();
@@ -1165,7 +1165,7 @@ module ftr_rpt_tb #(
         if (jump_pulses - pulses == 1) executed++;
         else dropped++;
 
-        // data register, never half written, then an access in the first cycle ts_after reset
+        // data register, never half written, then an access in the first cycle after reset
         read_ok(16'h1014, old_value);
         new_value = ~old_value ^ 32'h5A5A_A5A5;
         fork
@@ -1182,9 +1182,9 @@ module ftr_rpt_tb #(
         end
         pulses = jump_pulses;
         apb_transfer(1'b1, 16'h001C, 32'h1, 4'hF, data, error, aborted);
-        check(!error && !aborted, "first access ts_after pclk reset");
+        check(!error && !aborted, "first access after pclk reset");
         repeat (40) @(posedge clk);
-        check(jump_pulses - pulses == 1, "first access ts_after pclk reset executed once");
+        check(jump_pulses - pulses == 1, "first access after pclk reset executed once");
         read_ok(16'h1014, data);
         check(data == old_value || data == new_value, $sformatf(
               "partial write: 0x%08h, old 0x%08h, new 0x%08h", data, old_value, new_value));

@@ -337,16 +337,16 @@ module tb_servo;
     servo_cfg.lock_exchanges = 8'd64;
     servo_cfg.delay_margin   = units_of(6.0);
     if ($test$plusargs("reset_gains")) begin
-      servo_cfg.step_threshold = 32'h000A_0000;
-      servo_cfg.lock_threshold = 32'h0000_0540;
-      servo_cfg.slew_limit     = 32'h0002_0000;
-      servo_cfg.kp_acquire     = 4'd2;
-      servo_cfg.ki_acquire     = 4'd6;
-      servo_cfg.kp_track       = 4'd4;
-      servo_cfg.ki_track       = 4'd10;
-      servo_cfg.freq_exchanges = 8'd16;
-      servo_cfg.lock_exchanges = 8'd16;
-      servo_cfg.delay_margin   = 32'h0000_2000;
+      servo_cfg.step_threshold = 32'h0005_1EB8;
+      servo_cfg.lock_threshold = 32'h0000_029F;
+      servo_cfg.slew_limit     = 32'h0020_0000;
+      servo_cfg.kp_acquire     = 4'd3;
+      servo_cfg.ki_acquire     = 4'd8;
+      servo_cfg.kp_track       = 4'd6;
+      servo_cfg.ki_track       = 4'd13;
+      servo_cfg.freq_exchanges = 8'd64;
+      servo_cfg.lock_exchanges = 8'd64;
+      servo_cfg.delay_margin   = 32'h0000_0FBB;
     end
     for (int l = 0; l < LINKS; l++) begin
       link_cfg[l].enable      = 1'b1;
