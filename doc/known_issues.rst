@@ -4,14 +4,15 @@ Known Issues
 
 .. sectnum::
 
-Failing tests, missed targets and features not yet built are listed here, one line each with the
-reason. A test listed here stays in the test list with the status ``known``, so it runs in every
-``make test`` and its result is printed, but it does not fail the run.
+Failing tests, missed targets, failing proofs, surviving mutants and features not yet built are listed
+here, each with its reason. A failing test stays in dv/tests.list with the status ``known``, so it runs
+in every ``make test`` and its result is printed, but it does not fail the run.
 
 Failing tests
 =============
 
-The tests below fail and are listed with the status ``known`` in dv/tests.list.
+Most top-level burst tests fail only on the soft-symbol bound (within 0.1 of the unit constellation
+point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests are listed below.
 
 .. list-table:: Known failing tests
    :header-rows: 1
@@ -19,10 +20,38 @@ The tests below fail and are listed with the status ``known`` in dv/tests.list.
    * - Test
      - Reason
    * - ted_soft
-     - Soft symbols exceed the 0.1 bound at 30 dB for peak offsets of about 0.19 to 0.81 sample, because
-       the carrier's start phase and frequency come from the correlator half sums at the integer peak
-       and the preamble timing is held at the refined position. The float model misses the bound on
-       the same bursts too.
+     - Soft symbols exceed the 0.1 bound for peak offsets of about 0.19 to 0.81 sample, because the
+       carrier's start phase and frequency come from the correlator half sums at the integer peak and
+       the preamble timing is held at the refined position. The float model misses the bound on the
+       same bursts too
+   * - top_k6_link, top_ir_double, top_reset, top_rate_switch, top_wrap, top_backpressure,
+       model_one_k1, model_one_k6, model_zero_offset, model_four_channels, model_backpressure,
+       model_immediate, model_wrap
+     - Soft symbols beyond the 0.1 bound, the cause given for ted_soft
+   * - top_four
+     - The same soft-symbol misses, and a 40-symbol grant with a window of plus or minus 4 symbols is
+       reported 152 cycles after its limit (see the missed targets)
+
+Missed targets
+==============
+
+.. list-table:: Missed targets
+   :header-rows: 1
+
+   * - Target
+     - Reason
+   * - Report within 512 cycles of the burst's last sample
+     - Met by every 48- and 64-symbol grant measured (330 to 367 cycles to spare), missed by 152 cycles
+       for a 40-symbol grant at k = 1 (top_four). Such a burst's window closes one sample before its
+       last symbol, so all its symbols are demodulated after the close at one per 22-cycle loop round
+       trip. Issuing held-loop preamble symbols without waiting for write-back, or a rule on the
+       shortest grant, is needed
+   * - One 32-bit add per stage at 2,604 ps
+     - ftr_ted alone misses by 4.1 ps (make synth-units) on a 40-bit add into the per-channel drift sum,
+       and ftr_rpt_range has 45-bit adds in one stage. The full block meets by 21.9 ps before layout
+       (make synth)
+   * - Soft symbols within 0.1 of the unit point at 30 dB
+     - See ted_soft
 
 Failing proofs
 ==============
@@ -38,14 +67,34 @@ Surviving mutants
 Nine of the 28 drawn mutants survive their tests. Each is listed with its reason in
 dv/mutants/survivors.txt (``make mutants``). Four look equivalent (M01, M02, M17, M23) but none is
 proved so, and five show test weaknesses (M04, M05, M07, M26, M27) that need new tests. The two
-mutants of ftr_rpt are not drawn yet.
+mutants of ftr_rpt (M29, M30) were drawn last.
 
-Missed targets
-==============
+Not built or not run
+====================
 
-None listed yet.
+.. list-table:: Work not done
+   :header-rows: 1
 
-Features not yet built
-======================
-
-None listed yet.
+   * - Item
+     - Reason
+   * - Ranging constants per profile
+     - The detector gain, the preamble's ranging slope and offset and the pulse droop are fixed for
+       roll-off 0.25 and S = L - 1, C = 0. Other roll-offs mis-scale the loop and the ranging load
+   * - Carrier
+     - Decision-directed phase tracking runs on QPSK data only, and a burst without a detection gets no
+       carrier estimate
+   * - Full-load throughput test (DR-1) and the RTL ranging test of 2,000 bursts
+     - Not written, so the throughput, report latency at full load and RTL ranging targets are not
+       measured
+   * - Coverage in CI
+     - make coverage runs (total 97.6% of lines, 94.8% of branches) but fails: five ftr_rpt and ftr_tdelay
+       files are below 90%, 11 of 12 cover points are in known tests, and ted_edge and pdet_collision
+       fail under Verilator (ted_edge from a random initial state, pdet_collision on a seed-dependent
+       preamble). It is not yet part of .ci/run
+   * - Layout, equivalence and gate-level simulation (make pnr)
+     - Not run. The SDC times the resets only after placement
+   * - Top-level coverage of link 1, failover, strobes and the rate change at minimum guard
+     - The timing-server model supports them, but no top-level case uses them yet
+   * - Lint waivers
+     - The demodulator files carry inline Verilator waivers (unused bits, open helper outputs), most
+       without a written reason

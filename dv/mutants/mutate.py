@@ -140,7 +140,7 @@ def known_survivors():
 def trial(row):
     work = os.path.join(ROOT, "build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
-    for part in ("rtl", "dv", "tools", "Makefile"):
+    for part in ("rtl", "dv", "tools", "formal", "cov", "syn", "Makefile"):
         source = os.path.join(ROOT, part)
         target = os.path.join(work, part)
         if os.path.isdir(source):
