@@ -64,10 +64,10 @@ cycles, the acknowledge synchronizer delay.
 Surviving mutants
 =================
 
-Nine of the 28 drawn mutants survive their tests. Each is listed with its reason in
-dv/mutants/survivors.txt (``make mutants``). Four look equivalent (M01, M02, M17, M23) but none is
-proved so, and five show test weaknesses (M04, M05, M07, M26, M27) that need new tests. The two
-mutants of ftr_rpt (M29, M30) were drawn last.
+Ten of the 30 drawn mutants survive their tests. Each is listed with its reason in
+dv/mutants/survivors.txt (``make mutants``). Five look equivalent (M01, M02, M17, M23, M30) but none is
+proved so, and five show test weaknesses (M04, M05, M07, M26, M27) that need new tests. This is more
+than the two waivers the requirements allow.
 
 Not built or not run
 ====================
