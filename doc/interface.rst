@@ -304,7 +304,7 @@ Servo
 The servo updates once per passed exchange of the active link. Its behaviour at the ports is as follows.
 
 - With SERVO_ENABLE clear the correction is zero and the timestamp free-runs.
-- If |offset| exceeds STEP_THRESHOLD, the servo jumps the timestamp by -offset. It makes no further step
+- If the magnitude of the offset exceeds STEP_THRESHOLD, the servo jumps the timestamp by -offset. It makes no further step
   until 16 clean exchanges have passed, and the minimum filters restart after each jump.
 - It then estimates the frequency error over the largest power of two of exchanges not above
   FREQ_EXCHANGES (none below 2), and closes a PI loop with the acquire gains. Lock is judged on the
