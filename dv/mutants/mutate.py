@@ -20,6 +20,8 @@ import subprocess
 import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from run_tests import parse  # noqa: E402  test list format shared with the runner
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
@@ -113,15 +115,6 @@ def draw(unit, count, test):
     save(rows)
 
 
-def parse_list(path):
-    rows = []
-    for line in open(path):
-        words = line.split("#", 1)[0].split()
-        if len(words) >= 6:
-            rows.append(words)
-    return rows
-
-
 KNOWN = os.path.join(ROOT, "dv", "mutants", "survivors.txt")
 
 
@@ -157,9 +150,10 @@ def trial(row):
     open(path, "w").writelines(lines)
 
     names = row["test"].split("+")
-    tests = [t for t in parse_list(os.path.join(work, "dv", "tests.list")) if t[0] in names]
+    tests = [t for t in parse(os.path.join(work, "dv", "tests.list")) if t["name"] in names]
     for test in tests:
-        built = subprocess.run(["make", "-s", "build-one", f"TOP={test[2]}", f"FLIST={test[3]}"],
+        built = subprocess.run(["make", "-s", "build-one", f"TOP={test['top']}",
+                                f"FLIST={test['flist']}"],
                                cwd=work, capture_output=True, text=True)
         if built.returncode != 0:
             return "NOBUILD"
