@@ -51,7 +51,7 @@ reconfiguration, and low where it needs a rare edge case.
      - Jump epoch per t3 entry, straddling exchanges dropped, filters restarted, no step for 16 clean
        exchanges, J applied inside the anchor write path
      - servo_dr4 (jump with 7 frames in flight), servo_acquire, tbase_jump (jump in the cycle of a
-       sync beat)
+       sync beat), grant_jump (queued windows converted again after a jump)
    * - DR-5
      - Random context RAMs after power-up or a clk reset keep a random correlator energy and random
        statistics forever

@@ -484,9 +484,10 @@ module ftr_grant
 
   assign change_channel = CH_W'(anchor.change_channel);
 
-  // A decision made on an expected index that an anchor change has since
-  // moved is dropped, and the entry is converted again.
-  assign decided_abort = stale[decided_channel]
+  // A decision made on an expected index that an anchor change or a jump has
+  // since moved is dropped, and the entry is converted again. A jump moves
+  // every anchor, so it counts as a change on every channel.
+  assign decided_abort = stale[decided_channel] || ts.jump
       || (anchor.change && change_channel == decided_channel);
   assign commit = decided && !decided_abort;
   assign commit_open = commit && !decided_entry.skip;
@@ -526,7 +527,7 @@ module ftr_grant
 
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
-      changed[c]  = anchor.change && (change_channel == CH_W'(c));
+      changed[c]  = ts.jump || (anchor.change && (change_channel == CH_W'(c)));
       answered[c] = conv.resp_valid && (CH_W'(conv.resp_channel) == CH_W'(c));
     end
   end

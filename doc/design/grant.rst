@@ -150,8 +150,9 @@ Window decision
 
 An entry between the rate and window pointers is converted as soon as the channel has no conversion in
 flight. Its t_start goes to conv.req_*, and the answer is matched by resp_channel, so any fixed
-conversion latency works. An anchor.change for the channel at any time between the request and the
-commit marks the result stale. A stale answer or a stale decision is dropped and the entry is converted
+conversion latency works. An anchor.change for the channel, or a jump (ts.jump), at any time between
+the request and the commit marks the result stale. A jump moves every anchor, so it stales the held
+conversions of all channels at once. A stale answer or a stale decision is dropped and the entry is converted
 again.
 
 When the answer is in and the channel has no window open and no detection record pending, the entry is
@@ -196,7 +197,7 @@ channel's level.write_index when the decision is made, the outcome is chosen in 
      - Window opened
 
 A committed decision writes word 0 through a 4-entry write-back queue, moves the window pointer and, for
-a window, sends win.open_* one cycle later. The deadline is t_start + (post + length + 16) x 2^k +
+a window, sends win.open_* one cycle later. The deadline is t_start + (post + length + 40) x 2^k +
 DEADLINE_MARGIN ticks with post in symbols, and travels in every job.
 
 Deadline and detection records
@@ -301,6 +302,9 @@ one job per channel, job order, and tready low only for a full queue. The unit t
        flight
    * - grant_profile
      - Profile rewrite while one grant is open and the next waits
+   * - grant_jump
+     - Jumps of +37 and -29 ticks while each channel's next entry waits with its conversion behind an
+       open initial-ranging window, then 12 jumps at random times through grants on all 32 channels
    * - grant_load
      - 32 aligned channels at K = 1, 56-symbol grants with 8-symbol guards, job delay after the record
    * - grant_random

@@ -219,11 +219,25 @@ module ftr_grant_tb
     end
   end
 
+  // Jumps move the timestamp, every anchor and every pending boundary in one cycle.
+  logic        jump_pulse = 1'b0;
+  bit          jump_request = 1'b0;
+  logic [31:0] jump_ticks;
+  longint      jump_cycle = -100;
+  int          jumps = 0;
+
+  task automatic request_jump(input logic [31:0] amount);
+    jump_ticks   = amount;
+    jump_request = 1'b1;
+    @(posedge clk);
+    while (jump_request) @(posedge clk);
+  endtask
+
   assign ts.now.tick = tick;
   assign ts.now.frac = '0;
-  assign ts.jump = 1'b0;
-  assign ts.jump_amount = '0;
-  assign ts.epoch = '0;
+  assign ts.jump = jump_pulse;
+  assign ts.jump_amount = {jump_ticks, 16'h0000};
+  assign ts.epoch = EPOCH_W'(jumps);
 
   // ===========================================================================
   // Anchors, conversion and rate switches
@@ -267,6 +281,23 @@ module ftr_grant_tb
   // accepted with either anchor.
   anchor_rec_t previous_anchors[CHANNELS];
   longint      anchor_cycle    [CHANNELS];
+
+  always @(posedge clk) begin
+    if (jump_request) begin
+      tick += jump_ticks;
+      for (int c = 0; c < CHANNELS; c++) begin
+        previous_anchors[c] = anchors[c];
+        anchors[c].b += jump_ticks;
+        pending_boundary[c] += jump_ticks;
+      end
+      jump_cycle = cycle;
+      jumps++;
+      jump_request = 1'b0;
+      jump_pulse <= 1'b1;
+    end else begin
+      jump_pulse <= 1'b0;
+    end
+  end
 
   // A move during traffic takes effect with its change event.
   task automatic move_anchor(input int c, input logic [31:0] n0);
@@ -661,7 +692,8 @@ module ftr_grant_tb
     g = expected_windows[c].pop_front();
     p = profiles[g.profile];
     x = convert(c, g.t_start);
-    if (cycle - anchor_cycle[c] <= 3 && win.open_stop != window_bounds(c, g, x, 1'b0)) begin
+    if ((cycle - anchor_cycle[c] <= 3 || cycle - jump_cycle <= 3)
+        && win.open_stop != window_bounds(c, g, x, 1'b0)) begin
       x = index_at(previous_anchors[c], g.t_start);
     end
     first = x[IDX_FIX_W-1:IDX_FRAC_W] + 32'(x[IDX_FRAC_W-1:0] != 0);
@@ -1169,6 +1201,52 @@ module ftr_grant_tb
   endtask
 
   // All channels aligned at full rate: 56-symbol grants with 8-symbol guards.
+  // Jumps while the next entry of each channel waits with its conversion
+  // behind an open window, then jumps at random times in traffic.
+  task automatic run_jump();
+    localparam int Count = 8;
+    logic [31:0] slot;
+    logic [31:0] amount;
+    anchor_all(1);
+    slot = slot_ahead(700);
+    for (int c = 0; c < Count; c++) begin
+      send_grant(c, 16'(c * 10), slot, 64, 2, 0, 200, EXPECT_NORMAL);
+      send_grant(c, 16'(c * 10 + 1), slot + 32'd16, 40, 0, 0, 0, EXPECT_NORMAL);
+    end
+    wait_ticks(300);
+    if (opens != Count) begin
+      fail($sformatf("%0d windows open before the jump", opens));
+    end
+    request_jump(32'd37);
+    wait_idle(2_000_000);
+
+    slot = slot_ahead(700);
+    for (int c = 0; c < Count; c++) begin
+      send_grant(c, 16'(c * 10 + 2), slot, 64, 2, 0, 200, EXPECT_NORMAL);
+      send_grant(c, 16'(c * 10 + 3), slot + 32'd16, 40, 0, 0, 0, EXPECT_NORMAL);
+    end
+    wait_ticks(300);
+    request_jump(-32'd29);
+    wait_idle(2_000_000);
+
+    // jumps at random times through back-to-back grants on every channel
+    slot = slot_ahead(700);
+    for (int n = 0; n < 6; n++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        send_grant(c, 16'(1000 + n * 100 + c), slot + 32'(2 * n), 40, 0, 0, 0, EXPECT_NORMAL);
+      end
+    end
+    for (int n = 0; n < 12; n++) begin
+      wait_cycles(200 + $urandom_range(600));
+      amount = (n % 2 == 0) ? 32'($urandom_range(9, 1)) : -32'($urandom_range(9, 1));
+      request_jump(amount);
+    end
+    wait_idle(2_000_000);
+    if (jumps != 14) begin
+      fail($sformatf("%0d jumps made", jumps));
+    end
+  endtask
+
   task automatic run_load();
     localparam int Bursts = 8;
     logic [31:0] slot;
@@ -1370,6 +1448,7 @@ module ftr_grant_tb
       "grant_rate":     run_rate();
       "grant_deadline": run_deadline();
       "grant_anchor":   run_anchor();
+      "grant_jump":     run_jump();
       "grant_profile":  run_profile();
       "grant_load":     run_load();
       "grant_random":   run_random();
