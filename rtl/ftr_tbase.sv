@@ -192,7 +192,31 @@ module ftr_tbase
     end
   end
 
-  logic [CHANNELS-1:0][K_W-1:0] k_now;
+  logic  [CHANNELS-1:0][K_W-1:0] k_now;
+  logic  [CHANNELS-1:0][K_W-1:0] pend_k;
+  logic  [CHANNELS-1:0]          pend_valid;
+  time_t [CHANNELS-1:0]          pend_bound;
+  logic  [CHANNELS-1:0]          switch_reached;
+
+  // The strobes take the new rate at the boundary itself, while k_now follows only at the later
+  // install. switch_reached is registered beside now_b, and NCO time reaches a boundary held in NCO
+  // time in the cycle whose timestamp crosses it. The 48-bit compare is split into a tick
+  // difference and a fraction compare to keep one 32-bit carry chain in the stage.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      switch_reached <= '0;
+    end else begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        logic [TICK_W-1:0] tick_diff;
+        logic              tick_equal;
+        logic              frac_behind;
+        tick_diff = nco_time[FRAC_W+:TICK_W] - pend_bound[c][FRAC_W+:TICK_W];
+        tick_equal = nco_time[FRAC_W+:TICK_W] == pend_bound[c][FRAC_W+:TICK_W];
+        frac_behind = nco_time[FRAC_W-1:0] < pend_bound[c][FRAC_W-1:0];
+        switch_reached[c] <= pend_valid[c] && !tick_diff[TICK_W-1] && !(tick_equal && frac_behind);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -200,8 +224,10 @@ module ftr_tbase
       minislot_strobe <= '0;
     end else begin
       for (int c = 0; c < CHANNELS; c++) begin
-        sym_strobe[c] <= (k_now[c] >= K_W'(K_MIN)) && (k_now[c] <= K_W'(K_MAX)) &&
-            crossed[STROBE_SEL_W'(k_now[c])];
+        logic [K_W-1:0] k_strobe;
+        k_strobe = switch_reached[c] ? pend_k[c] : k_now[c];
+        sym_strobe[c] <= (k_strobe >= K_W'(K_MIN)) && (k_strobe <= K_W'(K_MAX)) &&
+            crossed[STROBE_SEL_W'(k_strobe)];
         minislot_strobe[c] <= crossed[STROBE_SEL_W'(6)+STROBE_SEL_W'(cfg.chan[c].minislot_shift)];
       end
     end
@@ -217,10 +243,7 @@ module ftr_tbase
   logic  [CHANNELS-1:0][     IDX_W-1:0] cur_index;
   time_t [CHANNELS-1:0]                 cur_bound;
   logic  [CHANNELS-1:0][       K_W-1:0] cur_k;
-  logic  [CHANNELS-1:0]                 pend_valid;
   logic  [CHANNELS-1:0][     IDX_W-1:0] pend_index;
-  time_t [CHANNELS-1:0]                 pend_bound;
-  logic  [CHANNELS-1:0][       K_W-1:0] pend_k;
   logic  [CHANNELS-1:0][COEF_SET_W-1:0] pend_coef;
   logic  [CHANNELS-1:0][    TICK_W-1:0] pend_install;
   logic  [CHANNELS-1:0][COEF_SET_W-1:0] coef_now;

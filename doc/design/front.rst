@@ -97,7 +97,11 @@ nearest sample as n, the boundary as B and req_k as k, switch_index is that same
 req_coef_set. On any other channel the request takes effect at once. It sets k_now and coef_now, and an
 anchor taken before the first request keeps its n and B and gets the new rate.
 
-A pending switch is installed once NCO time has passed the boundary plus LATENCY_c plus 4 ticks. One
+The symbol strobe takes the pending rate at the boundary itself, in the cycle whose ts.now crosses
+it, because the rate in effect changes there. A per-channel flag, registered beside the output
+timestamp, records that NCO time has reached the pending boundary and selects the pending k for the
+strobe until installation. A pending switch is installed once NCO time has passed the boundary plus
+LATENCY_c plus 4 ticks. One
 channel is examined per cycle, so installation is at most CHANNELS cycles later. By then every old-rate
 sample has passed coefficient selection in the matched filter. Installation makes the pending anchor
 current and copies the rate and coefficient set into k_now and coef_now. It changes no conversion of a
@@ -236,6 +240,9 @@ them pass. The tests are listed below.
        from a jump
    * - tbase_rate
      - Rate switches up and down, switch index, pending conversions, confirmation and installation
+   * - tbase_strobe_rate
+     - Switches between every pair of rates on anchored channels, a fractional jump with switches
+       pending, strobes checked every cycle against the rate in effect at each boundary
    * - tbase_reset
      - clk reset in mid-traffic, a conversion in the first cycle after it, a fresh start
    * - mf_random

@@ -248,6 +248,11 @@ module tb_ftr_tbase;
         logic sym_expected;
         logic minislot_expected;
         k = int'(k_previous[c]);
+        // a pending switch sets the rate from its boundary on
+        if (pend_model[c].valid &&
+            $signed(TS_W'(longint'(seen_now[seen_now.size()-1]) - pend_model[c].bound)) >= 0) begin
+          k = pend_model[c].k;
+        end
         shift = 6 + int'(cfg.chan[c].minislot_shift);
         sym_expected = advance && (k >= K_MIN) && (k <= K_MAX) && (tick_new % (32'd1 << k) == 0);
         minislot_expected = advance && (tick_new % (32'd1 << shift) == 0);
@@ -646,6 +651,55 @@ module tb_ftr_tbase;
     end
   endtask
 
+  // Every pair of rates on anchored channels, one switch per channel and round, with a fractional
+  // jump while one round is pending. The strobe check follows each boundary.
+  task automatic run_strobe_rate();
+    int k_old[CHANNELS];
+    for (int c = 0; c < CHANNELS; c++) begin
+      k_old[c] = 1 + c % 6;
+      set_rate(c, k_old[c], 0, '0);
+    end
+    step({32'hFFFF_FF00, 16'h0000});
+    anchor_all(10);
+
+    for (int round = 1; round <= 6; round++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        int k_new;
+        int k_max;
+        logic [TICK_W-1:0] grid;
+        logic [TICK_W-1:0] boundary;
+        k_new = 1 + (c % 6 + round * (1 + c / 6)) % 6;
+        k_max = (k_new > k_old[c]) ? k_new : k_old[c];
+        grid = TICK_W'(1) << (k_max - 1);
+        boundary = ((tick_now() + TICK_W'(300 + 4 * c) + grid - 1'b1) / grid) * grid;
+        set_rate(c, k_new, round % 4, boundary);
+        pend_model[c].index = (model_index(c, longint'(boundary) << 16) + 4096) >> 13;
+        pend_model[c].valid = 1'b1;
+        pend_model[c].bound = (longint'(boundary) << 16);
+        pend_model[c].k     = k_new;
+        k_old[c]            = k_new;
+      end
+      if (round == 3) begin
+        step({32'd3, 16'h4000});
+      end
+      wait_cycles(38 * (300 + 4 * CHANNELS + 32 + 64 + INSTALL_MARGIN_TICKS + 8) + 100);
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (rate.switch_pending[c] || rate.k_now[c] != K_W'(k_old[c])) begin
+          $error("channel %0d: switch to k = %0d not installed", c, k_old[c]);
+          errors++;
+        end
+        cur_model[c] = pend_model[c];
+        pend_model[c].valid = 1'b0;
+      end
+    end
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (sym_count[c] < 12) begin
+        $error("channel %0d: %0d symbol strobes", c, sym_count[c]);
+        errors++;
+      end
+    end
+  endtask
+
   // Reset in mid-traffic, a conversion in the first cycle after it, then a fresh start
   task automatic run_reset();
     for (int c = 0; c < CHANNELS; c++) begin
@@ -716,6 +770,7 @@ module tb_ftr_tbase;
       "tbase_strobe": run_strobe();
       "tbase_conv": run_conv();
       "tbase_rate": run_rate();
+      "tbase_strobe_rate": run_strobe_rate();
       "tbase_reset": run_reset();
       default: begin
         $error("unknown test %s", test_name);
