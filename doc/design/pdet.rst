@@ -290,7 +290,10 @@ the refinement stage alone with random and exactly tied operands. The tests are 
      - Silence, weak noise, and data without a preamble
    * - pdet_collision
      - Bursts 20 symbols and more than a preamble apart, 2 and 3 symbols apart in a 16-position
-       window, three overlapping preambles, a weak burst after a strong foreign transmission
+       window, three overlapping preambles, a weak burst after a strong foreign transmission. The
+       three overlapping preambles use a reference with an autocorrelation of at most 2 at their
+       spacing, and the foreign transmission ends before the weak burst, so the expected flags and
+       the peak hold for every seed (seeds 1 to 60 run)
    * - pdet_edge
      - Bursts just before and just after the window
    * - pdet_channels

@@ -156,6 +156,33 @@ module ftr_pdet_tb;
     return {$urandom, $urandom};
   endfunction
 
+  // Reference whose autocorrelation at the given symbol lag is at most 2 in magnitude (the peak
+  // is 64), so copies of it that far apart add as their amplitudes say. Scenarios that depend on
+  // such a sum would otherwise pass or fail with the draw.
+  function automatic logic [2*PDET_SYMS-1:0] quiet_reference(input int lag);
+    logic [2*PDET_SYMS-1:0] reference;
+    int sum_i;
+    int sum_q;
+    do begin
+      reference = random_reference();
+      sum_i = 0;
+      sum_q = 0;
+      for (int m = lag; m < PDET_SYMS; m++) begin
+        int a1;
+        int b1;
+        int a0;
+        int b0;
+        a1 = 1 - 2 * int'(reference[2*m]);
+        b1 = 1 - 2 * int'(reference[2*m+1]);
+        a0 = 1 - 2 * int'(reference[2*(m-lag)]);
+        b0 = 1 - 2 * int'(reference[2*(m-lag)+1]);
+        sum_i += a1 * a0 + b1 * b0;
+        sum_q += a1 * b0 - b1 * a0;
+      end
+    end while (sum_i * sum_i + sum_q * sum_q > 4);
+    return reference;
+  endfunction
+
   // Raised-cosine shaped QPSK burst with symbol 0 centred on offset tau (samples).
   function automatic void add_burst(input int channel, input real tau, input real amplitude,
                                     input real phase, input logic [2*PDET_SYMS-1:0] reference,
@@ -773,7 +800,7 @@ module ftr_pdet_tb;
 
     // three unshaped preambles 1.5 symbols apart, rising, so the main peak moves by three
     // positions twice and the collision is only seen six positions back
-    reference = random_reference();
+    reference = quiet_reference(3);
     add_points(10, 297, 0.6 * AMPLITUDE, reference);
     add_points(10, 300, 0.7 * AMPLITUDE, reference);
     add_points(10, 303, AMPLITUDE, reference);
@@ -782,11 +809,15 @@ module ftr_pdet_tb;
     window.want_collision = 1;
 
     // a weak matching burst after a strong transmission with another preamble: the stronger
-    // positions stay below the peak threshold, so the weak burst is the peak
+    // positions stay below the peak threshold, so the weak burst is the peak. The transmission
+    // ends, tail included, before the weak burst starts. At a peak threshold of 128 a random
+    // cross-correlation would need 16 times its mean power to pass, while at the default of 64
+    // one draw in about fifty passed it.
     reference = random_reference();
-    add_burst(11, 260.0, AMPLITUDE, 0.9, random_reference(), 40);
+    add_burst(11, 260.0, AMPLITUDE, 0.9, random_reference(), 24);
     add_burst(11, 400.5, 0.25 * AMPLITUDE, 2.0, reference, 40);
     window = add_window(11, 250, 450, reference);
+    window.peak_thr = 128;
     window.want_found = 1;
     window.want_collision = 1;
     window.true_pos = 400.5;
