@@ -77,9 +77,13 @@ Not built or not run
 
    * - Item
      - Reason
-   * - Ranging constants per profile
-     - The detector gain, the preamble's ranging slope and offset and the pulse droop are fixed for
-       roll-off 0.25 and S = L - 1, C = 0. Other roll-offs mis-scale the loop and the ranging load
+   * - Ranging constants in the cases
+     - The reference model and the hand-made cases do not yet compute and write PROF_GAINS and
+       PROF_RANGING, so a case whose profile has another detector, coefficient set or preamble runs
+       with the reset constants (ZCD at roll-off 0.25, reset preamble)
+   * - Pulse droop per profile
+     - The carrier start corrects the burst gain for the refinement offset with a table for roll-off
+       0.25 and the block's matched filter. Other roll-offs leave a gain error of the soft symbols
    * - Carrier
      - Decision-directed phase tracking runs on QPSK data only, and a burst without a detection gets no
        carrier estimate

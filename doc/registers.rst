@@ -520,6 +520,16 @@ it reaches the head of the window queue, so a write affects only grants that get
      - RW
      - 0x00000083
      - KC_PHASE in bits 3:0, KC_FREQ in 7:4
+   * - 0x18
+     - PROF_GAINS
+     - RW
+     - 0x551F4A5C
+     - DETECTOR_GAIN in bits 15:0, RANGE_GAIN in 31:16
+   * - 0x1C
+     - PROF_RANGING
+     - RW
+     - 0xFDDE067A
+     - RANGE_SLOPE in bits 15:0, RANGE_OFFSET in 31:16
 
 The fields take the following values.
 
@@ -549,6 +559,56 @@ The fields take the following values.
      - A second peak counts when its \|corr\|^2 x 256 exceeds COLLISION_THR x the main peak's \|corr\|^2
    * - Gains
      - Value n gives 2^-n, and 15 turns the term off (an integral gain of 15 gives a first-order loop)
+   * - DETECTOR_GAIN, RANGE_GAIN, RANGE_SLOPE, RANGE_OFFSET
+     - Constants of the pulse and the preamble, see the next section. The reset values hold for
+       roll-off 0.25 with coefficient set 0, the ZCD detector and the reset preamble store with
+       PRE_OFFSET 0 and PRE_LENGTH 32
+
+Ranging constants
+-----------------
+
+The timing loop divides each detector error by the slope of the detector's S-curve, and the
+ranging estimator scales the preamble's derivative errors by the curvature of the pulse and
+corrects them for the preamble's own intersymbol interference. These quantities depend on the
+transmit pulse, the coefficient set and the preamble, so software computes them and writes them
+with the profile. The block does not derive them.
+
+The formulas use the combined pulse p(t), which is the transmit root-raised-cosine pulse of the
+burst's roll-off followed by the 17-tap matched filter of the profile's coefficient set, with t in
+samples and the peak at t = 0. The preamble symbols are a_0 to a_(L-1) of unit magnitude, with
+L = PRE_LENGTH, taken from the store from PRE_OFFSET. The last preamble symbol is not used by the
+estimator, so the sums over n end at L - 2.
+
+.. list-table:: Ranging constant fields
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Field
+     - Format
+     - Value
+   * - DETECTOR_GAIN
+     - unsigned 16-bit
+     - round(2^15 x sqrt(2) / (-sigma)), where sigma is the slope at zero offset of the mean error of
+       the profile's detector against the timing offset in samples, for random QPSK symbols with
+       interpolants normalized to +-1 on each axis. sigma is negative for every detector
+   * - RANGE_GAIN
+     - unsigned 16-bit
+     - round(2^15 / (1.25 x sqrt(2) x (-kappa))), where kappa = p''(0) / p(0) in 1/sample^2
+   * - RANGE_SLOPE
+     - unsigned, 1/64
+     - round(64 x S), where S is the sum over n = 0 to L - 2 and m = 0 to L - 1 of
+       Re(conj(a_n) a_m) p''(2(n - m)) / p''(0)
+   * - RANGE_OFFSET
+     - signed, 1/1024 sample
+     - round(1024 x C), where C is the same sum with p'(2(n - m)) in place of p''(2(n - m))
+
+At reset S is 25.90 and C is -0.533 sample. The nominal values S = L - 1 and C = 0 would move the
+estimate of a burst with the reset preamble by up to 0.022 sample. With the loop held over the
+preamble (KP_PRE = 15) the estimate is the start position from the correlator plus (C - E) / S,
+where E is the preamble sum of the per-symbol derivative errors over kappa. At the reset values,
+rounding RANGE_OFFSET moves the estimate by less than 2 x 10^-5 sample, and rounding each of the
+other fields scales the correction (C - E) / S by less than 3 x 10^-4 of itself. A DETECTOR_GAIN
+of zero holds the timing loop.
 
 Coefficients
 ============

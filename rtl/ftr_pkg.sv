@@ -178,24 +178,42 @@ package ftr_pkg;
   localparam int GAIN_SHIFT_W = 4;
   localparam logic [GAIN_SHIFT_W-1:0] GAIN_OFF = 4'hF;
 
+  // Ranging constants of the pulse and preamble, in the units of the register map
+  localparam int DETECTOR_GAIN_W = 16;
+  localparam int RANGE_GAIN_W = 16;
+  localparam int RANGE_SLOPE_W = 16;
+  localparam int RANGE_SLOPE_FRAC_W = 6;
+  localparam int RANGE_OFFSET_W = 16;
+  localparam int RANGE_OFFSET_FRAC_W = 10;
+
+  // Reset values for roll-off 0.25 (coefficient set 0), ZCD and the reset preamble
+  localparam logic [DETECTOR_GAIN_W-1:0] DETECTOR_GAIN_RESET = 16'd19036;
+  localparam logic [RANGE_GAIN_W-1:0] RANGE_GAIN_RESET = 16'd21791;
+  localparam logic [RANGE_SLOPE_W-1:0] RANGE_SLOPE_RESET = 16'd1658;
+  localparam logic signed [RANGE_OFFSET_W-1:0] RANGE_OFFSET_RESET = -16'sd546;
+
   typedef struct packed {
-    logic [K_W-1:0]          k;
-    modulation_e             modulation;
-    ted_e                    detector;
-    logic [COEF_SET_W-1:0]   coef_set;
-    logic [WINDOW_SYM_W-1:0] window_pre;
-    logic [WINDOW_SYM_W-1:0] window_post;
-    logic [PRE_OFFSET_W-1:0] pre_offset;
-    logic [PRE_LEN_W-1:0]    pre_length;
-    logic [15:0]             energy_thr;
-    logic [7:0]              peak_thr;
-    logic [7:0]              collision_thr;
-    logic [GAIN_SHIFT_W-1:0] kp_pre;
-    logic [GAIN_SHIFT_W-1:0] ki_pre;
-    logic [GAIN_SHIFT_W-1:0] kp_data;
-    logic [GAIN_SHIFT_W-1:0] ki_data;
-    logic [GAIN_SHIFT_W-1:0] kc_phase;
-    logic [GAIN_SHIFT_W-1:0] kc_freq;
+    logic [K_W-1:0]                   k;
+    modulation_e                      modulation;
+    ted_e                             detector;
+    logic [COEF_SET_W-1:0]            coef_set;
+    logic [WINDOW_SYM_W-1:0]          window_pre;
+    logic [WINDOW_SYM_W-1:0]          window_post;
+    logic [PRE_OFFSET_W-1:0]          pre_offset;
+    logic [PRE_LEN_W-1:0]             pre_length;
+    logic [15:0]                      energy_thr;
+    logic [7:0]                       peak_thr;
+    logic [7:0]                       collision_thr;
+    logic [GAIN_SHIFT_W-1:0]          kp_pre;
+    logic [GAIN_SHIFT_W-1:0]          ki_pre;
+    logic [GAIN_SHIFT_W-1:0]          kp_data;
+    logic [GAIN_SHIFT_W-1:0]          ki_data;
+    logic [GAIN_SHIFT_W-1:0]          kc_phase;
+    logic [GAIN_SHIFT_W-1:0]          kc_freq;
+    logic [DETECTOR_GAIN_W-1:0]       detector_gain;
+    logic [RANGE_GAIN_W-1:0]          range_gain;
+    logic [RANGE_SLOPE_W-1:0]         range_slope;
+    logic signed [RANGE_OFFSET_W-1:0] range_offset;
   } profile_t;
 
   // ===========================================================================

@@ -55,7 +55,7 @@ module ftr_rpt_cfg
   localparam logic [7:0] OFS_BURST = 8'h40;
   localparam int LINK_WORDS = 2;
   localparam int CHAN_WORDS = 3;
-  localparam int PROF_WORDS = 6;
+  localparam int PROF_WORDS = 8;
 
   // masks and reset values
   localparam logic [WORD_W-1:0] CTRL_MASK = 32'h0000_0011;
@@ -90,10 +90,24 @@ module ftr_rpt_cfg
   };
 
   localparam logic [PROF_WORDS-1:0][WORD_W-1:0] PROF_MASK = {
-    32'h0000_00FF, 32'h0000_FFFF, 32'hFFFF_FFFF, 32'h0000_FFFF, 32'h01FF_03FF, 32'h0000_3737
+    32'hFFFF_FFFF,
+    32'hFFFF_FFFF,
+    32'h0000_00FF,
+    32'h0000_FFFF,
+    32'hFFFF_FFFF,
+    32'h0000_FFFF,
+    32'h01FF_03FF,
+    32'h0000_3737
   };
   localparam logic [PROF_WORDS-1:0][WORD_W-1:0] PROF_RESET_COMMON = {
-    32'h0000_0083, 32'h0000_9573, 32'h8080_0100, 32'h0000_0404, 32'h0020_0000, 32'h0000_0010
+    {RANGE_OFFSET_RESET, RANGE_SLOPE_RESET},
+    {RANGE_GAIN_RESET, DETECTOR_GAIN_RESET},
+    32'h0000_0083,
+    32'h0000_9573,
+    32'h8080_0100,
+    32'h0000_0404,
+    32'h0020_0000,
+    32'h0000_0010
   };
 
   // Root-raised-cosine sets of unit energy, centre tap first.
@@ -196,7 +210,7 @@ module ftr_rpt_cfg
       && (link_sel < 3'(LINK_WORDS));
   assign in_chan = (addr[15:9] == AREA_CHAN) && ({1'b0, chan_index} < 6'(CHANNELS))
       && (chan_sel < 2'(CHAN_WORDS));
-  assign in_prof = (addr[15:9] == AREA_PROF) && (prof_sel < 3'(PROF_WORDS));
+  assign in_prof = (addr[15:9] == AREA_PROF) && ({1'b0, prof_sel} < 4'(PROF_WORDS));
   assign in_coef = (page == PAGE_COEF) && (coef_index < 4'(MF_UNIQUE));
   assign in_pre = (page == PAGE_PRE);
 
@@ -361,13 +375,11 @@ module ftr_rpt_cfg
   localparam int SERVO_SLOTS = 8;
   localparam int BURST_SLOTS = 4;
   localparam int CHAN_SLOTS = 4;
-  localparam int PROF_SLOTS = 8;
   localparam int COEF_SLOTS = 16;
 
   logic [SERVO_SLOTS-1:0][    WORD_W-1:0]             servo_view;
   logic [BURST_SLOTS-1:0][    WORD_W-1:0]             burst_view;
   logic [   CHANNELS-1:0][CHAN_SLOTS-1:0][WORD_W-1:0] chan_view;
-  logic [   PROFILES-1:0][PROF_SLOTS-1:0][WORD_W-1:0] prof_view;
   logic [  COEF_SETS-1:0][COEF_SLOTS-1:0][COEF_W-1:0] coef_view;
   logic [ LINK_WORDS-1:0][    WORD_W-1:0]             link_view;
 
@@ -382,10 +394,6 @@ module ftr_rpt_cfg
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_chan_view
     assign chan_view[c] = {{(CHAN_SLOTS - CHAN_WORDS) {WORD_W'(0)}}, chan_word[c]};
-  end
-
-  for (genvar p = 0; p < PROFILES; p++) begin : g_prof_view
-    assign prof_view[p] = {{(PROF_SLOTS - PROF_WORDS) {WORD_W'(0)}}, prof_word[p]};
   end
 
   for (genvar s = 0; s < COEF_SETS; s++) begin : g_coef_view
@@ -410,7 +418,7 @@ module ftr_rpt_cfg
     end else if (in_chan) begin
       rdata = chan_view[chan_index[CH_W-1:0]][chan_sel];
     end else if (in_prof) begin
-      rdata = prof_view[prof_index][prof_sel];
+      rdata = prof_word[prof_index][prof_sel];
     end else if (in_coef) begin
       rdata = WORD_W'(coef_view[coef_set][coef_index]);
     end else if (in_pre) begin
@@ -473,6 +481,10 @@ module ftr_rpt_cfg
     assign cfg.profile[p].ki_data       = prof_word[p][4][15:12];
     assign cfg.profile[p].kc_phase      = prof_word[p][5][3:0];
     assign cfg.profile[p].kc_freq       = prof_word[p][5][7:4];
+    assign cfg.profile[p].detector_gain = prof_word[p][6][15:0];
+    assign cfg.profile[p].range_gain    = prof_word[p][6][31:16];
+    assign cfg.profile[p].range_slope   = prof_word[p][7][15:0];
+    assign cfg.profile[p].range_offset  = prof_word[p][7][31:16];
   end
 
   assign cfg.coef     = coef_word;

@@ -7,18 +7,7 @@ module ftr_ted
   import ftr_pkg::*;
 #(
     parameter int LANE = 0,
-    parameter int CHANNELS = 32,
-    // Inverse detector slopes (ZCD, MZCD, ELD, MELD, MMD) and the ranging
-    // scale, for roll-off 0.25, in 2^-4 of a 2^-24 sample per error unit.
-    // The ranging scale takes the derivative at 1.25 times the unit scale.
-    parameter logic [15:0] DETECTOR_GAIN[5] = '{
-        16'd19036,
-        16'd38072,
-        16'd19034,
-        16'd39361,
-        16'd24742
-    },
-    parameter logic [15:0] RANGE_GAIN = 16'd21791
+    parameter int CHANNELS = 32
 ) (
     input logic            clk,
     input logic            rst_n,
@@ -48,8 +37,9 @@ module ftr_ted
   localparam int SAMPLE_MAX = 2 ** (SAMPLE_W - 1) - 1;
   localparam int INVERSE_W = 17;
   localparam int INVERSE_FRAC_W = 16;
-  localparam int GAP_W = 18;
-  localparam int GAP_DROP = 16;
+  localparam int INVERSE_NUM_W = INVERSE_W + RANGE_SLOPE_FRAC_W + 1;
+  localparam int GAP_W = 20;
+  localparam int GAP_DROP = LOOP_FRAC_W - RANGE_OFFSET_FRAC_W;
 
   // Correction per symbol is kept inside (-1, 1) sample, so the base index
   // moves by at most one sample from the nominal two.
@@ -63,18 +53,6 @@ module ftr_ted
   function automatic logic signed [SAMPLE_W:0] by_sign(input logic negative,
                                                        input logic signed [SAMPLE_W-1:0] value);
     return negative ? -(SAMPLE_W + 1)'(value) : (SAMPLE_W + 1)'(value);
-  endfunction
-
-  // Codes past MMD have no gain, which holds the loop.
-  function automatic logic [GAIN_W-1:0] detector_gain(input ted_e detector);
-    case (detector)
-      TED_ZCD:  return DETECTOR_GAIN[0];
-      TED_MZCD: return DETECTOR_GAIN[1];
-      TED_ELD:  return DETECTOR_GAIN[2];
-      TED_MELD: return DETECTOR_GAIN[3];
-      TED_MMD:  return DETECTOR_GAIN[4];
-      default:  return '0;
-    endcase
   endfunction
 
   // Written out because a bare '0 in a conditional would make the shift logical.
@@ -101,20 +79,23 @@ module ftr_ted
   // ===========================================================================
 
   typedef struct packed {
-    logic [TAG_W-1:0]           tag;
-    logic [K_W-1:0]             k;
-    logic [FLAGS_W-1:0]         flags;
-    idx_fix_t                   expected;
-    logic [IDX_W-1:0]           peak_index;
-    logic signed [REFINE_W-1:0] refine;
-    logic                       found;
-    logic                       hold;
-    ted_e                       detector;
-    modulation_e                modulation;
-    logic [GAIN_SHIFT_W-1:0]    kp_pre;
-    logic [GAIN_SHIFT_W-1:0]    ki_pre;
-    logic [GAIN_SHIFT_W-1:0]    kp_data;
-    logic [GAIN_SHIFT_W-1:0]    ki_data;
+    logic [TAG_W-1:0]                 tag;
+    logic [K_W-1:0]                   k;
+    logic [FLAGS_W-1:0]               flags;
+    idx_fix_t                         expected;
+    logic [IDX_W-1:0]                 peak_index;
+    logic signed [REFINE_W-1:0]       refine;
+    logic                             found;
+    logic                             hold;
+    ted_e                             detector;
+    modulation_e                      modulation;
+    logic [GAIN_SHIFT_W-1:0]          kp_pre;
+    logic [GAIN_SHIFT_W-1:0]          ki_pre;
+    logic [GAIN_SHIFT_W-1:0]          kp_data;
+    logic [GAIN_SHIFT_W-1:0]          ki_data;
+    logic [DETECTOR_GAIN_W-1:0]       detector_gain;
+    logic [RANGE_GAIN_W-1:0]          range_gain;
+    logic signed [RANGE_OFFSET_W-1:0] range_offset;
   } burst_t;
 
   burst_t [LANE_CHANNELS-1:0]                burst;
@@ -177,6 +158,9 @@ module ftr_ted
     start_burst.ki_pre = start_job.profile.ki_pre;
     start_burst.kp_data = start_job.profile.kp_data;
     start_burst.ki_data = start_job.profile.ki_data;
+    start_burst.detector_gain = start_job.profile.detector_gain;
+    start_burst.range_gain = start_job.profile.range_gain;
+    start_burst.range_offset = start_job.profile.range_offset;
 
     // Without a peak the burst runs at the expected index plus the MF delay,
     // given here as a peak index and refine like a detection.
@@ -191,7 +175,7 @@ module ftr_ted
   end
 
   // ===========================================================================
-  // 1 / S for the load, with S = pre_length - 1 until the profile carries it
+  // 1 / S for the load
   // ===========================================================================
 
   logic                 inverse_valid;
@@ -200,16 +184,16 @@ module ftr_ted
 
   // verilator lint_off PINCONNECTEMPTY
   ftr_div #(
-      .NUM_W (INVERSE_W + 1),
-      .DEN_W (PRE_LEN_W),
+      .NUM_W (INVERSE_NUM_W),
+      .DEN_W (RANGE_SLOPE_W),
       .QUO_W (INVERSE_W),
       .USER_W(LC_W)
   ) u_inverse (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (derot.start_valid && !start_job.skip),
-      .numerator  ((INVERSE_W + 1)'(1) << INVERSE_FRAC_W),
-      .denominator(start_job.profile.pre_length - PRE_LEN_W'(1)),
+      .numerator  (INVERSE_NUM_W'(1) << (INVERSE_FRAC_W + RANGE_SLOPE_FRAC_W)),
+      .denominator(start_job.profile.range_slope),
       .in_user    (start_lc),
       .out_valid  (inverse_valid),
       .quotient   (inverse_value),
@@ -276,7 +260,7 @@ module ftr_ted
     logic [CFO_W-1:0]        cfo;
     logic [GAIN_SHIFT_W-1:0] kp;
     logic [GAIN_SHIFT_W-1:0] ki;
-    ted_e                    detector;
+    logic [GAIN_W-1:0]       detector_gain;
   } token_t;
 
   logic   [5:1] stage_valid;
@@ -291,17 +275,17 @@ module ftr_ted
   end
 
   always_ff @(posedge clk) begin
-    stage_token[1].lc       <= derot_lc;
-    stage_token[1].last     <= derot.last;
-    stage_token[1].preamble <= derot.preamble;
-    stage_token[1].pre_last <= derot.pre_last;
-    stage_token[1].hold     <= derot_burst.hold && derot.preamble;
-    stage_token[1].zero     <= derot.zero;
-    stage_token[1].flags    <= derot.flags;
-    stage_token[1].cfo      <= derot.cfo;
-    stage_token[1].kp       <= derot.preamble ? derot_burst.kp_pre : derot_burst.kp_data;
-    stage_token[1].ki       <= derot.preamble ? derot_burst.ki_pre : derot_burst.ki_data;
-    stage_token[1].detector <= derot_burst.detector;
+    stage_token[1].lc            <= derot_lc;
+    stage_token[1].last          <= derot.last;
+    stage_token[1].preamble      <= derot.preamble;
+    stage_token[1].pre_last      <= derot.pre_last;
+    stage_token[1].hold          <= derot_burst.hold && derot.preamble;
+    stage_token[1].zero          <= derot.zero;
+    stage_token[1].flags         <= derot.flags;
+    stage_token[1].cfo           <= derot.cfo;
+    stage_token[1].kp            <= derot.preamble ? derot_burst.kp_pre : derot_burst.kp_data;
+    stage_token[1].ki            <= derot.preamble ? derot_burst.ki_pre : derot_burst.ki_data;
+    stage_token[1].detector_gain <= derot_burst.detector_gain;
     for (int stage = 2; stage <= 6; stage++) begin
       stage_token[stage] <= stage_token[stage-1];
     end
@@ -323,7 +307,7 @@ module ftr_ted
 
   // T2: gain of the detector
   always_ff @(posedge clk) begin
-    gain_q <= detector_gain(stage_token[1].detector);
+    gain_q <= stage_token[1].detector_gain;
   end
 
   // T3: error (halved) over the detector slope
@@ -377,6 +361,8 @@ module ftr_ted
   // ===========================================================================
 
   logic signed [       SAMPLE_W+1:0] late_sum_q;
+  logic        [   RANGE_GAIN_W-1:0] range_gain_q;
+  logic signed [ RANGE_OFFSET_W-1:0] range_offset_q;
   iq_t                               raw_q;
   logic signed [       SAMPLE_W-1:0] miss_i_q;
   logic signed [       SAMPLE_W-1:0] miss_q_q;
@@ -421,15 +407,17 @@ module ftr_ted
     )) + (SAMPLE_W + 2)'(by_sign(
         known[1], derot.derivative.q
     ));
+    range_gain_q <= derot_burst.range_gain;
+    range_offset_q <= derot_burst.range_offset;
     raw_q <= derot.raw;
     miss_i_q <= narrow(miss_i_wide);
     miss_q_q <= narrow(miss_q_wide);
   end
 
-  // T2: products; C - E for the load, with C = 0 until the profile carries it
+  // T2: products, C - E for the load
   always_ff @(posedge clk) begin
-    late_q    <= late_sum_q * $signed({1'b0, RANGE_GAIN});
-    gap_q     <= GAP_W'(-($signed(late_sum[stage_token[1].lc]) >>> GAP_DROP));
+    late_q    <= late_sum_q * $signed({1'b0, range_gain_q});
+    gap_q     <= GAP_W'(range_offset_q) - GAP_W'(late_sum[stage_token[1].lc] >> GAP_DROP);
     inverse_q <= inverse[stage_token[1].lc];
     drift_q   <= drift[stage_token[1].lc];
     raw_ii_q  <= SQUARE_W'(raw_q.i * raw_q.i);

@@ -167,6 +167,8 @@
 #define FTR_PROF_DETECT(p)            (FTR_PROF_BASE(p) + 0x0Cu)
 #define FTR_PROF_LOOP(p)              (FTR_PROF_BASE(p) + 0x10u)
 #define FTR_PROF_CARRIER(p)           (FTR_PROF_BASE(p) + 0x14u)
+#define FTR_PROF_GAINS(p)             (FTR_PROF_BASE(p) + 0x18u)
+#define FTR_PROF_RANGING(p)           (FTR_PROF_BASE(p) + 0x1Cu)
 
 #define FTR_PROF_MODE_K_SHIFT              0
 #define FTR_PROF_MODE_K_MASK               0x00000007u
@@ -206,6 +208,21 @@
 #define FTR_PROF_CARRIER_KC_PHASE_SHIFT    0
 #define FTR_PROF_CARRIER_KC_FREQ_SHIFT     4
 #define FTR_PROF_CARRIER_RESET             0x00000083u
+
+#define FTR_PROF_GAINS_DETECTOR_SHIFT      0
+#define FTR_PROF_GAINS_DETECTOR_MASK       0x0000FFFFu
+#define FTR_PROF_GAINS_RANGE_SHIFT         16
+#define FTR_PROF_GAINS_RANGE_MASK          0xFFFF0000u
+#define FTR_PROF_GAINS_RESET               0x551F4A5Cu
+
+#define FTR_PROF_RANGING_SLOPE_SHIFT       0
+#define FTR_PROF_RANGING_SLOPE_MASK        0x0000FFFFu
+#define FTR_PROF_RANGING_SLOPE_FRAC_BITS   6
+#define FTR_PROF_RANGING_OFFSET_SHIFT      16
+#define FTR_PROF_RANGING_OFFSET_MASK       0xFFFF0000u
+#define FTR_PROF_RANGING_OFFSET_FRAC_BITS  10
+#define FTR_PROF_RANGING_RESET             0xFDDE067Au
+
 #define FTR_GAIN_FIELD_MASK                0xFu
 #define FTR_GAIN_OFF                       0xFu
 

@@ -108,6 +108,12 @@ statistics counter goes to ftr_rpt_stats and completes when the bank answers. Co
 words. The coefficient sets and the preamble store reset to the values given in the register map, so a
 test needs few writes before it starts.
 
+Each profile has eight words. The ranging constants of PROF_GAINS and PROF_RANGING travel with the
+rest of the profile in the snapshot that the grant unit takes, and ftr_ted uses them to scale the
+detector error and the preamble's derivative errors and to form the load (C - E) / S. The division by
+S is made once per burst by the lane's pipelined divider. ftr_ted_summary receives the load already
+scaled, so it needs none of the four fields.
+
 Reads of TS_LO, TOD_LO, OFFSET_LO and DELAY_LO load the high half into the shared snapshot in the same
 cycle as the low half is taken, and a statistics low-word read loads it from the bank's answer.
 

@@ -367,6 +367,8 @@ module ftr_rpt_tb #(
         'h0C: r = '{KIND_RW, 32'h8080_0100, 32'hFFFF_FFFF};
         'h10: r = '{KIND_RW, 32'h0000_9573, 32'hFFFF};
         'h14: r = '{KIND_RW, 32'h0000_0083, 32'hFF};
+        'h18: r = '{KIND_RW, 32'h551F_4A5C, 32'hFFFF_FFFF};
+        'h1C: r = '{KIND_RW, 32'hFDDE_067A, 32'hFFFF_FFFF};
         default: ;
       endcase
     end else if (addr >= 'hC00 && addr < 'hD00) begin
@@ -471,6 +473,10 @@ module ftr_rpt_tb #(
       e.ki_data = shadow[b+16][15:12];
       e.kc_phase = shadow[b+20][3:0];
       e.kc_freq = shadow[b+20][7:4];
+      e.detector_gain = shadow[b+24][15:0];
+      e.range_gain = shadow[b+24][31:16];
+      e.range_slope = shadow[b+28][15:0];
+      e.range_offset = shadow[b+28][31:16];
       check(cfg.profile[p] == e, $sformatf("cfg.profile[%0d]", p));
     end
     for (int s = 0; s < 4; s++) begin
@@ -570,6 +576,21 @@ module ftr_rpt_tb #(
         apb_write(16'(addr), value, strb, error);
         check(!error, "strobed write");
         shadow[addr] = (shadow[addr] & ~strobe_mask(strb)) | (value & strobe_mask(strb) & r.mask);
+        read_ok(16'(addr), data);
+        check(data == shadow[addr], $sformatf(
+              "0x%04h strobe %04b read 0x%08h, expected 0x%08h", addr, strb, data, shadow[addr]));
+      end
+    end
+
+    // ranging constants of every profile under byte strobes
+    for (int p = 0; p < PROFILES; p++) begin
+      for (int word = 'h18; word <= 'h1C; word += 4) begin
+        int addr = 'h800 + 'h20 * p + word;
+        logic [3:0] strb = 4'($urandom);
+        value = $urandom;
+        apb_write(16'(addr), value, strb, error);
+        check(!error, "strobed profile write");
+        shadow[addr] = (shadow[addr] & ~strobe_mask(strb)) | (value & strobe_mask(strb));
         read_ok(16'(addr), data);
         check(data == shadow[addr], $sformatf(
               "0x%04h strobe %04b read 0x%08h, expected 0x%08h", addr, strb, data, shadow[addr]));
