@@ -26,10 +26,8 @@ module ftr_rpt_range
     output logic [  FLAGS_W-1:0] sent_flags
 );
 
-  // Delay from the filtered stream's sample index to the arrival instant, in 1/8192 sample. The
-  // matched filter keeps the raw index, so its 8-sample group delay is removed here and only here.
-  localparam int PIPE_DELAY = MF_DELAY << IDX_FRAC_W;
-
+  // The matched filter keeps the raw sample index, so its 8-sample group delay (MF_DELAY) is removed
+  // from the peak index here and only here.
   localparam int FIX_W = IDX_FIX_W;
   localparam int SHIFT_MAX = K_MAX - K_MIN;
   localparam int OFFSET_FRAC_DROP = 5;
@@ -72,8 +70,12 @@ module ftr_rpt_range
   end
 
   // ===========================================================================
-  // Stage 1: peak plus refinement
+  // Stage 1: integer and fraction parts apart
   // ===========================================================================
+
+  // The difference is formed as whole samples and a small signed fraction, so no stage carries an
+  // add over more than 32 bits. The fraction's carry joins the whole samples in stage 3.
+  localparam int FRAC_SUM_W = 18;
 
   typedef struct packed {
     logic [CHANNEL_W-1:0]    channel;
@@ -84,18 +86,19 @@ module ftr_rpt_range
     logic [MER_W-1:0]        mer;
   } carry_t;
 
-  logic [4:0] stage_valid;
-  carry_t s1_carry;
-  carry_t s2_carry;
-  carry_t s3_carry;
-  carry_t s4_carry;
+  logic        [           4:0] stage_valid;
+  carry_t                       s1_carry;
+  carry_t                       s2_carry;
+  carry_t                       s3_carry;
+  carry_t                       s4_carry;
+  logic        [       K_W-1:0] s1_k;
+  logic        [       K_W-1:0] s2_k;
+  logic        [       K_W-1:0] s3_k;
 
-  logic [FIX_W-1:0] s1_arrival;
-  logic [FIX_W-1:0] s1_expected;
-  logic signed [15:0] s1_correction;
-  logic [K_W-1:0] s1_k;
-  logic [K_W-1:0] s2_k;
-  logic [K_W-1:0] s3_k;
+  logic        [     IDX_W-1:0] s1_peak;
+  logic        [     IDX_W-1:0] s1_expected_whole;
+  logic signed [FRAC_SUM_W-1:0] s1_fraction;
+  logic        [IDX_FRAC_W-1:0] s1_expected_fraction;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -114,28 +117,29 @@ module ftr_rpt_range
         power: summary.power,
         mer: summary.mer
     };
-    s1_arrival <= {summary.peak_index, {IDX_FRAC_W{1'b0}}} + FIX_W'(signed'(summary.refine));
-    s1_expected <= summary.expected + FIX_W'(PIPE_DELAY);
-    s1_correction <= summary.correction;
     s1_k <= summary.k;
+    s1_peak <= summary.peak_index - IDX_W'(MF_DELAY);
+    s1_expected_whole <= summary.expected[FIX_W-1:IDX_FRAC_W];
+    s1_fraction <= FRAC_SUM_W'(summary.refine) + FRAC_SUM_W'(summary.correction);
+    s1_expected_fraction <= summary.expected[IDX_FRAC_W-1:0];
   end
 
   // ===========================================================================
-  // Stage 2: ranging correction
+  // Stage 2: arrival minus expected, per part
   // ===========================================================================
 
-  logic [FIX_W-1:0] s2_arrival;
-  logic [FIX_W-1:0] s2_expected;
+  logic        [     IDX_W-1:0] s2_whole;
+  logic signed [FRAC_SUM_W-1:0] s2_fraction;
 
   always_ff @(posedge clk) begin
     s2_carry    <= s1_carry;
     s2_k        <= s1_k;
-    s2_arrival  <= s1_arrival + FIX_W'(s1_correction);
-    s2_expected <= s1_expected;
+    s2_whole    <= s1_peak - s1_expected_whole;
+    s2_fraction <= s1_fraction - FRAC_SUM_W'({1'b0, s1_expected_fraction});
   end
 
   // ===========================================================================
-  // Stage 3: arrival minus expected
+  // Stage 3: fraction carry into the whole samples
   // ===========================================================================
 
   logic signed [FIX_W-1:0] s3_difference;
@@ -143,14 +147,14 @@ module ftr_rpt_range
   always_ff @(posedge clk) begin
     s3_carry      <= s2_carry;
     s3_k          <= s2_k;
-    s3_difference <= signed'(s2_arrival - s2_expected);
+    s3_difference <= {s2_whole + IDX_W'(s2_fraction >>> IDX_FRAC_W), s2_fraction[IDX_FRAC_W-1:0]};
   end
 
   // ===========================================================================
   // Stage 4: scale to 1/256 tick
   // ===========================================================================
 
-  logic [2:0] s3_shift;
+  logic        [       2:0] s3_shift;
   logic signed [WIDE_W-1:0] s4_scaled;
 
   always_comb begin
@@ -172,17 +176,24 @@ module ftr_rpt_range
   // Stage 5: saturation and record
   // ===========================================================================
 
-  localparam logic signed [WIDE_W-1:0] OFFSET_MAX = WIDE_W'((1 << (OFFSET_W - 1)) - 1);
-  localparam logic signed [WIDE_W-1:0] OFFSET_MIN = -WIDE_W'(1 << (OFFSET_W - 1));
+  localparam logic [OFFSET_W-1:0] OFFSET_MAX = {1'b0, {(OFFSET_W - 1) {1'b1}}};
+  localparam logic [OFFSET_W-1:0] OFFSET_MIN = {1'b1, {(OFFSET_W - 1) {1'b0}}};
 
-  logic found;
-  logic too_high;
-  logic too_low;
-  report_t s5_report;
+  // The offset fits when every bit above it repeats its sign, which needs no comparator.
+  logic                          found;
+  logic                          negative;
+  logic    [WIDE_W-OFFSET_W-1:0] upper;
+  logic                          fits;
+  logic                          too_high;
+  logic                          too_low;
+  report_t                       s5_report;
 
   assign found    = s4_carry.flags[FLAG_FOUND];
-  assign too_high = s4_scaled > OFFSET_MAX;
-  assign too_low  = s4_scaled < OFFSET_MIN;
+  assign negative = s4_scaled[WIDE_W-1];
+  assign upper    = s4_scaled[WIDE_W-2:OFFSET_W-1];
+  assign fits     = negative ? (&upper) : !(|upper);
+  assign too_high = !fits && !negative;
+  assign too_low  = !fits && negative;
 
   always_ff @(posedge clk) begin
     s5_report.reserved <= '0;
@@ -195,9 +206,9 @@ module ftr_rpt_range
       s5_report.power <= s4_carry.power;
       s5_report.mer <= s4_carry.mer;
       if (too_high) begin
-        s5_report.offset <= OFFSET_MAX[OFFSET_W-1:0];
+        s5_report.offset <= OFFSET_MAX;
       end else if (too_low) begin
-        s5_report.offset <= OFFSET_MIN[OFFSET_W-1:0];
+        s5_report.offset <= OFFSET_MIN;
       end else begin
         s5_report.offset <= s4_scaled[OFFSET_W-1:0];
       end

@@ -165,23 +165,27 @@ listed below.
    :widths: 14 86
 
    * - Stage
-     - Work, in 1/8192 sample modulo 2^45 unless stated
+     - Work
    * - 1
-     - Arrival = peak_index x 8192 + refine, and x + PIPE_DELAY
+     - Peak index less MF_DELAY in whole samples, refine plus correction in 1/8192 sample (18 bits)
    * - 2
-     - Arrival plus the ranging correction
+     - Whole samples less the expected index's whole part, fraction less its fraction part
    * - 3
-     - Difference, arrival minus (x + PIPE_DELAY), read as signed
+     - Whole difference plus the fraction's carry, giving the difference modulo 2^32 samples in
+       1/8192 sample, read as signed
    * - 4
      - Difference << (k - 1), then >>> 5, giving 1/256 tick
    * - 5
      - Saturation to 24 bits with out of window, report record
 
-PIPE_DELAY is 8 samples (65,536 in 1/8192 sample), the matched filter's group delay, because the
-filtered stream keeps the raw sample index. It is the pipeline constant of the demodulator's summary and
-is subtracted here and nowhere else. The calibration is already in x, so
-an on-time burst reads zero for any latency and calibration. When found is clear the offset, cfo, power
-and mer fields are zero.
+Every stage holds at most one add of 32 bits. The fraction adds of stages 1 and 2 are 18 bits wide
+and run beside the whole-sample adds, and saturation checks that the bits above the offset repeat its
+sign instead of comparing. The pipeline keeps five stages, so the report latency is unchanged.
+
+MF_DELAY is 8 samples, the matched filter's group delay, because the filtered stream keeps the raw
+sample index. It is the pipeline constant of the demodulator's summary and is subtracted here and
+nowhere else. The calibration is already in x, so an on-time burst reads zero for any latency and
+calibration. When found is clear the offset, cfo, power and mer fields are zero.
 
 The report FIFO holds 8 beats in flops. done.valid pulses with the channel one cycle after each beat is
 taken at the port, and the same event feeds the statistics.
