@@ -77,9 +77,11 @@ def split(t):
     return base, t - base
 
 
-def interpolate(x, t):
-    """Cubic Farrow value at fractional sample position t, one per burst."""
+def interpolate(x, t, points=4):
+    """Farrow value at fractional sample position t, one per burst, cubic by default."""
     base, mu = split(t)
+    if points != 4:
+        return np.sum(gather(x, base, lagrange_nodes(points)) * general_weights(mu, points), axis=-1)
     return np.sum(gather(x, base) * lagrange_weights(mu), axis=-1)
 
 

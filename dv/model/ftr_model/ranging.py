@@ -62,15 +62,48 @@ def detect(y, reference, first, count):
 # ----------------------------------------------------------------------------
 
 
-def carrier(det, length, rolloff=None):
-    """Phase at the preamble centre, frequency in rad per symbol, and amplitude.
+@dataclass
+class CarrierStart:
+    phase: np.ndarray  # phase of symbol 0, rad
+    freq: np.ndarray  # rad per symbol
+    gain: np.ndarray  # amplitude of a unit symbol
+    first: np.ndarray
+    second: np.ndarray
 
-    With a roll-off the amplitude is corrected for the refinement fraction,
-    because the integer peak can sit half a sample off the pulse centre.
+
+def carrier_start(y, start, reference):
+    """Phase, frequency and gain from the preamble interpolated at the refined start.
+
+    conj(c[n]) y(start + 2n) is summed over the two halves of the preamble.
+    An odd last symbol is left out so that both halves have the same length.
+    """
+    y = np.atleast_2d(y)
+    half = len(reference) // 2
+    start = np.broadcast_to(np.asarray(start, dtype=float), (y.shape[0],))
+    terms = np.zeros((y.shape[0], 2 * half), dtype=complex)
+    for n in range(2 * half):
+        terms[:, n] = np.conj(reference[n]) * farrow.interpolate(y, start + SAMPLES_PER_SYMBOL * n)
+    first = terms[:, :half].sum(axis=1)
+    second = terms[:, half:].sum(axis=1)
+    freq = np.angle(second * np.conj(first)) / half
+
+    # Both halves turned back to the first one's centre, then to symbol 0
+    centred = first + second * np.exp(-1j * freq * half)
+    phase = np.angle(centred) - freq * (half - 1) / 2
+    gain = (np.abs(first) + np.abs(second)) / (2 * half)
+    return CarrierStart(phase, freq, gain, first, second)
+
+
+def carrier(det, length, rolloff=None):
+    """Phase of symbol 0, frequency and amplitude from the correlator record alone.
+
+    This is the estimate at the integer peak, off the sample grid by the
+    refinement, which the carrier start pass replaced.  With a roll-off the
+    amplitude is corrected for the refinement fraction.
     """
     half = length // 2
-    phase = np.angle(det.corr)
     freq = np.angle(det.second * np.conj(det.first)) / half
+    phase = np.angle(det.corr) - freq * (length - 1) / 2
     gain = np.abs(det.corr) / length
     if rolloff is not None:
         gain = gain / (combined_pulse(det.refine, rolloff) / combined_pulse(np.zeros(1), rolloff))
@@ -213,6 +246,9 @@ def _preamble_constants(reference, rolloff, skip, step):
 
 INTEGRAL_LIMIT = 0.5
 
+# Lagrange points of the soft value sent to the symbol port
+SOFT_POINTS = 6
+
 # Phase loop step per unit error before the gain shift, 2^15 x 2^-32 turn per 2^-13
 PHASE_STEP = 2 * np.pi / 16
 STEP_LIMIT = 1 - 2.0**-24
@@ -222,7 +258,8 @@ STEP_LIMIT = 1 - 2.0**-24
 class DemodResult:
     estimate: np.ndarray  # ranging estimate of symbol 0 position (samples)
     timing: np.ndarray  # loop position per symbol, bursts x symbols
-    symbols: np.ndarray  # derotated on-time soft symbols (unit constellation)
+    symbols: np.ndarray  # derotated cubic on-time points (unit constellation)
+    soft: np.ndarray  # derotated six-point soft values, the symbol output
 
 
 def demodulate(
@@ -266,18 +303,19 @@ def demodulate(
     out = np.zeros((bursts, n_symbols), dtype=complex)
     position = np.zeros((bursts, length))
     late = np.zeros((bursts, length))
+    soft = np.zeros_like(out)
     estimate = None
-    centre = (length - 1) / 2
 
     theta = np.zeros(bursts)
     drift = np.zeros(bursts)
     for n in range(n_symbols):
-        rotation = np.exp(-1j * (phase + freq * (n - centre) + theta)) / gain
+        rotation = np.exp(-1j * (phase + freq * n + theta)) / gain
         on = farrow.interpolate(y, t) * rotation
         mid = farrow.interpolate(y, t - 1) * rotation
         der = derivative.at(prepared, t) * rotation
         timing[:, n] = t
         out[:, n] = on
+        soft[:, n] = farrow.interpolate(y, t, SOFT_POINTS) * rotation
 
         # DA ML error on the preamble
         if n < length:
@@ -309,7 +347,7 @@ def demodulate(
             if ranging.hold:
                 t = estimate + SAMPLES_PER_SYMBOL * length
 
-    return DemodResult(estimate, timing, out)
+    return DemodResult(estimate, timing, out, soft)
 
 
 # ----------------------------------------------------------------------------
@@ -353,16 +391,17 @@ def ranging_errors(
         x = burst_waveform(symbols, tau, n_samples, rolloff, esn0_db, phase=phase, rng=rng)
         y = mf_apply_float(x, coefficients)
         det = detect(y, reference, GUARD_SAMPLES + MF_HALF - 4, WINDOW_SAMPLES + 8)
-        car_phase, car_freq, gain = carrier(det, length)
+        start = det.peak + det.refine
+        car = carrier_start(y, start, reference)
         result = demodulate(
             y,
-            det.peak + det.refine,
+            start,
             reference,
             n_symbols,
             rolloff,
-            car_phase,
-            car_freq,
-            gain,
+            car.phase,
+            car.freq,
+            car.gain,
             detector=detector,
             ranging=ranging,
             gains=gains,

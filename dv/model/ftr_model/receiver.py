@@ -61,17 +61,18 @@ def receive(case, config=None, fields=False):
         energy = np.sum(np.abs(segments[rows[:, None], taps]) ** 2, axis=1)
         found = det.magnitude[rows, best] * 256 > profile.peak_thr * 32 * energy
 
-        phase, freq, gain = ranging.carrier(det, len(reference), rolloff)
-        gain = np.where(gain > 0, gain, 1.0)
+        start = det.peak + det.refine
+        carrier = ranging.carrier_start(segments, start, reference)
+        gain = np.where(carrier.gain > 0, carrier.gain, 1.0)
         count = min(length, (size - int(det.peak.max()) - 8) // 2)
         result = ranging.demodulate(
             segments,
-            det.peak + det.refine,
+            start,
             reference,
             count,
             rolloff,
-            phase,
-            freq,
+            carrier.phase,
+            carrier.freq,
             gain,
             profile.detector,
             config,

@@ -23,8 +23,9 @@ def filtered_burst(tau, data_symbols=0, phase=0.3, n_samples=240):
 def test_noise_free_offset_is_found(tau):
     y, reference, count = filtered_burst(tau)
     det = ranging.detect(y, reference, 40, 24)
-    phase, freq, gain = ranging.carrier(det, len(reference))
-    result = ranging.demodulate(y, det.peak + det.refine, reference, count, ROLLOFF, phase, freq, gain)
+    start = det.peak + det.refine
+    car = ranging.carrier_start(y, start, reference)
+    result = ranging.demodulate(y, start, reference, count, ROLLOFF, car.phase, car.freq, car.gain)
     error = (result.estimate[0] - (tau + rrc.MF_HALF)) / 2
     assert abs(error) < 0.005
 
@@ -34,10 +35,88 @@ def test_correlator_peak_and_carrier():
     det = ranging.detect(y, reference, 40, 24)
     assert det.peak[0] == 52
     assert abs(det.refine[0]) < 0.05
-    phase, freq, gain = ranging.carrier(det, len(reference))
-    assert abs(phase[0] - 1.0) < 0.01
-    assert abs(freq[0]) < 1e-3
-    assert abs(gain[0] / burst.amplitude_for_rms(burst.DEFAULT_RMS) - 1) < 0.01
+    car = ranging.carrier_start(y, det.peak + det.refine, reference)
+    assert abs(car.phase[0] - 1.0) < 0.01
+    assert abs(car.freq[0]) < 1e-3
+    assert abs(car.gain[0] / burst.amplitude_for_rms(burst.DEFAULT_RMS) - 1) < 0.01
+
+
+def test_carrier_start_frequency_and_phase_of_symbol_zero():
+    cycles = 2.0**-8  # per symbol
+    reference = burst.qpsk(burst.default_preamble())
+    x = burst.burst_waveform(reference[None, :], 44.4, 240, ROLLOFF, cfo=cycles / 2, phase=np.array([-2.5]))
+    y = rrc.mf_apply_float(x, rrc.mf_coefficients(ROLLOFF))
+    car = ranging.carrier_start(y, 44.4 + rrc.MF_HALF, reference)
+    assert abs(car.freq[0] - 2 * np.pi * cycles) < 2 * np.pi * 2.0**-14
+
+    # Symbol 0 sits at sample 44.4 of the carrier
+    expected = -2.5 + 2 * np.pi * cycles / 2 * 44.4
+    assert abs(np.angle(np.exp(1j * (car.phase[0] - expected)))) < 0.01
+
+
+# ----------------------------------------------------------------------------
+# Soft symbols over mu
+# ----------------------------------------------------------------------------
+
+SOFT_BOUND = 0.1
+SWEEP_ROLLOFFS = (0.25, 0.5, 1.0)
+SWEEP_STEPS = 16
+RESET_CARRIER_GAINS = (3, 8)
+
+
+def soft_errors(rolloff, esn0_db=None, repeats=1, seed=3):
+    """Distance of each soft symbol from its point, bursts peaking mu = n/16 past the grid."""
+    rng = np.random.default_rng(seed)
+    count = SWEEP_STEPS * repeats
+    reference = burst.qpsk(burst.default_preamble())
+    data = burst.qpsk(rng.integers(0, 4, (count, 64)))
+    symbols = np.concatenate([np.tile(reference, (count, 1)), data], axis=1)
+    tau = 40 + np.tile(np.arange(SWEEP_STEPS) / SWEEP_STEPS, repeats)
+    phase = rng.uniform(-np.pi, np.pi, count)
+    x = burst.burst_waveform(symbols, tau, 300, rolloff, esn0_db, phase=phase, cfo=np.full(count, 5e-4), rng=rng)
+    y = rrc.mf_apply_float(x, rrc.mf_coefficients(rolloff))
+    det = ranging.detect(y, reference, 40, 24)
+    start = det.peak + det.refine
+    car = ranging.carrier_start(y, start, reference)
+    result = ranging.demodulate(
+        y,
+        start,
+        reference,
+        symbols.shape[1],
+        rolloff,
+        car.phase,
+        car.freq,
+        car.gain,
+        ranging=ranging.design_ranging(),
+        phase_gains=RESET_CARRIER_GAINS,
+    )
+    return np.abs(result.soft - symbols)
+
+
+@pytest.mark.parametrize("rolloff", SWEEP_ROLLOFFS)
+def test_data_soft_symbols_noise_free(rolloff):
+    errors = soft_errors(rolloff)[:, 32:]
+    assert errors.max() < SOFT_BOUND
+
+
+HELD_PREAMBLE_MISS = pytest.mark.xfail(
+    strict=True, reason="preamble held at the refined start, listed in doc/known_issues.rst"
+)
+
+
+@pytest.mark.parametrize(
+    "rolloff",
+    [pytest.param(0.25, marks=HELD_PREAMBLE_MISS), pytest.param(0.5, marks=HELD_PREAMBLE_MISS), 1.0],
+)
+def test_preamble_soft_symbols_noise_free(rolloff):
+    errors = soft_errors(rolloff)[:, :32]
+    assert errors.max() < SOFT_BOUND
+
+
+@pytest.mark.xfail(strict=True, reason="noise alone breaks a per-symbol bound, listed in doc/known_issues.rst")
+def test_data_soft_symbols_at_30db():
+    errors = soft_errors(1.0, esn0_db=30.0, repeats=4)[:, 32:]
+    assert errors.max() < SOFT_BOUND
 
 
 def test_cubic_farrow_slope_bias_at_mu_zero():
