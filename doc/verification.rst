@@ -202,9 +202,14 @@ column says hex, and lines that start with # are comments.
    * - symbols.txt
      - ``<channel> <tag> <n> <i> <q> <tolerance>``, optional expected soft symbols (n from 0), the
        tolerance a distance
+   * - fields.txt
+     - ``<channel> <tag> <cfo> <tolerance> <power> <tolerance> <mer> <tolerance>``, optional expected
+       report values of found bursts. cfo is in 2^-20 cycle per symbol, the power and MER tolerances
+       are in 1/256 dB, and a tolerance of -1 leaves the value unchecked
 
 The keys of case.txt are listed below. Keys that the testbench does not use (channels, seed, esn0_db,
-rolloff, k_<ch>) describe the case for the reader and the model.
+rolloff, k_<ch>) describe the case for the reader and the model. The model's ranging case adds
+rms_limit_symbol, model_rms_symbol and symbol_ticks (ticks per symbol of its one rate).
 
 .. list-table:: case.txt keys
    :header-rows: 1
@@ -282,8 +287,9 @@ Every report and every symbol taken by a sink is checked at once.
 
 - Reports. The report is matched to the oldest outstanding expected report of its channel. The tag must
   be equal, the flags must be equal under the mask, and bits 127:112 must be zero. When the expected
-  flags have found set under the mask, the offset must be within the tolerance. A report of a channel
-  with nothing outstanding is an error.
+  flags have found set under the mask, the offset must be within the tolerance, and cfo, power and
+  MER must lie within the tolerances of fields.txt where it lists the report. Power is compared as
+  10 log10 of the ratio. A report of a channel with nothing outstanding is an error.
 - Symbols. A symbol with first set opens a burst, which is matched to the oldest outstanding expected
   burst of its channel (expected reports with a nonzero symbol count, in the same order). Every symbol
   must carry the burst's tag, first must be set on the first symbol only, and tlast must be set on
@@ -294,7 +300,9 @@ Every report and every symbol taken by a sink is checked at once.
 - End. Reports, bursts and open bursts still outstanding at the end are errors.
 
 Order between channels is not checked, because the specification leaves it free. The offset errors of
-all found reports are summed, and the run prints their mean and RMS in 1/256 tick.
+all found reports are summed, and the run prints their mean and RMS in 1/256 tick. Where case.txt gives
+rms_limit_symbol, the run also prints the RMS in symbols beside model_rms_symbol and the limit, and an
+RMS above the limit is an error.
 
 The hand-made cases give a report-by cycle for found bursts at k = 1 only. It is 512 cycles after the
 presentation of the sample 9 samples past the centre of the burst's last symbol, which is the last

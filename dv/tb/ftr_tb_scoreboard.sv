@@ -38,9 +38,20 @@ module ftr_tb_scoreboard
     int tolerance;
   } symbol_rec_t;
 
+  // Report values of the model, a negative tolerance leaves a value unchecked
+  typedef struct {
+    int cfo;
+    int cfo_tolerance;
+    int power;
+    int power_tolerance;
+    int mer;
+    int mer_tolerance;
+  } field_rec_t;
+
   expect_rec_t reports_due                   [       $];
   expect_rec_t bursts_due                    [       $];
   symbol_rec_t symbol_values                 [longint];
+  field_rec_t  field_values                  [longint];
 
   int          errors = 0;
   int          reports_seen = 0;
@@ -50,6 +61,11 @@ module ftr_tb_scoreboard
   real         offset_error_sum = 0.0;
   real         offset_error_square_sum = 0.0;
   bit          verbose = 1'b0;
+
+  // Offset RMS limit and the model's RMS, in symbols, for the ranging case
+  real         rms_limit_symbol = -1.0;
+  real         model_rms_symbol = -1.0;
+  real         symbol_ticks = 0.0;
 
   // Report deadlines hold only while the report port is never stalled
   bit          check_latency = 1'b1;
@@ -175,6 +191,66 @@ module ftr_tb_scoreboard
     $fclose(file);
   endtask
 
+  task automatic load_fields(input string path, output int count);
+    int         file;
+    int         fields;
+    string      line;
+    int         channel;
+    int         tag;
+    field_rec_t record;
+
+    count = 0;
+    file  = $fopen(path, "r");
+    if (file == 0) return;
+    forever begin
+      if ($fgets(line, file) == 0) break;
+      if (skip_line(line)) continue;
+      fields = $sscanf(line, "%d %d %d %d %d %d %d %d", channel, tag, record.cfo,
+                       record.cfo_tolerance, record.power, record.power_tolerance, record.mer,
+                       record.mer_tolerance);
+      if (fields != 8) begin
+        $error("scoreboard: bad line in %s: %s", path, line);
+        errors++;
+        continue;
+      end
+      field_values[symbol_key(channel, tag, 0)] = record;
+      count++;
+    end
+    $fclose(file);
+  endtask
+
+  // Power is compared in dB, 1/256 dB like the MER
+  task automatic check_fields(input report_t report, input int channel);
+    field_rec_t value;
+    int         cfo;
+    real        power_error;
+
+    if (!field_values.exists(symbol_key(channel, int'(report.tag), 0))) return;
+    value = field_values[symbol_key(channel, int'(report.tag), 0)];
+    cfo   = signed_16(report.cfo);
+    if (value.cfo_tolerance >= 0 && (cfo > value.cfo + value.cfo_tolerance ||
+                                     cfo < value.cfo - value.cfo_tolerance)) begin
+      $error("scoreboard: channel %0d tag %0d cfo %0d, expected %0d within %0d", channel,
+             report.tag, cfo, value.cfo, value.cfo_tolerance);
+      errors++;
+    end
+    if (value.power_tolerance >= 0) begin
+      power_error = (report.power == 0) ? 1.0e9 :
+          256.0 * 10.0 * $log10(real'(report.power) / real'(value.power));
+      if (power_error > value.power_tolerance || power_error < -value.power_tolerance) begin
+        $error("scoreboard: channel %0d tag %0d power %0d, expected %0d within %0d/256 dB",
+               channel, report.tag, report.power, value.power, value.power_tolerance);
+        errors++;
+      end
+    end
+    if (value.mer_tolerance >= 0 && (int'(report.mer) > value.mer + value.mer_tolerance ||
+                                     int'(report.mer) < value.mer - value.mer_tolerance)) begin
+      $error("scoreboard: channel %0d tag %0d mer %0d, expected %0d within %0d", channel,
+             report.tag, report.mer, value.mer, value.mer_tolerance);
+      errors++;
+    end
+  endtask
+
   // Bursts cut by a clk reset are not completed
   task automatic forget_channel_state();
     for (int c = 0; c < CHANNELS; c++) active[c] = 1'b0;
@@ -252,6 +328,7 @@ module ftr_tb_scoreboard
                due.tag, signed_24(report.offset), due.offset, due.tolerance);
         errors++;
       end
+      check_fields(report, channel);
     end
     if (verbose) begin
       offset = signed_24(report.offset);
@@ -374,6 +451,17 @@ module ftr_tb_scoreboard
       rms  = $sqrt(offset_error_square_sum / offsets_checked);
       $display("scoreboard: offset error over %0d reports: mean %0.2f, rms %0.2f (1/256 tick)",
                offsets_checked, mean, rms);
+      if (rms_limit_symbol >= 0.0) begin
+        $display("scoreboard: offset rms %0.4f symbol, model %0.4f symbol, limit %0.4f symbol",
+                 rms / (256.0 * symbol_ticks), model_rms_symbol, rms_limit_symbol);
+        if (rms / (256.0 * symbol_ticks) > rms_limit_symbol) begin
+          $error("scoreboard: offset rms above the limit");
+          errors++;
+        end
+      end
+    end else if (rms_limit_symbol >= 0.0) begin
+      $error("scoreboard: offset rms limit given but no offset checked");
+      errors++;
     end
     if (latency_margin < (1 << 40))
       $display("scoreboard: smallest report margin %0d cycles", latency_margin);

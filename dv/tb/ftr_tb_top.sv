@@ -380,6 +380,17 @@ module ftr_tb_top
     return value;
   endfunction
 
+  function automatic real key_real(input string key, input real default_value);
+    real value;
+    if (!case_keys.exists(key)) return default_value;
+    if ($sscanf(case_keys[key], "%f", value) != 1) begin
+      $error("case: %s is not a number: %s", key, case_keys[key]);
+      errors++;
+      return default_value;
+    end
+    return value;
+  endfunction
+
   task automatic program_registers(input string path);
     int                     file;
     int                     writes;
@@ -625,6 +636,15 @@ module ftr_tb_top
     $display("case: %0d expected reports", count);
     u_board.load_symbols({case_path, "/symbols.txt"}, count);
     if (count > 0) $display("case: %0d expected symbols", count);
+    u_board.load_fields({case_path, "/fields.txt"}, count);
+    if (count > 0) $display("case: %0d expected report values", count);
+    u_board.rms_limit_symbol = key_real("rms_limit_symbol", -1.0);
+    u_board.model_rms_symbol = key_real("model_rms_symbol", -1.0);
+    u_board.symbol_ticks     = key_real("symbol_ticks", 0.0);
+    if (u_board.rms_limit_symbol >= 0.0 && u_board.symbol_ticks <= 0.0) begin
+      $error("case: rms_limit_symbol needs symbol_ticks");
+      errors++;
+    end
 
     program_registers({case_path, "/regs.txt"});
 
