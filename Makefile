@@ -20,7 +20,8 @@ PARAMS_reduced     := -GCHANNELS=4 -GLINKS=2
 RTL_FLIST := rtl/ftr_top.f
 SIM_MODELS := rtl/common/sim/fakeram_256x64.sv rtl/common/sim/fakeregfile_128x64.sv
 
-.PHONY: all lint elab test sim sim-one build-one lint-one model-test model-budget ted-ndv mutants clean
+.PHONY: all lint elab test sim sim-one build-one lint-one model-test model-budget model-cases ted-ndv mutants \
+        clean
 
 all: lint elab test
 
@@ -57,10 +58,10 @@ elab:
 # Simulation
 # =============================================================================
 
-test: model-test ted-ndv
+test: model-test ted-ndv model-cases
 	$(PYTHON) dv/run_tests.py --list dv/tests.list --build $(BUILD_DIR)/tests
 
-sim:
+sim: $(if $(filter model_ranging,$(TEST)),model-cases)
 	$(PYTHON) dv/run_tests.py --list dv/tests.list --build $(BUILD_DIR)/tests --only $(TEST)
 
 sim-one:
@@ -84,6 +85,10 @@ model-test:
 
 model-budget:
 	$(PYTHON) dv/model/budget.py --build $(BUILD_DIR)/model
+
+# ranging case of 2,000 bursts, written at test time and never committed
+model-cases:
+	$(PYTHON) dv/model/make_case.py ranging --out build/model/cases/ranging
 
 # detector delay variance of the RTL loop against the float model, same noise draws
 ted-ndv:

@@ -28,6 +28,10 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
        model_one_k1, model_one_k6, model_zero_offset, model_four_channels, model_backpressure,
        model_immediate, model_wrap
      - Soft symbols beyond the 0.1 bound, the cause given for ted_soft
+   * - model_ranging
+     - Offsets meet the ranging target (RMS 0.0215 symbol, float model 0.0210 symbol). The preamble MER
+       of the reports is 0.70 dB below the model on average at Es/N0 = 10 dB, and 308 of 2,000 reports
+       are more than 1 dB from it. Power agrees within 0.05 dB
    * - top_four
      - The same soft-symbol misses, and a 40-symbol grant with a window of plus or minus 4 symbols is
        reported 152 cycles after its limit (see the missed targets)
@@ -101,9 +105,8 @@ Not built or not run
    * - Carrier
      - Decision-directed phase tracking runs on QPSK data only, and a burst without a detection gets no
        carrier estimate
-   * - Full-load throughput test (DR-1) and the RTL ranging test of 2,000 bursts
-     - Not written, so the throughput, report latency at full load and RTL ranging targets are not
-       measured
+   * - Full-load throughput test (DR-1)
+     - Not written, so the throughput and report latency at full load are not measured
    * - Coverage in CI
      - make coverage runs (total 97.6% of lines, 94.8% of branches) but fails: five ftr_rpt and ftr_tdelay
        files are below 90%, 11 of 12 cover points are in known tests, and ted_edge and pdet_collision

@@ -413,7 +413,13 @@ The top-level tests are listed below. Their lines in dv/tests.list have the form
        about six requests in flight, as in DR-4
 
 The cases that the reference model writes (dv/tests/cases/model_*) run on the same testbench with the
-same line format, one test per case folder.
+same line format, one test per case folder. model_ranging runs the model's ranging case, which
+``make model-cases`` writes into build/model/cases/ranging before ``make test`` (9 MB of samples, so
+it is not committed). It has 2,000 bursts at Es/N0 = 10 dB, roll-off 0.25 and k = 1 on all 32
+channels, with the 32-symbol ranging preamble, the loop held over the preamble and offsets uniform over
+plus or minus 3 symbols. Each offset must lie within 0.25 symbol, and the RMS offset error within the
+smaller of 0.025 symbol and 1.25 times the float model's RMS on the same samples. The run prints both
+RMS figures.
 
 Cover points
 ------------

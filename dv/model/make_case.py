@@ -22,6 +22,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import numpy as np  # noqa: E402
 
 from ftr_model import expect, ranging, receiver  # noqa: E402
+from ftr_model.regs import GAIN_OFF  # noqa: E402
 from ftr_model.case import Arrival, Case  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -119,7 +120,8 @@ def immediate(case):
 def ranging_case(case):
     case.esn0_db = 10.0
     case.bound_symbol = RANGING_OUTLIER_SYMBOL
-    case.profile(0, k=1)
+    case.profile(0, k=1, kp_pre=GAIN_OFF, ki_pre=GAIN_OFF)
+    case.keys["symbol_ticks"] = 2
     spacing = 200
     for number in range(RANGING_BURSTS):
         channel, slot = number % 32, number // 32
@@ -174,7 +176,7 @@ def make(name, seed=1, esn0=30.0):
 
 def add_ranging_keys(case):
     """Float ranging error on the same streams, for the 1.25 times rule."""
-    seen = receiver.receive(case, ranging.design_ranging())
+    seen = receiver.receive(case, ranging.RangingConfig())
     errors = []
     for report in case.reports():
         found, offset = seen[report.tag]

@@ -317,7 +317,8 @@ class Case:
         from .receiver import receive
 
         measured = receive(self, fields=True)
-        lines = [header, "# channel tag cfo cfo_tol power power_tol mer mer_tol, tolerance -1 unchecked"]
+        lines = [header, "# channel tag cfo cfo_tol power power_tol mer mer_tol"]
+        lines += ["# tolerances of power and mer in 1/256 dB, -1 unchecked"]
         for slot, report in zip(self.slots, self.reports()):
             if report.flags != expect.FOUND or len(slot.arrivals) != 1:
                 continue
@@ -326,7 +327,7 @@ class Case:
                 continue
             cfo = round(slot.arrivals[0].cfo * 2**20)
             cfo_tol = CFO_TOLERANCE if self.esn0_db >= 20 else -1
-            power_tol = math.ceil(power * (10 ** (POWER_TOLERANCE_DB / 10) - 1))
+            power_tol = round(POWER_TOLERANCE_DB * 256)
             mer_tol = MER_TOLERANCE if 10 <= mer <= 30 else -1
             lines.append(
                 f"{slot.grant.channel} {slot.grant.tag} {cfo} {cfo_tol} "

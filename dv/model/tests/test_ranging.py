@@ -44,7 +44,9 @@ def test_correlator_peak_and_carrier():
 def test_carrier_start_frequency_and_phase_of_symbol_zero():
     cycles = 2.0**-8  # per symbol
     reference = burst.qpsk(burst.default_preamble())
-    x = burst.burst_waveform(reference[None, :], 44.4, 240, ROLLOFF, cfo=cycles / 2, phase=np.array([-2.5]))
+    x = burst.burst_waveform(
+        reference[None, :], 44.4, 240, ROLLOFF, cfo=cycles / 2, phase=np.array([-2.5])
+    )
     y = rrc.mf_apply_float(x, rrc.mf_coefficients(ROLLOFF))
     car = ranging.carrier_start(y, 44.4 + rrc.MF_HALF, reference)
     assert abs(car.freq[0] - 2 * np.pi * cycles) < 2 * np.pi * 2.0**-14
@@ -73,7 +75,8 @@ def soft_errors(rolloff, esn0_db=None, repeats=1, seed=3):
     symbols = np.concatenate([np.tile(reference, (count, 1)), data], axis=1)
     tau = 40 + np.tile(np.arange(SWEEP_STEPS) / SWEEP_STEPS, repeats)
     phase = rng.uniform(-np.pi, np.pi, count)
-    x = burst.burst_waveform(symbols, tau, 300, rolloff, esn0_db, phase=phase, cfo=np.full(count, 5e-4), rng=rng)
+    cfo = np.full(count, 5e-4)
+    x = burst.burst_waveform(symbols, tau, 300, rolloff, esn0_db, phase=phase, cfo=cfo, rng=rng)
     y = rrc.mf_apply_float(x, rrc.mf_coefficients(rolloff))
     det = ranging.detect(y, reference, 40, 24)
     start = det.peak + det.refine
@@ -113,7 +116,12 @@ def test_preamble_soft_symbols_noise_free(rolloff):
     assert errors.max() < SOFT_BOUND
 
 
-@pytest.mark.xfail(strict=True, reason="noise alone breaks a per-symbol bound, listed in doc/known_issues.rst")
+NOISE_MISS = pytest.mark.xfail(
+    strict=True, reason="noise alone breaks a per-symbol bound, listed in doc/known_issues.rst"
+)
+
+
+@NOISE_MISS
 def test_data_soft_symbols_at_30db():
     errors = soft_errors(1.0, esn0_db=30.0, repeats=4)[:, 32:]
     assert errors.max() < SOFT_BOUND
