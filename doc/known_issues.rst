@@ -27,7 +27,9 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
    * - top_k6_link, top_ir_double, top_reset, top_rate_switch, top_wrap, top_backpressure,
        model_one_k1, model_one_k6, model_zero_offset, model_four_channels, model_backpressure,
        model_immediate, model_wrap
-     - Soft symbols beyond the 0.1 bound, the cause given for ted_soft
+     - Soft symbols beyond the 0.1 bound, the cause given for ted_soft. In the model cases the
+       preamble MER of some reports is also lower than the model's by more than 1 dB (up to 5.1 dB
+       in model_four_channels), while cfo and power agree
    * - model_ranging
      - Offsets meet the ranging target (RMS 0.0215 symbol, float model 0.0210 symbol). The preamble MER
        of the reports is 0.70 dB below the model on average at Es/N0 = 10 dB, and 308 of 2,000 reports
