@@ -20,8 +20,8 @@ PARAMS_reduced     := -GCHANNELS=4 -GLINKS=2
 RTL_FLIST := rtl/ftr_top.f
 SIM_MODELS := rtl/common/sim/fakeram_256x64.sv rtl/common/sim/fakeregfile_128x64.sv
 
-.PHONY: all lint elab test sim sim-one build-one lint-one model-test model-budget model-cases ted-ndv mutants \
-        clean
+.PHONY: all lint elab test sim sim-one build-one lint-one model-test model-budget model-cases ranging-bias \
+        ted-ndv mutants clean
 
 all: lint elab test
 
@@ -85,6 +85,12 @@ model-test:
 
 model-budget:
 	$(PYTHON) dv/model/budget.py --build $(BUILD_DIR)/model
+
+# noise-free ranging bias of the RTL per roll-off, from the verbose reports
+ranging-bias:
+	$(MAKE) -s sim TEST=model_rolloff_bias
+	$(PYTHON) dv/model/ranging_bias.py dv/tests/cases/model_rolloff_bias \
+	  $(BUILD_DIR)/tests/model_rolloff_bias/sim.log
 
 # ranging case of 2,000 bursts, written at test time and never committed
 model-cases:

@@ -30,6 +30,10 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
      - Soft symbols beyond the 0.1 bound, the cause given for ted_soft. In the model cases the
        preamble MER of some reports is also lower than the model's by more than 1 dB (up to 5.1 dB
        in model_four_channels), while cfo and power agree
+   * - model_rolloffs, model_rolloff_bias
+     - Offsets are within 0.05 symbol at every roll-off and detector. Soft symbols miss the 0.1 bound
+       (119 at roll-off 0.25, 51 at 0.5 and 8 at 1.0 in model_rolloffs), and the MER of some reports
+       is more than 1 dB from the model's
    * - model_ranging
      - Offsets meet the ranging target (RMS 0.0215 symbol, float model 0.0210 symbol). The preamble MER
        of the reports is 0.70 dB below the model on average at Es/N0 = 10 dB, and 308 of 2,000 reports

@@ -413,7 +413,13 @@ The top-level tests are listed below. Their lines in dv/tests.list have the form
        about six requests in flight, as in DR-4
 
 The cases that the reference model writes (dv/tests/cases/model_*) run on the same testbench with the
-same line format, one test per case folder. model_ranging runs the model's ranging case, which
+same line format, one test per case folder. model_rolloffs runs 30 bursts at
+Es/N0 = 30 dB and k = 1 over coefficient sets 0, 1 and 2 (roll-offs 0.25, 0.5 and 1.0), with profile
+5s + d using set s and detector d (ZCD, MZCD, ELD, MELD, MMD), two bursts per profile at offsets within
+plus or minus 3 symbols and a cfo of 2^-9 cycle per symbol. Its offsets, cfo, power, MER and soft symbols
+are checked. model_rolloff_bias runs 48 noise-free bursts at k = 4 over the same profiles with the loop
+held, 16 per roll-off at n/16 sample past the grid, and ``make ranging-bias`` prints the RTL's
+noise-free ranging bias from its reports. model_ranging runs the model's ranging case, which
 ``make model-cases`` writes into build/model/cases/ranging before ``make test`` (9 MB of samples, so
 it is not committed). It has 2,000 bursts at Es/N0 = 10 dB, roll-off 0.25 and k = 1 on all 32
 channels, with the 32-symbol ranging preamble, the loop held over the preamble and offsets uniform over

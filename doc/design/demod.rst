@@ -462,6 +462,40 @@ The pipeline constant is therefore exactly 65,536, the MF group delay of 8 sampl
 adds no delay of its own, because it evaluates y(base + mu) on the ring's index. Without a detection the
 summary carries peak_index = round(x) + 8 and refine = x - round(x), so the same formula holds.
 
+Measured ranging bias over mu
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The noise-free ranging bias was measured through ftr_top by ``make ranging-bias``, which runs the
+model case model_rolloff_bias and compares each report with the true offset. The case holds 16 bursts
+per roll-off at k = 4, whose peaks lie n/16 sample past the grid (n = 0 to 15), with the loop held
+over the preamble and the ranging preamble. The float model's figures come from its receiver on the
+same samples. The RTL measured was the one with fixed roll-off 0.25 constants (S = L - 1, C = 0).
+The table below gives the mean and the largest error in symbols.
+
+.. list-table:: Noise-free ranging error over mu (make ranging-bias)
+   :header-rows: 1
+
+   * - Roll-off
+     - RTL mean
+     - RTL largest
+     - Model mean
+     - Model largest
+   * - 0.25
+     - 0.0044
+     - 0.0142
+     - 0.0007
+     - 0.0042
+   * - 0.5
+     - 0.0019
+     - 0.0132
+     - -0.0003
+     - 0.0042
+   * - 1.0
+     - 0.0005
+     - 0.0259
+     - 0.0000
+     - 0.0098
+
 Summary fields
 --------------
 

@@ -14,6 +14,7 @@ streams and the resulting limit.  The folder defaults to build/model/cases/NAME.
 """
 
 import argparse
+import math
 import sys
 from pathlib import Path
 
@@ -138,6 +139,56 @@ def ranging_case(case):
         )
 
 
+ROLLOFF_SETS = (0.25, 0.5, 1.0)
+DETECTORS = ("zcd", "mzcd", "eld", "meld", "mmd")
+
+
+def rolloff_profiles(case, k, **fields):
+    """Profile 5s + d runs coefficient set s (roll-off ROLLOFF_SETS[s]) with detector d."""
+    case.rolloff = ",".join(str(r) for r in ROLLOFF_SETS)
+    for number in range(len(ROLLOFF_SETS) * len(DETECTORS)):
+        set_, detector = divmod(number, len(DETECTORS))
+        case.profile(number, k=k, coef_set=set_, detector=DETECTORS[detector], **fields)
+
+
+def rolloffs(case):
+    # Two bursts per profile, each roll-off on its own channels
+    rolloff_profiles(case, 1)
+    offsets = case.rng.uniform(-3, 3, (3, 10))
+    for set_ in range(3):
+        for n in range(10):
+            channel = set_ + 3 * (n % 5)
+            case.grant(
+                channel,
+                0x900 + 16 * set_ + n,
+                150 + 250 * (n // 5),
+                64,
+                DATA,
+                5 * set_ + n % 5,
+                arrivals=[Arrival(2 * offsets[set_, n], phase=case.rng.uniform(-3, 3), cfo=1e-3)],
+            )
+
+
+def rolloff_bias(case):
+    # Noise-free bursts peaking n/16 sample past the grid, loop held over the preamble
+    case.esn0_db = math.inf
+    rolloff_profiles(case, BIAS_K, kp_pre=GAIN_OFF, ki_pre=GAIN_OFF)
+    period = 1 << (BIAS_K - 1)
+    for set_ in range(3):
+        for n in range(BIAS_STEPS):
+            channel = set_ + 3 * (n % 8)
+            samples = 3 + n / BIAS_STEPS if n % 2 else -3 + n / BIAS_STEPS
+            case.grant(
+                channel,
+                0xA00 + 16 * set_ + n,
+                150 + 200 * (n // 8),
+                64,
+                DATA,
+                5 * set_ + n % 5,
+                arrivals=[Arrival(samples * period, phase=case.rng.uniform(-3, 3))],
+            )
+
+
 def wrap(case):
     case.profile(2, k=3)
     case.grant(0, 0x301, 250, 64, DATA, 2, arrivals=[Arrival(-5.5)])
@@ -153,7 +204,12 @@ CASES = {
     "immediate": immediate,
     "ranging": ranging_case,
     "wrap": wrap,
+    "rolloffs": rolloffs,
+    "rolloff_bias": rolloff_bias,
 }
+
+BIAS_K = 4
+BIAS_STEPS = 16
 
 RANGING_BURSTS = 2000
 RANGING_OUTLIER_SYMBOL = 0.25
