@@ -416,7 +416,7 @@ The cases that the reference model writes (dv/tests/cases/model_*) run on the sa
 same line format, one test per case folder. model_rolloffs runs 30 bursts at
 Es/N0 = 30 dB and k = 1 over coefficient sets 0, 1 and 2 (roll-offs 0.25, 0.5 and 1.0), with profile
 5s + d using set s and detector d (ZCD, MZCD, ELD, MELD, MMD), two bursts per profile at offsets within
-plus or minus 3 symbols and a cfo of 2^-9 cycle per symbol. Its offsets, cfo, power, MER and soft symbols
+plus or minus 3 symbols and a cfo of 0.001 cycle per symbol. Its offsets, cfo, power, MER and soft symbols
 are checked. model_rolloff_bias runs 48 noise-free bursts at k = 4 over the same profiles with the loop
 held, 16 per roll-off at n/16 sample past the grid, and ``make ranging-bias`` prints the RTL's
 noise-free ranging bias from its reports. model_ranging runs the model's ranging case, which
