@@ -202,9 +202,14 @@ column says hex, and lines that start with # are comments.
    * - symbols.txt
      - ``<channel> <tag> <n> <i> <q> <tolerance>``, optional expected soft symbols (n from 0), the
        tolerance a distance
+   * - fields.txt
+     - ``<channel> <tag> <cfo> <tolerance> <power> <tolerance> <mer> <tolerance>``, optional expected
+       report values of found bursts. cfo is in 2^-20 cycle per symbol, the power and MER tolerances
+       are in 1/256 dB, and a tolerance of -1 leaves the value unchecked
 
 The keys of case.txt are listed below. Keys that the testbench does not use (channels, seed, esn0_db,
-rolloff, k_<ch>) describe the case for the reader and the model.
+rolloff, k_<ch>) describe the case for the reader and the model. The model's ranging case adds
+rms_limit_symbol, model_rms_symbol and symbol_ticks (ticks per symbol of its one rate).
 
 .. list-table:: case.txt keys
    :header-rows: 1
@@ -282,8 +287,9 @@ Every report and every symbol taken by a sink is checked at once.
 
 - Reports. The report is matched to the oldest outstanding expected report of its channel. The tag must
   be equal, the flags must be equal under the mask, and bits 127:112 must be zero. When the expected
-  flags have found set under the mask, the offset must be within the tolerance. A report of a channel
-  with nothing outstanding is an error.
+  flags have found set under the mask, the offset must be within the tolerance, and cfo, power and
+  MER must lie within the tolerances of fields.txt where it lists the report. Power is compared as
+  10 log10 of the ratio. A report of a channel with nothing outstanding is an error.
 - Symbols. A symbol with first set opens a burst, which is matched to the oldest outstanding expected
   burst of its channel (expected reports with a nonzero symbol count, in the same order). Every symbol
   must carry the burst's tag, first must be set on the first symbol only, and tlast must be set on
@@ -294,7 +300,9 @@ Every report and every symbol taken by a sink is checked at once.
 - End. Reports, bursts and open bursts still outstanding at the end are errors.
 
 Order between channels is not checked, because the specification leaves it free. The offset errors of
-all found reports are summed, and the run prints their mean and RMS in 1/256 tick.
+all found reports are summed, and the run prints their mean and RMS in 1/256 tick. Where case.txt gives
+rms_limit_symbol, the run also prints the RMS in symbols beside model_rms_symbol and the limit, and an
+RMS above the limit is an error.
 
 The hand-made cases give a report-by cycle for found bursts at k = 1 only. It is 512 cycles after the
 presentation of the sample 9 samples past the centre of the burst's last symbol, which is the last
@@ -405,7 +413,19 @@ The top-level tests are listed below. Their lines in dv/tests.list have the form
        about six requests in flight, as in DR-4
 
 The cases that the reference model writes (dv/tests/cases/model_*) run on the same testbench with the
-same line format, one test per case folder.
+same line format, one test per case folder. model_rolloffs runs 30 bursts at
+Es/N0 = 30 dB and k = 1 over coefficient sets 0, 1 and 2 (roll-offs 0.25, 0.5 and 1.0), with profile
+5s + d using set s and detector d (ZCD, MZCD, ELD, MELD, MMD), two bursts per profile at offsets within
+plus or minus 3 symbols and a cfo of 0.001 cycle per symbol. Its offsets, cfo, power, MER and soft symbols
+are checked. model_rolloff_bias runs 48 noise-free bursts at k = 4 over the same profiles with the loop
+held, 16 per roll-off at n/16 sample past the grid, and ``make ranging-bias`` prints the RTL's
+noise-free ranging bias from its reports. model_ranging runs the model's ranging case, which
+``make model-cases`` writes into build/model/cases/ranging before ``make test`` (9 MB of samples, so
+it is not committed). It has 2,000 bursts at Es/N0 = 10 dB, roll-off 0.25 and k = 1 on all 32
+channels, with the 32-symbol ranging preamble, the loop held over the preamble and offsets uniform over
+plus or minus 3 symbols. Each offset must lie within 0.25 symbol, and the RMS offset error within the
+smaller of 0.025 symbol and 1.25 times the float model's RMS on the same samples. The run prints both
+RMS figures.
 
 Cover points
 ------------

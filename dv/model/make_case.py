@@ -14,6 +14,7 @@ streams and the resulting limit.  The folder defaults to build/model/cases/NAME.
 """
 
 import argparse
+import math
 import sys
 from pathlib import Path
 
@@ -22,6 +23,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import numpy as np  # noqa: E402
 
 from ftr_model import expect, ranging, receiver  # noqa: E402
+from ftr_model.regs import GAIN_OFF  # noqa: E402
 from ftr_model.case import Arrival, Case  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -119,7 +121,8 @@ def immediate(case):
 def ranging_case(case):
     case.esn0_db = 10.0
     case.bound_symbol = RANGING_OUTLIER_SYMBOL
-    case.profile(0, k=1)
+    case.profile(0, k=1, kp_pre=GAIN_OFF, ki_pre=GAIN_OFF)
+    case.keys["symbol_ticks"] = 2
     spacing = 200
     for number in range(RANGING_BURSTS):
         channel, slot = number % 32, number // 32
@@ -134,6 +137,56 @@ def ranging_case(case):
             arrivals=[Arrival(case.rng.uniform(-6, 6), phase=case.rng.uniform(-3.2, 3.2))],
             offer=max(GRANT_LEAD, start - 8 * spacing),
         )
+
+
+ROLLOFF_SETS = (0.25, 0.5, 1.0)
+DETECTORS = ("zcd", "mzcd", "eld", "meld", "mmd")
+
+
+def rolloff_profiles(case, k, **fields):
+    """Profile 5s + d runs coefficient set s (roll-off ROLLOFF_SETS[s]) with detector d."""
+    case.rolloff = ",".join(str(r) for r in ROLLOFF_SETS)
+    for number in range(len(ROLLOFF_SETS) * len(DETECTORS)):
+        set_, detector = divmod(number, len(DETECTORS))
+        case.profile(number, k=k, coef_set=set_, detector=DETECTORS[detector], **fields)
+
+
+def rolloffs(case):
+    # Two bursts per profile, each roll-off on its own channels
+    rolloff_profiles(case, 1)
+    offsets = case.rng.uniform(-3, 3, (3, 10))
+    for set_ in range(3):
+        for n in range(10):
+            channel = set_ + 3 * (n % 5)
+            case.grant(
+                channel,
+                0x900 + 16 * set_ + n,
+                150 + 250 * (n // 5),
+                64,
+                DATA,
+                5 * set_ + n % 5,
+                arrivals=[Arrival(2 * offsets[set_, n], phase=case.rng.uniform(-3, 3), cfo=1e-3)],
+            )
+
+
+def rolloff_bias(case):
+    # Noise-free bursts peaking n/16 sample past the grid, loop held over the preamble
+    case.esn0_db = math.inf
+    rolloff_profiles(case, BIAS_K, kp_pre=GAIN_OFF, ki_pre=GAIN_OFF)
+    period = 1 << (BIAS_K - 1)
+    for set_ in range(3):
+        for n in range(BIAS_STEPS):
+            channel = set_ + 3 * (n % 8)
+            samples = 3 + n / BIAS_STEPS if n % 2 else -3 + n / BIAS_STEPS
+            case.grant(
+                channel,
+                0xA00 + 16 * set_ + n,
+                150 + 200 * (n // 8),
+                64,
+                DATA,
+                5 * set_ + n % 5,
+                arrivals=[Arrival(samples * period, phase=case.rng.uniform(-3, 3))],
+            )
 
 
 def wrap(case):
@@ -151,7 +204,12 @@ CASES = {
     "immediate": immediate,
     "ranging": ranging_case,
     "wrap": wrap,
+    "rolloffs": rolloffs,
+    "rolloff_bias": rolloff_bias,
 }
+
+BIAS_K = 4
+BIAS_STEPS = 16
 
 RANGING_BURSTS = 2000
 RANGING_OUTLIER_SYMBOL = 0.25
@@ -174,7 +232,7 @@ def make(name, seed=1, esn0=30.0):
 
 def add_ranging_keys(case):
     """Float ranging error on the same streams, for the 1.25 times rule."""
-    seen = receiver.receive(case, ranging.design_ranging())
+    seen = receiver.receive(case, ranging.RangingConfig())
     errors = []
     for report in case.reports():
         found, offset = seen[report.tag]
