@@ -30,6 +30,7 @@ module ftr_tb_scoreboard
     int                 tolerance;
     int                 symbols;
     longint             report_by;
+    longint             last_sample;
   } expect_rec_t;
 
   typedef struct {
@@ -56,6 +57,9 @@ module ftr_tb_scoreboard
   longint      case_origin = 0;
   longint      cycle_index = 0;
   longint      latency_margin = 1 << 40;
+  longint      worst_latency = -1;
+  int          worst_channel;
+  int          worst_tag;
 
   // Per-channel burst in progress
   bit          active                        [CHANNELS];
@@ -89,6 +93,7 @@ module ftr_tb_scoreboard
     int          file;
     int          fields;
     int          columns;
+    int          timed;
     string       line;
     int          channel;
     int          tag;
@@ -98,6 +103,7 @@ module ftr_tb_scoreboard
     int          tolerance;
     int          symbols;
     longint      report_by;
+    longint      last_sample;
     expect_rec_t record;
 
     count = 0;
@@ -126,20 +132,35 @@ module ftr_tb_scoreboard
           symbols,
           report_by
       );
-      if (columns != 8) report_by = -1;
+      timed = $sscanf(
+          line,
+          "%d %d %h %h %d %d %d %d %d",
+          channel,
+          tag,
+          flags,
+          mask,
+          offset,
+          tolerance,
+          symbols,
+          report_by,
+          last_sample
+      );
+      if (columns != 8 && timed != 9) report_by = -1;
+      if (timed != 9) last_sample = -1;
       if (fields != 7) begin
         $error("scoreboard: bad line in %s: %s", path, line);
         errors++;
         continue;
       end
-      record.channel   = channel;
-      record.tag       = tag;
-      record.flags     = FLAGS_W'(flags);
-      record.mask      = FLAGS_W'(mask);
-      record.offset    = offset;
-      record.tolerance = tolerance;
-      record.symbols   = symbols;
-      record.report_by = report_by;
+      record.channel     = channel;
+      record.tag         = tag;
+      record.flags       = FLAGS_W'(flags);
+      record.mask        = FLAGS_W'(mask);
+      record.offset      = offset;
+      record.tolerance   = tolerance;
+      record.symbols     = symbols;
+      record.report_by   = report_by;
+      record.last_sample = last_sample;
       reports_due.push_back(record);
       if (symbols > 0) bursts_due.push_back(record);
       count++;
@@ -241,6 +262,11 @@ module ftr_tb_scoreboard
     end
     if (due.report_by >= 0 && due.report_by - report_cycle < latency_margin)
       latency_margin = due.report_by - report_cycle;
+    if (due.last_sample >= 0 && report_cycle - due.last_sample > worst_latency) begin
+      worst_latency = report_cycle - due.last_sample;
+      worst_channel = channel;
+      worst_tag     = due.tag;
+    end
 
     if (due.mask[FLAG_FOUND] && due.flags[FLAG_FOUND]) begin
       error = signed_24(report.offset) - due.offset;
@@ -377,6 +403,13 @@ module ftr_tb_scoreboard
     end
     if (latency_margin < (1 << 40))
       $display("scoreboard: smallest report margin %0d cycles", latency_margin);
+    if (worst_latency >= 0)
+      $display(
+          "scoreboard: worst report latency %0d cycles (channel %0d tag %0d)",
+          worst_latency,
+          worst_channel,
+          worst_tag
+      );
     foreach (reports_due[n]) begin
       $error("scoreboard: missing report channel %0d tag %0d", reports_due[n].channel,
              reports_due[n].tag);
