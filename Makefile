@@ -20,7 +20,8 @@ PARAMS_reduced     := -GCHANNELS=4 -GLINKS=2
 RTL_FLIST := rtl/ftr_top.f
 SIM_MODELS := rtl/common/sim/fakeram_256x64.sv rtl/common/sim/fakeregfile_128x64.sv
 
-.PHONY: all lint elab test sim sim-one build-one lint-one model-test model-budget ted-ndv mutants clean
+.PHONY: all lint elab test sim sim-one build-one lint-one model-test model-budget ted-ndv mutants load-cases \
+        clean
 
 all: lint elab test
 
@@ -57,10 +58,10 @@ elab:
 # Simulation
 # =============================================================================
 
-test: model-test ted-ndv
+test: model-test ted-ndv load-cases
 	$(PYTHON) dv/run_tests.py --list dv/tests.list --build $(BUILD_DIR)/tests
 
-sim:
+sim: load-cases
 	$(PYTHON) dv/run_tests.py --list dv/tests.list --build $(BUILD_DIR)/tests --only $(TEST)
 
 sim-one:
@@ -74,6 +75,15 @@ build-one:
 
 mutants:
 	$(PYTHON) dv/mutants/mutate.py run
+
+# full-load and report latency cases, too large to commit
+LOAD_CASES_STAMP := build/cases/.written
+
+load-cases: $(LOAD_CASES_STAMP)
+
+$(LOAD_CASES_STAMP): dv/tb/load_cases.py $(wildcard dv/model/ftr_model/*.py)
+	$(PYTHON) dv/tb/load_cases.py --out build/cases
+	@touch $@
 
 # =============================================================================
 # Reference model

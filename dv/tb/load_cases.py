@@ -1,0 +1,177 @@
+#!/usr/bin/env python3
+# =============================================================================
+# load_cases.py
+# Writes the full-load and report latency cases
+# =============================================================================
+
+import argparse
+import math
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+from ftr_model import expect  # noqa: E402
+from ftr_model.case import Arrival, Case  # noqa: E402
+
+# =============================================================================
+# Constants
+# =============================================================================
+
+GENERATOR = "dv/tb/load_cases.py"
+MINISLOT_TICKS = 64
+REPORT_LIMIT = 512
+TAIL_SAMPLES = 8
+GRANT_LEAD_SAMPLES = 1024
+FIRST_BURST_SAMPLE = 200
+
+# Full load: 15 grants of 64 symbols per channel, about 200 us at k = 1
+LOAD_CHANNELS = 32
+LOAD_GRANTS = 15
+LOAD_LENGTH = 64
+LOAD_OFFSET_SYMBOLS = 2.0
+STAGGER_TICKS = 4.5
+
+# A 72-symbol grant spacing is off the 32-symbol minislot grid at k = 1. The
+# pattern below spaces grants by 64, 64, 64 and 96 symbols, which keeps one
+# grant per 72 symbols on average.
+LOAD_SPACING_MINISLOTS = (2, 2, 2, 3)
+
+# Report latency shapes
+LATENCY_LENGTHS = (33, 40, 48, 64, 256)
+LATENCY_WINDOWS = (4, 8)
+LATENCY_GRANTS = 3
+LATENCY_GAP_SYMBOLS = 64
+LANE_CHANNELS = tuple(range(0, 32, 2))
+
+# =============================================================================
+# Grants
+# =============================================================================
+
+
+def add_grant(case, channel, tag, minislot, length, profile, offset_ticks, phase):
+    """Data grant on a minislot, offered GRANT_LEAD_SAMPLES ahead of its start."""
+    period = 1 << (case.regs.profiles[profile].k - 1)
+    first = case.first_instant(channel)
+    sample = (minislot * MINISLOT_TICKS - first) // period
+    offer = max(2, sample - GRANT_LEAD_SAMPLES)
+    slot = case.grant(channel, tag, sample, length, expect.CLASS_DATA, profile,
+                      arrivals=[Arrival(offset_ticks, phase=phase)], offer=offer)
+    slot.grant.minislot = minislot
+    return slot
+
+
+def first_minislot(case, channel):
+    return math.ceil((case.first_instant(channel) + FIRST_BURST_SAMPLE) / MINISLOT_TICKS)
+
+
+# =============================================================================
+# Report deadlines
+# =============================================================================
+
+
+def last_sample_cycle(case, slot):
+    """Case cycle of the burst's last sample, 8 samples after its last symbol."""
+    period = 1 << (case.regs.profiles[slot.grant.profile].k - 1)
+    arrival = slot.arrivals[0]
+    last_symbol = slot.x + arrival.offset / period + 2 * (slot.grant.length - 1)
+    index = math.ceil(last_symbol + TAIL_SAMPLES - 1e-9)
+    return case.sample_cycle(slot.grant.channel, index)
+
+
+def write_expect(case, folder):
+    """expect.txt with the report-by and last-sample cycles of every found burst."""
+    header = f"# {GENERATOR} {case.name}"
+    lines = [header, "# channel tag flags mask offset offset_tol symbols report_by last_sample"]
+    for slot, report in zip(case.slots, case.reports()):
+        line = report.line()
+        if report.flags & expect.FOUND:
+            last = last_sample_cycle(case, slot)
+            line += f" {last + REPORT_LIMIT} {last}"
+        lines.append(line)
+    (folder / "expect.txt").write_text("\n".join(lines) + "\n")
+
+    # Soft-symbol values are left to the other top-level tests
+    (folder / "symbols.txt").write_text(header + "\n# channel tag n i q tol\n")
+
+
+# =============================================================================
+# Cases
+# =============================================================================
+
+
+def full_load(name, staggered, seed):
+    case = Case(name, seed=seed, generator=GENERATOR)
+    case.profile(0, k=1)
+    for channel in range(LOAD_CHANNELS):
+        calibration = 0
+        if staggered:
+            calibration = round((channel * STAGGER_TICKS - 64) * 256)
+        case.channel(channel, calibration=calibration)
+
+    # One arrival offset per channel, so bursts behind a zero guard never overlap
+    offsets = case.rng.uniform(-LOAD_OFFSET_SYMBOLS, LOAD_OFFSET_SYMBOLS, LOAD_CHANNELS) * 2
+    minislot = first_minislot(case, 0)
+    for n in range(LOAD_GRANTS):
+        for channel in range(LOAD_CHANNELS):
+            tag = (channel << 8) | n
+            add_grant(case, channel, tag, minislot, LOAD_LENGTH, 0, offsets[channel],
+                      case.rng.uniform(-math.pi, math.pi))
+        minislot += LOAD_SPACING_MINISLOTS[n % len(LOAD_SPACING_MINISLOTS)]
+    case.keys["report_limit"] = REPORT_LIMIT
+    return case.build()
+
+
+def latency_shape(name, length, window, channels, seed):
+    case = Case(name, seed=seed, generator=GENERATOR)
+    case.profile(0, k=1, window_pre=window, window_post=window)
+    minislot = first_minislot(case, channels[0])
+    spacing = math.ceil((length + LATENCY_GAP_SYMBOLS + 2 * window) * 2 / MINISLOT_TICKS)
+    reach = (window - 1.5) * 2
+    for n in range(LATENCY_GRANTS):
+        for channel in channels:
+            tag = (channel << 8) | n
+            add_grant(case, channel, tag, minislot, length, 0, case.rng.uniform(-reach, reach),
+                      case.rng.uniform(-math.pi, math.pi))
+        minislot += spacing
+    case.keys["report_limit"] = REPORT_LIMIT
+    return case.build()
+
+
+def all_cases():
+    cases = {
+        "load_aligned": lambda: full_load("load_aligned", False, 41),
+        "load_staggered": lambda: full_load("load_staggered", True, 42),
+    }
+    for length in LATENCY_LENGTHS:
+        for window in LATENCY_WINDOWS:
+            for where, channels in (("one", (0,)), ("lane", LANE_CHANNELS)):
+                name = f"latency_{where}_{length}_w{window}"
+                seed = 1000 + length * 10 + window + (0 if where == "one" else 5)
+                cases[name] = (lambda n=name, l=length, w=window, c=channels, s=seed:
+                               latency_shape(n, l, w, c, s))
+    return cases
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+
+def main():
+    cases = all_cases()
+    parser = argparse.ArgumentParser(description="Write the full-load and report latency cases.")
+    parser.add_argument("--out", type=Path, default=ROOT / "build" / "cases")
+    parser.add_argument("names", nargs="*", default=sorted(cases))
+    options = parser.parse_args()
+    for name in options.names:
+        case = cases[name]()
+        folder = options.out / name
+        case.write(folder)
+        write_expect(case, folder)
+        print(f"wrote {folder}")
+
+
+if __name__ == "__main__":
+    main()
