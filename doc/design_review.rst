@@ -27,7 +27,8 @@ reconfiguration, and low where it needs a rare edge case.
      - high
      - Two demodulator lanes, two samples per ring word with a staging bypass, pipelined divider and
        CORDIC, a loop round trip of at most 24 cycles from a stage list, prefetch outside the loop
-     - Full-load throughput test: not yet written
+     - load_aligned, load_staggered and load_backpressure (32 channels at 5.12 Msym/s for about 200
+       us, report time against the 512-cycle limit)
    * - DR-2
      - Grant A at k = 1, grant B at k = 2 with an 8-symbol guard. Switching rate, strobes and filter at the
        window pointer changes them 28 symbols before A ends and converts B with A's anchor

@@ -31,6 +31,14 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
    * - top_four
      - The same soft-symbol misses, and a 40-symbol grant with a window of plus or minus 4 symbols is
        reported 152 cycles after its limit (see the missed targets)
+   * - latency_one_33_w4, latency_one_33_w8, latency_one_40_w4, latency_one_40_w8, latency_one_48_w8
+     - Reports leave 1,035, 1,522, 814, 1,339 and 802 cycles after the burst's last sample (make test),
+       over the 512 allowed. The window closes near or after the last sample, and all the burst's
+       symbols are then demodulated at one per loop round trip
+   * - latency_lane_33_w4, latency_lane_33_w8, latency_lane_40_w4, latency_lane_40_w8,
+       latency_lane_48_w8
+     - The same shapes on 16 channels of one lane, 1,330, 1,895, 963, 1,513 and 1,135 cycles (make
+       test)
 
 Missed targets
 ==============
@@ -41,11 +49,15 @@ Missed targets
    * - Target
      - Reason
    * - Report within 512 cycles of the burst's last sample
-     - Met by every 48- and 64-symbol grant measured (330 to 367 cycles to spare), missed by 152 cycles
-       for a 40-symbol grant at k = 1 (top_four). Such a burst's window closes one sample before its
-       last symbol, so all its symbols are demodulated after the close at one per 22-cycle loop round
-       trip. Issuing held-loop preamble symbols without waiting for write-back, or a rule on the
-       shortest grant, is needed
+     - Met at full load (296 cycles to spare, load_aligned) and by 64- and 256-symbol grants at both
+       windows and 48-symbol grants at plus or minus 4 symbols (6 cycles to spare on one lane). Missed
+       by 33- and 40-symbol grants at both windows and 48-symbol grants at plus or minus 8, by up to
+       1,383 cycles (latency_lane_33_w8), all at k = 1 and measured by make test. Such a burst's window
+       closes near or after its last sample, so all its symbols are demodulated after the close at one
+       per 22-cycle loop round trip. Issuing held-loop preamble symbols without waiting for
+       write-back, or a rule on the shortest grant, is needed. For a 33-symbol grant at plus or minus 8
+       symbols the last window position needs raw samples up to about 13 past the burst's last sample
+       (about 490 cycles), so the bound as now stated can't be met for that shape at any issue rate
    * - One 32-bit add per stage at 2,604 ps
      - ftr_ted alone misses by 4.1 ps (make synth-units) on a 40-bit add into the per-channel drift sum,
        and ftr_rpt_range has 45-bit adds in one stage. The full block meets by 21.9 ps before layout
@@ -83,9 +95,11 @@ Not built or not run
    * - Carrier
      - Decision-directed phase tracking runs on QPSK data only, and a burst without a detection gets no
        carrier estimate
-   * - Full-load throughput test (DR-1) and the RTL ranging test of 2,000 bursts
-     - Not written, so the throughput, report latency at full load and RTL ranging targets are not
-       measured
+   * - RTL ranging test of 2,000 bursts
+     - Not written, so the RTL ranging target is not measured
+   * - Full load with an 8-symbol guard after every grant
+     - A minislot is 32 symbols at k = 1, so grants of one channel can't start 72 symbols apart. The
+       full-load tests keep the rate of one grant per 72 symbols with guards of 0, 0, 0 and 32 symbols
    * - Coverage in CI
      - make coverage runs (total 97.6% of lines, 94.8% of branches) but fails: five ftr_rpt and ftr_tdelay
        files are below 90%, 11 of 12 cover points are in known tests, and ted_edge and pdet_collision

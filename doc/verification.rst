@@ -196,9 +196,10 @@ column says hex, and lines that start with # are comments.
      - ``<cycle> <channel> <tag> <minislot> <length> <class> <profile> <window>``, offered at or after
        the cycle, in file order
    * - expect.txt
-     - ``<channel> <tag> <flags hex> <mask hex> <offset> <tolerance> <symbols> [<report by>]``, in
-       grant order per channel. The optional last column is the case cycle by which the report must
-       have been taken
+     - ``<channel> <tag> <flags hex> <mask hex> <offset> <tolerance> <symbols> [<report by>
+       [<last sample>]]``, in grant order per channel. The optional columns are the case cycle by
+       which the report must have been taken and the case cycle in which the burst's last sample was
+       presented
    * - symbols.txt
      - ``<channel> <tag> <n> <i> <q> <tolerance>``, optional expected soft symbols (n from 0), the
        tolerance a distance
@@ -290,7 +291,9 @@ Every report and every symbol taken by a sink is checked at once.
   exactly the symbol whose count equals the expected number. A symbol listed in symbols.txt must lie
   within its tolerance of the listed point, as a distance in the I/Q plane. A symbol without an open burst is an error.
 - Report time. Where expect.txt gives a report-by cycle, a later report is an error. The check is
-  off when the report sink is throttled, and the run prints the smallest margin seen.
+  off when the report sink is throttled, and the run prints the smallest margin seen. Where it also
+  gives the last-sample cycle, the run prints the worst report latency, the report cycle less the
+  last-sample cycle.
 - End. Reports, bursts and open bursts still outstanding at the end are errors.
 
 Order between channels is not checked, because the specification leaves it free. The offset errors of
@@ -407,6 +410,58 @@ The top-level tests are listed below. Their lines in dv/tests.list have the form
 The cases that the reference model writes (dv/tests/cases/model_*) run on the same testbench with the
 same line format, one test per case folder.
 
+Full-load and report latency tests
+----------------------------------
+
+The full-load and report latency cases are too large to commit. ``make load-cases`` writes them into
+build/cases/ with dv/tb/load_cases.py, and ``make test`` and ``make sim`` run it first. The script
+builds each case with the reference model's case builder, so the streams, grants, register writes and
+expected reports are the model's. Every burst is a QPSK burst at k = 1 and Es/N0 = 30 dB with the
+model's ranging preamble and profile 0 (ZCD, coefficient set 0). Each grant is offered 1,024 samples
+ahead of its expected start. Soft-symbol values are not compared, because other top-level tests check
+them, but symbol counts, tags, first and tlast are.
+
+Every found burst carries a report-by cycle and a last-sample cycle. The last sample is the raw sample
+8 after the true instant of the burst's last symbol, rounded up to the sample grid, as the
+specification defines it. The report-by cycle is 512 cycles after the cycle in which that sample is
+presented.
+
+At k = 1 a minislot is 32 symbols, so grants of one channel can't start 72 symbols apart. The full-load
+cases space a channel's grants by 64, 64, 64 and 96 symbols in turn (guards of 0, 0, 0 and 32
+symbols), which keeps the specified grant rate of one per 72 symbols and the specified symbol load.
+Each channel has one arrival offset for the whole case, drawn within plus or minus 2 symbols, so bursts
+behind a zero guard never overlap. The full-load tests are listed below.
+
+.. list-table:: Full-load tests
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Test
+     - Case and plusargs
+     - Content
+   * - load_aligned
+     - load_aligned
+     - 32 channels at k = 1 with samples on every channel throughout, 15 back-to-back 64-symbol grants
+       per channel (about 200 us) on the same minislots, windows of plus or minus 4 symbols
+   * - load_staggered
+     - load_staggered
+     - As load_aligned, with channel c calibrated by 4.5c - 64 ticks, so the windows of the 32 channels
+       are spread evenly over one grant spacing
+   * - load_backpressure
+     - load_aligned, +sym_ready=50 +rpt_ready=50
+     - Random backpressure on both output ports. No report may be lost, reordered or truncated. The
+       report time is not checked
+
+The sample stream of these cases holds 0.853 beats per cycle during the bursts, and the channelizer
+model checks s_sample_tready in every cycle.
+
+The report latency tests cover one grant shape each at k = 1. A shape is a grant length of 33, 40, 48,
+64 or 256 symbols and a window of plus or minus 4 or 8 symbols (WINDOW_PRE and WINDOW_POST). Each
+test has three grants per channel, spaced by their length plus 64 symbols and both windows, with
+arrival offsets drawn within 1.5 symbols of the window edges. It is run on channel 0 alone
+(latency_one_<length>_w<window>) and on the 16 even channels of lane 0 with the same minislots
+(latency_lane_<length>_w<window>), 20 tests in all.
+
 Cover points
 ------------
 
@@ -442,12 +497,20 @@ The cover points of the top-level plan are listed below with the test that reach
      - top_k1, top_k6_link, top_four
    * - APB access in the first pclk cycle after presetn, with rst_n released one cycle earlier
      - smoke
+   * - 32 channels at 5.12 Msym/s, aligned and staggered windows, report time at full load
+     - load_aligned, load_staggered
+   * - Report and symbol stalls at full load
+     - load_backpressure
+   * - Grant lengths 33 to 256 symbols with windows of plus or minus 4 and 8 symbols, one channel and
+       one lane
+     - latency_one_*, latency_lane_*
 
 Running
 =======
 
 One test runs with ``make sim TEST=<name>`` and any testbench with ``make sim-one``, both described in
-the README. The testbench also builds with Verilator, which is used for line and branch coverage:
+the README. A test of the full-load and report latency cases run through dv/run_tests.py directly needs
+``make load-cases`` first. The testbench also builds with Verilator, which is used for line and branch coverage:
 
 .. code-block:: sh
 
