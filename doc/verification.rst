@@ -501,9 +501,10 @@ The cover points of the top-level plan are listed below with the test that reach
      - load_aligned, load_staggered
    * - Report and symbol stalls at full load
      - load_backpressure
-   * - Grant lengths 33 to 256 symbols with windows of plus or minus 4 and 8 symbols, one channel and
-       one lane
-     - latency_one_*, latency_lane_*
+   * - Report time of 33- and 40-symbol grants, one channel and one lane
+     - latency_one_33_w8, latency_lane_40_w4
+   * - Report time of 48-, 64- and 256-symbol grants, windows of plus or minus 4 and 8 symbols
+     - latency_one_48_w4, latency_lane_64_w8, latency_lane_256_w4
 
 Running
 =======
