@@ -32,6 +32,7 @@ LOAD_GRANTS = 15
 LOAD_LENGTH = 64
 LOAD_OFFSET_SYMBOLS = 2.0
 STAGGER_TICKS = 4.5
+STAGGER_FIRST_TICKS = -64
 
 # A 72-symbol grant spacing is off the 32-symbol minislot grid at k = 1. The
 # pattern below spaces grants by 64, 64, 64 and 96 symbols, which keeps one
@@ -107,7 +108,7 @@ def full_load(name, staggered, seed):
     for channel in range(LOAD_CHANNELS):
         calibration = 0
         if staggered:
-            calibration = round((channel * STAGGER_TICKS - 64) * 256)
+            calibration = round((STAGGER_FIRST_TICKS + channel * STAGGER_TICKS) * 256)
         case.channel(channel, calibration=calibration)
 
     # One arrival offset per channel, so bursts behind a zero guard never overlap
