@@ -21,7 +21,7 @@ RTL_FLIST := rtl/ftr_top.f
 SIM_MODELS := rtl/common/sim/fakeram_256x64.sv rtl/common/sim/fakeregfile_128x64.sv
 
 .PHONY: all lint elab test sim sim-one build-one lint-one model-test model-budget model-cases ranging-bias \
-        ted-ndv mutants clean
+        ted-ndv mutants load-cases clean
 
 all: lint elab test
 
@@ -58,10 +58,10 @@ elab:
 # Simulation
 # =============================================================================
 
-test: model-test ted-ndv model-cases
+test: model-test ted-ndv model-cases load-cases
 	$(PYTHON) dv/run_tests.py --list dv/tests.list --build $(BUILD_DIR)/tests
 
-sim: $(if $(filter model_ranging,$(TEST)),model-cases)
+sim: load-cases $(if $(filter model_ranging,$(TEST)),model-cases)
 	$(PYTHON) dv/run_tests.py --list dv/tests.list --build $(BUILD_DIR)/tests --only $(TEST)
 
 sim-one:
@@ -75,6 +75,15 @@ build-one:
 
 mutants:
 	$(PYTHON) dv/mutants/mutate.py run
+
+# full-load and report latency cases, too large to commit
+LOAD_CASES_STAMP := build/cases/.written
+
+load-cases: $(LOAD_CASES_STAMP)
+
+$(LOAD_CASES_STAMP): dv/tb/load_cases.py $(wildcard dv/model/ftr_model/*.py)
+	$(PYTHON) dv/tb/load_cases.py --out build/cases
+	@touch $@
 
 # =============================================================================
 # Reference model
