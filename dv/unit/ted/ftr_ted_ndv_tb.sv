@@ -164,9 +164,8 @@ module ftr_ted_ndv_tb;
     );
 
     ftr_ted #(
-        .LANE         (0),
-        .CHANNELS     (CHANNELS),
-        .DETECTOR_GAIN(GAIN)
+        .LANE    (0),
+        .CHANNELS(CHANNELS)
     ) u_ted (
         .clk  (clk),
         .rst_n(rst_n),
@@ -338,6 +337,7 @@ module ftr_ted_ndv_tb;
           desc.deadline = 32'h7FFF_FFFF;
           desc.profile.modulation = MOD_QPSK;
           desc.profile.detector = ted_e'(detector);
+          desc.profile.detector_gain = GAIN[detector];
           desc.profile.pre_length = '0;
           desc.profile.kp_pre = '0;
           desc.profile.kp_data = '0;

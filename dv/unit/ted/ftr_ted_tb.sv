@@ -24,6 +24,28 @@ module ftr_ted_tb;
   localparam real UNIT_ONE = 8192.0;
   localparam int SOFT_REPORTS = 8;
 
+  // Detector gains at roll-off 0.25 (ZCD, MZCD, ELD, MELD, MMD), zero for the unused codes
+  localparam logic [DETECTOR_GAIN_W-1:0] CASE_DETECTOR_GAIN[8] = '{
+      16'd19036,
+      16'd38072,
+      16'd19034,
+      16'd39361,
+      16'd24742,
+      16'd0,
+      16'd0,
+      16'd0
+  };
+
+  // Ranging constants that the case generator assumes: roll-off 0.25, S = L - 1 and C = 0
+  function automatic job_t with_case_constants(input job_t job, input int pre_length,
+                                               input int detector);
+    job.profile.detector_gain = CASE_DETECTOR_GAIN[detector%8];
+    job.profile.range_gain = RANGE_GAIN_RESET;
+    job.profile.range_slope = RANGE_SLOPE_W'((pre_length - 1) << RANGE_SLOPE_FRAC_W);
+    job.profile.range_offset = '0;
+    return job;
+  endfunction
+
   string  name;
   string  case_dir;
   int     seed;
@@ -237,7 +259,7 @@ module ftr_ted_tb;
       job_desc.det.corr_second.q  = CORR_W'(fields[17]);
       job_desc.flags[FLAG_FOUND]  = fields[9][0];
       cfg.burst.pdet_shift        = 3'(fields[18]);
-      jobs.push_back(job_desc);
+      jobs.push_back(with_case_constants(job_desc, fields[3], fields[4]));
       bursts[fields[0]].channel = fields[0];
       bursts[fields[0]].length  = fields[2];
       bursts[fields[0]].start   = real'(fields[10]) + real'(fields[11]) / REFINE_ONE;
