@@ -87,9 +87,8 @@ Missed targets
        symbols the last window position needs raw samples up to about 13 past the burst's last sample
        (about 490 cycles), so the bound as now stated can't be met for that shape at any issue rate
    * - One 32-bit add per stage at 2,604 ps
-     - ftr_ted alone misses by 4.1 ps (make synth-units) on a 40-bit add into the per-channel drift sum,
-       and ftr_rpt_range has 45-bit adds in one stage. The full block meets by 21.9 ps before layout
-       (make synth)
+     - ftr_ted alone misses by 4.1 ps (make synth-units) on a 40-bit add into the per-channel drift sum.
+       The full block meets by 21.9 ps before layout (make synth)
    * - Soft symbols within 0.1 of the unit point at 30 dB
      - See ted_soft
 

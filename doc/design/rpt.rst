@@ -181,6 +181,9 @@ listed below.
 Every stage holds at most one add of 32 bits. The fraction adds of stages 1 and 2 are 18 bits wide
 and run beside the whole-sample adds, and saturation checks that the bits above the offset repeat its
 sign instead of comparing. The pipeline keeps five stages, so the report latency is unchanged.
+``make synth-unit-ftr_rpt`` on commit 64b1017 gives ftr_rpt a worst slack of +218 ps at the slow
+corner, in a statistics bank, and the ranging pipeline's worst path (stage 3 into the difference)
++270 ps.
 
 MF_DELAY is 8 samples, the matched filter's group delay, because the filtered stream keeps the raw
 sample index. It is the pipeline constant of the demodulator's summary and is subtracted here and
