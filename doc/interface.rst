@@ -637,6 +637,10 @@ Where requests can meet on one resource the outcome is fixed as follows.
      - Report order between channels is free
    * - Sync beat in the cycle of a jump
      - The anchor is computed in the new time scale and is correct
+   * - Jump while grants are queued
+     - A grant whose search window has not opened is placed in the new time scale. Windows open no
+       earlier than 256 ticks before t_start - pre x 2^k (pre in symbols), so a jump before then moves
+       the window with the anchors. A window already open keeps its sample positions
    * - Software jump and servo step in one cycle
      - The software jump is applied and the servo step is dropped. The servo judges the offset again
        after the 16-exchange hold-off that follows every jump

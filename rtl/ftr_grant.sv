@@ -52,6 +52,7 @@ module ftr_grant
   idx_fix_t     [CHANNELS-1:0]                  expected;
   logic         [CHANNELS-1:0]                  anchored;
   logic         [CHANNELS-1:0]                  writeback_pending;
+  logic         [CHANNELS-1:0]                  deferred;
 
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
@@ -163,7 +164,8 @@ module ftr_grant
           && !rate_busy[c] && !rate.switch_pending[c];
       conv_request[c] = (win_ptr[c] != rate_ptr[c]) && (conv_state[c] == CONV_IDLE)
           && !rate_busy[c];
-      decide_request[c] = (conv_state[c] == CONV_READY) && !window_busy[c] && !writeback_pending[c];
+      decide_request[c] = (conv_state[c] == CONV_READY) && !window_busy[c] && !writeback_pending[c]
+          && !deferred[c];
       job_eligible[c] = (head[c] == demod_ptr[c]) && (demod_ptr[c] != win_ptr[c])
           && (state[c][demod_ptr[c][SLOT_W-1:0]] == ENTRY_DETECTED) && !writeback_pending[c];
     end
@@ -450,7 +452,10 @@ module ftr_grant
   logic   [      IDX_W-1:0] decided_start;
   logic   [      IDX_W-1:0] decided_stop;
   logic   [2*PDET_SYMS-1:0] decided_reference;
+  logic                     decided_due;
+  logic   [     TICK_W-1:0] decided_open_tick;
   logic                     decided_abort;
+  logic                     defer;
   logic                     commit;
   logic                     commit_open;
   logic   [       CH_W-1:0] change_channel;
@@ -473,13 +478,16 @@ module ftr_grant
       .last_stop      (last_stop),
       .horizon        (cfg.burst.horizon),
       .deadline_margin(cfg.burst.deadline_margin),
+      .now            (ts.now.tick),
       .out_valid      (decided),
       .out_channel    (decided_channel),
       .out_slot       (decided_slot),
       .out_entry      (decided_entry),
       .out_start      (decided_start),
       .out_stop       (decided_stop),
-      .out_reference  (decided_reference)
+      .out_reference  (decided_reference),
+      .out_due        (decided_due),
+      .out_open_tick  (decided_open_tick)
   );
 
   assign change_channel = CH_W'(anchor.change_channel);
@@ -489,7 +497,10 @@ module ftr_grant
   // every anchor, so it counts as a change on every channel.
   assign decided_abort = stale[decided_channel] || ts.jump
       || (anchor.change && change_channel == decided_channel);
-  assign commit = decided && !decided_abort;
+  // A window that is not yet due is deferred, and the entry keeps its conversion until the scan
+  // below finds its opening time reached.
+  assign defer = decided && !decided_abort && !decided_entry.skip && !decided_due;
+  assign commit = decided && !decided_abort && !defer;
   assign commit_open = commit && !decided_entry.skip;
 
   always_ff @(posedge clk) begin
@@ -567,7 +578,7 @@ module ftr_grant
           end
           default: begin
             if (decided && decided_channel == CH_W'(c)) begin
-              conv_state[c] <= CONV_IDLE;
+              conv_state[c] <= defer ? CONV_READY : CONV_IDLE;
               stale[c]      <= 1'b0;
             end else if (changed[c]) begin
               stale[c] <= 1'b1;
@@ -575,6 +586,38 @@ module ftr_grant
           end
         endcase
       end
+    end
+  end
+
+  // ===========================================================================
+  // Deferred windows
+  // ===========================================================================
+
+  // One channel is checked per cycle, so a window opens at most CHANNELS cycles after its time.
+  logic [CHANNELS-1:0][TICK_W-1:0] open_tick;
+  logic [    CH_W-1:0]             defer_scan;
+  logic [  TICK_W-1:0]             defer_wait;
+
+  assign defer_wait = ts.now.tick - open_tick[defer_scan];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      deferred   <= '0;
+      defer_scan <= '0;
+    end else begin
+      defer_scan <= defer_scan + 1'b1;
+      if (deferred[defer_scan] && !defer_wait[TICK_W-1]) begin
+        deferred[defer_scan] <= 1'b0;
+      end
+      if (defer) begin
+        deferred[decided_channel] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (defer) begin
+      open_tick[decided_channel] <= decided_open_tick;
     end
   end
 

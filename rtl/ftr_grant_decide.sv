@@ -25,13 +25,16 @@ module ftr_grant_decide
     input  logic     [      CHANNELS-1:0][IDX_W-1:0] last_stop,
     input  logic     [              15:0]            horizon,
     input  logic     [              15:0]            deadline_margin,
+    input  logic     [        TICK_W-1:0]            now,
     output logic                                     out_valid,
     output logic     [          CH_W-1:0]            out_channel,
     output logic     [        SLOT_W-1:0]            out_slot,
     output entry_t                                   out_entry,
     output logic     [         IDX_W-1:0]            out_start,
     output logic     [         IDX_W-1:0]            out_stop,
-    output logic     [   2*PDET_SYMS-1:0]            out_reference
+    output logic     [   2*PDET_SYMS-1:0]            out_reference,
+    output logic                                     out_due,
+    output logic     [        TICK_W-1:0]            out_open_tick
 );
 
   localparam int COARSE_SYMS = 2 * PDET_SYMS;
@@ -185,6 +188,7 @@ module ftr_grant_decide
   logic   [      IDX_W-1:0] s3_start;
   logic   [      IDX_W-1:0] s3_stop;
   logic   [     TICK_W-1:0] s3_span;
+  logic   [     TICK_W-1:0] s3_lead;
   logic   [2*PDET_SYMS-1:0] s3_reference;
 
   always_ff @(posedge clk) begin
@@ -205,6 +209,8 @@ module ftr_grant_decide
     s3_start     <= s2_first + IDX_W'(MF_DELAY) - IDX_W'(s2_pre_samples);
     s3_stop      <= s2_first + IDX_W'(MF_DELAY) + IDX_W'(s2_post_samples);
     s3_span      <= TICK_W'(TICKS_W'(s2_syms) << s2_entry.grant.k);
+    s3_lead      <= TICK_W'(TICKS_W'(s2_pre_samples) << (s2_entry.grant.k - 1'b1))
+                    + TICK_W'(OPEN_LEAD_TICKS);
     s3_reference <= reference;
   end
 
@@ -222,6 +228,7 @@ module ftr_grant_decide
   logic                     s4_overlap;
   logic   [      IDX_W-1:0] s4_last_stop;
   logic   [     TICK_W-1:0] s4_deadline;
+  logic   [     TICK_W-1:0] s4_open_tick;
   logic   [2*PDET_SYMS-1:0] s4_reference;
 
   logic   [      IDX_W-1:0] behind_last;
@@ -246,6 +253,7 @@ module ftr_grant_decide
     s4_overlap   <= last_valid[s3_channel] && behind_last[IDX_W-1];
     s4_last_stop <= last_stop[s3_channel];
     s4_deadline  <= s3_entry.grant.t_start + s3_span;
+    s4_open_tick <= s3_entry.grant.t_start - s3_lead;
     s4_reference <= s3_reference;
   end
 
@@ -262,6 +270,7 @@ module ftr_grant_decide
   logic   [      IDX_W-1:0] s5_stop;
   logic   [      IDX_W-1:0] s5_lead;
   logic   [     TICK_W-1:0] s5_deadline;
+  logic   [     TICK_W-1:0] s5_open_tick;
   logic   [2*PDET_SYMS-1:0] s5_reference;
 
   logic   [      IDX_W-1:0] start;
@@ -289,6 +298,7 @@ module ftr_grant_decide
     s5_stop      <= length_left[IDX_W-1] ? start : s4_stop;
     s5_lead      <= start - write_index[s4_channel];
     s5_deadline  <= s4_deadline;
+    s5_open_tick <= s4_open_tick;
     s5_reference <= s4_reference;
   end
 
@@ -340,6 +350,16 @@ module ftr_grant_decide
     out_start     <= s5_start;
     out_stop      <= s5_stop;
     out_reference <= s5_reference;
+    out_open_tick <= s5_open_tick;
+  end
+
+  // opening time reached, modular
+  logic [TICK_W-1:0] open_wait;
+
+  assign open_wait = now - s5_open_tick;
+
+  always_ff @(posedge clk) begin
+    out_due <= !open_wait[TICK_W-1];
   end
 
 endmodule

@@ -29,6 +29,10 @@ package ftr_grant_pkg;
   localparam int SYM_TOTAL_W = LENGTH_W + 2;
   localparam int RATE_HOLD = 8;
 
+  // A window is opened no earlier than this many ticks before its nominal start, so that a jump
+  // before then still moves it. The lead covers the full calibration range of 128 ticks.
+  localparam int OPEN_LEAD_TICKS = 256;
+
   // ===========================================================================
   // Entry layout
   // ===========================================================================

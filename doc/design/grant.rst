@@ -200,6 +200,15 @@ A committed decision writes word 0 through a 4-entry write-back queue, moves the
 a window, sends win.open_* one cycle later. The deadline is t_start + (post + length + 40) x 2^k +
 DEADLINE_MARGIN ticks with post in symbols, and travels in every job.
 
+A decision that would open a window before its opening time, t_start - pre x 2^k - 256 ticks with pre
+in symbols, is not committed. The channel is marked deferred with that time, keeps its conversion, and
+asks for no further decision until a scan of one channel per cycle finds ts.now.tick at or past the
+time. The decision is then made again. A jump or an anchor change while the entry waits stales the
+conversion as above, so the window opens in the new time scale. The lead of 256 ticks covers the full
+calibration range (plus or minus 128 ticks) with the decision latency to spare. Skip outcomes are
+never deferred, so an early, late, unanchored or invalid grant is still reported at once. A window that
+is already open keeps its bounds across a jump.
+
 Deadline and detection records
 ------------------------------
 
@@ -304,7 +313,9 @@ one job per channel, job order, and tready low only for a full queue. The unit t
      - Profile rewrite while one grant is open and the next waits
    * - grant_jump
      - Jumps of +37 and -29 ticks while each channel's next entry waits with its conversion behind an
-       open initial-ranging window, then 12 jumps at random times through grants on all 32 channels
+       open initial-ranging window, a jump of +300 ticks while single grants are deferred, then 12
+       jumps at random times through grants on all 32 channels. Every window must open no earlier than
+       its opening time
    * - grant_load
      - 32 aligned channels at K = 1, 56-symbol grants with 8-symbol guards, job delay after the record
    * - grant_random

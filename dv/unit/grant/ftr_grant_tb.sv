@@ -16,6 +16,7 @@ module ftr_grant_tb
   localparam int EXTRA_SYMS = 40;
   localparam int MINISLOT_BASE = 6;
   localparam int CLOSE_BOUND = CHANNELS + 8;
+  localparam int OPEN_LEAD = 256;
 
   typedef enum int {
     EXPECT_NORMAL,
@@ -705,6 +706,10 @@ module ftr_grant_tb
     if ($signed(stop - start) < 0) begin
       stop = start;
     end
+    if ($signed(tick - (g.t_start - 32'(longint'(pre_syms(g)) << p.k) - 32'(OPEN_LEAD))) < 0) begin
+      fail($sformatf("channel %0d tag %0d window opened at tick %0d, before its lead", c, g.tag,
+                     tick));
+    end
     if (win.open_start != start || win.open_stop != stop) begin
       fail($sformatf(
            "channel %0d tag %0d window [%0d, %0d), expected [%0d, %0d)",
@@ -1229,6 +1234,19 @@ module ftr_grant_tb
     request_jump(-32'd29);
     wait_idle(2_000_000);
 
+    // Single grants far enough ahead to be deferred, then a jump before their windows are due.
+    // They open in the new time scale.
+    slot = slot_ahead(1500);
+    for (int c = 0; c < Count; c++) begin
+      send_grant(c, 16'(c * 10 + 4), slot, 40, 0, 0, 0, EXPECT_NORMAL);
+    end
+    wait_ticks(100);
+    if (opens != 4 * Count) begin
+      fail($sformatf("%0d windows open, expected the far grants deferred", opens));
+    end
+    request_jump(32'd300);
+    wait_idle(2_000_000);
+
     // jumps at random times through back-to-back grants on every channel
     slot = slot_ahead(700);
     for (int n = 0; n < 6; n++) begin
@@ -1242,7 +1260,7 @@ module ftr_grant_tb
       request_jump(amount);
     end
     wait_idle(2_000_000);
-    if (jumps != 14) begin
+    if (jumps != 15) begin
       fail($sformatf("%0d jumps made", jumps));
     end
   endtask
