@@ -28,6 +28,7 @@ module ftr_tbase
   localparam int STROBE_BITS = 6 + (2 ** MINISLOT_SHIFT_W) - 1;
   localparam int STROBE_SEL_W = $clog2(STROBE_BITS + 1);
   localparam int LATENCY_FRAC_W = 8;
+  localparam int LATENCY_TOP = 32;
   localparam int HALF_SAMPLE = 1 << (IDX_FRAC_W - 1);
 
   // Rate of a channel that has had no rate request since reset
@@ -72,9 +73,15 @@ module ftr_tbase
   logic        [TS_RESIDUE_W-1:0] residue_next;
   logic                           residue_carry;
   logic signed [             2:0] tick_delta;
+  logic        [      TICK_W-1:0] tick_less;
+  logic        [      TICK_W-1:0] tick_more;
+  logic        [      TICK_W-1:0] tick_more_two;
+  logic        [      TICK_W-1:0] tick_next;
   logic        [        FRAC_W:0] frac_sum;
   time_t                          nco_time;
   time_t                          jump_total;
+  logic        [      TICK_W-1:0] nco_tick_more;
+  logic        [        FRAC_W:0] out_frac_sum;
   logic                           jump_a;
   time_t                          jump_amount_a;
 
@@ -96,6 +103,21 @@ module ftr_tbase
     end
   end
 
+  // The tick candidates are formed beside the fine-phase add and chosen by its carry, so the
+  // tick update is not a second carry chain behind the first.
+  assign tick_less     = nco_tick - 1'b1;
+  assign tick_more     = nco_tick + 1'b1;
+  assign tick_more_two = nco_tick + TICK_W'(2);
+
+  always_comb begin
+    case (tick_delta)
+      -3'sd1:  tick_next = tick_less;
+      3'sd1:   tick_next = tick_more;
+      3'sd2:   tick_next = tick_more_two;
+      default: tick_next = nco_tick;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       nco_tick      <= '0;
@@ -105,7 +127,7 @@ module ftr_tbase
       jump_a        <= 1'b0;
       jump_amount_a <= '0;
     end else begin
-      nco_tick    <= nco_tick + TICK_W'(tick_delta);
+      nco_tick    <= tick_next;
       nco_residue <= residue_next;
       nco_fine    <= fine_sum[FINE_W-1:0];
       jump_a      <= nco.step;
@@ -113,6 +135,7 @@ module ftr_tbase
         jump_total    <= jump_total + nco.step_amount;
         jump_amount_a <= nco.step_amount;
       end
+
     end
   end
 
@@ -123,9 +146,27 @@ module ftr_tbase
     if (!rst_n) begin
       nco_time <= '0;
     end else begin
-      nco_time <= {nco_tick + TICK_W'(frac_sum[FRAC_W]), frac_sum[FRAC_W-1:0]};
+      nco_time <= {frac_sum[FRAC_W] ? tick_more : nco_tick, frac_sum[FRAC_W-1:0]};
     end
   end
+
+  // NCO tick plus one, for the carry-select sum below
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      nco_tick_more <= TICK_W'(1);
+    end else begin
+      nco_tick_more <= frac_sum[FRAC_W] ? tick_more_two : tick_more;
+    end
+  end
+
+  // The 48-bit output sum is split at the fraction, with both tick sums formed in parallel and
+  // chosen by the fraction carry.
+  logic [TICK_W-1:0] out_tick;
+  logic [TICK_W-1:0] out_tick_more;
+
+  assign out_frac_sum  = {1'b0, nco_time[FRAC_W-1:0]} + {1'b0, jump_total[FRAC_W-1:0]};
+  assign out_tick      = nco_time[FRAC_W+:TICK_W] + jump_total[FRAC_W+:TICK_W];
+  assign out_tick_more = nco_tick_more + jump_total[FRAC_W+:TICK_W];
 
   // ===========================================================================
   // Timestamp output and jumps
@@ -136,7 +177,8 @@ module ftr_tbase
   logic                          jump_b;
   time_t                         jump_amount_b;
   time_t                         now_c;
-  time_t                         jump_total_c;
+  logic  [           TICK_W-1:0] jump_tick_c;
+  logic  [           FRAC_W-1:0] jump_frac_neg_c;
   logic                          jump_c;
   time_t                         jump_amount_c;
   logic  [          EPOCH_W-1:0] epoch_c;
@@ -151,18 +193,20 @@ module ftr_tbase
       jump_b        <= 1'b0;
       jump_amount_b <= '0;
       now_c         <= '0;
-      jump_total_c  <= '0;
+      jump_tick_c   <= '0;
+      jump_frac_neg_c <= '0;
       jump_c        <= 1'b0;
       jump_amount_c <= '0;
       epoch_c       <= '0;
       time_set      <= 1'b0;
     end else begin
-      now_b         <= nco_time + jump_total;
+      now_b         <= {out_frac_sum[FRAC_W] ? out_tick_more : out_tick, out_frac_sum[FRAC_W-1:0]};
       jump_total_b  <= jump_total;
       jump_b        <= jump_a;
       jump_amount_b <= jump_amount_a;
       now_c         <= now_b;
-      jump_total_c  <= jump_total_b;
+      jump_tick_c   <= jump_total_b[FRAC_W+:TICK_W] + TICK_W'(|jump_total_b[FRAC_W-1:0]);
+      jump_frac_neg_c <= FRAC_W'(0) - jump_total_b[FRAC_W-1:0];
       jump_c        <= jump_b;
       jump_amount_c <= jump_amount_b;
       if (jump_b) begin
@@ -350,6 +394,8 @@ module ftr_tbase
   logic                               grant_valid_1;
   logic  [        CH_W-1:0]           grant_channel_1;
   time_t                              grant_time_1;
+  time_t                              grant_calibration_1;
+  time_t                              grant_calibrated;
   logic  [CONV_LATENCY-2:0][CH_W-1:0] grant_channel_pipe;
 
   always_ff @(posedge clk) begin
@@ -360,12 +406,12 @@ module ftr_tbase
     end
   end
 
-  // expected start plus calibration, 1/256 tick
+  // Expected start in NCO time, then the calibration in 1/256 tick. The calibration is selected
+  // in the first stage and added in the second, so neither stage has a mux in front of its add.
   always_ff @(posedge clk) begin
-    grant_channel_1 <= CH_W'(conv.req_channel);
-    grant_time_1 <= {conv.req_tick, FRAC_W'(0)} + TS_W'($signed(
-        {cfg.chan[CH_W'(conv.req_channel)].calibration, 8'h00}
-    ));
+    grant_channel_1     <= CH_W'(conv.req_channel);
+    grant_time_1        <= {conv.req_tick - jump_tick_c, jump_frac_neg_c};
+    grant_calibration_1 <= TS_W'($signed({cfg.chan[CH_W'(conv.req_channel)].calibration, 8'h00}));
   end
 
   always_ff @(posedge clk) begin
@@ -376,9 +422,29 @@ module ftr_tbase
     end
   end
 
+  // The calibration spans bits 23:8 and is sign-extended above, so the upper bits only step by
+  // one either way. They are chosen from precomputed steps by the carry of the lower sum.
+  localparam int CAL_TOP = 24;
+
+  logic [        CAL_TOP:0] calibrated_low;
+  logic [TS_W-CAL_TOP-1:0] calibrated_high;
+
+  assign calibrated_low = {1'b0, grant_time_1[CAL_TOP-1:0]}
+      + {1'b0, grant_calibration_1[CAL_TOP-1:0]};
+
+  always_comb begin
+    case ({grant_calibration_1[TS_W-1], calibrated_low[CAL_TOP]})
+      2'b01:   calibrated_high = grant_time_1[TS_W-1:CAL_TOP] + 1'b1;
+      2'b10:   calibrated_high = grant_time_1[TS_W-1:CAL_TOP] - 1'b1;
+      default: calibrated_high = grant_time_1[TS_W-1:CAL_TOP];
+    endcase
+  end
+
+  assign grant_calibrated = {calibrated_high, calibrated_low[CAL_TOP-1:0]};
+
   always_ff @(posedge clk) begin
     core_channel[USE_GRANT] <= grant_channel_1;
-    core_time[USE_GRANT]    <= grant_time_1 - jump_total_c;
+    core_time[USE_GRANT]    <= grant_calibrated;
     grant_channel_pipe      <= {grant_channel_pipe[CONV_LATENCY-3:0], grant_channel_1};
   end
 
@@ -397,7 +463,7 @@ module ftr_tbase
 
   always_ff @(posedge clk) begin
     stamp_pipe      <= {stamp_pipe[SYNC_STAMP_DELAY-2:0], now_c};
-    stamp_jump_pipe <= {stamp_jump_pipe[SYNC_STAMP_DELAY-2:0], jump_total_c};
+    stamp_jump_pipe <= {stamp_jump_pipe[SYNC_STAMP_DELAY-2:0], {jump_tick_c, jump_frac_neg_c}};
   end
 
   localparam int SYNC_STAGES = 7;
@@ -406,11 +472,15 @@ module ftr_tbase
   logic  [SYNC_STAGES:1][ CH_W-1:0] sync_channel;
   logic  [SYNC_STAGES:1][IDX_W-1:0] sync_index;
   time_t                            sync_time_1;
-  time_t                            sync_time_2;
+  logic  [   TICK_W-1:0]            sync_time_2;
+  logic  [   LATENCY_TOP:0]         sync_low;
+  logic  [TS_W-LATENCY_TOP-1:0]     sync_high;
   time_t                            sync_jump_1;
   time_t                            sync_jump_2;
   time_t [SYNC_STAGES:3]            sync_bound;
-  time_t                            sync_mask;
+  logic  [   TICK_W-1:0]            sync_mask;
+  time_t                            sync_half;
+  logic  [LATENCY_TOP-1:0]          sync_latency_1;
   logic  [    IDX_W-1:0]            sync_rounded;
   logic                             sync_anchored;
   logic                             sync_pending;
@@ -431,19 +501,32 @@ module ftr_tbase
     sync_index   <= {sync_index[SYNC_STAGES-1:1], anchor.sync_index};
   end
 
-  // T - latency, then nearest multiple of 2^S (ties round up)
-  always_comb begin
-    sync_mask = '1;
-    sync_mask = sync_mask << (FRAC_W + int'(cfg.burst.sync_shift));
+  // Rounding constants of SYNC_SHIFT, registered so that no shifter sits in front of an add
+  always_ff @(posedge clk) begin
+    sync_mask <= {TICK_W{1'b1}} << int'(cfg.burst.sync_shift);
+    sync_half <= TS_W'(1) << (FRAC_W + int'(cfg.burst.sync_shift) - 1);
   end
 
+  // T + half a step, minus latency, then down to a multiple of 2^S (ties round up). The latency
+  // is selected in the first stage and subtracted in the second. It spans bits 31:8, so the bits
+  // above take only the borrow, chosen between two precomputed values.
+  assign sync_low = {1'b0, sync_time_1[LATENCY_TOP-1:0]} - {1'b0, sync_latency_1[LATENCY_TOP-1:0]};
+  assign sync_high = sync_low[LATENCY_TOP] ? sync_time_1[TS_W-1:LATENCY_TOP] - 1'b1
+                                           : sync_time_1[TS_W-1:LATENCY_TOP];
+
+
   always_ff @(posedge clk) begin
-    sync_time_1 <= stamp_pipe[SYNC_STAMP_DELAY-1] -
-        TS_W'({cfg.chan[CH_W'(anchor.sync_channel)].latency, LATENCY_FRAC_W'(0)});
+    sync_time_1 <= stamp_pipe[SYNC_STAMP_DELAY-1] + sync_half;
+    sync_latency_1 <= LATENCY_TOP'({cfg.chan[CH_W'(anchor.sync_channel)].latency,
+                                   LATENCY_FRAC_W'(0)});
     sync_jump_1 <= stamp_jump_pipe[SYNC_STAMP_DELAY-1];
-    sync_time_2 <= sync_time_1 + (TS_W'(1) << (FRAC_W + int'(cfg.burst.sync_shift) - 1));
+    sync_time_2 <= {sync_high, sync_low[LATENCY_TOP-1:FRAC_W]};
     sync_jump_2 <= sync_jump_1;
-    sync_bound <= {sync_bound[SYNC_STAGES-1:3], (sync_time_2 & sync_mask) - sync_jump_2};
+    sync_bound <= {
+      sync_bound[SYNC_STAGES-1:3],
+      (sync_time_2 & sync_mask) - sync_jump_2[FRAC_W+:TICK_W],
+      sync_jump_2[FRAC_W-1:0]
+    };
   end
 
   // B in NCO time into the core
@@ -481,6 +564,9 @@ module ftr_tbase
   logic  [RATE_STAGES:1][       K_W-1:0] rate_k;
   logic  [RATE_STAGES:1][COEF_SET_W-1:0] rate_coef;
   time_t [RATE_STAGES:1]                 rate_bound;
+  logic  [LATENCY_TOP-1:0]               rate_latency_1;
+  logic  [  LATENCY_TOP:0]               rate_low;
+  logic  [TS_W-LATENCY_TOP-1:0]          rate_high;
   logic  [   TICK_W-1:0]                 rate_late;
   logic  [RATE_STAGES:3][    TICK_W-1:0] rate_install;
   logic  [    IDX_W-1:0]                 rate_switch_index;
@@ -498,11 +584,17 @@ module ftr_tbase
     rate_channel <= {rate_channel[RATE_STAGES-1:1], CH_W'(rate.req_channel)};
     rate_k <= {rate_k[RATE_STAGES-1:1], rate.req_k};
     rate_coef <= {rate_coef[RATE_STAGES-1:1], rate.req_coef_set};
-    rate_bound <= {rate_bound[RATE_STAGES-1:1], {rate.req_boundary, FRAC_W'(0)} - jump_total_c};
-    rate_late <= TICK_W'((rate_bound[1] +
-                          TS_W'({cfg.chan[rate_channel[1]].latency, LATENCY_FRAC_W'(0)})) >> FRAC_W);
+    rate_bound <= {rate_bound[RATE_STAGES-1:1], {rate.req_boundary - jump_tick_c, jump_frac_neg_c}};
+    rate_latency_1 <= LATENCY_TOP'({cfg.chan[CH_W'(rate.req_channel)].latency,
+                                   LATENCY_FRAC_W'(0)});
+    rate_late <= {rate_high, rate_low[LATENCY_TOP-1:FRAC_W]};
     rate_install <= {rate_install[RATE_STAGES-1:3], rate_late + TICK_W'(INSTALL_MARGIN_TICKS)};
   end
+
+  // boundary plus latency, the upper bits taking only the carry
+  assign rate_low  = {1'b0, rate_bound[1][LATENCY_TOP-1:0]} + {1'b0, rate_latency_1};
+  assign rate_high = rate_low[LATENCY_TOP] ? rate_bound[1][TS_W-1:LATENCY_TOP] + 1'b1
+                                           : rate_bound[1][TS_W-1:LATENCY_TOP];
 
   assign core_valid[USE_RATE]   = rate_valid[1];
   assign core_channel[USE_RATE] = rate_channel[1];

@@ -16,6 +16,12 @@ added at the output, so ts.now is the NCO time plus the jump total. The fraction
 truncate by less than one LSB while the time advances by at least 1,600 LSB per cycle, the output never
 steps backwards.
 
+No stage of the timebase holds more than one carry chain of 32 bits. The 48-bit sums are split at
+the fraction or at the top of a narrow operand, and the upper part is chosen from values formed in
+parallel (the tick plus 1 or 2 for the NCO and the output sum, the jump total as a tick and a negated
+fraction for subtractions from whole ticks, and plus or minus one above the calibration and latency
+fields).
+
 The timing of the ftr_ts_if outputs is given below.
 
 .. list-table:: Timestamp timing
@@ -68,9 +74,9 @@ channel. The stages are listed below.
    * - Cycle
      - Operation
    * - 1
-     - t = t_start + CALIBRATION_c / 256, in 32.16
+     - t_start minus the jump total (NCO time), in 32.16, and CALIBRATION_c selected
    * - 2
-     - t minus the jump total (NCO time)
+     - t plus CALIBRATION_c / 256
    * - 3
      - t - B for the current and the pending anchor
    * - 4
