@@ -153,6 +153,10 @@ module ftr_grant_tb
     p.energy_thr = 16'(100 + index);
     p.peak_thr = 8'(40 + index);
     p.collision_thr = 8'(60 + index);
+    p.detector_gain = DETECTOR_GAIN_W'(1000 + index);
+    p.range_gain = RANGE_GAIN_W'(2000 + index);
+    p.range_slope = RANGE_SLOPE_W'(3000 + index);
+    p.range_offset = RANGE_OFFSET_W'(-(100 + index));
     profiles[index] = p;
   endtask
 
@@ -1352,6 +1356,10 @@ module ftr_grant_tb
     profiles[0].collision_thr = 8'd77;
     profiles[0].detector = TED_ZCD;
     profiles[0].kp_data = 4'd3;
+    profiles[0].detector_gain = DETECTOR_GAIN_W'(777);
+    profiles[0].range_gain = RANGE_GAIN_W'(888);
+    profiles[0].range_slope = RANGE_SLOPE_W'(999);
+    profiles[0].range_offset = RANGE_OFFSET_W'(-555);
     wait_idle(2_000_000);
     if (opens != 8) begin
       fail($sformatf("%0d windows, expected 8", opens));
