@@ -374,7 +374,15 @@ module ftr_grant
   logic [ CHANNELS-1:0][ K_W-1:0] k_now;
   logic [CHANNEL_W-1:0]           rate_req_channel;
 
+  logic [ CHANNELS-1:0][    15:0] calibration;
+
   assign k_now = rate.k_now;
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      calibration[c] = cfg.chan[c].calibration;
+    end
+  end
 
   ftr_grant_rate #(
       .CHANNELS(CHANNELS)
@@ -385,6 +393,7 @@ module ftr_grant
       .in_channel     (read_channel),
       .in_grant       (read_grant),
       .k_now          (k_now),
+      .calibration    (calibration),
       .advance_valid  (rate_advance),
       .advance_channel(rate_advance_channel),
       .req_valid      (rate.req_valid),

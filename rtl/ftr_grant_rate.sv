@@ -16,6 +16,7 @@ module ftr_grant_rate
     input  logic    [      CH_W-1:0]          in_channel,
     input  queued_t                           in_grant,
     input  logic    [  CHANNELS-1:0][K_W-1:0] k_now,
+    input  logic    [  CHANNELS-1:0][   15:0] calibration,
     output logic                              advance_valid,
     output logic    [      CH_W-1:0]          advance_channel,
     output logic                              req_valid,
@@ -173,8 +174,14 @@ module ftr_grant_rate
   end
 
   // ===========================================================================
-  // Stages 4 to 6: midpoint rounded up to a sample instant of both rates
+  // Stages 4 to 7: midpoint rounded up to a sample instant of both rates
   // ===========================================================================
+
+  // Both ends are expected positions, which carry the channel's calibration, so the midpoint is
+  // e + gap / 2 + CALIBRATION / 256. The half tick of an odd gap and the calibration are summed
+  // as a fraction in 1/256 tick, whose whole part is added to the midpoint and whose remainder
+  // rounds it up.
+  localparam int FRACTION_W = 18;
 
   logic                  s4_valid;
   logic [      CH_W-1:0] s4_channel;
@@ -184,11 +191,7 @@ module ftr_grant_rate
   logic [    TICK_W-1:0] s4_base;
   logic [    TICK_W-1:0] s4_half;
   logic [    TICK_W-1:0] s4_mask;
-
-  logic [    TICK_W-1:0] gap_rounded;
-
-  // The gap is signed, so the halving keeps its sign bit.
-  assign gap_rounded = s3_gap + TICK_W'(1);
+  logic signed [FRACTION_W-1:0] s4_fraction;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -204,8 +207,10 @@ module ftr_grant_rate
     s4_k        <= s3_k;
     s4_coef_set <= s3_coef_set;
     s4_base     <= s3_base;
-    s4_half     <= {gap_rounded[TICK_W-1], gap_rounded[TICK_W-1:1]};
+    s4_half     <= {s3_gap[TICK_W-1], s3_gap[TICK_W-1:1]};
     s4_mask     <= (TICK_W'(1) << (s3_k_max - K_W'(1))) - TICK_W'(1);
+    s4_fraction <= FRACTION_W'($signed(calibration[s3_channel]))
+                   + (s3_gap[0] ? FRACTION_W'(128) : FRACTION_W'(0));
   end
 
   logic                  s5_valid;
@@ -215,6 +220,7 @@ module ftr_grant_rate
   logic [COEF_SET_W-1:0] s5_coef_set;
   logic [    TICK_W-1:0] s5_middle;
   logic [    TICK_W-1:0] s5_mask;
+  logic signed [FRACTION_W-9:0] s5_whole;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -231,6 +237,33 @@ module ftr_grant_rate
     s5_coef_set <= s4_coef_set;
     s5_middle   <= s4_base + s4_half;
     s5_mask     <= s4_mask;
+    // whole ticks of the fraction, plus one for any remainder
+    s5_whole    <= (FRACTION_W - 8)'(s4_fraction >>> 8) + (FRACTION_W - 8)'(|s4_fraction[7:0]);
+  end
+
+  logic                  s6_valid;
+  logic [      CH_W-1:0] s6_channel;
+  logic                  s6_request;
+  logic [       K_W-1:0] s6_k;
+  logic [COEF_SET_W-1:0] s6_coef_set;
+  logic [    TICK_W-1:0] s6_middle;
+  logic [    TICK_W-1:0] s6_mask;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s6_valid <= 1'b0;
+    end else begin
+      s6_valid <= s5_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s6_channel  <= s5_channel;
+    s6_request  <= s5_request;
+    s6_k        <= s5_k;
+    s6_coef_set <= s5_coef_set;
+    s6_middle   <= s5_middle + TICK_W'(s5_whole);
+    s6_mask     <= s5_mask;
   end
 
   always_ff @(posedge clk) begin
@@ -238,17 +271,17 @@ module ftr_grant_rate
       advance_valid <= 1'b0;
       req_valid     <= 1'b0;
     end else begin
-      advance_valid <= s5_valid;
-      req_valid     <= s5_valid && s5_request;
+      advance_valid <= s6_valid;
+      req_valid     <= s6_valid && s6_request;
     end
   end
 
   always_ff @(posedge clk) begin
-    advance_channel <= s5_channel;
-    req_channel     <= CHANNEL_W'(s5_channel);
-    req_k           <= s5_k;
-    req_coef_set    <= s5_coef_set;
-    req_boundary    <= (s5_middle + s5_mask) & ~s5_mask;
+    advance_channel <= s6_channel;
+    req_channel     <= CHANNEL_W'(s6_channel);
+    req_k           <= s6_k;
+    req_coef_set    <= s6_coef_set;
+    req_boundary    <= (s6_middle + s6_mask) & ~s6_mask;
   end
 
 endmodule

@@ -130,20 +130,23 @@ boundary
 
 .. math::
 
-   \mathrm{boundary} = \left\lceil \frac{e_A + \lceil (s_B - e_A)/2 \rceil}{2^{m-1}} \right\rceil
+   \mathrm{boundary} = \left\lceil \frac{e_A + (s_B - e_A)/2 + c/256}{2^{m-1}} \right\rceil
    2^{m-1} \bmod 2^{32}, \qquad m = \max(k_A, k_B)
 
 where e_A = t_A + (post_A + length_A) x 2^kA is A's latest possible burst end and
 s_B = t_B - pre_B x 2^kB is B's earliest window start, in ticks, with pre and post in symbols (W for
-initial ranging). s_B - e_A is a signed 32-bit difference. The first valid grant after a clk reset has
-no predecessor. It is compared with rate.k_now, and when the rate differs the boundary is s_B rounded up
-to a multiple of 2^(kB-1).
+initial ranging). c is the channel's CALIBRATION in 1/256 tick, because the specification places both
+ends at expected positions, which carry it. s_B - e_A is a signed 32-bit difference. The half tick of an
+odd gap and c are summed as a fraction in 1/256 tick, and any remainder rounds the midpoint up, so the
+boundary is exact. The first valid grant after a clk reset has no predecessor. It is compared with
+rate.k_now, and when the rate differs the boundary is s_B + c/256 rounded up to a multiple of
+2^(kB-1).
 
 The stage handles a channel only while rate.switch_pending is low, and holds the channel for 8 cycles
 after each request. The next request of that channel therefore never replaces a switch before it shows
 as pending, which the timebase does within 6 cycles. The entry's conversion also waits for the hold, so
 it is made with the pending anchor. The stage takes one entry per cycle from any channel and has a
-latency of 6 cycles from the RAM read data.
+latency of 7 cycles from the RAM read data.
 
 Window decision
 ---------------
@@ -300,7 +303,8 @@ one job per channel, job order, and tready low only for a full queue. The unit t
      - Windows, bursts and deadlines across the 2^32 tick wrap and the 2^32 index wrap, K = 1, 5 and 6
    * - grant_rate
      - Rate changes at the minimum guard in both directions, coefficient set only, initial ranging
-       followed by another rate, K = 5 and 6
+       followed by another rate, K = 5 and 6, and K = 5 to 6 and back with midpoints on the grid and
+       calibrations of +64 and -300 (1/256 tick)
    * - grant_deadline
      - Samples of one channel stop with 18 grants for it on the port. Every window closes at its
        deadline, its queue drains and another channel's grants get through

@@ -136,6 +136,7 @@ module ftr_grant_tb
   profile_t profiles[PROFILES];
   logic [15:0] horizon_samples = 16'd4000;
   logic [2:0] minislot_shift[CHANNELS] = '{default: 3'd0};
+  int calibration_of[CHANNELS] = '{default: 0};
   logic [PRE_STORE_SYMS-1:0][1:0] preamble;
 
   task automatic set_profile(input int index, input int k, input int coef_set, input int pre,
@@ -195,6 +196,7 @@ module ftr_grant_tb
       cfg.chan[c] = '0;
       cfg.chan[c].enable = 1'b1;
       cfg.chan[c].minislot_shift = minislot_shift[c];
+      cfg.chan[c].calibration = 16'(calibration_of[c]);
     end
   end
 
@@ -531,12 +533,13 @@ module ftr_grant_tb
       k_max  = k;
     end
     if (change) begin
+      // midpoint of the expected positions in 1/512 tick, calibration included
       gap = longint'($signed(b_start - a_end));
-      half = (gap >= 0) ? (gap + 1) / 2 : -((-gap) / 2);
-      middle = (longint'(a_end) + half) & 64'hFFFF_FFFF;
-      step = longint'(1) << (k_max - 1);
+      middle = 2 * longint'(a_end) * 256 + gap * 256 + 2 * longint'(calibration_of[c]);
+      step = (longint'(1) << (k_max - 1)) * 512;
+      half = (middle >= 0) ? (middle + step - 1) / step : -((-middle) / step);
       r.channel = CHANNEL_W'(c);
-      r.boundary = 32'(((middle + step - 1) / step) * step);
+      r.boundary = 32'(half * (longint'(1) << (k_max - 1)));
       r.k = k;
       r.coef_set = coef;
       expected_rates[c].push_back(r);
@@ -1146,6 +1149,15 @@ module ftr_grant_tb
     send_grant(4, 16'd8, t, 64, 2, 0, 300, EXPECT_NORMAL);
     t += 32'd12;
     send_grant(4, 16'd9, t, 40, 0, 1, 0, EXPECT_NORMAL);
+    // k = 5 to 6 and back at 8-symbol guards, midpoints on the 32-tick grid, so a positive
+    // calibration moves each boundary to the next grid point and a negative one keeps it
+    calibration_of[8] = 64;
+    calibration_of[9] = -300;
+    for (int c = 8; c < 10; c++) begin
+      send_grant(c, 16'(c * 100), slot + 32'd40, 48, 0, 5, 0, EXPECT_NORMAL);
+      send_grant(c, 16'(c * 100 + 1), slot + 32'd72, 48, 0, 2, 0, EXPECT_NORMAL);
+      send_grant(c, 16'(c * 100 + 2), slot + 32'd124, 48, 0, 5, 0, EXPECT_NORMAL);
+    end
     // k = 5 and 6 on another channel
     send_grant(6, 16'd20, slot, 41, 0, 5, 0, EXPECT_NORMAL);
     send_grant(6, 16'd21, slot + 32'd60, 45, 0, 2, 0, EXPECT_NORMAL);
