@@ -35,9 +35,11 @@ reconfiguration, and low where it needs a rare edge case.
      - high
      - The profile in effect changes only at a rate boundary in the guard. B's anchor is derived from the
        boundary and checked by the sync beat. Profile fields are snapshotted per grant
-     - grant_rate (boundary placement, both directions), tbase_rate and front_rate (anchor from the
-       boundary, four channels across the wrap), mf_switch (coefficients switch at the boundary index).
-       The top-level rate change at minimum guard is not yet written
+     - grant_rate (boundary placement, both directions, with the calibration in the midpoint),
+       tbase_rate and front_rate (anchor from the boundary, four channels across the wrap),
+       tbase_strobe_rate (symbol strobes switch at the boundary, every pair of rates), mf_switch
+       (coefficients switch at the boundary index). The top-level rate change at minimum guard is not
+       yet written
    * - DR-3
      - An on-time burst with a nonzero channelizer latency reads an offset equal to that latency, because
        the latency was removed on both sides
