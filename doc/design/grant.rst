@@ -130,20 +130,23 @@ boundary
 
 .. math::
 
-   \mathrm{boundary} = \left\lceil \frac{e_A + \lceil (s_B - e_A)/2 \rceil}{2^{m-1}} \right\rceil
+   \mathrm{boundary} = \left\lceil \frac{e_A + (s_B - e_A)/2 + c/256}{2^{m-1}} \right\rceil
    2^{m-1} \bmod 2^{32}, \qquad m = \max(k_A, k_B)
 
 where e_A = t_A + (post_A + length_A) x 2^kA is A's latest possible burst end and
 s_B = t_B - pre_B x 2^kB is B's earliest window start, in ticks, with pre and post in symbols (W for
-initial ranging). s_B - e_A is a signed 32-bit difference. The first valid grant after a clk reset has
-no predecessor. It is compared with rate.k_now, and when the rate differs the boundary is s_B rounded up
-to a multiple of 2^(kB-1).
+initial ranging). c is the channel's CALIBRATION in 1/256 tick, because the specification places both
+ends at expected positions, which carry it. s_B - e_A is a signed 32-bit difference. The half tick of an
+odd gap and c are summed as a fraction in 1/256 tick, and any remainder rounds the midpoint up, so the
+boundary is exact. The first valid grant after a clk reset has no predecessor. It is compared with
+rate.k_now, and when the rate differs the boundary is s_B + c/256 rounded up to a multiple of
+2^(kB-1).
 
 The stage handles a channel only while rate.switch_pending is low, and holds the channel for 8 cycles
 after each request. The next request of that channel therefore never replaces a switch before it shows
 as pending, which the timebase does within 6 cycles. The entry's conversion also waits for the hold, so
 it is made with the pending anchor. The stage takes one entry per cycle from any channel and has a
-latency of 6 cycles from the RAM read data.
+latency of 7 cycles from the RAM read data.
 
 Window decision
 ---------------
@@ -199,6 +202,15 @@ channel's level.write_index when the decision is made, the outcome is chosen in 
 A committed decision writes word 0 through a 4-entry write-back queue, moves the window pointer and, for
 a window, sends win.open_* one cycle later. The deadline is t_start + (post + length + 40) x 2^k +
 DEADLINE_MARGIN ticks with post in symbols, and travels in every job.
+
+A decision that would open a window before its opening time, t_start - pre x 2^k - 256 ticks with pre
+in symbols, is not committed. The channel is marked deferred with that time, keeps its conversion, and
+asks for no further decision until a scan of one channel per cycle finds ts.now.tick at or past the
+time. The decision is then made again. A jump or an anchor change while the entry waits stales the
+conversion as above, so the window opens in the new time scale. The lead of 256 ticks covers the full
+calibration range (plus or minus 128 ticks) with the decision latency to spare. Skip outcomes are
+never deferred, so an early, late, unanchored or invalid grant is still reported at once. A window that
+is already open keeps its bounds across a jump.
 
 Deadline and detection records
 ------------------------------
@@ -291,7 +303,8 @@ one job per channel, job order, and tready low only for a full queue. The unit t
      - Windows, bursts and deadlines across the 2^32 tick wrap and the 2^32 index wrap, K = 1, 5 and 6
    * - grant_rate
      - Rate changes at the minimum guard in both directions, coefficient set only, initial ranging
-       followed by another rate, K = 5 and 6
+       followed by another rate, K = 5 and 6, and K = 5 to 6 and back with midpoints on the grid and
+       calibrations of +64 and -300 (1/256 tick)
    * - grant_deadline
      - Samples of one channel stop with 18 grants for it on the port. Every window closes at its
        deadline, its queue drains and another channel's grants get through
@@ -304,7 +317,9 @@ one job per channel, job order, and tready low only for a full queue. The unit t
      - Profile rewrite while one grant is open and the next waits
    * - grant_jump
      - Jumps of +37 and -29 ticks while each channel's next entry waits with its conversion behind an
-       open initial-ranging window, then 12 jumps at random times through grants on all 32 channels
+       open initial-ranging window, a jump of +300 ticks while single grants are deferred, then 12
+       jumps at random times through grants on all 32 channels. Every window must open no earlier than
+       its opening time
    * - grant_load
      - 32 aligned channels at K = 1, 56-symbol grants with 8-symbol guards, job delay after the record
    * - grant_random

@@ -16,6 +16,7 @@ module ftr_grant_tb
   localparam int EXTRA_SYMS = 40;
   localparam int MINISLOT_BASE = 6;
   localparam int CLOSE_BOUND = CHANNELS + 8;
+  localparam int OPEN_LEAD = 256;
 
   typedef enum int {
     EXPECT_NORMAL,
@@ -135,6 +136,7 @@ module ftr_grant_tb
   profile_t profiles[PROFILES];
   logic [15:0] horizon_samples = 16'd4000;
   logic [2:0] minislot_shift[CHANNELS] = '{default: 3'd0};
+  int calibration_of[CHANNELS] = '{default: 0};
   logic [PRE_STORE_SYMS-1:0][1:0] preamble;
 
   task automatic set_profile(input int index, input int k, input int coef_set, input int pre,
@@ -152,6 +154,10 @@ module ftr_grant_tb
     p.energy_thr = 16'(100 + index);
     p.peak_thr = 8'(40 + index);
     p.collision_thr = 8'(60 + index);
+    p.detector_gain = DETECTOR_GAIN_W'(1000 + index);
+    p.range_gain = RANGE_GAIN_W'(2000 + index);
+    p.range_slope = RANGE_SLOPE_W'(3000 + index);
+    p.range_offset = RANGE_OFFSET_W'(-(100 + index));
     profiles[index] = p;
   endtask
 
@@ -190,6 +196,7 @@ module ftr_grant_tb
       cfg.chan[c] = '0;
       cfg.chan[c].enable = 1'b1;
       cfg.chan[c].minislot_shift = minislot_shift[c];
+      cfg.chan[c].calibration = 16'(calibration_of[c]);
     end
   end
 
@@ -526,12 +533,13 @@ module ftr_grant_tb
       k_max  = k;
     end
     if (change) begin
+      // midpoint of the expected positions in 1/512 tick, calibration included
       gap = longint'($signed(b_start - a_end));
-      half = (gap >= 0) ? (gap + 1) / 2 : -((-gap) / 2);
-      middle = (longint'(a_end) + half) & 64'hFFFF_FFFF;
-      step = longint'(1) << (k_max - 1);
+      middle = 2 * longint'(a_end) * 256 + gap * 256 + 2 * longint'(calibration_of[c]);
+      step = (longint'(1) << (k_max - 1)) * 512;
+      half = (middle >= 0) ? (middle + step - 1) / step : -((-middle) / step);
       r.channel = CHANNEL_W'(c);
-      r.boundary = 32'(((middle + step - 1) / step) * step);
+      r.boundary = 32'(half * (longint'(1) << (k_max - 1)));
       r.k = k;
       r.coef_set = coef;
       expected_rates[c].push_back(r);
@@ -704,6 +712,10 @@ module ftr_grant_tb
     end
     if ($signed(stop - start) < 0) begin
       stop = start;
+    end
+    if ($signed(tick - (g.t_start - 32'(longint'(pre_syms(g)) << p.k) - 32'(OPEN_LEAD))) < 0) begin
+      fail($sformatf("channel %0d tag %0d window opened at tick %0d, before its lead", c, g.tag,
+                     tick));
     end
     if (win.open_start != start || win.open_stop != stop) begin
       fail($sformatf(
@@ -1137,6 +1149,15 @@ module ftr_grant_tb
     send_grant(4, 16'd8, t, 64, 2, 0, 300, EXPECT_NORMAL);
     t += 32'd12;
     send_grant(4, 16'd9, t, 40, 0, 1, 0, EXPECT_NORMAL);
+    // k = 5 to 6 and back at 8-symbol guards, midpoints on the 32-tick grid, so a positive
+    // calibration moves each boundary to the next grid point and a negative one keeps it
+    calibration_of[8] = 64;
+    calibration_of[9] = -300;
+    for (int c = 8; c < 10; c++) begin
+      send_grant(c, 16'(c * 100), slot + 32'd40, 48, 0, 5, 0, EXPECT_NORMAL);
+      send_grant(c, 16'(c * 100 + 1), slot + 32'd72, 48, 0, 2, 0, EXPECT_NORMAL);
+      send_grant(c, 16'(c * 100 + 2), slot + 32'd124, 48, 0, 5, 0, EXPECT_NORMAL);
+    end
     // k = 5 and 6 on another channel
     send_grant(6, 16'd20, slot, 41, 0, 5, 0, EXPECT_NORMAL);
     send_grant(6, 16'd21, slot + 32'd60, 45, 0, 2, 0, EXPECT_NORMAL);
@@ -1229,6 +1250,19 @@ module ftr_grant_tb
     request_jump(-32'd29);
     wait_idle(2_000_000);
 
+    // Single grants far enough ahead to be deferred, then a jump before their windows are due.
+    // They open in the new time scale.
+    slot = slot_ahead(1500);
+    for (int c = 0; c < Count; c++) begin
+      send_grant(c, 16'(c * 10 + 4), slot, 40, 0, 0, 0, EXPECT_NORMAL);
+    end
+    wait_ticks(100);
+    if (opens != 4 * Count) begin
+      fail($sformatf("%0d windows open, expected the far grants deferred", opens));
+    end
+    request_jump(32'd300);
+    wait_idle(2_000_000);
+
     // jumps at random times through back-to-back grants on every channel
     slot = slot_ahead(700);
     for (int n = 0; n < 6; n++) begin
@@ -1242,7 +1276,7 @@ module ftr_grant_tb
       request_jump(amount);
     end
     wait_idle(2_000_000);
-    if (jumps != 14) begin
+    if (jumps != 15) begin
       fail($sformatf("%0d jumps made", jumps));
     end
   endtask
@@ -1334,6 +1368,10 @@ module ftr_grant_tb
     profiles[0].collision_thr = 8'd77;
     profiles[0].detector = TED_ZCD;
     profiles[0].kp_data = 4'd3;
+    profiles[0].detector_gain = DETECTOR_GAIN_W'(777);
+    profiles[0].range_gain = RANGE_GAIN_W'(888);
+    profiles[0].range_slope = RANGE_SLOPE_W'(999);
+    profiles[0].range_offset = RANGE_OFFSET_W'(-555);
     wait_idle(2_000_000);
     if (opens != 8) begin
       fail($sformatf("%0d windows, expected 8", opens));
