@@ -7,8 +7,9 @@
 
   check_case.py CASE_DIR
 
-Reads case.txt, regs.txt, samples.txt, grants.txt and expect.txt, places
-each grant from the channel's first sync beat as the anchor rule does, and
+Reads case.txt, regs.txt, samples.txt, grants.txt, expect.txt and the jumps
+of events.txt, places each grant from the channel's sync beats as the anchor
+rule does (a minislot named after a jump is taken in the jumped scale), and
 prints the found flag and offset of every grant that expects a burst.  Exits
 1 when a found flag differs or an offset misses its tolerance.
 """
@@ -127,6 +128,24 @@ def anchors_of(case, beats):
     return out
 
 
+def jumps_of(folder):
+    """Software jumps of events.txt as (case cycle, amount in ticks), in file order."""
+    path = Path(folder) / "events.txt"
+    if not path.exists():
+        return []
+    return [(int(r[0]), int(r[2]) / 65536) for r in rows(path) if r[1] == "jump"]
+
+
+def timeline_start(start, jumps, ts_start):
+    """Expected start on the case timeline of a minislot named after any earlier jumps."""
+    shift = 0.0
+    for cycle, amount in jumps:
+        instant = ts_start + cycle / CYCLES_PER_TICK
+        if wrap_signed(start - shift - amount - instant) >= 0:
+            shift += amount
+    return start - shift
+
+
 def pick_anchor(anchors, k, start):
     """Last anchor of the rate at or before the expected start, else the first of it."""
     same = [a for a in anchors if a[0] == k]
@@ -148,6 +167,7 @@ def load(folder):
     case.beats = [b for b in beats if b[0] >= reset_end]
     expected = {(int(r[0]), int(r[1])): r for r in rows(folder / "expect.txt")}
     anchors = anchors_of(case, case.beats)
+    jumps = jumps_of(folder)
 
     for r in rows(folder / "grants.txt"):
         cycle, channel, tag, minislot, length, grant_class, profile, window = (int(v) for v in r[:8])
@@ -160,6 +180,7 @@ def load(folder):
         prof = case.regs.profiles[profile]
         config = case.channel_config(channel)
         start = (minislot << (6 + config.minislot_shift)) % WRAP + config.calibration / 256
+        start = timeline_start(start, jumps, case.ts_start)
         if not slot.immediate and any(a[0] == prof.k for a in anchors.get(channel, [])):
             _, n, boundary = pick_anchor(anchors[channel], prof.k, start)
             slot.x = n + wrap_signed(start - boundary) / (1 << (prof.k - 1))

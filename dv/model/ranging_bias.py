@@ -61,13 +61,14 @@ def main(folder, log):
         errors[rolloff]["mu"].append((offset / 256 / (1 << (profile.k - 1))) % 1)
 
     print("# noise-free offset error in symbols over mu in [0, 1)")
-    print(f"# {'roll-off':>8} {'bursts':>6} {'rtl mean':>9} {'rtl max':>8} {'model mean':>10} {'model max':>9}")
+    columns = ("roll-off", "bursts", "rtl mean", "rtl max", "model mean", "model max")
+    print("# " + " ".join(f"{name:>10}" for name in columns))
     for rolloff in sorted(errors):
         rtl = np.array(errors[rolloff]["rtl"])
         flt = np.array(errors[rolloff]["model"])
         print(
-            f"bias {rolloff:6.2f} {len(rtl):6d} {rtl.mean():9.4f} {np.abs(rtl).max():8.4f} "
-            f"{flt.mean():10.4f} {np.abs(flt).max():9.4f}"
+            f"bias {rolloff:6.2f} {len(rtl):10d} {rtl.mean():10.4f} {np.abs(rtl).max():10.4f} "
+            f"{flt.mean():10.4f} {np.abs(flt).max():10.4f}"
         )
     if missing or not errors:
         print(f"FAIL ranging_bias: {missing} reports missing, {len(errors)} roll-offs measured")

@@ -71,25 +71,34 @@ class CarrierStart:
     second: np.ndarray
 
 
-def carrier_start(y, start, reference):
+# Longest half of the start pass, so at most 32 preamble symbols are summed
+START_HALF_MAX = 16
+
+# Lagrange points of the soft value, sent to the symbol port and summed by the start pass
+SOFT_POINTS = 6
+
+
+def carrier_start(y, start, reference, length=None):
     """Phase, frequency and gain from the preamble interpolated at the refined start.
 
-    conj(c[n]) y(start + 2n) is summed over the two halves of the preamble.
-    An odd last symbol is left out so that both halves have the same length.
+    conj(c[n]) y(start + 2n) is summed over two halves of h symbols, with the
+    six-point soft value, where h = min(L' // 2, 16) and L' the preamble length
+    or the grant length if shorter.  A one-symbol preamble puts symbol 0 into
+    both halves.
     """
     y = np.atleast_2d(y)
-    half = len(reference) // 2
+    usable = len(reference) if length is None else min(len(reference), length)
+    half = max(min(usable // 2, START_HALF_MAX), 1)
     start = np.broadcast_to(np.asarray(start, dtype=float), (y.shape[0],))
     terms = np.zeros((y.shape[0], 2 * half), dtype=complex)
     for n in range(2 * half):
-        terms[:, n] = np.conj(reference[n]) * farrow.interpolate(y, start + SAMPLES_PER_SYMBOL * n)
+        symbol = min(n, usable - 1)
+        point = farrow.interpolate(y, start + SAMPLES_PER_SYMBOL * symbol, SOFT_POINTS)
+        terms[:, n] = np.conj(reference[symbol]) * point
     first = terms[:, :half].sum(axis=1)
     second = terms[:, half:].sum(axis=1)
     freq = np.angle(second * np.conj(first)) / half
-
-    # Both halves turned back to the first one's centre, then to symbol 0
-    centred = first + second * np.exp(-1j * freq * half)
-    phase = np.angle(centred) - freq * (half - 1) / 2
+    phase = np.angle(first) - freq * (half - 1) / 2
     gain = (np.abs(first) + np.abs(second)) / (2 * half)
     return CarrierStart(phase, freq, gain, first, second)
 
@@ -244,10 +253,46 @@ def _preamble_constants(reference, rolloff, skip, step):
     return np.where(used, weights, 0.0), np.where(used, offsets, 0.0)
 
 
-INTEGRAL_LIMIT = 0.5
+# ----------------------------------------------------------------------------
+# Profile constants
+# ----------------------------------------------------------------------------
 
-# Lagrange points of the soft value sent to the symbol port
-SOFT_POINTS = 6
+# Loop and ranging scales of the block, in 2^-4 units of its error word
+DETECTOR_GAIN_SCALE = 2**15 * np.sqrt(2)
+RANGE_GAIN_SCALE = 2**15 / (1.25 * np.sqrt(2))
+RANGE_SLOPE_ONE = 64
+RANGE_OFFSET_ONE = 1024
+RANGING_SKIP = 1
+
+
+@dataclass
+class ProfileConstants:
+    detector_gain: int
+    range_gain: int
+    range_slope: int  # Q10.6
+    range_offset: int  # 1/1024 sample, signed
+
+    def words(self):
+        """PROF_GAINS and PROF_RANGING as written."""
+        gains = self.detector_gain | self.range_gain << 16
+        ranging = self.range_slope | (self.range_offset & 0xFFFF) << 16
+        return gains, ranging
+
+
+def profile_constants(detector, rolloff, reference):
+    """Detector gain, ranging gain and the preamble's S and C of one profile."""
+    slope = detector_slope(detector, rolloff, default_derivative())
+    curvature = pulse_curvature(rolloff)
+    weights, offsets = preamble_constants(reference, rolloff, RANGING_SKIP)
+    return ProfileConstants(
+        int(round(DETECTOR_GAIN_SCALE / -slope)),
+        int(round(RANGE_GAIN_SCALE / -curvature)),
+        int(round(RANGE_SLOPE_ONE * weights.sum())),
+        int(round(RANGE_OFFSET_ONE * offsets.sum())),
+    )
+
+
+INTEGRAL_LIMIT = 0.5
 
 # Phase loop step per unit error before the gain shift, 2^15 x 2^-32 turn per 2^-13
 PHASE_STEP = 2 * np.pi / 16
@@ -342,6 +387,8 @@ def demodulate(
         if n == length - 1:
             if ranging.plan:
                 estimate = (position - late).mean(axis=1)
+            elif not used.any():
+                estimate = position[:, 0]
             else:
                 estimate = (position @ weights - late @ used + offsets.sum()) / weights.sum()
             if ranging.hold:

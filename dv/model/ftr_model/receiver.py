@@ -62,13 +62,16 @@ def receive(case, config=None, fields=False):
         found = det.magnitude[rows, best] * 256 > profile.peak_thr * 32 * energy
 
         start = det.peak + det.refine
-        carrier = ranging.carrier_start(segments, start, reference)
-        gain = np.where(carrier.gain > 0, carrier.gain, 1.0)
         count = min(length, (size - int(det.peak.max()) - 8) // 2)
+        carrier = ranging.carrier_start(segments, start, reference, count)
+        gain = np.where(carrier.gain > 0, carrier.gain, 1.0)
+
+        # A grant shorter than the preamble demodulates only its own symbols
+        used = reference[: min(len(reference), count)]
         result = ranging.demodulate(
             segments,
             start,
-            reference,
+            used,
             count,
             rolloff,
             carrier.phase,
@@ -77,10 +80,10 @@ def receive(case, config=None, fields=False):
             profile.detector,
             config,
         )
-        preamble = result.symbols[:, : len(reference)]
+        preamble = result.symbols[:, : len(used)]
         power = np.mean(np.abs(preamble * gain[:, None]) ** 2, axis=1) / 2**16
-        error = np.sum(np.abs(preamble - reference[None, :]) ** 2, axis=1)
-        mer = 10 * np.log10(len(reference) / np.maximum(error, 1e-12))
+        error = np.sum(np.abs(preamble - used[None, :]) ** 2, axis=1)
+        mer = 10 * np.log10(len(used) / np.maximum(error, 1e-12))
         for row, slot in enumerate(slots):
             origin = slot.span[0] + MF_HALF - SEGMENT_LEAD
             arrival = result.estimate[row] + origin - MF_HALF

@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .burst import reset_preamble_store
+from .burst import qpsk, reset_preamble_store
 from .rrc import mf_coefficients
 
 # ----------------------------------------------------------------------------
@@ -37,10 +37,14 @@ PREAMBLE_BASE = 0x1000
 CHAN_CTRL, CHAN_LATENCY, CHAN_CALIBRATION = 0x0, 0x4, 0x8
 PROF_MODE, PROF_PREAMBLE, PROF_WINDOW = 0x00, 0x04, 0x08
 PROF_DETECT, PROF_LOOP, PROF_CARRIER = 0x0C, 0x10, 0x14
+PROF_GAINS, PROF_RANGING = 0x18, 0x1C
 
 DETECTORS = {"zcd": 0, "mzcd": 1, "eld": 2, "meld": 3, "mmd": 4}
 MODULATIONS = {"bpsk": 0, "qpsk": 1, "qam16": 2, "qam64": 3}
 GAIN_OFF = 15
+
+# Roll-offs of the coefficient sets after reset
+COEF_RESET_ROLLOFFS = (0.25, 0.5, 1.0, 0.25)
 
 # Reset values the model relies on
 SYNC_SHIFT_RESET = 10
@@ -151,7 +155,7 @@ class RegisterImage:
                 out.append((PREAMBLE_BASE + 4 * word, value))
 
         for number, profile in sorted(self.profiles.items()):
-            for offset, value in profile.words():
+            for offset, value in profile.words() + self.constant_words(profile):
                 out.append((PROFILE_BASE + PROFILE_STRIDE * number + offset, value))
 
         for number, channel in sorted(self.channels.items()):
@@ -165,6 +169,16 @@ class RegisterImage:
             out.append((JUMP_HI, amount >> 32))
             out.append((JUMP_CMD, 1))
         return out
+
+    def constant_words(self, profile):
+        """The model's detector gain, ranging gain, S and C for a profile's set and preamble."""
+        from .ranging import profile_constants
+
+        rolloff = self.coefficient_sets.get(profile.coef_set, COEF_RESET_ROLLOFFS[profile.coef_set])
+        store = self.store()
+        reference = qpsk(store[profile.pre_offset : profile.pre_offset + profile.pre_length])
+        gains, ranging = profile_constants(profile.detector, rolloff, reference).words()
+        return [(PROF_GAINS, gains), (PROF_RANGING, ranging)]
 
     def text(self, generator):
         lines = [f"# {generator}", "# addr data"]

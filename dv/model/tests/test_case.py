@@ -125,6 +125,21 @@ def test_profile_reset_words():
     assert words[regs.PROF_LOOP] == 0x00009573
     assert words[regs.PROF_CARRIER] == 0x00000083
 
+    # Constants of the reset profile with the reset preamble store
+    constants = dict(regs.RegisterImage().constant_words(Profile()))
+    assert constants[regs.PROF_GAINS] == 0x551F4A5C
+    assert constants[regs.PROF_RANGING] == 0xFDDE067A
+
+
+@pytest.mark.parametrize(
+    "detector, coef_set, gains, ranging",
+    [("mmd", 1, 0x4D20715C, 0xFE4F069C), ("meld", 2, 0x38288A61, 0xFF7C06EB)],
+)
+def test_profile_constant_words(detector, coef_set, gains, ranging):
+    image = regs.RegisterImage(coefficient_sets={0: 0.25, 1: 0.5, 2: 1.0, 3: 0.25})
+    words = dict(image.constant_words(Profile(detector=detector, coef_set=coef_set)))
+    assert words == {regs.PROF_GAINS: gains, regs.PROF_RANGING: ranging}
+
 
 def test_register_image_order_and_jump():
     image = regs.RegisterImage(jump=-(5 << 16))
@@ -154,3 +169,20 @@ spec_check.loader.exec_module(check_case)
 @pytest.mark.parametrize("folder", sorted(p.name for p in CASES_DIR.iterdir() if (p / "case.txt").exists()))
 def test_committed_case_agrees_with_float_receiver(folder):
     assert check_case.check(CASES_DIR / folder) == 0
+
+
+@pytest.mark.parametrize("folder", sorted(p.name for p in CASES_DIR.glob("model_*")))
+def test_model_case_writes_profile_constants(folder):
+    path = CASES_DIR / folder / "regs.txt"
+    written = {int(r[0], 16): int(r[1], 16) for r in check_case.rows(path)}
+    image = check_case.register_image(path)
+    profiles = {
+        (address - regs.PROFILE_BASE) // regs.PROFILE_STRIDE
+        for address in written
+        if regs.PROFILE_BASE <= address < regs.COEF_BASE
+    }
+    assert profiles
+    for number in profiles:
+        base = regs.PROFILE_BASE + regs.PROFILE_STRIDE * number
+        for offset, value in image.constant_words(image.profiles[number]):
+            assert written.get(base + offset) == value, (number, hex(offset))

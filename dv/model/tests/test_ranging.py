@@ -109,7 +109,7 @@ HELD_PREAMBLE_MISS = pytest.mark.xfail(
 
 @pytest.mark.parametrize(
     "rolloff",
-    [pytest.param(0.25, marks=HELD_PREAMBLE_MISS), pytest.param(0.5, marks=HELD_PREAMBLE_MISS), 1.0],
+    [pytest.param(0.25, marks=HELD_PREAMBLE_MISS), 0.5, 1.0],
 )
 def test_preamble_soft_symbols_noise_free(rolloff):
     errors = soft_errors(rolloff)[:, :32]
