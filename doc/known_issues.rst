@@ -32,12 +32,12 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
        in model_four_channels), while cfo and power agree
    * - model_rolloffs, model_rolloff_bias
      - Offsets are within 0.05 symbol at every roll-off and detector. Soft symbols miss the 0.1 bound
-       (119 at roll-off 0.25, 51 at 0.5 and 8 at 1.0 in model_rolloffs), and the MER of some reports
-       is more than 1 dB from the model's
+       (119 at roll-off 0.25, 49 at 0.5 and 8 at 1.0 in model_rolloffs), and the MER of 14 reports
+       in each case is more than 1 dB from the model's
    * - model_ranging
-     - Offsets meet the ranging target (RMS 0.0215 symbol, float model 0.0210 symbol). The preamble MER
-       of the reports is 0.70 dB below the model on average at Es/N0 = 10 dB, and 308 of 2,000 reports
-       are more than 1 dB from it. Power agrees within 0.05 dB
+     - Offsets meet the ranging target (RMS 0.0213 symbol, float model 0.0211 symbol). The preamble MER
+       of 417 of the 2,000 reports is more than 1 dB from the model's at Es/N0 = 10 dB. Power agrees
+       within 0.05 dB
    * - top_four
      - The same soft-symbol misses, and a 40-symbol grant with a window of plus or minus 4 symbols is
        reported 152 cycles after its limit (see the missed targets)
@@ -117,9 +117,9 @@ Not built or not run
 
    * - Item
      - Reason
-   * - Ranging constants in the cases
-     - The reference model and the hand-made cases do not yet compute and write PROF_GAINS and
-       PROF_RANGING, so a case whose profile has another detector, coefficient set or preamble runs
+   * - Ranging constants in the hand-made cases
+     - The model cases write PROF_GAINS and PROF_RANGING of every profile they program. The hand-made
+       cases do not yet, so a case whose profile has another detector, coefficient set or preamble runs
        with the reset constants (ZCD at roll-off 0.25, reset preamble)
    * - Pulse droop per profile
      - The carrier start corrects the burst gain for the refinement offset with a table for roll-off

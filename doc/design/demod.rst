@@ -469,8 +469,8 @@ The noise-free ranging bias was measured through ftr_top by ``make ranging-bias`
 model case model_rolloff_bias and compares each report with the true offset. The case holds 16 bursts
 per roll-off at k = 4, whose peaks lie n/16 sample past the grid (n = 0 to 15), with the loop held
 over the preamble and the ranging preamble. The float model's figures come from its receiver on the
-same samples. The RTL measured was the one with fixed roll-off 0.25 constants (S = L - 1, C = 0).
-The table below gives the mean and the largest error in symbols.
+same samples. Every profile carries its own detector gain, ranging gain, S and C, written by the
+model. The table below gives the mean and the largest error in symbols.
 
 .. list-table:: Noise-free ranging error over mu (make ranging-bias)
    :header-rows: 1
@@ -481,20 +481,20 @@ The table below gives the mean and the largest error in symbols.
      - Model mean
      - Model largest
    * - 0.25
+     - 0.0008
+     - 0.0049
+     - 0.0006
      - 0.0044
-     - 0.0142
-     - 0.0007
-     - 0.0042
    * - 0.5
-     - 0.0019
-     - 0.0132
-     - -0.0003
-     - 0.0042
+     - -0.0005
+     - 0.0049
+     - -0.0004
+     - 0.0049
    * - 1.0
-     - 0.0005
-     - 0.0259
-     - 0.0000
-     - 0.0098
+     - -0.0002
+     - 0.0100
+     - -0.0001
+     - 0.0107
 
 Summary fields
 --------------
