@@ -32,8 +32,8 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
        in model_four_channels), while cfo and power agree
    * - model_rolloffs, model_rolloff_bias
      - Offsets are within 0.05 symbol at every roll-off and detector. Soft symbols miss the 0.1 bound
-       (119 at roll-off 0.25, 49 at 0.5 and 8 at 1.0 in model_rolloffs), and the MER of 14 reports
-       in each case is more than 1 dB from the model's
+       (119 at roll-off 0.25, 49 at 0.5 and 8 at 1.0 in model_rolloffs), and the MER of 8 of its 30
+       reports is more than 1 dB from the model's
    * - model_ranging
      - Offsets meet the ranging target (RMS 0.0213 symbol, float model 0.0211 symbol). The preamble MER
        of 417 of the 2,000 reports is more than 1 dB from the model's at Es/N0 = 10 dB. Power agrees

@@ -94,6 +94,11 @@ def decode_profile(profile, offset, data):
     elif offset == regs.PROF_DETECT:
         profile.energy_thr, profile.peak_thr = data & 0xFFFF, (data >> 16) & 0xFF
         profile.collision_thr = (data >> 24) & 0xFF
+    elif offset == regs.PROF_LOOP:
+        profile.kp_pre, profile.ki_pre = data & 0xF, (data >> 4) & 0xF
+        profile.kp_data, profile.ki_data = (data >> 8) & 0xF, (data >> 12) & 0xF
+    elif offset == regs.PROF_CARRIER:
+        profile.kc_phase, profile.kc_freq = data & 0xF, (data >> 4) & 0xF
 
 
 def closest_rolloff(coefficients):

@@ -8,6 +8,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import farrow
+from .regs import GAIN_OFF
 from .rrc import SAMPLES_PER_SYMBOL, combined_pulse, pulse_curvature
 from .ted import Detector, decide
 
@@ -134,7 +135,7 @@ class LoopGains:
     ki_data: float = 2.0**-9
 
     @classmethod
-    def from_shifts(cls, kp_pre, ki_pre, kp_data, ki_data, off=15):
+    def from_shifts(cls, kp_pre, ki_pre, kp_data, ki_data, off=GAIN_OFF):
         gain = [0.0 if n == off else 2.0**-n for n in (kp_pre, ki_pre, kp_data, ki_data)]
         return cls(*gain)
 
@@ -325,7 +326,7 @@ def demodulate(
     """Symbol loop with the design's one-symbol loop delay and the DA ML ranging estimate.
 
     phase_gains (kc_phase, kc_freq) as shifts turn on decision-directed phase
-    tracking after the preamble.
+    tracking after the preamble, a shift of GAIN_OFF turning its term off.
     """
     y = np.atleast_2d(y)
     bursts = y.shape[0]
@@ -374,8 +375,9 @@ def demodulate(
             kp, ki = gains.kp_data, gains.ki_data
             if phase_gains is not None:
                 error = np.imag(on * np.conj(dec / np.sqrt(2)))
-                drift += PHASE_STEP * error * 2.0 ** -phase_gains[1]
-                theta += drift + PHASE_STEP * error * 2.0 ** -phase_gains[0]
+                kc_phase, kc_freq = (0.0 if n == GAIN_OFF else 2.0**-n for n in phase_gains)
+                drift += PHASE_STEP * error * kc_freq
+                theta += drift + PHASE_STEP * error * kc_phase
 
         error = ted.error(on * np.sqrt(2), mid * np.sqrt(2), der * np.sqrt(2), dec) / slope
         if not first_order:

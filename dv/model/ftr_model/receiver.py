@@ -7,7 +7,7 @@ from collections import defaultdict
 
 import numpy as np
 
-from . import burst, ranging
+from . import burst, ranging, regs
 from .rrc import MF_HALF, mf_apply_float, mf_coefficients
 
 SEGMENT_LEAD = 16
@@ -68,6 +68,10 @@ def receive(case, config=None, fields=False):
 
         # A grant shorter than the preamble demodulates only its own symbols
         used = reference[: min(len(reference), count)]
+        # The profile's gains, with the loop held over the preamble when kp_pre is off
+        shifts = (profile.kp_pre, profile.ki_pre, profile.kp_data, profile.ki_data)
+        gains = ranging.LoopGains.from_shifts(*shifts)
+        held = ranging.RangingConfig(hold=profile.kp_pre == regs.GAIN_OFF)
         result = ranging.demodulate(
             segments,
             start,
@@ -78,7 +82,9 @@ def receive(case, config=None, fields=False):
             carrier.freq,
             gain,
             profile.detector,
-            config,
+            config or held,
+            gains,
+            phase_gains=(profile.kc_phase, profile.kc_freq),
         )
         preamble = result.symbols[:, : len(used)]
         power = np.mean(np.abs(preamble * gain[:, None]) ** 2, axis=1) / 2**16
