@@ -8,7 +8,7 @@
   make_case.py NAME [--out DIR] [--seed N] [--esn0 DB]
 
 Names: one_k1, one_k6, zero_offset, four_channels, ir_empty_double,
-backpressure, immediate, ranging, wrap.  The ranging case (2,000 bursts at
+backpressure, immediate, ranging, wrap, rolloffs, rolloff_bias.  The ranging case (2,000 bursts at
 10 dB on 32 channels) also stores the float model's RMS error on its own
 streams and the resulting limit.  The folder defaults to build/model/cases/NAME.
 """
