@@ -10,6 +10,7 @@ import numpy as np
 import pytest
 
 from ftr_model import expect, receiver, regs
+from ftr_model.case import Arrival, Case
 from ftr_model.regs import Profile
 
 SCRIPT = Path(__file__).resolve().parents[1] / "make_case.py"
@@ -186,3 +187,23 @@ def test_model_case_writes_profile_constants(folder):
         base = regs.PROFILE_BASE + regs.PROFILE_STRIDE * number
         for offset, value in image.constant_words(image.profiles[number]):
             assert written.get(base + offset) == value, (number, hex(offset))
+
+
+def test_minislot_after_a_jump_is_placed_in_the_jumped_scale():
+    jumps = [(20000, 2048.0)]
+    ts_start = 1 << 24
+    instant = ts_start + 20000 / 37.5
+    assert check_case.timeline_start(instant - 100, jumps, ts_start) == instant - 100
+    assert check_case.timeline_start(instant + 2048 + 100, jumps, ts_start) == instant + 100
+
+
+@pytest.mark.parametrize("length", [1, 2, 16, 31])
+def test_grants_shorter_than_the_preamble(length):
+    case = Case("short")
+    case.profile(0, k=1)
+    case.grant(0, 1, 200, length, expect.CLASS_DATA, 0)
+    case.grant(1, 2, 200, length, expect.CLASS_DATA, 0, arrivals=[Arrival(1.3)])
+    case.build()
+    seen = receiver.receive(case, fields=True)
+    assert set(seen) == {1, 2}
+    assert all(np.isfinite(value) for result in seen.values() for value in result[2:])
