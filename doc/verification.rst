@@ -426,7 +426,8 @@ noise-free ranging bias from its reports. model_ranging runs the model's ranging
 ``make model-cases`` writes into build/model/cases/ranging before ``make test`` (9 MB of samples, so
 it is not committed). It has 2,000 bursts at Es/N0 = 10 dB, roll-off 0.25 and k = 1 on all 32
 channels, with the 32-symbol ranging preamble, the loop held over the preamble and offsets uniform over
-plus or minus 3 symbols. Each offset must lie within 0.25 symbol, and the RMS offset error within the
+plus or minus 3 symbols. Grant n uses profile n mod 5, whose tracking detector is ZCD, MZCD, ELD, MELD
+or MMD. Each offset must lie within 0.25 symbol, and the RMS offset error within the
 smaller of 0.025 symbol and 1.25 times the float model's RMS on the same samples. The run prints both
 RMS figures.
 

@@ -121,7 +121,9 @@ def immediate(case):
 def ranging_case(case):
     case.esn0_db = 10.0
     case.bound_symbol = RANGING_OUTLIER_SYMBOL
-    case.profile(0, k=1, kp_pre=GAIN_OFF, ki_pre=GAIN_OFF)
+    # One profile per tracking detector, so ranging is shown not to depend on it
+    for number, detector in enumerate(DETECTORS):
+        case.profile(number, k=1, detector=detector, kp_pre=GAIN_OFF, ki_pre=GAIN_OFF)
     case.keys["symbol_ticks"] = 2
     spacing = 200
     for number in range(RANGING_BURSTS):
@@ -133,7 +135,7 @@ def ranging_case(case):
             start,
             64,
             DATA,
-            0,
+            number % len(DETECTORS),
             arrivals=[Arrival(case.rng.uniform(-6, 6), phase=case.rng.uniform(-3.2, 3.2))],
             offer=max(GRANT_LEAD, start - 8 * spacing),
         )
