@@ -89,7 +89,7 @@ reconfiguration, and low where it needs a rare edge case.
      - high
      - A fixed data-aided maximum-likelihood ranging estimator, independent of the tracking detector,
        with an error budget shown by the float model first
-     - make model-budget (0.0211 symbol in the float model), ted_lock with every detector, and
+     - make model-budget (0.0204 symbol in the float model), ted_lock with every detector, and
        model_ranging (2,000 bursts through ftr_top, 400 per tracking detector, RTL 0.0213 symbol
        against the float model's 0.0211 on the same bursts)
    * - DR-10

@@ -31,7 +31,7 @@ BURSTS = 2000
 PREAMBLE_LENGTH = 32
 BIAS_LIMIT = 0.003
 MU_POINTS = 64
-SPEC_ESTIMATOR = "design"
+BLOCK_ESTIMATOR = "block"
 
 # ----------------------------------------------------------------------------
 # Bounds
@@ -110,8 +110,8 @@ def main():
     ]
     estimators = [
         ("planned", ranging.planned_ranging()),
-        ("design", ranging.design_ranging()),
-        ("proposed", ranging.RangingConfig()),
+        ("fixed", ranging.fixed_ranging()),
+        ("block", ranging.RangingConfig()),
     ]
 
     print(f"# Es/N0 {ESN0_DB} dB, L = {PREAMBLE_LENGTH}, roll-off {ROLLOFF}, {BURSTS} bursts")
@@ -130,15 +130,15 @@ def main():
 
     # Tracking detectors must not move the estimate
     for detector in ("mzcd", "eld", "meld", "mmd"):
-        figure = run(preambles[0][1], estimators[1][1], detector=detector)
-        print(f"ranging_design_test_{detector} {figure:.4f}")
+        figure = run(preambles[0][1], estimators[2][1], detector=detector)
+        print(f"ranging_block_test_{detector} {figure:.4f}")
 
     bias_table(burst.default_preamble(PREAMBLE_LENGTH))
     print(f"# {time.time() - began:.0f} s")
 
     # Headline is the block's own estimator on the test preamble
-    figure = figures["test", SPEC_ESTIMATOR]
-    print(f"ranging_rms_symbol_proposed {figures['test', 'proposed']:.4f}")
+    figure = figures["test", BLOCK_ESTIMATOR]
+    print(f"ranging_rms_symbol_fixed {figures['test', 'fixed']:.4f}")
     print(f"ranging_rms_symbol {figure:.4f} ({TARGET})")
     if figure > LIMIT_SYMBOL:
         print(f"FAIL ranging_rms_symbol {figure:.4f} above {LIMIT_SYMBOL}")

@@ -172,8 +172,8 @@ class RangingConfig:
     nominal: bool = False  # S = L - skip and C = 0 instead of the preamble's own
 
 
-def design_ranging():
-    """Estimator of the design document: held loop, last symbol left out, S = L - 1, C = 0."""
+def fixed_ranging():
+    """Held loop, last symbol left out, S = L - 1 and C = 0 in place of the preamble's own."""
     return RangingConfig(nominal=True)
 
 

@@ -90,7 +90,7 @@ def soft_errors(rolloff, esn0_db=None, repeats=1, seed=3):
         car.phase,
         car.freq,
         car.gain,
-        ranging=ranging.design_ranging(),
+        ranging=ranging.RangingConfig(),
         phase_gains=RESET_CARRIER_GAINS,
     )
     return np.abs(result.soft - symbols)
