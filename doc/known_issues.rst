@@ -58,11 +58,6 @@ The reference model's own tests that fail are marked as expected failures in dv/
 
    * - Test
      - Reason
-   * - test_preamble_soft_symbols_noise_free (roll-off 0.25)
-     - The preamble symbols are emitted at the refined start t0 with the loop held, and the parabolic
-       refinement is up to 0.1 sample off the true peak. Noise-free, they reach 0.117 from their points
-       against the bound of 0.1 (0.088 at roll-off 0.5). The data symbols, started from the ranging
-       estimate, stay within 0.042
    * - test_data_soft_symbols_at_30db
      - At Es/N0 = 30 dB the noise on a unit point is 0.032 RMS, so even the float model puts 4 of
        4,096 data symbols more than 0.1 from their points. The bound is per symbol, so every

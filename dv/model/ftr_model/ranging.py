@@ -78,6 +78,9 @@ START_HALF_MAX = 16
 # Lagrange points of the soft value, sent to the symbol port and summed by the start pass
 SOFT_POINTS = 6
 
+# Last preamble symbols left out of the ranging sums
+RANGING_SKIP = 1
+
 
 def carrier_start(y, start, reference, length=None):
     """Phase, frequency and gain from the preamble interpolated at the refined start.
@@ -102,6 +105,30 @@ def carrier_start(y, start, reference, length=None):
     phase = np.angle(first) - freq * (half - 1) / 2
     gain = (np.abs(first) + np.abs(second)) / (2 * half)
     return CarrierStart(phase, freq, gain, first, second)
+
+
+def start_offset(y, start, reference, car, rolloff, length=None, derivative=None):
+    """Timing offset of the output pass from t0, in samples, from the start pass.
+
+    The late errors of the symbols that enter the ranging sums, each half
+    turned back by its own angle, are averaged with S = L' - 1 and C = 0.
+    """
+    y = np.atleast_2d(y)
+    usable = len(reference) if length is None else min(len(reference), length)
+    counted = usable - RANGING_SKIP
+    if counted < 1:
+        return np.zeros(y.shape[0])
+    derivative = derivative or default_derivative()
+    prepared = derivative.prepare(y)
+    curvature = pulse_curvature(rolloff)
+    half = max(min(usable // 2, START_HALF_MAX), 1)
+    start = np.broadcast_to(np.asarray(start, dtype=float), (y.shape[0],))
+    late = np.zeros(y.shape[0])
+    for n in range(min(counted, 2 * half)):
+        turn = np.exp(-1j * np.angle(car.first if n < half else car.second)) / car.gain
+        der = derivative.at(prepared, start + SAMPLES_PER_SYMBOL * n) * turn
+        late += np.real(np.conj(reference[n]) * der) / (abs(reference[n]) ** 2 * curvature)
+    return np.clip(-late / counted, -1.0, 1.0)
 
 
 def carrier(det, length, rolloff=None):
@@ -263,7 +290,6 @@ DETECTOR_GAIN_SCALE = 2**15 * np.sqrt(2)
 RANGE_GAIN_SCALE = 2**15 / (1.25 * np.sqrt(2))
 RANGE_SLOPE_ONE = 64
 RANGE_OFFSET_ONE = 1024
-RANGING_SKIP = 1
 
 
 @dataclass
@@ -442,6 +468,7 @@ def ranging_errors(
         det = detect(y, reference, GUARD_SAMPLES + MF_HALF - 4, WINDOW_SAMPLES + 8)
         start = det.peak + det.refine
         car = carrier_start(y, start, reference)
+        start = start + start_offset(y, start, reference, car, rolloff)
         result = demodulate(
             y,
             start,

@@ -65,6 +65,8 @@ def receive(case, config=None, fields=False):
         count = min(length, (size - int(det.peak.max()) - 8) // 2)
         carrier = ranging.carrier_start(segments, start, reference, count)
         gain = np.where(carrier.gain > 0, carrier.gain, 1.0)
+        carrier.gain = gain
+        start = start + ranging.start_offset(segments, start, reference, carrier, rolloff, count)
 
         # A grant shorter than the preamble demodulates only its own symbols
         used = reference[: min(len(reference), count)]

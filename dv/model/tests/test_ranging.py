@@ -81,6 +81,7 @@ def soft_errors(rolloff, esn0_db=None, repeats=1, seed=3):
     det = ranging.detect(y, reference, 40, 24)
     start = det.peak + det.refine
     car = ranging.carrier_start(y, start, reference)
+    start = start + ranging.start_offset(y, start, reference, car, rolloff)
     result = ranging.demodulate(
         y,
         start,
@@ -102,15 +103,7 @@ def test_data_soft_symbols_noise_free(rolloff):
     assert errors.max() < SOFT_BOUND
 
 
-HELD_PREAMBLE_MISS = pytest.mark.xfail(
-    strict=True, reason="preamble held at the refined start, listed in doc/known_issues.rst"
-)
-
-
-@pytest.mark.parametrize(
-    "rolloff",
-    [pytest.param(0.25, marks=HELD_PREAMBLE_MISS), 0.5, 1.0],
-)
+@pytest.mark.parametrize("rolloff", SWEEP_ROLLOFFS)
 def test_preamble_soft_symbols_noise_free(rolloff):
     errors = soft_errors(rolloff)[:, :32]
     assert errors.max() < SOFT_BOUND
