@@ -28,16 +28,16 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
        model_one_k1, model_one_k6, model_zero_offset, model_four_channels, model_backpressure,
        model_immediate, model_wrap
      - Soft symbols beyond the 0.1 bound, the cause given for ted_soft. In the model cases the
-       preamble MER of some reports is also lower than the model's by more than 1 dB (up to 5.1 dB
-       in model_four_channels), while cfo and power agree
+       preamble MER of one to four reports per case is also 1.2 to 3.5 dB below the model's, while
+       cfo and power agree
    * - model_rolloffs, model_rolloff_bias
      - Offsets are within 0.05 symbol at every roll-off and detector. Soft symbols miss the 0.1 bound
-       (119 at roll-off 0.25, 51 at 0.5 and 8 at 1.0 in model_rolloffs), and the MER of some reports
-       is more than 1 dB from the model's
+       (119 at roll-off 0.25, 49 at 0.5 and 8 at 1.0 in model_rolloffs), and the MER of 8 of its 30
+       reports is more than 1 dB from the model's
    * - model_ranging
-     - Offsets meet the ranging target (RMS 0.0215 symbol, float model 0.0210 symbol). The preamble MER
-       of the reports is 0.70 dB below the model on average at Es/N0 = 10 dB, and 308 of 2,000 reports
-       are more than 1 dB from it. Power agrees within 0.05 dB
+     - Offsets meet the ranging target (RMS 0.0213 symbol, float model 0.0211 symbol). The preamble MER
+       of 417 of the 2,000 reports is more than 1 dB from the model's at Es/N0 = 10 dB. Power agrees
+       within 0.05 dB
    * - top_four
      - The same soft-symbol misses, and a 40-symbol grant with a window of plus or minus 4 symbols is
        reported 152 cycles after its limit (see the missed targets)
@@ -58,14 +58,9 @@ The reference model's own tests that fail are marked as expected failures in dv/
 
    * - Test
      - Reason
-   * - test_preamble_soft_symbols_noise_free (roll-offs 0.25 and 0.5)
-     - The preamble symbols are emitted at the refined start t0 with the loop held, and the parabolic
-       refinement is up to 0.1 sample off the true peak. Noise-free, they reach 0.136 (0.25) and 0.110
-       (0.5) from their points against the bound of 0.1. The data symbols, started from the ranging
-       estimate, stay within 0.068
    * - test_data_soft_symbols_at_30db
-     - At Es/N0 = 30 dB the noise on a unit point is 0.032 RMS, so even the float model puts about 0.5
-       percent of its data symbols more than 0.1 from their points. The bound is per symbol, so every
+     - At Es/N0 = 30 dB the noise on a unit point is 0.032 RMS, so even the float model puts 4 of
+       4,096 data symbols more than 0.1 from their points. The bound is per symbol, so every
        top-level case at 30 dB with a few hundred checked symbols can miss it by noise alone
 
 Missed targets
@@ -116,9 +111,9 @@ Not built or not run
 
    * - Item
      - Reason
-   * - Ranging constants in the cases
-     - The reference model and the hand-made cases do not yet compute and write PROF_GAINS and
-       PROF_RANGING, so a case whose profile has another detector, coefficient set or preamble runs
+   * - Ranging constants in the hand-made cases
+     - The model cases write PROF_GAINS and PROF_RANGING of every profile they program. The hand-made
+       cases do not yet, so a case whose profile has another detector, coefficient set or preamble runs
        with the reset constants (ZCD at roll-off 0.25, reset preamble)
    * - Pulse droop per profile
      - The carrier start corrects the burst gain for the refinement offset with a table for roll-off

@@ -8,6 +8,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import farrow
+from .regs import GAIN_OFF
 from .rrc import SAMPLES_PER_SYMBOL, combined_pulse, pulse_curvature
 from .ted import Detector, decide
 
@@ -71,27 +72,63 @@ class CarrierStart:
     second: np.ndarray
 
 
-def carrier_start(y, start, reference):
+# Longest half of the start pass, so at most 32 preamble symbols are summed
+START_HALF_MAX = 16
+
+# Lagrange points of the soft value, sent to the symbol port and summed by the start pass
+SOFT_POINTS = 6
+
+# Last preamble symbols left out of the ranging sums
+RANGING_SKIP = 1
+
+
+def carrier_start(y, start, reference, length=None):
     """Phase, frequency and gain from the preamble interpolated at the refined start.
 
-    conj(c[n]) y(start + 2n) is summed over the two halves of the preamble.
-    An odd last symbol is left out so that both halves have the same length.
+    conj(c[n]) y(start + 2n) is summed over two halves of h symbols, with the
+    six-point soft value, where h = min(L' // 2, 16) and L' the preamble length
+    or the grant length if shorter.  A one-symbol preamble puts symbol 0 into
+    both halves.
     """
     y = np.atleast_2d(y)
-    half = len(reference) // 2
+    usable = len(reference) if length is None else min(len(reference), length)
+    half = max(min(usable // 2, START_HALF_MAX), 1)
     start = np.broadcast_to(np.asarray(start, dtype=float), (y.shape[0],))
     terms = np.zeros((y.shape[0], 2 * half), dtype=complex)
     for n in range(2 * half):
-        terms[:, n] = np.conj(reference[n]) * farrow.interpolate(y, start + SAMPLES_PER_SYMBOL * n)
+        symbol = min(n, usable - 1)
+        point = farrow.interpolate(y, start + SAMPLES_PER_SYMBOL * symbol, SOFT_POINTS)
+        terms[:, n] = np.conj(reference[symbol]) * point
     first = terms[:, :half].sum(axis=1)
     second = terms[:, half:].sum(axis=1)
     freq = np.angle(second * np.conj(first)) / half
-
-    # Both halves turned back to the first one's centre, then to symbol 0
-    centred = first + second * np.exp(-1j * freq * half)
-    phase = np.angle(centred) - freq * (half - 1) / 2
+    phase = np.angle(first) - freq * (half - 1) / 2
     gain = (np.abs(first) + np.abs(second)) / (2 * half)
     return CarrierStart(phase, freq, gain, first, second)
+
+
+def start_offset(y, start, reference, car, rolloff, length=None, derivative=None):
+    """Timing offset of the output pass from t0, in samples, from the start pass.
+
+    The late errors of the symbols that enter the ranging sums, each half
+    turned back by its own angle, are averaged with S = L' - 1 and C = 0.
+    """
+    y = np.atleast_2d(y)
+    usable = len(reference) if length is None else min(len(reference), length)
+    counted = usable - RANGING_SKIP
+    if counted < 1:
+        return np.zeros(y.shape[0])
+    derivative = derivative or default_derivative()
+    prepared = derivative.prepare(y)
+    curvature = pulse_curvature(rolloff)
+    half = max(min(usable // 2, START_HALF_MAX), 1)
+    start = np.broadcast_to(np.asarray(start, dtype=float), (y.shape[0],))
+    late = np.zeros(y.shape[0])
+    for n in range(min(counted, 2 * half)):
+        turn = np.exp(-1j * np.angle(car.first if n < half else car.second)) / car.gain
+        der = derivative.at(prepared, start + SAMPLES_PER_SYMBOL * n) * turn
+        late += np.real(np.conj(reference[n]) * der) / (abs(reference[n]) ** 2 * curvature)
+    return np.clip(-late / counted, -1.0, 1.0)
 
 
 def carrier(det, length, rolloff=None):
@@ -125,7 +162,7 @@ class LoopGains:
     ki_data: float = 2.0**-9
 
     @classmethod
-    def from_shifts(cls, kp_pre, ki_pre, kp_data, ki_data, off=15):
+    def from_shifts(cls, kp_pre, ki_pre, kp_data, ki_data, off=GAIN_OFF):
         gain = [0.0 if n == off else 2.0**-n for n in (kp_pre, ki_pre, kp_data, ki_data)]
         return cls(*gain)
 
@@ -162,8 +199,8 @@ class RangingConfig:
     nominal: bool = False  # S = L - skip and C = 0 instead of the preamble's own
 
 
-def design_ranging():
-    """Estimator of the design document: held loop, last symbol left out, S = L - 1, C = 0."""
+def fixed_ranging():
+    """Held loop, last symbol left out, S = L - 1 and C = 0 in place of the preamble's own."""
     return RangingConfig(nominal=True)
 
 
@@ -244,10 +281,45 @@ def _preamble_constants(reference, rolloff, skip, step):
     return np.where(used, weights, 0.0), np.where(used, offsets, 0.0)
 
 
-INTEGRAL_LIMIT = 0.5
+# ----------------------------------------------------------------------------
+# Profile constants
+# ----------------------------------------------------------------------------
 
-# Lagrange points of the soft value sent to the symbol port
-SOFT_POINTS = 6
+# Loop and ranging scales of the block, in 2^-4 units of its error word
+DETECTOR_GAIN_SCALE = 2**15 * np.sqrt(2)
+RANGE_GAIN_SCALE = 2**15 / (1.25 * np.sqrt(2))
+RANGE_SLOPE_ONE = 64
+RANGE_OFFSET_ONE = 1024
+
+
+@dataclass
+class ProfileConstants:
+    detector_gain: int
+    range_gain: int
+    range_slope: int  # Q10.6
+    range_offset: int  # 1/1024 sample, signed
+
+    def words(self):
+        """PROF_GAINS and PROF_RANGING as written."""
+        gains = self.detector_gain | self.range_gain << 16
+        ranging = self.range_slope | (self.range_offset & 0xFFFF) << 16
+        return gains, ranging
+
+
+def profile_constants(detector, rolloff, reference):
+    """Detector gain, ranging gain and the preamble's S and C of one profile."""
+    slope = detector_slope(detector, rolloff, default_derivative())
+    curvature = pulse_curvature(rolloff)
+    weights, offsets = preamble_constants(reference, rolloff, RANGING_SKIP)
+    return ProfileConstants(
+        int(round(DETECTOR_GAIN_SCALE / -slope)),
+        int(round(RANGE_GAIN_SCALE / -curvature)),
+        int(round(RANGE_SLOPE_ONE * weights.sum())),
+        int(round(RANGE_OFFSET_ONE * offsets.sum())),
+    )
+
+
+INTEGRAL_LIMIT = 0.5
 
 # Phase loop step per unit error before the gain shift, 2^15 x 2^-32 turn per 2^-13
 PHASE_STEP = 2 * np.pi / 16
@@ -280,7 +352,7 @@ def demodulate(
     """Symbol loop with the design's one-symbol loop delay and the DA ML ranging estimate.
 
     phase_gains (kc_phase, kc_freq) as shifts turn on decision-directed phase
-    tracking after the preamble.
+    tracking after the preamble, a shift of GAIN_OFF turning its term off.
     """
     y = np.atleast_2d(y)
     bursts = y.shape[0]
@@ -329,8 +401,9 @@ def demodulate(
             kp, ki = gains.kp_data, gains.ki_data
             if phase_gains is not None:
                 error = np.imag(on * np.conj(dec / np.sqrt(2)))
-                drift += PHASE_STEP * error * 2.0 ** -phase_gains[1]
-                theta += drift + PHASE_STEP * error * 2.0 ** -phase_gains[0]
+                kc_phase, kc_freq = (0.0 if n == GAIN_OFF else 2.0**-n for n in phase_gains)
+                drift += PHASE_STEP * error * kc_freq
+                theta += drift + PHASE_STEP * error * kc_phase
 
         error = ted.error(on * np.sqrt(2), mid * np.sqrt(2), der * np.sqrt(2), dec) / slope
         if not first_order:
@@ -342,6 +415,8 @@ def demodulate(
         if n == length - 1:
             if ranging.plan:
                 estimate = (position - late).mean(axis=1)
+            elif not used.any():
+                estimate = position[:, 0]
             else:
                 estimate = (position @ weights - late @ used + offsets.sum()) / weights.sum()
             if ranging.hold:
@@ -393,6 +468,7 @@ def ranging_errors(
         det = detect(y, reference, GUARD_SAMPLES + MF_HALF - 4, WINDOW_SAMPLES + 8)
         start = det.peak + det.refine
         car = carrier_start(y, start, reference)
+        start = start + start_offset(y, start, reference, car, rolloff)
         result = demodulate(
             y,
             start,

@@ -7,7 +7,7 @@ from collections import defaultdict
 
 import numpy as np
 
-from . import burst, ranging
+from . import burst, ranging, regs
 from .rrc import MF_HALF, mf_apply_float, mf_coefficients
 
 SEGMENT_LEAD = 16
@@ -62,25 +62,36 @@ def receive(case, config=None, fields=False):
         found = det.magnitude[rows, best] * 256 > profile.peak_thr * 32 * energy
 
         start = det.peak + det.refine
-        carrier = ranging.carrier_start(segments, start, reference)
-        gain = np.where(carrier.gain > 0, carrier.gain, 1.0)
         count = min(length, (size - int(det.peak.max()) - 8) // 2)
+        carrier = ranging.carrier_start(segments, start, reference, count)
+        gain = np.where(carrier.gain > 0, carrier.gain, 1.0)
+        carrier.gain = gain
+        start = start + ranging.start_offset(segments, start, reference, carrier, rolloff, count)
+
+        # A grant shorter than the preamble demodulates only its own symbols
+        used = reference[: min(len(reference), count)]
+        # The profile's gains, with the loop held over the preamble when kp_pre is off
+        shifts = (profile.kp_pre, profile.ki_pre, profile.kp_data, profile.ki_data)
+        gains = ranging.LoopGains.from_shifts(*shifts)
+        held = ranging.RangingConfig(hold=profile.kp_pre == regs.GAIN_OFF)
         result = ranging.demodulate(
             segments,
             start,
-            reference,
+            used,
             count,
             rolloff,
             carrier.phase,
             carrier.freq,
             gain,
             profile.detector,
-            config,
+            config or held,
+            gains,
+            phase_gains=(profile.kc_phase, profile.kc_freq),
         )
-        preamble = result.symbols[:, : len(reference)]
+        preamble = result.symbols[:, : len(used)]
         power = np.mean(np.abs(preamble * gain[:, None]) ** 2, axis=1) / 2**16
-        error = np.sum(np.abs(preamble - reference[None, :]) ** 2, axis=1)
-        mer = 10 * np.log10(len(reference) / np.maximum(error, 1e-12))
+        error = np.sum(np.abs(preamble - used[None, :]) ** 2, axis=1)
+        mer = 10 * np.log10(len(used) / np.maximum(error, 1e-12))
         for row, slot in enumerate(slots):
             origin = slot.span[0] + MF_HALF - SEGMENT_LEAD
             arrival = result.estimate[row] + origin - MF_HALF
