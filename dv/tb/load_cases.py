@@ -93,8 +93,9 @@ def write_expect(case, folder):
         lines.append(line)
     (folder / "expect.txt").write_text("\n".join(lines) + "\n")
 
-    # Soft-symbol values are left to the other top-level tests
+    # Soft symbols, cfo, power and MER are left to the other top-level tests
     (folder / "symbols.txt").write_text(header + "\n# channel tag n i q tol\n")
+    (folder / "fields.txt").unlink(missing_ok=True)
 
 
 # =============================================================================
