@@ -128,6 +128,8 @@ def full_load(name, staggered, seed):
 def latency_shape(name, length, window, channels, seed):
     case = Case(name, seed=seed, generator=GENERATOR)
     case.profile(0, k=1, window_pre=window, window_post=window)
+    for channel in channels:
+        case.channel(channel)
     minislot = first_minislot(case, channels[0])
     spacing = math.ceil((length + LATENCY_GAP_SYMBOLS + 2 * window) * 2 / MINISLOT_TICKS)
     reach = (window - 1.5) * 2
