@@ -93,9 +93,8 @@ def write_expect(case, folder):
         lines.append(line)
     (folder / "expect.txt").write_text("\n".join(lines) + "\n")
 
-    # Soft symbols, cfo, power and MER are left to the other top-level tests
+    # Soft-symbol values are left to the other top-level tests
     (folder / "symbols.txt").write_text(header + "\n# channel tag n i q tol\n")
-    (folder / "fields.txt").unlink(missing_ok=True)
 
 
 # =============================================================================
