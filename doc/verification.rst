@@ -439,7 +439,8 @@ builds each case with the reference model's case builder, so the streams, grants
 expected reports are the model's. Every burst is a QPSK burst at k = 1 and Es/N0 = 30 dB with the
 model's ranging preamble and profile 0 (ZCD, coefficient set 0). Each grant is offered 1,024 samples
 ahead of its expected start. Soft-symbol values are not compared, because other top-level tests check
-them, but symbol counts, tags, first and tlast are.
+them, but symbol counts, tags, first and tlast are. The cfo, power and MER of every found report are
+compared with the model's fields.txt.
 
 Every found burst carries a report-by cycle and a last-sample cycle. The last sample is the raw sample
 8 after the true instant of the burst's last symbol, rounded up to the sample grid, as the
