@@ -41,14 +41,20 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
    * - top_four
      - The same soft-symbol misses, and a 40-symbol grant with a window of plus or minus 4 symbols is
        reported 152 cycles after its limit (see the missed targets)
+   * - load_aligned, load_staggered, load_backpressure, latency_one_48_w4, latency_one_64_w4,
+       latency_one_64_w8, latency_one_256_w4, latency_one_256_w8, latency_lane_48_w4,
+       latency_lane_64_w4, latency_lane_64_w8, latency_lane_256_w4, latency_lane_256_w8
+     - Preamble MER outside 1 dB of the model on most found reports (306 of 480 in load_aligned), in
+       both directions, because the carrier start still comes from the correlator at the integer
+       peak. Counts, order, tags, flags, offsets, symbol counts and report times match
    * - latency_one_33_w4, latency_one_33_w8, latency_one_40_w4, latency_one_40_w8, latency_one_48_w8
      - Reports leave 1,035, 1,522, 814, 1,339 and 802 cycles after the burst's last sample (make test),
        over the 512 allowed. The window closes near or after the last sample, and all the burst's
-       symbols are then demodulated at one per loop round trip
+       symbols are then demodulated at one per loop round trip. The MER misses above also occur
    * - latency_lane_33_w4, latency_lane_33_w8, latency_lane_40_w4, latency_lane_40_w8,
        latency_lane_48_w8
      - The same shapes on 16 channels of one lane, 1,330, 1,895, 963, 1,513 and 1,135 cycles (make
-       test)
+       test), with the MER misses above
 
 The reference model's own tests that fail are marked as expected failures in dv/model/tests, so
 ``make model-test`` prints them as xfailed and still passes. They are listed below.
