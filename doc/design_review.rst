@@ -68,7 +68,9 @@ reconfiguration, and low where it needs a rare edge case.
      - high
      - Anchor valid bit, immediate in-order report for an unanchored, early or late window, conversion
        again on every anchor change
-     - grant_reset and grant_skip at unit level. The top-level reset test is not yet written
+     - grant_reset and grant_skip at unit level. top_clk_reset at the top level (a clk reset with a
+       window open and a grant queued, a grant in the first cycle after it). top_reset covers the same
+       and is known (fails on the soft-symbol bound)
    * - DR-7
      - Grant A with coefficient set 0 and B with set 1. The filter followed the window pointer and filtered
        A's last symbols with B's coefficients. A profile rewrite during a burst gave neither outcome
@@ -82,7 +84,9 @@ reconfiguration, and low where it needs a rare edge case.
      - Reset-aware four-phase handshake: the clk side waits for request low after reset, the clk reset is
        stretched into pclk, the request rises only after the acknowledge is low
      - rpt_clk_reset, rpt_pclk_reset and their fast-pclk variants, make formal (ftr_rpt_apb:safety and
-       progress). ftr_rpt_apb:reset_error fails, see doc/known_issues.rst
+       progress), top_pclk_reset (writes and JUMP_CMD cut by a pclk reset at every pclk edge, executed
+       at most once). ftr_rpt_apb:reset_error and top_apb_clk_reset (4-cycle clk resets swept over a
+       write) fail, see doc/known_issues.rst
    * - DR-9
      - Ranging with the tracking detector: data-aided Mueller-Muller has a floor of 0.030 symbol RMS
        over 31 errors, over the 0.025 target
@@ -125,7 +129,8 @@ reconfiguration, and low where it needs a rare edge case.
      - high
      - A bias is latched only when both links' offsets are current, and ramps to zero. After holdover the
        offset is removed through the loop
-     - servo_holdover, servo_failover
+     - servo_holdover, servo_failover, top_failover (holdover of 100 exchange periods with a 3 ppm
+       server step, then return of the other link, RMS phase error against that link's view)
    * - R2-5
      - Two bursts 20 symbols apart in one initial-ranging slot. The second peak is kept only more than one
        preamble away, so no collision is flagged, and in a window of plus or minus 4 symbols never

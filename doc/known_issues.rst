@@ -49,6 +49,15 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
        latency_lane_48_w8
      - The same shapes on 16 channels of one lane, 1,330, 1,895, 963, 1,513 and 1,135 cycles (make
        test)
+   * - top_strobes
+     - After a rate change from k = 2 to k = 1 the symbol strobe keeps k = 2 for about 230 cycles past
+       the rate boundary, so two k = 1 strobes are missing. The strobes at k = 1 to 6, the minislot
+       strobes and the change from k = 5 to 6 match
+   * - top_apb_clk_reset
+     - A write that meets a 4-cycle clk reset ends with OKAY in two windows. A reset in the first 4 clk
+       cycles of the transfer is followed by the write being executed after the reset. A reset after the
+       clk side has executed the write, before the acknowledge reaches pclk, leaves the register at its
+       reset value (the failing proof ftr_rpt_apb:reset_error)
 
 The reference model's own tests that fail are marked as expected failures in dv/model/tests, so
 ``make model-test`` prints them as xfailed and still passes. They are listed below.
@@ -137,8 +146,9 @@ Not built or not run
        preamble). It is not yet part of .ci/run
    * - Layout, equivalence and gate-level simulation (make pnr)
      - Not run. The SDC times the resets only after placement
-   * - Top-level coverage of link 1, failover, strobes and the rate change at minimum guard
-     - The timing-server model supports them, but no top-level case uses them yet
+   * - Top-level rate change at minimum guard with bursts
+     - top_rate_switch (k = 1 to 2 and back) fails on the soft-symbol bound, and no top-level case has
+       bursts across the change from k = 5 to 6
    * - Lint waivers
      - The demodulator files carry inline Verilator waivers (unused bits, open helper outputs), most
        without a written reason

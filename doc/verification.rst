@@ -37,6 +37,10 @@ The testbench consists of the modules listed below, all in dv/tb/.
      - AXI4-Stream consumer with random backpressure, one for symbols and one for reports
    * - ftr_tb_scoreboard
      - Report and symbol checks against expect.txt and symbols.txt
+   * - ftr_tb_timing
+     - Timestamp continuity and strobe checks against strobes.txt
+   * - ftr_tb_counts
+     - Per-channel grant and report counts for the statistics check
    * - ftr_tb_pkg
      - Clock ratios, register offsets, CRC-32 and number helpers
 
@@ -141,6 +145,10 @@ The model settings are listed below. They are set from case.txt keys or directly
    * - line_down
      - While set, no receive strobes are raised (link drop)
 
+A frequency change in mid-case rebases the server clock at that cycle, so server time and the bit
+timing stay continuous. Link 1, where a case uses it, serves the same server time as link 0 over its own
+cable.
+
 Channelizer
 -----------
 
@@ -207,6 +215,12 @@ column says hex, and lines that start with # are comments.
      - ``<channel> <tag> <cfo> <tolerance> <power> <tolerance> <mer> <tolerance>``, optional expected
        report values of found bursts. cfo is in 2^-20 cycle per symbol, the power and MER tolerances
        are in 1/256 dB, and a tolerance of -1 leaves the value unchecked
+   * - strobes.txt
+     - ``sym|minislot <channel> <first> <last> <k|M>``, optional case cycles in which a strobe is
+       checked, with the rate k or the minislot shift M in effect
+   * - events.txt
+     - ``<cycle> <event> [<value> ...]``, optional timing and reset events in case cycle order (section
+       `Timing and reset events`_)
 
 The keys of case.txt are listed below. Keys that the testbench does not use (channels, seed, esn0_db,
 rolloff, k_<ch>) describe the case for the reader and the model. The model's ranging case adds
@@ -237,6 +251,12 @@ rms_limit_symbol, model_rms_symbol and symbol_ticks (ticks per symbol of its one
    * - cable_reverse_ns
      - cable_ns
      - Cable delay from the block to the server (link only)
+   * - links
+     - 1
+     - 2 starts link 1 as well (link only)
+   * - cable1_ns, cable1_reverse_ns
+     - 1000, cable1_ns
+     - Cable delays of link 1
    * - ppm_milli
      - 0
      - Server frequency offset in 0.001 ppm (link only)
@@ -281,6 +301,94 @@ testbench writes regs.txt again and jumps the timestamp back onto the timeline, 
 cycles later. expect.txt lists only the reports that must leave, so a case must not have a burst in
 flight when the reset starts.
 
+Timing and reset events
+=======================
+
+The events of events.txt run in their case cycle, one after another. The events are listed below.
+
+.. list-table:: Events
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Action
+   * - link_down l, link_up l
+     - Stops or restarts the receive strobes of link l
+   * - server_ppm f
+     - Sets the frequency offset of both servers to f/1,000 ppm
+   * - jump a
+     - Software jump by a/65536 tick. The case timeline moves by the same amount, and the timestamp
+       must be on it 1,500 cycles later
+   * - expect s v
+     - ts_locked (s = 0), ts_holdover (1) or ts_active_link (2) must equal v
+   * - reference p
+     - Phase error in ps that later watches expect, for a link whose asymmetry is left out of its
+       register
+   * - watch n m r
+     - Prints the phase error against the server once per exchange period for n periods. The largest
+       deviation from the reference must not exceed m ps and its RMS must not exceed r ps (0 leaves a
+       limit unchecked)
+   * - irq m v
+     - Reads IRQ_STATUS and compares it with v under the mask m, checks irq against IRQ_STATUS and
+       IRQ_ENABLE, clears the masked bits, and checks that they read zero and irq follows
+   * - clk_reset n a
+     - clk reset of n cycles with an ID read, started two cycles into the reset (a = 1) or in the first
+       pclk cycle after it (a = 0), then regs.txt and the jump onto the timeline again
+   * - pclk_sweep n
+     - n writes of a scratch register, each cut by a two-cycle pclk reset at one of the first eight
+       pclk edges of the transfer, each followed by a read in the first pclk cycle after presetn rises
+   * - pclk_jump_sweep n a
+     - As pclk_sweep, on JUMP_CMD with a jump amount of a/65536 tick
+   * - clk_apb_sweep n
+     - n writes of the scratch register, write i meeting a 4-cycle clk reset i clk cycles after its
+       setup phase, then regs.txt and the jump onto the timeline again
+
+The scratch register is CHAN_CALIBRATION of the last channel, which the hand-made cases do not use.
+The reset events check the outcomes of doc/interface.rst and doc/registers.rst as follows.
+
+- An ID read started two cycles into a clk reset ends with PSLVERR if the reset lasts 18 pclk cycles or
+  more beyond its start, and is served with the right data if it lasts 12 or fewer. An ID read in the
+  first pclk cycle after a clk reset is served.
+- During a clk reset link_tx_bit is 0 from the second clock edge of the reset on. The sinks, the
+  channelizer and the grant source check the stream handshakes in every cycle.
+- A write cut by a pclk reset leaves the old or the new value, and a completed one the new value. A cut
+  JUMP_CMD moves the timestamp by the jump amount or not at all. Every read in the first pclk cycle
+  after presetn rises is served. pready must be low while presetn has been low for two pclk edges.
+- A write that meets a clk reset at least two pclk cycles before it completes must end with PSLVERR,
+  which leaves the completer the synchronizer delay to see the reset. A reset after completion needs
+  OKAY, and one in the last two pclk cycles may give either. After every reset the scratch register
+  reads its reset value, so no write was executed after the reset, and the next read of ID is right.
+
+Statistics and interrupts
+=========================
+
+After the drain of every case, every statistics counter of every channel is read over APB, low word
+first. ftr_tb_counts counts at the ports what each counter counts: grants taken, reports taken, and
+reports with found, no energy, collision and truncated set, all cleared by a clk reset. The counters
+must equal these counts. OVERFLOW and SYNC_SLIP must read zero, because no case moves a sync beat, and
+OVERFLOW is compared only when no report was truncated.
+
+IRQ_STATUS is then read. SYNC_SLIP must be clear, and OVERFLOW too when no report was truncated. In a
+case without a link and without events, JUMP must be set by the software jump and LOCK, UNLOCK,
+HOLDOVER, FAILOVER and LINK_DOWN must be clear. The link events are checked by irq events during the
+case.
+
+Timestamp checks
+================
+
+ftr_tb_timing samples ts_tick and ts_frac in every cycle out of reset. Once the time source is set
+(case cycle 1,500, or lock_cycle over the link), the advance per cycle must lie between 1,618 and
+1,877/65536 tick, which is 2/75 tick plus or minus the full correction range and one unit of
+truncation. A larger or negative step is a jump and fails the test outside a commanded jump, a reset
+and the sweeps. This is the check that the timestamp is monotonic and its fraction continuous.
+
+In each cycle of a strobes.txt window, sym_strobe[c] must be high exactly when the timestamp crossed a
+multiple of 2^k ticks since the previous cycle, and minislot_strobe[c] exactly when it crossed a
+multiple of 2^(6+M) ticks. Both are computed from the timestamp outputs of the same two cycles. Cycles
+with a jump and the 1,500 cycles after a commanded jump are not checked. The hand-made cases open a
+channel's symbol window 1,000 cycles after its first grant, and leave out 3 cycles either side of a
+rate boundary.
+
 Scoreboard rules
 ================
 
@@ -308,9 +416,9 @@ rms_limit_symbol, the run also prints the RMS in symbols beside model_rms_symbol
 RMS above the limit is an error.
 
 The hand-made cases give a report-by cycle for found bursts at k = 1 only. It is 512 cycles after the
-presentation of the sample 9 samples past the centre of the burst's last symbol, which is the last
-sample that the matched filter and the interpolator need. At lower rates those 9 samples alone last
-longer than 512 cycles, so no bound is given there.
+presentation of the burst's last sample, the first sample at or after 8 samples past the centre of
+its last symbol. At lower rates those 8 samples alone last longer than 512 cycles, so no bound is
+given there.
 
 The hand-made cases use the bounds of the specification for a burst at Es/N0 of 20 dB or more. The
 offset tolerance is 0.05 symbol (12.8 x 2^k in 1/256 tick) and the symbol tolerance is 819, which is 0.1
@@ -363,6 +471,32 @@ coefficient sets keep their reset values. SYNC_SHIFT is 5 in every case.
      - No bursts. Link 0 with 50 us of cable, 200 ns of asymmetry (programmed in LINK_ASYMMETRY), 2 ns RMS
        stamp noise, a 20 ppm server and 2% corrupted server frames. Lock by 512 exchange periods, RMS
        error over the next 256, then a drop of 10 frame periods into holdover
+   * - failover
+     - Links 0 and 1 locked by case cycle 1,000,000. Link 1 has 4 ns of asymmetry left out of its
+       register, so its view of the server is 2 ns off. Link 0 drops with periodic-ranging grants at
+       k = 2 every 12,000 cycles across the failover, and link 1 drops 100 exchange periods later with
+       the same grants across the holdover entry. In the holdover the server frequency moves by 3 ppm.
+       Link 1 returns after 100 exchange periods, and from 200 periods later the RMS phase error against
+       link 1's view must be within 500 ps (R2-4). The interrupts LOCK, FAILOVER, LINK_DOWN and HOLDOVER
+       are read and cleared
+   * - strobes
+     - Channels 0 to 5 at k = 1 to 6 with M = 0 to 3, channel 6 changing from k = 5 to 6 and channel 7
+       from k = 2 to 1 at the minimum guard. Grants of 40 symbols without bursts, reported with no
+       energy
+   * - clk_reset
+     - Channel 0 at k = 1. A 24-cycle clk reset while burst 0x92 is in its window and 0x93 is queued,
+       with a grant in the first cycle after the reset. Then a 24-cycle and a 200-cycle reset with an ID
+       read started inside each
+   * - pclk_reset
+     - Channel 0 at k = 1 with three bursts, 16 scratch register writes cut by pclk resets during the
+       first burst, and 16 cut JUMP_CMD writes of 64 ticks after the last one
+   * - apb_clk_reset
+     - No traffic. 48 scratch register writes, write i meeting a 4-cycle clk reset i clk cycles after its
+       setup phase (DR-8)
+
+The cases failover, clk_reset and pclk_reset write no symbols.txt, because they check the timing and
+reset outcomes and leave soft-symbol values to the burst cases. Their symbol counts, tags, flags and
+offsets are checked.
 
 Tests
 -----
@@ -414,6 +548,24 @@ The top-level tests are listed below. Their lines in dv/tests.list have the form
      - +case=dv/tests/cases/link_stress
      - Lock, phase error, frame errors and holdover at the top level. The first step is made with
        about six requests in flight, as in DR-4
+   * - top_failover
+     - +case=dv/tests/cases/failover
+     - Failover and holdover entry during ranging bursts without a step in the timestamp, return of a
+       link after holdover without a kept bias, timing interrupts
+   * - top_strobes
+     - +case=dv/tests/cases/strobes
+     - Symbol strobes at every k, minislot strobes, rate changes at the minimum guard
+   * - top_clk_reset
+     - +case=dv/tests/cases/clk_reset
+     - clk reset alone in mid-traffic, accesses on the grant and APB ports in the first cycle after it,
+       APB reads inside short and long clk resets
+   * - top_pclk_reset
+     - +case=dv/tests/cases/pclk_reset
+     - pclk reset alone in mid-traffic, cut writes and jump commands, reads in the first pclk cycle
+       after each reset
+   * - top_apb_clk_reset
+     - +case=dv/tests/cases/apb_clk_reset
+     - Writes that meet a clk reset at every clk cycle of the transfer
 
 The cases that the reference model writes (dv/tests/cases/model_*) run on the same testbench with the
 same line format, one test per case folder. model_rolloffs runs 30 bursts at
@@ -511,6 +663,14 @@ The cover points of the top-level plan are listed below with the test that reach
      - every case test, top_k6_link
    * - Server frames with CRC errors, cable asymmetry, 20 ppm, stamp noise, link drop and holdover
      - top_link_stress
+   * - Link 1, failover with a bias, holdover with both links down, return of a link after holdover
+     - top_failover
+   * - Symbol strobes at k = 1 to 6, minislot strobes at M = 0 to 3
+     - top_strobes, top_failover, top_pclk_reset
+   * - clk reset with a window open, APB reads inside and after a clk reset
+     - top_clk_reset
+   * - pclk reset during writes and jump commands, APB read in the first pclk cycle after it
+     - top_pclk_reset
    * - clk reset with a burst queued, grant in the first cycle after reset
      - top_reset
    * - Nonzero latency and calibration, positive and negative

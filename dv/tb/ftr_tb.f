@@ -25,5 +25,7 @@ ftr_tb_sink.sv
 ftr_tb_chan.sv
 ftr_tb_grant.sv
 ftr_tb_tserver.sv
+ftr_tb_timing.sv
+ftr_tb_counts.sv
 ftr_tb_scoreboard.sv
 ftr_tb_top.sv

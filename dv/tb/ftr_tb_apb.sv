@@ -24,6 +24,10 @@ module ftr_tb_apb
   int errors = 0;
   int transfers = 0;
 
+  // pclk edges of the last transfer: setup phase and completion
+  realtime setup_time;
+  realtime done_time;
+
   initial begin
     psel    = 1'b0;
     penable = 1'b0;
@@ -47,6 +51,7 @@ module ftr_tb_apb
     int waits;
 
     if (!at_once) @(posedge pclk);
+    setup_time = $realtime;
     psel    <= 1'b1;
     penable <= 1'b0;
     pwrite  <= write;
@@ -63,6 +68,7 @@ module ftr_tb_apb
       @(posedge pclk);
       waits++;
     end while (!pready && waits < APB_WAIT_LIMIT);
+    done_time = $realtime;
 
     read_data = prdata;
     error = pslverr;
@@ -73,6 +79,48 @@ module ftr_tb_apb
     end
     transfers++;
 
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    pwrite  <= 1'b0;
+  endtask
+
+  // A transfer that a pclk reset may cut. The requester is reset with the
+  // bridge, so it drops psel at the first edge with presetn low.
+  task automatic abortable(input logic write, input logic [APB_ADDR_W-1:0] address,
+                           input logic [APB_DATA_W-1:0] data, output logic [APB_DATA_W-1:0] read_data,
+                           output logic error, output bit aborted);
+    int waits;
+    @(posedge pclk);
+    setup_time = $realtime;
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= address;
+    pwdata  <= write ? data : '0;
+    pstrb   <= write ? 4'hF : 4'h0;
+    pprot   <= 3'b000;
+
+    aborted = 1'b0;
+    @(posedge pclk);
+    if (!presetn) aborted = 1'b1;
+    else penable <= 1'b1;
+
+    waits = 0;
+    while (!aborted) begin
+      @(posedge pclk);
+      waits++;
+      if (!presetn) aborted = 1'b1;
+      else if (pready || waits >= APB_WAIT_LIMIT) break;
+    end
+    done_time = $realtime;
+    read_data = prdata;
+    error     = pslverr;
+    if (!aborted && !pready) begin
+      $error("apb: no pready within %0d pclk cycles at 0x%04h", APB_WAIT_LIMIT, address);
+      errors++;
+      error = 1'b1;
+    end
+    transfers++;
     psel    <= 1'b0;
     penable <= 1'b0;
     pwrite  <= 1'b0;
@@ -122,7 +170,15 @@ module ftr_tb_apb
   // Protocol checks
   // ===========================================================================
 
+  logic presetn_q = 1'b0;
+
+  // The edge that first samples presetn low may still complete a transfer
   always @(posedge pclk) begin
+    presetn_q <= presetn;
+    if (!presetn && !presetn_q && psel && pready === 1'b1) begin
+      $error("apb: pready high at 0x%04h while presetn is low", paddr);
+      errors++;
+    end
     if (presetn && psel && penable && pready && $isunknown({prdata, pslverr}) && !pwrite) begin
       $error("apb: unknown read data or pslverr at 0x%04h", paddr);
       errors++;

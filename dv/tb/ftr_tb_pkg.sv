@@ -47,6 +47,8 @@ package ftr_tb_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_JUMP_HI = 16'h0018;
   localparam logic [APB_ADDR_W-1:0] REG_JUMP_CMD = 16'h001C;
   localparam logic [APB_ADDR_W-1:0] REG_STATUS = 16'h0040;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0080;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 16'h0084;
   localparam logic [APB_ADDR_W-1:0] REG_BURST_CTRL = 16'h0140;
   localparam logic [APB_ADDR_W-1:0] REG_LINK_BASE = 16'h0200;
 

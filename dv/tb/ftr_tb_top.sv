@@ -205,6 +205,30 @@ module ftr_tb_top
       .tdata (m_rpt_tdata)
   );
 
+  ftr_tb_timing #(
+      .CHANNELS(CHANNELS)
+  ) u_timing (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ts_tick        (ts_tick),
+      .ts_frac        (ts_frac),
+      .sym_strobe     (sym_strobe),
+      .minislot_strobe(minislot_strobe)
+  );
+
+  ftr_tb_counts #(
+      .CHANNELS(CHANNELS)
+  ) u_counts (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_grant_tvalid(s_grant_tvalid),
+      .s_grant_tready(s_grant_tready),
+      .s_grant_tdata (s_grant_tdata),
+      .m_rpt_tvalid  (m_rpt_tvalid),
+      .m_rpt_tready  (m_rpt_tready),
+      .m_rpt_tdata   (m_rpt_tdata)
+  );
+
   ftr_tb_scoreboard #(
       .CHANNELS(CHANNELS)
   ) u_board (
@@ -252,7 +276,7 @@ module ftr_tb_top
     int total;
     finished = 1'b1;
     total = errors + u_apb.errors + u_chan.errors + u_grant.errors + u_sym_sink.errors +
-        u_rpt_sink.errors + u_board.errors;
+        u_rpt_sink.errors + u_board.errors + u_timing.errors;
     foreach (server_errors[l]) total += server_errors[l];
     if (total == 0) $display("PASS %s", test_name);
     else $display("FAIL %s %0d errors", test_name, total);
@@ -329,6 +353,9 @@ module ftr_tb_top
   longint case_origin = 0;
   bit     link_time = 1'b0;
   longint lock_seen_cycle = -1;
+
+  // Sum of the commanded jumps of the case, 1/65536 tick
+  longint ts_shift = 0;
 
   always @(posedge clk)
     if (link_time && lock_seen_cycle < 0 && ts_locked === 1'b1)
@@ -428,7 +455,7 @@ module ftr_tb_top
   function automatic longint timeline(input longint case_cycle);
     longint scaled;
     scaled = case_cycle * 2 * 65536;
-    return (ts_start << 16) + (scaled >= 0 ? scaled / 75 : -((-scaled + 74) / 75));
+    return (ts_start << 16) + ts_shift + (scaled >= 0 ? scaled / 75 : -((-scaled + 74) / 75));
   endfunction
 
   // Server time when the timestamp is locked over the link, else the timeline
@@ -436,7 +463,7 @@ module ftr_tb_top
     longint case_cycle;
     case_cycle = cycle - case_origin;
     if (!link_time) return timeline(case_cycle);
-    return longint'(g_link[0].u_server.server_time(real'(cycle)) * 65536.0);
+    return longint'(g_link[0].u_server.server_time(real'(cycle)) * 65536.0) + ts_shift;
   endfunction
 
   function automatic longint observed_ts();
@@ -458,6 +485,8 @@ module ftr_tb_top
     logic   [TS_W-1:0] amount;
 
     @(negedge clk);
+    u_timing.jumps_allowed = 1'b1;
+    u_timing.quiet(2 * SETTLE_CYCLE);
     now_case = cycle - case_origin;
     amount   = TS_W'(ts_difference(timeline(now_case), observed_ts()));
     u_apb.write(REG_JUMP_LO, amount[31:0]);
@@ -493,6 +522,13 @@ module ftr_tb_top
     align_timestamp();
     wait_case_cycle(SETTLE_CYCLE);
     check_timeline("after the software jump", JUMP_TOLERANCE);
+    arm_timing();
+  endtask
+
+  // From here on every jump must be commanded by the case
+  task automatic arm_timing();
+    u_timing.armed         = 1'b1;
+    u_timing.jumps_allowed = 1'b0;
   endtask
 
   // Server time runs on the case timeline, so the servo has to pull the
@@ -513,7 +549,9 @@ module ftr_tb_top
     g_link[0].u_server.ppm           = real'(key_value("ppm_milli", 0)) * 1.0e-3;
     g_link[0].u_server.error_percent = int'(key_value("frame_error_percent", 0));
     g_link[0].u_server.start(real'(ts_start), real'(case_origin));
+    if (key_value("links", 1) > 1) start_second_link();
     link_time = 1'b1;
+    u_timing.quiet(lock_cycle);
 
     while (cycle - case_origin < lock_cycle - LOCK_REPORT_CYCLES) begin
       repeat (LOCK_REPORT_CYCLES) @(posedge clk);
@@ -524,6 +562,7 @@ module ftr_tb_top
     wait_case_cycle(lock_cycle);
     check(ts_locked === 1'b1, $sformatf("case: ts_locked low at case cycle %0d", lock_cycle));
     check_timeline("at lock_cycle", longint'(tolerance_ticks * 65536.0));
+    arm_timing();
 
     if (lock_seen_cycle >= 0) begin
       exchanges = lock_seen_cycle / CYCLES_PER_EXCHANGE;
@@ -583,6 +622,24 @@ module ftr_tb_top
     $display("case: link 0 down from case cycle %0d for %0d cycles", down_cycle, down_length);
   endtask
 
+  // Link 1 serves the same time over its own cable. Its asymmetry is
+  // programmed by the case, so a wrong value shows as an offset between links.
+  task automatic start_second_link();
+    real forward_cycles;
+    real reverse_cycles;
+    if (LINKS < 2) begin
+      $error("case: two links asked for in a build with one");
+      errors++;
+      return;
+    end
+    forward_cycles = real'(key_value("cable1_ns", 1000)) * 0.384;
+    reverse_cycles = real'(key_value("cable1_reverse_ns", key_value("cable1_ns", 1000))) * 0.384;
+    g_link[LINKS-1].u_server.set_cable(forward_cycles, reverse_cycles);
+    g_link[LINKS-1].u_server.jitter_ticks = g_link[0].u_server.jitter_ticks;
+    g_link[LINKS-1].u_server.ppm = g_link[0].u_server.ppm;
+    g_link[LINKS-1].u_server.start(real'(ts_start), real'(case_origin));
+  endtask
+
   // g_link[LINKS-1] keeps the reference legal in a build with one link
   task automatic forget_link(input int link);
     if (link == 0) g_link[0].u_server.forget_client();
@@ -590,24 +647,444 @@ module ftr_tb_top
   endtask
 
   // ===========================================================================
+  // Timing events
+  // ===========================================================================
+
+  typedef struct {
+    longint at;
+    string  name;
+    longint values[3];
+  } event_rec_t;
+
+  event_rec_t events[$];
+
+  // Phase error that the watch expects, where a link's asymmetry is
+  // deliberately left out of its register
+  real        phase_reference_ps = 0.0;
+
+  // Lines: <case cycle> <event> [up to three decimal values]
+  task automatic load_events(input string path, output int count);
+    int         file;
+    int         fields;
+    string      line;
+    event_rec_t record;
+
+    count = 0;
+    file  = $fopen(path, "r");
+    if (file == 0) return;
+    forever begin
+      if ($fgets(line, file) == 0) break;
+      if (skip_line(line)) continue;
+      record.values = '{default: 0};
+      fields = $sscanf(line, "%d %s %d %d %d", record.at, record.name, record.values[0],
+                       record.values[1], record.values[2]);
+      if (fields < 2 || (events.size() > 0 && record.at < events[$].at)) begin
+        $error("case: bad line in %s: %s", path, line);
+        errors++;
+        continue;
+      end
+      events.push_back(record);
+      count++;
+    end
+    $fclose(file);
+  endtask
+
+  task automatic play_events();
+    foreach (events[n]) begin
+      wait_case_cycle(events[n].at);
+      run_event(events[n]);
+    end
+    wait fork;
+  endtask
+
+  task automatic run_event(input event_rec_t record);
+    string text;
+    text = $sformatf("case: cycle %0d, %s %0d %0d %0d", record.at, record.name, record.values[0],
+                     record.values[1], record.values[2]);
+    case (record.name)
+      "link_down": set_line(int'(record.values[0]), 1'b1);
+      "link_up": set_line(int'(record.values[0]), 1'b0);
+      "server_ppm": begin
+        for (int l = 0; l < LINKS; l++) set_server_ppm(l, real'(record.values[0]) * 1.0e-3);
+      end
+      "jump": commanded_jump(record.values[0]);
+      "reference": phase_reference_ps = real'(record.values[0]);
+      "expect": expect_status(int'(record.values[0]), int'(record.values[1]));
+      "watch":
+      fork
+        watch_phase(record.values[0], record.values[1], record.values[2]);
+      join_none
+      "irq": check_interrupts(APB_DATA_W'(record.values[0]), APB_DATA_W'(record.values[1]));
+      "clk_reset": clk_reset(int'(record.values[0]), int'(record.values[1]));
+      "pclk_sweep": pclk_reset_sweep(int'(record.values[0]));
+      "pclk_jump_sweep": pclk_jump_sweep(int'(record.values[0]), record.values[1]);
+      "clk_apb_sweep": clk_apb_sweep(int'(record.values[0]));
+      default: begin
+        $error("case: unknown event %s", record.name);
+        errors++;
+        return;
+      end
+    endcase
+    $display("%s", text);
+  endtask
+
+  task automatic set_line(input int link, input bit down);
+    if (link == 0) g_link[0].u_server.line_down = down;
+    else if (LINKS > 1 && link == 1) g_link[LINKS-1].u_server.line_down = down;
+  endtask
+
+  task automatic set_server_ppm(input int link, input real ppm);
+    if (link == 0) g_link[0].u_server.set_ppm(ppm, real'(cycle));
+    else if (LINKS > 1 && link == 1) g_link[LINKS-1].u_server.set_ppm(ppm, real'(cycle));
+  endtask
+
+  // Software jump by amount/65536 tick. The timeline moves with it, and the
+  // timestamp must be on the new timeline by SETTLE_CYCLE cycles later.
+  task automatic commanded_jump(input longint amount);
+    logic [TS_W-1:0] value;
+    value = TS_W'(amount);
+    u_timing.jumps_allowed = 1'b1;
+    u_timing.quiet(SETTLE_CYCLE);
+    u_apb.write(REG_JUMP_LO, value[31:0]);
+    u_apb.write(REG_JUMP_HI, APB_DATA_W'(value[TS_W-1:32]));
+    u_apb.write(REG_JUMP_CMD, 32'h1);
+    ts_shift += amount;
+    repeat (SETTLE_CYCLE) @(posedge clk);
+    u_timing.jumps_allowed = 1'b0;
+    check_timeline("after the commanded jump", JUMP_TOLERANCE);
+  endtask
+
+  // Status codes: 0 ts_locked, 1 ts_holdover, 2 ts_active_link
+  task automatic expect_status(input int which, input int value);
+    logic  seen;
+    string name;
+    case (which)
+      0: begin
+        seen = ts_locked;
+        name = "ts_locked";
+      end
+      1: begin
+        seen = ts_holdover;
+        name = "ts_holdover";
+      end
+      default: begin
+        seen = ts_active_link;
+        name = "ts_active_link";
+      end
+    endcase
+    check(seen === value[0], $sformatf("case: %s is %b in case cycle %0d, expected %0d", name,
+                                       seen, cycle - case_origin, value));
+  endtask
+
+  function automatic real magnitude(input real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  // Phase error against the server once per exchange period for a number of
+  // periods, less the reference. A limit of zero is not checked.
+  task automatic watch_phase(input longint periods, input longint max_ps, input longint rms_ps);
+    real    error_ps;
+    real    last_ps;
+    real    largest;
+    real    largest_change;
+    real    sum;
+    real    square_sum;
+    real    rms;
+    longint first;
+    first          = cycle - case_origin;
+    largest        = 0.0;
+    largest_change = 0.0;
+    sum            = 0.0;
+    square_sum     = 0.0;
+    for (longint n = 0; n < periods; n++) begin
+      @(negedge clk);
+      error_ps = real'(ts_difference(observed_ts(), reference_ts())) / 65536.0 / 10.24e6 * 1.0e12;
+      if (n > 0 && magnitude(error_ps - last_ps) > largest_change)
+        largest_change = magnitude(error_ps - last_ps);
+      last_ps = error_ps;
+      $display("phase: cycle %0d error %0.1f ps locked %b holdover %b link %b", cycle - case_origin,
+               error_ps, ts_locked, ts_holdover, ts_active_link);
+      error_ps -= phase_reference_ps;
+      if (magnitude(error_ps) > largest) largest = magnitude(error_ps);
+      sum += error_ps;
+      square_sum += error_ps * error_ps;
+      repeat (CYCLES_PER_EXCHANGE - 1) @(posedge clk);
+    end
+    rms = $sqrt(square_sum / real'(periods));
+    $display("phase: from case cycle %0d over %0d periods against %0.1f ps: largest %0.1f ps, mean %0.1f ps, RMS %0.1f ps, largest change per period %0.1f ps",
+             first, periods, phase_reference_ps, largest, sum / real'(periods), rms,
+             largest_change);
+    if (max_ps > 0)
+      check(largest <= real'(max_ps), $sformatf("phase: error %0.1f ps over the %0d ps limit",
+                                                largest, max_ps));
+    if (rms_ps > 0)
+      check(rms <= real'(rms_ps), $sformatf("phase: RMS error %0.1f ps over the %0d ps limit", rms,
+                                            rms_ps));
+  endtask
+
+  // Reads IRQ_STATUS, compares it under a mask, clears the masked bits and
+  // checks that irq follows the enabled bits that are left.
+  task automatic check_interrupts(input logic [APB_DATA_W-1:0] mask,
+                                  input logic [APB_DATA_W-1:0] expected);
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] enable;
+    u_apb.read(REG_IRQ_ENABLE, enable);
+    u_apb.read(REG_IRQ_STATUS, status);
+    check((status & mask) === (expected & mask),
+          $sformatf("case: IRQ_STATUS 0x%08h, expected 0x%08h under 0x%08h", status, expected, mask));
+    check(irq === |(status & enable), $sformatf("case: irq %b with IRQ_STATUS 0x%08h and IRQ_ENABLE 0x%08h",
+                                               irq, status, enable));
+    u_apb.write(REG_IRQ_STATUS, status & mask);
+    u_apb.read(REG_IRQ_STATUS, status);
+    check((status & mask) === '0, $sformatf("case: IRQ_STATUS 0x%08h after clearing 0x%08h", status,
+                                            mask));
+    repeat (4) @(posedge clk);
+    check(irq === |(status & enable), $sformatf("case: irq %b after clearing, IRQ_STATUS 0x%08h",
+                                               irq, status));
+  endtask
+
+  // ===========================================================================
+  // Resets of one domain against APB transfers
+  // ===========================================================================
+
+  // CHAN_CALIBRATION of the last channel serves as a scratch register
+  localparam logic [APB_ADDR_W-1:0] SCRATCH = APB_ADDR_W'(16'h0408 + 16'h10 * (CHANNELS - 1));
+
+  // presetn is low for two pclk cycles from the given pclk edge after the
+  // setup phase of the transfer in progress
+  task automatic pulse_presetn(input int edges);
+    @(posedge u_apb.psel);
+    repeat (edges) @(posedge pclk);
+    presetn <= 1'b0;
+    repeat (2) @(posedge pclk);
+    presetn <= 1'b1;
+  endtask
+
+  // Read in the first pclk cycle after presetn rises, which must be served
+  task automatic read_after_presetn(input logic [APB_ADDR_W-1:0] address,
+                                    output logic [APB_DATA_W-1:0] data);
+    logic error;
+    u_apb.transfer(1'b0, address, '0, 4'h0, 1'b1, data, error);
+    check(error === 1'b0 && !$isunknown(data),
+          $sformatf("case: read of 0x%04h in the first pclk cycle after presetn gave 0x%08h, error %b",
+                    address, data, error));
+  endtask
+
+  // Writes of the scratch register cut by a pclk reset at every pclk edge of
+  // the transfer. The register must hold the old or the new value afterwards.
+  task automatic pclk_reset_sweep(input int count);
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] old_value;
+    logic [APB_DATA_W-1:0] new_value;
+    logic                  error;
+    bit                    aborted;
+    int                    applied;
+    int                    dropped;
+    int                    completed;
+
+    applied   = 0;
+    dropped   = 0;
+    completed = 0;
+    u_apb.read(SCRATCH, old_value);
+    for (int n = 0; n < count; n++) begin
+      new_value = APB_DATA_W'(16'h1000 + n);
+      fork
+        u_apb.abortable(1'b1, SCRATCH, new_value, data, error, aborted);
+        pulse_presetn(1 + n % 8);
+      join
+      read_after_presetn(SCRATCH, data);
+      if (!aborted) begin
+        completed++;
+        check(!error && data === new_value, $sformatf(
+              "case: completed write 0x%08h to the scratch register reads 0x%08h, error %b",
+              new_value, data, error));
+      end else if (data === new_value) begin
+        applied++;
+      end else begin
+        dropped++;
+        check(data === old_value, $sformatf(
+              "case: scratch register 0x%08h after a cut write of 0x%08h, was 0x%08h", data,
+              new_value, old_value));
+      end
+      old_value = data;
+    end
+    $display("case: %0d writes cut by a pclk reset: %0d completed, %0d executed, %0d dropped", count,
+             completed, applied, dropped);
+  endtask
+
+  // JUMP_CMD writes cut by a pclk reset. The timestamp must move by the jump
+  // amount or not at all, never twice.
+  task automatic pclk_jump_sweep(input int count, input longint amount);
+    logic   [APB_DATA_W-1:0] data;
+    logic   [      TS_W-1:0] value;
+    logic                    error;
+    bit                      aborted;
+    longint                  moved;
+    bit                      jumped;
+    int                      jumps;
+
+    jumps = 0;
+    value = TS_W'(amount);
+    u_timing.jumps_allowed = 1'b1;
+    u_timing.quiet(longint'(count) * 4000);
+    u_apb.write(REG_JUMP_LO, value[31:0]);
+    u_apb.write(REG_JUMP_HI, APB_DATA_W'(value[TS_W-1:32]));
+    for (int n = 0; n < count; n++) begin
+      fork
+        u_apb.abortable(1'b1, REG_JUMP_CMD, 32'h1, data, error, aborted);
+        pulse_presetn(1 + n % 8);
+      join
+      read_after_presetn(REG_ID, data);
+      check(data === ID_VALUE, $sformatf("case: ID read 0x%08h after a pclk reset", data));
+      repeat (200) @(posedge clk);
+      @(negedge clk);
+      moved  = ts_difference(observed_ts(), reference_ts());
+      jumped = moved >= amount - JUMP_TOLERANCE && moved <= amount + JUMP_TOLERANCE;
+      if (jumped) jumps++;
+      else
+        check(moved >= -JUMP_TOLERANCE && moved <= JUMP_TOLERANCE, $sformatf(
+              "case: JUMP_CMD cut by a pclk reset moved the timestamp by %0d/65536 tick, jump %0d",
+              moved, amount));
+      if (!aborted) check(!error && jumped, "case: completed JUMP_CMD write did not jump once");
+      if (jumped) ts_shift += amount;
+      else if (moved < -JUMP_TOLERANCE || moved > JUMP_TOLERANCE) ts_shift += moved;
+    end
+    u_timing.jumps_allowed = 1'b0;
+    $display("case: %0d JUMP_CMD writes cut by a pclk reset, %0d jumped once", count, jumps);
+  endtask
+
+  // Writes of the scratch register with a 4-cycle clk reset starting n clk
+  // cycles after the setup phase. A reset two pclk cycles or more before the
+  // transfer completes must end it with PSLVERR, which leaves the completer
+  // the synchronizer delay to see it. In every case the write is gone after
+  // the reset, and the next two transfers are served normally.
+  task automatic clk_apb_sweep(input int count);
+    logic    [APB_DATA_W-1:0] data;
+    logic                     error;
+    realtime                  reset_time;
+    int                       errors_seen;
+    int                       okay_seen;
+    int                       either;
+
+    errors_seen = 0;
+    okay_seen   = 0;
+    either      = 0;
+    u_timing.jumps_allowed = 1'b1;
+    for (int n = 0; n < count; n++) begin
+      fork
+        u_apb.transfer(1'b1, SCRATCH, APB_DATA_W'(16'h2000 + n), 4'hF, 1'b0, data, error);
+        begin
+          @(posedge u_apb.psel);
+          repeat (n) @(posedge clk);
+          rst_n <= 1'b0;
+          reset_time = $realtime;
+          repeat (4) @(posedge clk);
+          rst_n <= 1'b1;
+        end
+      join
+      if (error) errors_seen++;
+      else okay_seen++;
+      if (reset_time > u_apb.done_time) begin
+        check(!error, $sformatf("case: write ended with PSLVERR before a clk reset %0d cycles in", n));
+      end else if (reset_time <= u_apb.done_time - 4 * PCLK_HALF) begin
+        check(error, $sformatf(
+              "case: write met a clk reset %0d cycles after its setup phase and ended without PSLVERR",
+              n));
+      end else begin
+        either++;
+      end
+      repeat (40) @(posedge pclk);
+      u_apb.read_expect(SCRATCH, '0, 32'h0000_FFFF);
+      u_apb.read_expect(REG_ID, ID_VALUE, '1);
+    end
+    $display("case: %0d writes met a clk reset: %0d PSLVERR, %0d OKAY, %0d in the last pclk cycle",
+             count, errors_seen, okay_seen, either);
+    u_board.forget_channel_state();
+    for (int l = 0; l < LINKS; l++) forget_link(l);
+    program_registers({case_path, "/regs.txt"});
+    align_timestamp();
+    repeat (SETTLE_CYCLE) @(posedge clk);
+    check_timeline("after the jump that follows the clk resets", JUMP_TOLERANCE);
+    u_timing.jumps_allowed = 1'b0;
+  endtask
+
+  // ===========================================================================
   // clk reset in mid-case
   // ===========================================================================
 
   // rst_n is low from case cycle at_case_cycle for length cycles
+  // A read of ID either starts in the first pclk cycle after rst_n rises, or
+  // two cycles into the reset. The second waits for the reset to end and is
+  // served, unless the reset lasts 16 pclk cycles beyond its start, in which
+  // case it ends with PSLVERR.
+  localparam int RESET_ACCESS_AFTER = 0;
+  localparam int RESET_ACCESS_DURING = 1;
+
   task automatic reset_core(input longint at_case_cycle, input int length);
     wait_case_cycle(at_case_cycle);
+    clk_reset(length, RESET_ACCESS_AFTER);
+  endtask
+
+  task automatic clk_reset(input int length, input int access);
+    logic [APB_DATA_W-1:0] data;
+    logic                  error;
+    longint                start;
+    real                   reset_pclk;
+
+    u_timing.jumps_allowed = 1'b1;
     rst_n <= 1'b0;
-    repeat (length) @(posedge clk);
-    rst_n <= 1'b1;
+    start = cycle - case_origin;
+    if (access == RESET_ACCESS_DURING) begin
+      fork
+        release_clk_reset(length);
+        begin
+          repeat (2) @(posedge clk);
+          u_apb.transfer(1'b0, REG_ID, '0, 4'h0, 1'b0, data, error);
+        end
+      join
+      reset_pclk = real'((length - 2) * CLK_HALF) / real'(PCLK_HALF);
+      $display("case: read of ID started %0.1f pclk cycles before the end of the clk reset: %s",
+               reset_pclk, error ? "PSLVERR" : "OKAY");
+      if (reset_pclk >= 18.0) check(error === 1'b1, "case: read in a long clk reset without PSLVERR");
+      else if (reset_pclk <= 12.0)
+        check(error === 1'b0 && data === ID_VALUE,
+              $sformatf("case: read in a short clk reset gave 0x%08h, error %b", data, error));
+    end else begin
+      repeat (length) @(posedge clk);
+      rst_n <= 1'b1;
+      @(posedge pclk);
+      u_apb.transfer(1'b0, REG_ID, '0, 4'h0, 1'b1, data, error);
+      check(error === 1'b0 && data === ID_VALUE,
+            $sformatf("case: read of ID in the first pclk cycle after the clk reset gave 0x%08h, error %b",
+                      data, error));
+    end
     u_board.forget_channel_state();
     for (int l = 0; l < LINKS; l++) forget_link(l);
-    $display("case: clk reset for %0d cycles from case cycle %0d", length, at_case_cycle);
+    $display("case: clk reset for %0d cycles at case cycle %0d", length, start);
 
     program_registers({case_path, "/regs.txt"});
     align_timestamp();
     repeat (SETTLE_CYCLE) @(posedge clk);
     check_timeline("after the jump that follows the clk reset", JUMP_TOLERANCE);
+    u_timing.jumps_allowed = 1'b0;
   endtask
+
+  // Ends the clk reset of RESET_ACCESS_DURING after the given length
+  task automatic release_clk_reset(input int length);
+    repeat (length) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // During a clk reset link_tx_bit is held at 0. The edge that first samples
+  // rst_n low may still show the last bit.
+  logic rst_n_q = 1'b1;
+  always @(posedge clk) begin
+    rst_n_q <= rst_n;
+    if (!rst_n && !rst_n_q && case_dir != "" && link_tx_bit !== '0) begin
+      $error("case: link_tx_bit %b during the clk reset", link_tx_bit);
+      errors++;
+    end
+  end
 
   // ===========================================================================
   // Case run
@@ -645,16 +1122,22 @@ module ftr_tb_top
       $error("case: rms_limit_symbol needs symbol_ticks");
       errors++;
     end
+    u_timing.load({case_path, "/strobes.txt"}, count);
+    if (count > 0) $display("case: %0d strobe windows", count);
+    load_events({case_path, "/events.txt"}, count);
+    if (count > 0) $display("case: %0d timing events", count);
 
     program_registers({case_path, "/regs.txt"});
 
     @(negedge clk);
     case_origin = cycle + 1;
     u_board.case_origin = case_origin;
+    u_timing.case_origin = case_origin;
     @(posedge clk);
     fork
       u_chan.play();
       u_grant.play();
+      play_events();
       begin
         if (case_keys.exists("time_source") && case_keys["time_source"] == "link")
           start_link_time();
@@ -665,7 +1148,71 @@ module ftr_tb_top
 
     while (!u_board.done()) @(posedge clk);
     repeat (DRAIN_CYCLES) @(posedge clk);
+    check_statistics();
+    check_end_interrupts();
     case_summary();
+  endtask
+
+  // ===========================================================================
+  // Statistics and interrupts at the end of a case
+  // ===========================================================================
+
+  localparam logic [APB_ADDR_W-1:0] REG_STATS = 16'h2000;
+  localparam int STAT_OVERFLOW = 6;
+  localparam int STAT_SYNC_SLIP = 7;
+  localparam int IRQ_JUMP = 5;
+  localparam int IRQ_OVERFLOW = 6;
+  localparam int IRQ_SYNC_SLIP = 7;
+
+  // Every counter of every channel is read, low word first. The counts seen
+  // at the ports are compared, and OVERFLOW and SYNC_SLIP must be zero
+  // because no case overruns a ring or moves a sync beat unless it truncates.
+  task automatic check_statistics();
+    logic   [APB_DATA_W-1:0] low;
+    logic   [APB_DATA_W-1:0] high;
+    longint                  value;
+    longint                  expected;
+    int                      compared;
+    bit                      truncated;
+
+    compared = 0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      truncated = u_counts.counts[c][u_counts.STAT_TRUNCATED] > 0;
+      for (int t = 0; t < 8; t++) begin
+        u_apb.read(APB_ADDR_W'(REG_STATS + 16'h40 * c + 8 * t), low);
+        u_apb.read(APB_ADDR_W'(REG_STATS + 16'h40 * c + 8 * t + 4), high);
+        value = longint'({high, low});
+        if (t == STAT_OVERFLOW && truncated) continue;
+        expected = t < STAT_OVERFLOW ? u_counts.counts[c][t] : 0;
+        compared++;
+        check(value == expected, $sformatf(
+              "case: statistics counter %0d of channel %0d reads %0d, %0d seen at the ports", t, c,
+              value, expected));
+      end
+    end
+    $display("case: %0d statistics counters read and compared", compared);
+  endtask
+
+  // JUMP is set by the software jump of a case without a link. OVERFLOW and
+  // SYNC_SLIP stay clear as the statistics do. The link events are checked by
+  // the case's own irq events.
+  task automatic check_end_interrupts();
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] mask;
+    logic [APB_DATA_W-1:0] expected;
+    bit                    truncated;
+
+    truncated = u_counts.any_truncated();
+    mask = APB_DATA_W'(1 << IRQ_SYNC_SLIP);
+    if (!truncated) mask[IRQ_OVERFLOW] = 1'b1;
+    expected = '0;
+    if (!link_time && events.size() == 0) begin
+      mask[IRQ_JUMP:0] = '1;
+      expected[IRQ_JUMP] = 1'b1;
+    end
+    u_apb.read(REG_IRQ_STATUS, status);
+    check((status & mask) === (expected & mask), $sformatf(
+          "case: IRQ_STATUS 0x%08h at the end, expected 0x%08h under 0x%08h", status, expected, mask));
   endtask
 
   task automatic case_summary();
@@ -680,6 +1227,7 @@ module ftr_tb_top
           g_link[0].u_server.echoes
       );
     u_board.summary();
+    u_timing.summary();
   endtask
 
   // ===========================================================================

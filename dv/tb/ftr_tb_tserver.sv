@@ -152,6 +152,17 @@ module ftr_tb_tserver
     reverse_cycles = reverse;
   endtask
 
+  // Server frequency change at a local cycle. Server time and the next bit's
+  // send instant stay continuous.
+  task automatic set_ppm(input real new_ppm, input real at_cycle);
+    real next_send;
+    next_send     = server_send(server_index);
+    base_ticks    = server_time(at_cycle);
+    base_cycle    = at_cycle;
+    ppm           = new_ppm;
+    server_origin = next_send - real'(server_index) * CYCLES_PER_BIT / (1.0 + ppm * 1.0e-6);
+  endtask
+
   // ===========================================================================
   // Server to block
   // ===========================================================================

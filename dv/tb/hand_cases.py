@@ -20,7 +20,13 @@ SYMBOL_TOLERANCE = 819
 PREAMBLE_SYMBOLS = 32
 DEADLINE_MARGIN = 256
 REPORT_LATENCY = 512
-REPORT_TAIL_SAMPLES = 9
+REPORT_TAIL_SAMPLES = 8
+
+# Exchange period, link-down count at reset, and a lock cycle with margin for
+# the servo's reset settings
+EXCHANGE_CYCLES = 6144
+DOWN_FRAMES = 4
+LINK_LOCK_CYCLE = 1_000_000
 
 FOUND, NO_ENERGY, OUT_OF_WINDOW, COLLISION = 0x1, 0x2, 0x4, 0x8
 TRUNCATED, LATE, EARLY, UNANCHORED, INVALID, DEADLINE = 0x10, 0x20, 0x40, 0x80, 0x100, 0x200
@@ -35,8 +41,10 @@ ROLLOFF_OF_SET = {0: 0.25, 1: 0.5, 2: 1.0, 3: 0.25}
 
 REG_CTRL = 0x0010
 REG_BURST_CTRL = 0x0140
+REG_IRQ_ENABLE = 0x0084
 REG_LINK_CTRL = 0x0200
 REG_LINK_ASYMMETRY = 0x0204
+LINK_STRIDE = 0x20
 REG_CHANNEL = 0x0400
 REG_PROFILE = 0x0800
 PDET_SHIFT = 6
@@ -115,13 +123,17 @@ class Burst:
     arrivals lists (delay in symbols, amplitude) pairs, the first the strongest.
     mode is (k, profile, coef_set, detector) where it differs from the channel's.
     guard_symbols places the burst that many of its symbols after the previous
-    burst's last granted symbol.
+    burst's last granted symbol. start_cycle places its window at or after a
+    case cycle. jump_ticks gives its minislot in the time scale after a
+    commanded jump of that many ticks, while it arrives on the case timeline.
     """
 
     def __init__(self, tag, length, arrivals, grant_class=CLASS_DATA, window=0,
                  lead_symbols=60, flags=None, mask=ALL_FLAGS, grant_cycle=None, mode=None,
-                 guard_symbols=None):
+                 guard_symbols=None, jump_ticks=0, start_cycle=None):
         self.tag = tag
+        self.jump_ticks = jump_ticks
+        self.start_cycle = start_cycle
         self.mode = mode
         self.guard_symbols = guard_symbols
         self.length = length
@@ -147,6 +159,12 @@ class Case:
         self.window = window
         self.channels = []
         self.keys = {}
+        self.events = []
+        self.irq_enable = 0
+        self.link1_asymmetry_ns = 0.0
+        self.strobes = False
+        self.boundaries = {}
+        self.symbol_values = True
 
     def cycle_of(self, ticks):
         return math.ceil((ticks - self.ts_start) * CYCLES_PER_TICK)
@@ -182,6 +200,7 @@ def plan_channel(case, channel):
     """
     for burst in channel.bursts:
         resolve_mode(channel, burst)
+    case.boundaries[channel.number] = []
     first_burst = channel.bursts[0]
     sync_period = 2 ** case.sync_shift
     first = case.ticks_of(channel.start_cycle) - channel.latency
@@ -198,15 +217,19 @@ def plan_channel(case, channel):
         pre_ticks, post_ticks = window_ticks(case, burst)
         if burst.grant_cycle is None:
             burst.grant_cycle = anchor_cycle + 200
+            if burst.start_cycle is not None:
+                burst.grant_cycle = max(burst.grant_cycle, burst.start_cycle - 4000)
         if burst.t_start is None:
             if burst.guard_symbols is not None and previous is not None:
                 start = (previous.t_start + previous.length * previous.symbol_ticks
                          + burst.guard_symbols * burst.symbol_ticks)
             else:
                 start = max(cursor, case.ticks_of(burst.grant_cycle))
+                if burst.start_cycle is not None:
+                    start = max(start, case.ticks_of(burst.start_cycle))
                 start += pre_ticks + burst.lead_symbols * burst.symbol_ticks
-            burst.minislot = math.ceil(start / minislot_ticks)
-            burst.t_start = burst.minislot * minislot_ticks
+            burst.minislot = math.ceil((start + burst.jump_ticks) / minislot_ticks)
+            burst.t_start = burst.minislot * minislot_ticks - burst.jump_ticks
         if previous is not None and (burst.k, burst.coef_set) != (previous.k, previous.coef_set):
             previous_post = window_ticks(case, previous)[1]
             latest = (previous.t_start + channel.calibration / 256.0 + previous_post
@@ -215,6 +238,7 @@ def plan_channel(case, channel):
             grid = 2 ** (max(previous.k, burst.k) - 1)
             boundary = math.ceil((latest + earliest) / 2.0 / grid) * grid
             segments.append((boundary, burst.k))
+            case.boundaries.setdefault(channel.number, []).append((boundary, burst.k))
         post_samples = post_ticks // burst.sample_ticks
         burst.deadline = (burst.t_start + (post_samples // 2 + burst.length + 16)
                           * burst.symbol_ticks + DEADLINE_MARGIN)
@@ -274,26 +298,53 @@ def expected_report(channel, burst):
 def report_deadline(case, channel, burst):
     """Case cycle by which the report must have left.
 
-    The burst's last sample is taken as the one REPORT_TAIL_SAMPLES after the
-    centre of its last symbol, the last that the matched filter and the
-    interpolator need.
+    The burst's last sample is the first sample at or after the instant
+    REPORT_TAIL_SAMPLES samples past its last symbol.
     """
     last_centre = (burst.t_start + channel.calibration / 256.0
                    + (burst.arrivals[0][0] + burst.length - 1) * burst.symbol_ticks)
-    last_sample = (math.floor(last_centre / burst.sample_ticks) + REPORT_TAIL_SAMPLES) \
+    last_sample = math.ceil(last_centre / burst.sample_ticks + REPORT_TAIL_SAMPLES) \
         * burst.sample_ticks
     return case.cycle_of(last_sample + channel.latency) + REPORT_LATENCY
+
+
+def strobe_windows(case, last_cycle):
+    """Case cycles in which each strobe is checked, with the rate in effect.
+
+    A channel has a rate once its first grant reaches the window queue, which
+    follows its acceptance at once on an empty queue. The cycles next to a
+    rate boundary are left out, because the timestamp output and the switch
+    are not specified to the cycle there.
+    """
+    first = int(case.keys.get("lock_cycle", SETTLE_CYCLE)) + 10
+    lines = []
+    for channel in case.channels:
+        lines.append(("minislot", channel.number, first, last_cycle, channel.minislot_shift))
+        start = channel.bursts[0].grant_cycle + 1000
+        k = channel.bursts[0].k
+        for boundary, next_k in case.boundaries.get(channel.number, []):
+            cycle = case.cycle_of(boundary)
+            lines.append(("sym", channel.number, start, cycle - 3, k))
+            start, k = cycle + 3, next_k
+        lines.append(("sym", channel.number, start, last_cycle, k))
+    return lines
 
 
 def registers(case):
     lines = [(REG_CTRL, 0x0 if case.keys.get("time_source", "jump") == "jump" else 0x1),
              (REG_BURST_CTRL, case.sync_shift | (PDET_SHIFT << 8))]
+    if case.irq_enable:
+        lines.append((REG_IRQ_ENABLE, case.irq_enable))
     if case.keys.get("time_source") == "link":
         forward = case.keys.get("cable_ns", 1000)
         reverse = case.keys.get("cable_reverse_ns", forward)
         asymmetry = round((forward - reverse) * 1e-9 * 10.24e6 * 65536)
         lines.append((REG_LINK_CTRL, 0x0401))
         lines.append((REG_LINK_ASYMMETRY, asymmetry & 0xFFFFFFFF))
+    if case.keys.get("links", 1) > 1:
+        asymmetry = round(case.link1_asymmetry_ns * 1e-9 * 10.24e6 * 65536)
+        lines.append((REG_LINK_CTRL + LINK_STRIDE, 0x0401))
+        lines.append((REG_LINK_ASYMMETRY + LINK_STRIDE, asymmetry & 0xFFFFFFFF))
     profiles = {}
     for channel in case.channels:
         lines.append((channel_register(channel.number, 0x0),
@@ -375,12 +426,27 @@ def write_case(case, root):
                     line += f" {report_deadline(case, channel, burst)}"
                 out.write(line + "\n")
 
+    if case.events:
+        with open(os.path.join(folder, "events.txt"), "w") as out:
+            out.write(header)
+            out.write("# case cycle, event, values (expect: 0 locked, 1 holdover, 2 active link)\n")
+            for event in case.events:
+                out.write(" ".join(str(v) for v in event) + "\n")
+
+    if case.strobes:
+        last_beat = max(beats)
+        with open(os.path.join(folder, "strobes.txt"), "w") as out:
+            out.write(header)
+            out.write("# sym|minislot, channel, first and last case cycle, k or M\n")
+            for line in strobe_windows(case, last_beat):
+                out.write(" ".join(str(v) for v in line) + "\n")
+
     with open(os.path.join(folder, "symbols.txt"), "w") as out:
         out.write(header)
         for channel in case.channels:
             for burst in channel.bursts:
                 flags = expected_report(channel, burst)[0]
-                if not flags & FOUND or burst.dropped:
+                if not flags & FOUND or burst.dropped or not case.symbol_values:
                     continue
                 for n, symbol in enumerate(burst.symbols):
                     out.write(f"{channel.number} {burst.tag} {n} {round(symbol.real * 8192)} "
@@ -402,7 +468,7 @@ def one_channel_k1():
 
 def one_channel_k6_link():
     case = Case("one_k6_link", ts_start=0x0040_0000)
-    lock_cycle = 350000
+    lock_cycle = LINK_LOCK_CYCLE
     case.keys.update(time_source="link", lock_cycle=lock_cycle, cable_ns=1000)
     channel = Channel(0, k=6, profile=5, latency=40.0, calibration=-300,
                       start_cycle=lock_cycle + 2000)
@@ -511,6 +577,195 @@ def link_stress():
     return case
 
 
+IRQ_LOCK, IRQ_UNLOCK, IRQ_HOLDOVER, IRQ_FAILOVER, IRQ_LINK_DOWN, IRQ_JUMP = 1, 2, 4, 8, 16, 32
+STATUS_LOCKED, STATUS_HOLDOVER, STATUS_ACTIVE_LINK = 0, 1, 2
+
+
+def ranging_series(channel, first_tag, from_cycle, count, spacing):
+    """Periodic-ranging grants whose windows follow one another from a case cycle."""
+    for n in range(count):
+        channel.bursts.append(Burst(tag=first_tag + n, length=64,
+                                    arrivals=[(0.3 * (n % 5) - 0.6, 1.0)],
+                                    grant_class=CLASS_PERIODIC, lead_symbols=4,
+                                    start_cycle=from_cycle + n * spacing))
+
+
+def failover():
+    """Failover, holdover entry and return of a link, with ranging bursts across each.
+
+    Link 1 has 4 ns of asymmetry that is left out of its register, so its
+    offset reads 2 ns from link 0's and the failover latches a bias. During
+    the holdover the server's frequency moves by 3 ppm. After link 1 returns
+    the drift must be removed by the loop and not kept as a bias (R2-4).
+    """
+    case = Case("failover", ts_start=0x0080_0000)
+    lock = LINK_LOCK_CYCLE
+    case.keys.update(time_source="link", links=2, lock_cycle=lock, cable_ns=1000,
+                     cable1_ns=1200, cable1_reverse_ns=1196)
+    case.symbol_values = False
+    link1_view_ps = -(1200 - 1196 - case.link1_asymmetry_ns) / 2 * 1000
+    case.irq_enable = IRQ_LOCK | IRQ_HOLDOVER | IRQ_FAILOVER | IRQ_LINK_DOWN
+    case.strobes = True
+    settle = DOWN_FRAMES + 2
+    drop0 = lock + 20 * EXCHANGE_CYCLES
+    drop1 = drop0 + 100 * EXCHANGE_CYCLES
+    ppm_change = drop1 + 10 * EXCHANGE_CYCLES
+    back1 = drop1 + 100 * EXCHANGE_CYCLES
+    case.events += [
+        (lock + 2000, "irq", 0x3F, IRQ_LOCK | IRQ_JUMP),
+        (lock + 3000, "expect", STATUS_ACTIVE_LINK, 0),
+        (drop0 - 4 * EXCHANGE_CYCLES, "watch", 80, 0, 0),
+        (drop0, "link_down", 0),
+        (drop0 + settle * EXCHANGE_CYCLES, "expect", STATUS_ACTIVE_LINK, 1),
+        (drop0 + settle * EXCHANGE_CYCLES + 1, "expect", STATUS_HOLDOVER, 0),
+        (drop0 + settle * EXCHANGE_CYCLES + 2, "irq", 0x3F, IRQ_FAILOVER | IRQ_LINK_DOWN),
+        (drop0 + 80 * EXCHANGE_CYCLES, "reference", round(link1_view_ps)),
+        (drop0 + 80 * EXCHANGE_CYCLES + 1, "watch", 16, 0, 500),
+        (drop1, "link_down", 1),
+        (drop1 + settle * EXCHANGE_CYCLES, "expect", STATUS_HOLDOVER, 1),
+        (drop1 + settle * EXCHANGE_CYCLES + 2, "irq", 0x3D, IRQ_HOLDOVER | IRQ_LINK_DOWN),
+        (ppm_change, "server_ppm", 3000),
+        (back1 - 2 * EXCHANGE_CYCLES, "watch", 300, 0, 0),
+        (back1, "link_up", 1),
+        (back1 + 200 * EXCHANGE_CYCLES, "watch", 96, 0, 500),
+        (back1 + 300 * EXCHANGE_CYCLES, "expect", STATUS_HOLDOVER, 0),
+        (back1 + 300 * EXCHANGE_CYCLES + 1, "expect", STATUS_ACTIVE_LINK, 1),
+        (back1 + 300 * EXCHANGE_CYCLES + 2, "expect", STATUS_LOCKED, 1),
+    ]
+    channel = Channel(0, k=2, profile=1, latency=3.0, calibration=20, start_cycle=lock + 4000)
+    ranging_series(channel, 0x500, drop0 + 2 * EXCHANGE_CYCLES, 6, 12000)
+    ranging_series(channel, 0x510, drop1 + 2 * EXCHANGE_CYCLES, 6, 12000)
+    ranging_series(channel, 0x520, back1 + 300 * EXCHANGE_CYCLES - 30000, 2, 12000)
+    case.channels.append(channel)
+    return case
+
+
+def jump_queued():
+    """Software jump of +2,048 ticks with two grants queued across it.
+
+    The queued grants name their minislots in the new time scale. Before the
+    jump their windows lie 2,048 samples late but inside the horizon, so they
+    wait in the queue and are converted again when the anchor moves.
+    """
+    case = Case("jump_queued", ts_start=0x0123_8000)
+    case.strobes = True
+    jump_cycle = 20000
+    jump_ticks = 2048
+    case.events.append((jump_cycle, "jump", jump_ticks * 65536))
+    case.irq_enable = IRQ_JUMP
+    case.events.append((jump_cycle + 3000, "irq", IRQ_JUMP, IRQ_JUMP))
+    channel = Channel(0, k=1, profile=0, latency=3.0, calibration=50)
+    channel.bursts.append(Burst(tag=0x71, length=64, arrivals=[(0.5, 1.0)]))
+    channel.bursts.append(Burst(tag=0x72, length=64, arrivals=[(-0.7, 1.0)], lead_symbols=8,
+                                grant_cycle=jump_cycle - 3000, start_cycle=jump_cycle + 3000,
+                                jump_ticks=jump_ticks))
+    channel.bursts.append(Burst(tag=0x73, length=64, arrivals=[(1.1, 1.0)], lead_symbols=8,
+                                grant_cycle=jump_cycle - 2900, start_cycle=jump_cycle + 9000,
+                                jump_ticks=jump_ticks))
+    channel.bursts.append(Burst(tag=0x74, length=64, arrivals=[(0.2, 1.0)], lead_symbols=8,
+                                grant_cycle=jump_cycle + 2000, start_cycle=jump_cycle + 15000,
+                                jump_ticks=jump_ticks))
+    case.channels.append(channel)
+    return case
+
+
+def strobes():
+    """Symbol strobes at k = 1 to 6 and minislot strobes at M = 0 to 3, and two
+    rate changes (k = 5 to 6 and 2 to 1) at the minimum guard. No grant has a
+    burst, so each is reported with no energy after its symbols."""
+    case = Case("strobes", ts_start=0x0155_0000)
+    case.strobes = True
+    quiet = dict(arrivals=[], length=40, lead_symbols=8, mask=ALL_FLAGS & ~OUT_OF_WINDOW)
+    for number in range(6):
+        channel = Channel(number, k=number + 1, profile=number, latency=2.0 + number,
+                          minislot_shift=number % 4)
+        channel.bursts.append(Burst(tag=0x800 + number, **quiet))
+        case.channels.append(channel)
+    channel = Channel(6, k=5, profile=4, latency=4.0)
+    channel.bursts.append(Burst(tag=0x806, **quiet))
+    channel.bursts.append(Burst(tag=0x816, guard_symbols=8, mode=(6, 5, 0, 0), **quiet))
+    case.channels.append(channel)
+    channel = Channel(7, k=2, profile=1, latency=4.0, minislot_shift=1)
+    channel.bursts.append(Burst(tag=0x807, **quiet))
+    channel.bursts.append(Burst(tag=0x817, guard_symbols=8, mode=(1, 0, 0, 0), **quiet))
+    case.channels.append(channel)
+    return case
+
+
+RESET_ACCESS_AFTER, RESET_ACCESS_DURING = 0, 1
+
+
+def clk_reset():
+    """clk resets alone with a window open, grants queued and APB reads.
+
+    The first reset meets burst 0x92 while its window is open and grant 0x93
+    queued. A grant is offered in the first cycle after it and ID is read in
+    the first pclk cycle after it. The second reset is short and an ID read
+    started inside it must wait and be served. The third lasts over 16 pclk
+    cycles, so the read started inside it ends with PSLVERR.
+    """
+    case = Case("clk_reset", ts_start=0x0510_0000)
+    case.symbol_values = False
+    channel = Channel(0, k=1, profile=0, latency=3.0, calibration=-40)
+    case.channels.append(channel)
+    channel.bursts.append(Burst(tag=0x91, length=64, arrivals=[(0.4, 1.0)]))
+    cut = Burst(tag=0x92, length=64, arrivals=[(-0.3, 1.0)], lead_symbols=40)
+    queued = Burst(tag=0x93, length=64, arrivals=[(0.2, 1.0)], lead_symbols=40)
+    channel.bursts += [cut, queued]
+    plan_channel(case, channel)
+
+    # The preamble of 0x92 has arrived and its window is still open
+    reset_cycle = case.cycle_of(cut.t_start + 20 * cut.symbol_ticks)
+    reset_length = 24
+    after = reset_cycle + reset_length
+    cut.dropped = queued.dropped = True
+    case.keys.update(reset_cycle=reset_cycle, reset_length=reset_length)
+
+    unanchored = Burst(tag=0x94, length=64, arrivals=[], flags=UNANCHORED, grant_cycle=after)
+    unanchored.t_start = queued.t_start
+    unanchored.minislot = queued.minislot
+    channel.bursts.append(unanchored)
+    channel.bursts.append(Burst(tag=0x95, length=64, arrivals=[(0.7, 1.0)],
+                                grant_cycle=after + 8000, lead_symbols=100))
+    plan_channel(case, channel)
+
+    second = channel.bursts[-1].deadline
+    second = case.cycle_of(second) + 4000
+    case.events.append((second, "clk_reset", 24, RESET_ACCESS_DURING))
+    third = second + 10000
+    case.events.append((third, "clk_reset", 200, RESET_ACCESS_DURING))
+    channel.bursts.append(Burst(tag=0x96, length=64, arrivals=[(-0.9, 1.0)],
+                                grant_cycle=third + 8000, lead_symbols=100))
+    return case
+
+
+def pclk_reset():
+    """pclk resets alone, cutting APB writes at every pclk edge while bursts
+    are received, then cutting JUMP_CMD writes after the last burst."""
+    case = Case("pclk_reset", ts_start=0x0520_0000)
+    case.symbol_values = False
+    case.strobes = True
+    channel = Channel(0, k=1, profile=0, latency=3.0, calibration=30)
+    case.channels.append(channel)
+    for n in range(3):
+        channel.bursts.append(Burst(tag=0xA1 + n, length=64, arrivals=[(0.5 - 0.4 * n, 1.0)],
+                                    lead_symbols=20))
+    plan_channel(case, channel)
+    first = channel.bursts[0]
+    case.events.append((case.cycle_of(first.t_start) - 500, "pclk_sweep", 16))
+    last = max(burst.deadline for burst in channel.bursts)
+    case.events.append((case.cycle_of(last) + 6000, "pclk_jump_sweep", 16, 64 * 65536))
+    return case
+
+
+def apb_clk_reset():
+    """Scratch register writes that meet a 4-cycle clk reset, swept over the
+    transfer one clk cycle at a time (DR-8)."""
+    case = Case("apb_clk_reset", ts_start=0x0530_0000)
+    case.events.append((3000, "clk_apb_sweep", 48))
+    return case
+
+
 CASES = {
     "one_k1_jump": one_channel_k1,
     "one_k6_link": one_channel_k6_link,
@@ -521,6 +776,12 @@ CASES = {
     "rate_switch": rate_switch,
     "wrap": wrap,
     "link_stress": link_stress,
+    "failover": failover,
+    "jump_queued": jump_queued,
+    "strobes": strobes,
+    "clk_reset": clk_reset,
+    "pclk_reset": pclk_reset,
+    "apb_clk_reset": apb_clk_reset,
 }
 
 
