@@ -49,10 +49,6 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
        latency_lane_48_w8
      - The same shapes on 16 channels of one lane, 1,330, 1,895, 963, 1,513 and 1,135 cycles (make
        test)
-   * - top_strobes
-     - After a rate change from k = 2 to k = 1 the symbol strobe keeps k = 2 for about 230 cycles past
-       the rate boundary, so two k = 1 strobes are missing. The strobes at k = 1 to 6, the minislot
-       strobes and the change from k = 5 to 6 match
    * - top_apb_clk_reset
      - A write that meets a 4-cycle clk reset ends with OKAY in two windows. A reset in the first 4 clk
        cycles of the transfer is followed by the write being executed after the reset. A reset after the
