@@ -49,6 +49,12 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
        latency_lane_48_w8
      - The same shapes on 16 channels of one lane, 1,330, 1,895, 963, 1,513 and 1,135 cycles (make
        test)
+   * - top_mu_wrap
+     - One soft symbol misses the 0.1 bound (0.119), the cause given for ted_soft. Flags and offsets
+       match the model at both window edges
+   * - top_contention
+     - Two bursts 20 symbols apart in an initial-ranging slot, the weaker one later and 1 dB down, are
+       not flagged as a collision (R2-5). Bursts 3 symbols apart are flagged
    * - top_apb_clk_reset
      - A write that meets a 4-cycle clk reset ends with OKAY in two windows. A reset in the first 4 clk
        cycles of the transfer is followed by the write being executed after the reset. A reset after the

@@ -493,10 +493,24 @@ coefficient sets keep their reset values. SYNC_SHIFT is 5 in every case.
    * - apb_clk_reset
      - No traffic. 48 scratch register writes, write i meeting a 4-cycle clk reset i clk cycles after its
        setup phase (DR-8)
+   * - mu_wrap
+     - Channel 0 at k = 1 and channel 1 at k = 3, Es/N0 40 dB. For a data window [s, e) of preamble
+       start positions, bursts start at s - 1 + 0.97, s + 0.97, e - 3 + 0.97 and e - 2 + 0.97 samples,
+       so mu is just below 1 at both window edges. The peaks at s and e - 1 are flagged out of window
+   * - contention
+     - Channel 0 at k = 2, Es/N0 30 dB, initial-ranging slots of 32 symbols: empty, two bursts 20
+       symbols apart (R2-5), two bursts 3 symbols apart, and a second burst 6 dB down. Channel 1 has two
+       bursts 3 symbols apart in a data window of plus or minus 4 symbols
 
 The cases failover, clk_reset and pclk_reset write no symbols.txt, because they check the timing and
 reset outcomes and leave soft-symbol values to the burst cases. Their symbol counts, tags, flags and
 offsets are checked.
+
+The cases mu_wrap and contention are built by hand_cases.py through the reference model's case
+builder, so their noise, expected flags and fields.txt come from the model and ``make model-test``
+checks them with the float receiver. The offset bound holds for a single burst, so a report with
+collision set is only checked to have taken the stronger burst, with a tolerance of half the distance
+between the two.
 
 Tests
 -----
@@ -566,6 +580,12 @@ The top-level tests are listed below. Their lines in dv/tests.list have the form
    * - top_apb_clk_reset
      - +case=dv/tests/cases/apb_clk_reset
      - Writes that meet a clk reset at every clk cycle of the transfer
+   * - top_mu_wrap
+     - +case=dv/tests/cases/mu_wrap
+     - mu wrap at the first and last window position, k = 1 and 3
+   * - top_contention
+     - +case=dv/tests/cases/contention
+     - Empty and doubly occupied contention slots, flags exactly as the model
 
 The cases that the reference model writes (dv/tests/cases/model_*) run on the same testbench with the
 same line format, one test per case folder. model_rolloffs runs 30 bursts at
@@ -671,6 +691,10 @@ The cover points of the top-level plan are listed below with the test that reach
      - top_clk_reset
    * - pclk reset during writes and jump commands, APB read in the first pclk cycle after it
      - top_pclk_reset
+   * - mu just below 1 at the first and last window position
+     - top_mu_wrap
+   * - Two bursts in one slot 20 and 3 symbols apart, a second burst under the collision threshold
+     - top_contention
    * - clk reset with a burst queued, grant in the first cycle after reset
      - top_reset
    * - Nonzero latency and calibration, positive and negative

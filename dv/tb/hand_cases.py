@@ -7,8 +7,14 @@
 import argparse
 import math
 import os
+import sys
 
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+
+from ftr_model import case as model_case  # noqa: E402
+from ftr_model import expect as model_expect  # noqa: E402
 
 # =============================================================================
 # Block constants
@@ -766,6 +772,91 @@ def apb_clk_reset():
     return case
 
 
+# =============================================================================
+# Cases built with the reference model
+# =============================================================================
+
+# Fraction of a sample by which a burst starts before a sample position
+MU_EDGE = 0.97
+
+
+def model_built(name, seed=1, esn0_db=40.0):
+    built = model_case.Case(name, seed=seed, esn0_db=esn0_db)
+    built.generator = "dv/tb/hand_cases.py"
+    return built
+
+
+def mu_wrap():
+    """Bursts whose start puts mu just below 1 at both ends of a data window.
+
+    For a window [s, e) of preamble start positions, bursts start at
+    s - 1 + 0.97, s + 0.97, e - 3 + 0.97 and e - 2 + 0.97 samples, so the
+    integer peak is s, s + 1, e - 2 and e - 1 and the base index steps once
+    more than the symbol count within the first symbols. Peaks at s and e - 1
+    are window edges. Channel 0 runs at k = 1 and channel 1 at k = 3.
+    """
+    built = model_built("mu_wrap")
+    built.profile(0, k=1)
+    built.profile(2, k=3)
+    slots = []
+    for channel, profile in ((0, 0), (1, 2)):
+        for n in range(4):
+            slots.append((built.grant(channel, 0x900 + 16 * channel + n, 200 + 180 * n, 64,
+                                      model_expect.CLASS_DATA, profile), n))
+    built.place()
+    for slot, n in slots:
+        period = 1 << (built.regs.profiles[slot.grant.profile].k - 1)
+        start, stop = slot.span
+        position = (start - 1, start, stop - 3, stop - 2)[n] + MU_EDGE
+        slot.arrivals = [model_case.Arrival((position - slot.x) * period, phase=0.4 * n)]
+    return built.build()
+
+
+def contention():
+    """Empty and doubly occupied contention slots (R2-5).
+
+    Initial-ranging slots of 32 symbols at k = 2: empty, two bursts 20 symbols
+    apart, two bursts 3 symbols apart (closer than one preamble), and a second
+    burst 6 dB down, below the collision threshold. Channel 1 has two bursts
+    3 symbols apart inside a data window of plus or minus 4 symbols.
+    """
+    built = model_built("contention", esn0_db=30.0)
+    initial = model_expect.CLASS_INITIAL
+    built.profile(1, k=2, energy_thr=32)
+    built.profile(3, k=2, energy_thr=32)
+    symbol = 4.0
+    built.grant(0, 0x301, 300, 64, initial, 1, ir_window=32)
+    built.grant(0, 0x302, 700, 64, initial, 1, ir_window=32,
+                arrivals=[model_case.Arrival(-12.3 * symbol), model_case.Arrival(7.7 * symbol, -1.0, phase=1.0)])
+    built.grant(0, 0x303, 1100, 64, initial, 1, ir_window=32,
+                arrivals=[model_case.Arrival(4.2 * symbol), model_case.Arrival(1.2 * symbol, -1.5, phase=-2.0)])
+    built.grant(0, 0x304, 1500, 64, initial, 1, ir_window=32,
+                arrivals=[model_case.Arrival(-3.6 * symbol), model_case.Arrival(6.4 * symbol, -6.0, phase=0.5)])
+    built.grant(1, 0x311, 300, 64, model_expect.CLASS_DATA, 3,
+                arrivals=[model_case.Arrival(1.6 * symbol), model_case.Arrival(-1.4 * symbol, -1.0, phase=2.5)])
+    built.build()
+    plain_reports = built.reports
+
+    # The offset bound holds for a single burst. With a collision only the choice
+    # of the stronger burst is checked, to half the distance between the two.
+    def reports():
+        out = plain_reports()
+        for report, slot in zip(out, built.slots):
+            if report.flags & model_expect.COLLISION:
+                apart = abs(slot.arrivals[0].offset - slot.arrivals[1].offset)
+                report.tolerance = int(apart * 256 / 2)
+        return out
+
+    built.reports = reports
+    return built
+
+
+MODEL_CASES = {
+    "mu_wrap": mu_wrap,
+    "contention": contention,
+}
+
+
 CASES = {
     "one_k1_jump": one_channel_k1,
     "one_k6_link": one_channel_k6_link,
@@ -790,10 +881,13 @@ def main():
     default_out = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..",
                                                 "tests", "cases"))
     parser.add_argument("--out", default=default_out)
-    parser.add_argument("names", nargs="*", default=sorted(CASES))
+    parser.add_argument("names", nargs="*", default=sorted(list(CASES) + list(MODEL_CASES)))
     options = parser.parse_args()
     for name in options.names:
-        write_case(CASES[name](), options.out)
+        if name in MODEL_CASES:
+            MODEL_CASES[name]().write(os.path.join(options.out, name))
+        else:
+            write_case(CASES[name](), options.out)
         print(f"wrote {os.path.join(options.out, name)}")
 
 
