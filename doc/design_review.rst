@@ -37,7 +37,8 @@ reconfiguration, and low where it needs a rare edge case.
        boundary and checked by the sync beat. Profile fields are snapshotted per grant
      - grant_rate (boundary placement, both directions), tbase_rate and front_rate (anchor from the
        boundary, four channels across the wrap), mf_switch (coefficients switch at the boundary index).
-       The top-level rate change at minimum guard is not yet written
+       top_rate_switch (k = 1 to 2 and back, known: soft symbols) and top_rate_guard (k = 5 to 6 and
+       back with a set change, known: the k = 6 burst is one sample late)
    * - DR-3
      - An on-time burst with a nonzero channelizer latency reads an offset equal to that latency, because
        the latency was removed on both sides
@@ -115,7 +116,8 @@ reconfiguration, and low where it needs a rare edge case.
      - high
      - The boundary is placed between A's latest possible burst end and B's earliest window start, and
        B's rate and coefficient set are taken when B is accepted
-     - grant_rate
+     - grant_rate, top_rate_guard (channel 1, initial ranging at k = 2 with a modem 10 symbols late,
+       then k = 1)
    * - R2-3
      - Noise-free pulse at roll-off 0.25 with the peak on a sample. The cubic Lagrange derivative is -0.082
        per sample where it should be 0, a ranging bias of up to 0.048 symbol

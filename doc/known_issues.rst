@@ -55,6 +55,11 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
    * - top_contention
      - Two bursts 20 symbols apart in an initial-ranging slot, the weaker one later and 1 dB down, are
        not flagged as a collision (R2-5). Bursts 3 symbols apart are flagged
+   * - top_rate_guard
+     - After a rate change from k = 5 to 6 (and, in a probe, from 3 to 4) the next burst is reported one
+       sample late and three sync slips are counted. The change back, and the change after an
+       initial-ranging grant (k = 2 to 1), are right. Soft symbols also miss the 0.1 bound, the cause
+       given for ted_soft
    * - top_apb_clk_reset
      - A write that meets a 4-cycle clk reset ends with OKAY in two windows. A reset in the first 4 clk
        cycles of the transfer is followed by the write being executed after the reset. A reset after the
@@ -148,9 +153,6 @@ Not built or not run
        preamble). It is not yet part of .ci/run
    * - Layout, equivalence and gate-level simulation (make pnr)
      - Not run. The SDC times the resets only after placement
-   * - Top-level rate change at minimum guard with bursts
-     - top_rate_switch (k = 1 to 2 and back) fails on the soft-symbol bound, and no top-level case has
-       bursts across the change from k = 5 to 6
    * - Lint waivers
      - The demodulator files carry inline Verilator waivers (unused bits, open helper outputs), most
        without a written reason

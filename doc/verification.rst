@@ -493,6 +493,11 @@ coefficient sets keep their reset values. SYNC_SHIFT is 5 in every case.
    * - apb_clk_reset
      - No traffic. 48 scratch register writes, write i meeting a 4-cycle clk reset i clk cycles after its
        setup phase (DR-8)
+   * - rate_guard
+     - Channel 0 changes from k = 5 (set 0) to k = 6 (set 1) and back at the minimum guard of 8
+       symbols. Channel 1 has an initial-ranging grant at k = 2 (window of 16 symbols, modem 10 symbols
+       late), then a data grant at k = 1 whose window starts 8 symbols after the latest end of the first
+       burst (R2-2)
    * - mu_wrap
      - Channel 0 at k = 1 and channel 1 at k = 3, Es/N0 40 dB. For a data window [s, e) of preamble
        start positions, bursts start at s - 1 + 0.97, s + 0.97, e - 3 + 0.97 and e - 2 + 0.97 samples,
@@ -580,6 +585,10 @@ The top-level tests are listed below. Their lines in dv/tests.list have the form
    * - top_apb_clk_reset
      - +case=dv/tests/cases/apb_clk_reset
      - Writes that meet a clk reset at every clk cycle of the transfer
+   * - top_rate_guard
+     - +case=dv/tests/cases/rate_guard
+     - Rate and coefficient set change at the minimum guard between k = 5 and 6, initial ranging
+       followed by another rate, strobes across both
    * - top_mu_wrap
      - +case=dv/tests/cases/mu_wrap
      - mu wrap at the first and last window position, k = 1 and 3
@@ -669,6 +678,8 @@ The cover points of the top-level plan are listed below with the test that reach
      - top_k1, top_four, top_k6_link
    * - Rate change k = 1 to 2 and 2 to 1 with a coefficient set change
      - top_rate_switch
+   * - Rate change k = 5 to 6 and 6 to 5 with a coefficient set change, initial ranging then k = 1
+     - top_rate_guard
    * - Window across the 2^32 tick wrap
      - top_wrap
    * - Coefficient sets 0, 1 and 2, detectors ZCD, MZCD, ELD and MMD

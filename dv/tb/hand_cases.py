@@ -558,6 +558,35 @@ def rate_switch():
     return case
 
 
+def rate_guard():
+    """Rate changes at the minimum guard at the slow end, and after initial ranging.
+
+    Channel 0 changes from k = 5 (set 0) to k = 6 (set 1) and back, 8 symbols
+    after each burst's last granted symbol (DR-2). Channel 1 has an
+    initial-ranging grant at k = 2 with a window of 16 symbols and a modem 10
+    symbols late, then a data grant at k = 1 whose window starts 8 symbols
+    after the latest end of the first burst (R2-2).
+    """
+    case = Case("rate_guard", ts_start=0x0700_0000)
+    case.strobes = True
+    channel = Channel(0, k=5, profile=4, latency=4.0, calibration=64)
+    channel.bursts.append(Burst(tag=0xB1, length=48, arrivals=[(0.3, 1.0)], lead_symbols=8))
+    channel.bursts.append(Burst(tag=0xB2, length=48, arrivals=[(-0.35, 1.0)], guard_symbols=8,
+                                mode=(6, 5, 1, 0)))
+    channel.bursts.append(Burst(tag=0xB3, length=48, arrivals=[(0.2, 1.0)], guard_symbols=8))
+    case.channels.append(channel)
+
+    window = 16
+    channel = Channel(1, k=2, profile=1, latency=3.0)
+    channel.bursts.append(Burst(tag=0xC1, length=48, arrivals=[(10.0, 1.0)],
+                                grant_class=CLASS_INITIAL, window=window, lead_symbols=20))
+    guard = (window * 4 + 8 * 2) // 2 + 8
+    channel.bursts.append(Burst(tag=0xC2, length=48, arrivals=[(0.6, 1.0)], guard_symbols=guard,
+                                mode=(1, 0, 0, 0)))
+    case.channels.append(channel)
+    return case
+
+
 def wrap():
     """Windows on both sides of the 2^32 tick wrap."""
     case = Case("wrap", ts_start=0xFFFF_FE00)
@@ -866,6 +895,7 @@ CASES = {
     "reset_mid": reset_mid_traffic,
     "rate_switch": rate_switch,
     "wrap": wrap,
+    "rate_guard": rate_guard,
     "link_stress": link_stress,
     "failover": failover,
     "jump_queued": jump_queued,
