@@ -40,7 +40,9 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
        are more than 1 dB from it. Power agrees within 0.05 dB
    * - top_four
      - The same soft-symbol misses, and a 40-symbol grant with a window of plus or minus 4 symbols is
-       reported 152 cycles after its limit (see the missed targets)
+       reported 152 cycles after its limit (see the missed targets). The burst on channel 2 (roll-off
+       1.0, MMD) reports a power 0.52 dB below a unit burst, over the 0.5 dB bound. The case runs with
+       the reset ranging constants (see Work not done)
    * - latency_one_33_w4, latency_one_33_w8, latency_one_40_w4, latency_one_40_w8, latency_one_48_w8
      - Reports leave 1,035, 1,522, 814, 1,339 and 802 cycles after the burst's last sample (make test),
        over the 512 allowed. The window closes near or after the last sample, and all the burst's

@@ -507,6 +507,11 @@ coefficient sets keep their reset values. SYNC_SHIFT is 5 in every case.
        symbols apart (R2-5), two bursts 3 symbols apart, and a second burst 6 dB down. Channel 1 has two
        bursts 3 symbols apart in a data window of plus or minus 4 symbols
 
+Every hand-made case writes fields.txt for its found bursts of one arrival. A hand-made burst has no
+carrier offset, so cfo must be 0 within 2^-10 cycle per symbol (1,024). A unit symbol leaves the
+matched filter at 8192, so the power field of a burst of amplitude a must be 1,024 a^2 within 0.5 dB.
+The MER of a noise-free burst lies outside the range of its bound and is not checked.
+
 The cases failover, clk_reset and pclk_reset write no symbols.txt, because they check the timing and
 reset outcomes and leave soft-symbol values to the burst cases. Their symbol counts, tags, flags and
 offsets are checked.

@@ -23,6 +23,12 @@ from ftr_model import expect as model_expect  # noqa: E402
 CYCLES_PER_TICK = 37.5
 SETTLE_CYCLE = 1500
 SYMBOL_TOLERANCE = 819
+
+# Report field bounds: cfo in 2^-20 cycle per symbol, power in 1/256 dB. A unit
+# symbol leaves the matched filter at 8192, so its power field reads 1024.
+CFO_TOLERANCE = 1024
+UNIT_POWER = 1024
+POWER_TOLERANCE = 128
 PREAMBLE_SYMBOLS = 32
 DEADLINE_MARGIN = 256
 REPORT_LATENCY = 512
@@ -446,6 +452,20 @@ def write_case(case, root):
             out.write("# sym|minislot, channel, first and last case cycle, k or M\n")
             for line in strobe_windows(case, last_beat):
                 out.write(" ".join(str(v) for v in line) + "\n")
+
+    # Hand-made bursts have no carrier offset and no noise. The MER of a
+    # noise-free burst lies outside the range in which it is bounded.
+    with open(os.path.join(folder, "fields.txt"), "w") as out:
+        out.write(header)
+        out.write("# channel tag cfo tol power tol mer tol, power in 1/256 dB, -1 unchecked\n")
+        for channel in case.channels:
+            for burst in channel.bursts:
+                flags = expected_report(channel, burst)[0]
+                if flags != FOUND or burst.dropped or len(burst.arrivals) != 1:
+                    continue
+                power = round(UNIT_POWER * burst.arrivals[0][1] ** 2)
+                out.write(f"{channel.number} {burst.tag} 0 {CFO_TOLERANCE} {power} "
+                          f"{POWER_TOLERANCE} 0 -1\n")
 
     with open(os.path.join(folder, "symbols.txt"), "w") as out:
         out.write(header)
