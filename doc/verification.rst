@@ -485,7 +485,7 @@ coefficient sets keep their reset values. SYNC_SHIFT is 5 in every case.
        energy
    * - clk_reset
      - Channel 0 at k = 1. A 24-cycle clk reset while burst 0x92 is in its window and 0x93 is queued,
-       with a grant in the first cycle after the reset. Then a 24-cycle and a 200-cycle reset with an ID
+       with a grant and a sample beat in the first cycle after the reset. Then a 24-cycle and a 200-cycle reset with an ID
        read started inside each
    * - pclk_reset
      - Channel 0 at k = 1 with three bursts, 16 scratch register writes cut by pclk resets during the

@@ -754,8 +754,8 @@ def clk_reset():
     """clk resets alone with a window open, grants queued and APB reads.
 
     The first reset meets burst 0x92 while its window is open and grant 0x93
-    queued. A grant is offered in the first cycle after it and ID is read in
-    the first pclk cycle after it. The second reset is short and an ID read
+    queued. A grant and a sample beat are presented in the first cycle after
+    it, and ID is read in the first pclk cycle after it. The second reset is short and an ID read
     started inside it must wait and be served. The third lasts over 16 pclk
     cycles, so the read started inside it ends with PSLVERR.
     """
@@ -767,11 +767,14 @@ def clk_reset():
     cut = Burst(tag=0x92, length=64, arrivals=[(-0.3, 1.0)], lead_symbols=40)
     queued = Burst(tag=0x93, length=64, arrivals=[(0.2, 1.0)], lead_symbols=40)
     channel.bursts += [cut, queued]
-    plan_channel(case, channel)
+    instants = plan_channel(case, channel)[0]
 
-    # The preamble of 0x92 has arrived and its window is still open
-    reset_cycle = case.cycle_of(cut.t_start + 20 * cut.symbol_ticks)
+    # The preamble of 0x92 has arrived and its window is still open. The reset
+    # ends so that a sample beat falls in the first cycle after it.
     reset_length = 24
+    target = case.cycle_of(cut.t_start + 20 * cut.symbol_ticks) + reset_length
+    reset_cycle = min(c for c in (case.cycle_of(t + channel.latency) for t in instants)
+                      if c >= target) - reset_length
     after = reset_cycle + reset_length
     cut.dropped = queued.dropped = True
     case.keys.update(reset_cycle=reset_cycle, reset_length=reset_length)
