@@ -726,6 +726,31 @@ The cover points of the top-level plan are listed below with the test that reach
    * - Report time of 48-, 64- and 256-symbol grants, windows of plus or minus 4 and 8 symbols
      - latency_one_48_w4, latency_lane_64_w8, latency_lane_256_w4
 
+Top-level timing results
+========================
+
+The figures below were measured by ``make test`` (test top_failover, seed 22) with the servo's reset
+settings, 1 us of cable on link 0 and 1.2 us on link 1, and no stamp noise. The phase error is taken
+once per exchange period against the server.
+
+.. list-table:: Timing figures of top_failover
+   :header-rows: 1
+   :widths: 62 38
+
+   * - Figure
+     - Measured
+   * - Exchange periods to lock over link 0
+     - 131
+   * - Timestamp advance per cycle over the whole case, 1/65536 tick
+     - 1,746 to 1,749, no jump after lock
+   * - Largest change of the phase error between exchange periods across the failover
+     - 32.8 ps
+   * - Phase error before the holdover (mean of 16 periods), and after 100 periods of holdover with
+       the server 3 ppm off
+     - -1.8 ns, then -4.9 ns
+   * - RMS phase error against link 1's view, 200 to 296 periods after link 1 returns
+     - 13.3 ps
+
 Running
 =======
 
