@@ -415,7 +415,7 @@ all found reports are summed, and the run prints their mean and RMS in 1/256 tic
 rms_limit_symbol, the run also prints the RMS in symbols beside model_rms_symbol and the limit, and an
 RMS above the limit is an error.
 
-The hand-made cases give a report-by cycle for found bursts at k = 1 only. It is 512 cycles after the
+The hand-made cases give a report-by cycle and the last-sample cycle for found bursts at k = 1 only. It is 512 cycles after the
 presentation of the burst's last sample, the first sample at or after 8 samples past the centre of
 its last symbol. At lower rates those 8 samples alone last longer than 512 cycles, so no bound is
 given there.

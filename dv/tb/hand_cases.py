@@ -307,17 +307,17 @@ def expected_report(channel, burst):
     return flags, burst.mask, offset, tolerance, symbols
 
 
-def report_deadline(case, channel, burst):
-    """Case cycle by which the report must have left.
+def last_sample_cycle(case, channel, burst):
+    """Case cycle of the burst's last sample.
 
-    The burst's last sample is the first sample at or after the instant
-    REPORT_TAIL_SAMPLES samples past its last symbol.
+    It is the first sample at or after the instant REPORT_TAIL_SAMPLES samples
+    past the burst's last symbol.
     """
     last_centre = (burst.t_start + channel.calibration / 256.0
                    + (burst.arrivals[0][0] + burst.length - 1) * burst.symbol_ticks)
     last_sample = math.ceil(last_centre / burst.sample_ticks + REPORT_TAIL_SAMPLES) \
         * burst.sample_ticks
-    return case.cycle_of(last_sample + channel.latency) + REPORT_LATENCY
+    return case.cycle_of(last_sample + channel.latency)
 
 
 def strobe_windows(case, last_cycle):
@@ -435,7 +435,8 @@ def write_case(case, root):
                 line = (f"{channel.number} {burst.tag} {flags:04x} {mask:04x} {offset} "
                         f"{tolerance} {symbols}")
                 if flags & FOUND and burst.k == 1:
-                    line += f" {report_deadline(case, channel, burst)}"
+                    last = last_sample_cycle(case, channel, burst)
+                    line += f" {last + REPORT_LATENCY} {last}"
                 out.write(line + "\n")
 
     if case.events:
