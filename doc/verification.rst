@@ -331,6 +331,8 @@ The events of events.txt run in their case cycle, one after another. The events 
    * - irq m v
      - Reads IRQ_STATUS and compares it with v under the mask m, checks irq against IRQ_STATUS and
        IRQ_ENABLE, clears the masked bits, and checks that they read zero and irq follows
+   * - link_check l
+     - LINK_STATUS of link l must read up, and LINK_CRC_ERRORS and LINK_FRAMING_ERRORS zero
    * - clk_reset n a
      - clk reset of n cycles with an ID read, started two cycles into the reset (a = 1) or in the first
        pclk cycle after it (a = 0), then regs.txt and the jump onto the timeline again
@@ -349,6 +351,8 @@ The reset events check the outcomes of doc/interface.rst and doc/registers.rst a
 - An ID read started two cycles into a clk reset ends with PSLVERR if the reset lasts 18 pclk cycles or
   more beyond its start, and is served with the right data if it lasts 12 or fewer. An ID read in the
   first pclk cycle after a clk reset is served.
+- In a case locked over a link, a clk reset is released with a receive strobe of link 0 in its first
+  cycle. The link must come up again and the servo lock again.
 - During a clk reset link_tx_bit is 0 from the second clock edge of the reset on. The sinks, the
   channelizer and the grant source check the stream handshakes in every cycle.
 - A write cut by a pclk reset leaves the old or the new value, and a completed one the new value. A cut
@@ -490,6 +494,10 @@ coefficient sets keep their reset values. SYNC_SHIFT is 5 in every case.
    * - pclk_reset
      - Channel 0 at k = 1 with three bursts, 16 scratch register writes cut by pclk resets during the
        first burst, and 16 cut JUMP_CMD writes of 64 ticks after the last one
+   * - link_reset
+     - No bursts. Locked over link 0 by case cycle 1,000,000, then a 24-cycle clk reset released with a
+       receive strobe in its first cycle. Link 0 must be up without errors 10 exchange periods later,
+       and the servo locked again 1,000,000 cycles after the reset, with LOCK set in IRQ_STATUS
    * - apb_clk_reset
      - No traffic. 48 scratch register writes, write i meeting a 4-cycle clk reset i clk cycles after its
        setup phase (DR-8)
@@ -587,6 +595,9 @@ The top-level tests are listed below. Their lines in dv/tests.list have the form
      - +case=dv/tests/cases/pclk_reset
      - pclk reset alone in mid-traffic, cut writes and jump commands, reads in the first pclk cycle
        after each reset
+   * - top_link_reset
+     - +case=dv/tests/cases/link_reset
+     - clk reset of a locked block, a link bit in the first cycle after it, link and lock regained
    * - top_apb_clk_reset
      - +case=dv/tests/cases/apb_clk_reset
      - Writes that meet a clk reset at every clk cycle of the transfer
@@ -703,8 +714,11 @@ The cover points of the top-level plan are listed below with the test that reach
      - top_failover
    * - Symbol strobes at k = 1 to 6, minislot strobes at M = 0 to 3
      - top_strobes, top_failover, top_pclk_reset
-   * - clk reset with a window open, APB reads inside and after a clk reset
+   * - clk reset with a window open, APB reads inside and after a clk reset, a grant and a sample beat
+       in the first cycle after it
      - top_clk_reset
+   * - Receive strobe in the first cycle after a clk reset, relock after it
+     - top_link_reset
    * - pclk reset during writes and jump commands, APB read in the first pclk cycle after it
      - top_pclk_reset
    * - mu just below 1 at the first and last window position

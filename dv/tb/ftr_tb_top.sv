@@ -719,6 +719,7 @@ module ftr_tb_top
       "pclk_sweep": pclk_reset_sweep(int'(record.values[0]));
       "pclk_jump_sweep": pclk_jump_sweep(int'(record.values[0]), record.values[1]);
       "clk_apb_sweep": clk_apb_sweep(int'(record.values[0]));
+      "link_check": check_link(int'(record.values[0]));
       default: begin
         $error("case: unknown event %s", record.name);
         errors++;
@@ -841,6 +842,15 @@ module ftr_tb_top
     repeat (4) @(posedge clk);
     check(irq === |(status & enable), $sformatf("case: irq %b after clearing, IRQ_STATUS 0x%08h",
                                                irq, status));
+  endtask
+
+  // Link l must be up with no CRC or framing error counted
+  task automatic check_link(input int link);
+    logic [APB_ADDR_W-1:0] base;
+    base = APB_ADDR_W'(REG_LINK_BASE + 16'h20 * link);
+    u_apb.read_expect(base + 16'h08, 32'h1, 32'h1);
+    u_apb.read_expect(base + 16'h10, 32'h0, 32'hFFFF);
+    u_apb.read_expect(base + 16'h14, 32'h0, 32'hFFFF);
   endtask
 
   // ===========================================================================
@@ -1051,6 +1061,20 @@ module ftr_tb_top
               $sformatf("case: read in a short clk reset gave 0x%08h, error %b", data, error));
     end else begin
       repeat (length) @(posedge clk);
+      if (link_time) begin
+        // Release with link 0's next receive strobe, so that it falls in the
+        // first cycle after the reset
+        @(negedge clk);
+        while (g_link[0].u_server.rx_cycle != g_link[0].u_server.edge_count + 1) @(negedge clk);
+        @(posedge clk);
+        fork
+          begin
+            @(negedge clk);
+            check(link_rx_strobe[0] === 1'b1,
+                  "case: no receive strobe in the first cycle after the reset");
+          end
+        join_none
+      end
       rst_n <= 1'b1;
       @(posedge pclk);
       u_apb.transfer(1'b0, REG_ID, '0, 4'h0, 1'b1, data, error);

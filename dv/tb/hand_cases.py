@@ -817,6 +817,25 @@ def pclk_reset():
     return case
 
 
+def link_reset():
+    """clk reset of a block locked over link 0, released with a receive strobe
+    in its first cycle, then the link and the lock must come back."""
+    case = Case("link_reset", ts_start=0x0540_0000)
+    lock = LINK_LOCK_CYCLE
+    reset_cycle = lock + 20 * EXCHANGE_CYCLES
+    case.keys.update(time_source="link", lock_cycle=lock, cable_ns=1000, reset_cycle=reset_cycle,
+                     reset_length=24)
+    case.irq_enable = IRQ_LOCK
+    relock = reset_cycle + LINK_LOCK_CYCLE
+    case.events += [
+        (reset_cycle + 10 * EXCHANGE_CYCLES, "link_check", 0),
+        (relock, "expect", STATUS_LOCKED, 1),
+        (relock + 1, "irq", IRQ_LOCK | IRQ_UNLOCK | IRQ_LINK_DOWN, IRQ_LOCK),
+        (relock + 2, "link_check", 0),
+    ]
+    return case
+
+
 def apb_clk_reset():
     """Scratch register writes that meet a 4-cycle clk reset, swept over the
     transfer one clk cycle at a time (DR-8)."""
@@ -927,6 +946,7 @@ CASES = {
     "clk_reset": clk_reset,
     "pclk_reset": pclk_reset,
     "apb_clk_reset": apb_clk_reset,
+    "link_reset": link_reset,
 }
 
 
