@@ -139,7 +139,8 @@ reconfiguration, and low where it needs a rare edge case.
      - medium
      - The second peak is the strongest position at least 4 samples from the main peak, judged against a
        relative threshold
-     - pdet_collision, top_contention (known: two bursts 20 symbols apart are not flagged)
+     - pdet_collision, top_contention (bursts 20 and 3 symbols apart in an initial-ranging slot, 3
+       symbols apart in a data window)
    * - R2-6
      - A grant reaches the window stage 100 samples after its expected start. Its window start is still in
        the ring, but the correlator only sees arriving samples, so no position is searched

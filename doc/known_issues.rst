@@ -54,9 +54,6 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
    * - top_mu_wrap
      - One soft symbol misses the 0.1 bound (0.119), the cause given for ted_soft. Flags and offsets
        match the model at both window edges
-   * - top_contention
-     - Two bursts 20 symbols apart in an initial-ranging slot, the weaker one later and 1 dB down, are
-       not flagged as a collision (R2-5). Bursts 3 symbols apart are flagged
    * - top_rate_guard
      - After a rate change from k = 5 to 6 (and, in a probe, from 3 to 4) the next burst is reported one
        sample late and three sync slips are counted. The change back, and the change after an

@@ -511,9 +511,9 @@ coefficient sets keep their reset values. SYNC_SHIFT is 5 in every case.
        start positions, bursts start at s - 1 + 0.97, s + 0.97, e - 3 + 0.97 and e - 2 + 0.97 samples,
        so mu is just below 1 at both window edges. The peaks at s and e - 1 are flagged out of window
    * - contention
-     - Channel 0 at k = 2, Es/N0 30 dB, initial-ranging slots of 32 symbols: empty, two bursts 20
-       symbols apart (R2-5), two bursts 3 symbols apart, and a second burst 6 dB down. Channel 1 has two
-       bursts 3 symbols apart in a data window of plus or minus 4 symbols
+     - Channel 0 at k = 2, Es/N0 30 dB, PDET_SHIFT 7, initial-ranging slots of 32 symbols: empty, two
+       bursts 20 symbols apart (R2-5), two bursts 3 symbols apart, and a second burst 6 dB down.
+       Channel 1 has two bursts 3 symbols apart in a data window of plus or minus 4 symbols
 
 Every hand-made case writes fields.txt for its found bursts of one arrival. A hand-made burst has no
 carrier offset, so cfo must be 0 within 2^-10 cycle per symbol (1,024). A unit symbol leaves the
@@ -526,9 +526,14 @@ offsets are checked.
 
 The cases mu_wrap and contention are built by hand_cases.py through the reference model's case
 builder, so their noise, expected flags and fields.txt come from the model and ``make model-test``
-checks them with the float receiver. The offset bound holds for a single burst, so a report with
-collision set is only checked to have taken the stronger burst, with a tolerance of half the distance
-between the two.
+checks them with the float receiver. The offset bound holds for a single burst, so a slot with two
+bursts is only checked to have taken the stronger one, with a tolerance of half the distance between
+them. The collision flag of such a slot is not taken from the model, which ignores the correlator's
+8-bit samples and the overlap of the bursts. hand_cases.py computes it from doc/interface.rst instead:
+the samples pass the matched filter by its formula, are narrowed by PDET_SHIFT with saturation and are
+correlated with the reference at every window position, and the flag is set when the best position
+at least 4 samples from the main peak exceeds COLLISION_THR. The generator refuses a slot whose ratio
+lies within 0.1 of the threshold.
 
 Tests
 -----

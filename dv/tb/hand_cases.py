@@ -13,8 +13,10 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
+from ftr_model import burst as model_burst  # noqa: E402
 from ftr_model import case as model_case  # noqa: E402
 from ftr_model import expect as model_expect  # noqa: E402
+from ftr_model import rrc as model_rrc  # noqa: E402
 
 # =============================================================================
 # Block constants
@@ -884,22 +886,51 @@ def mu_wrap():
     return built.build()
 
 
+def collision_ratio(built, slot):
+    """Second peak over main peak of a slot, computed from doc/interface.rst.
+
+    The channel's beats pass the matched filter by its formula, are narrowed
+    to 8 bits by PDET_SHIFT with saturation, and are correlated with the 32
+    reference symbols at every window position. The second peak is the best
+    position at least 4 samples from the main one.
+    """
+    channel = slot.grant.channel
+    stream = np.array([complex(b[2], b[3]) for b in built.beats if b[1] == channel])
+    rolloff = built.slot_rolloff(slot)
+    filtered = model_rrc.mf_apply_int(stream, model_rrc.mf_coefficients(rolloff))
+    narrow = [np.clip(np.floor(part / 2 ** built.regs.pdet_shift), -128, 127)
+              for part in (filtered.real, filtered.imag)]
+    narrow = narrow[0] + 1j * narrow[1]
+    profile = built.regs.profiles[slot.grant.profile]
+    codes = built.regs.store()[profile.pre_offset:profile.pre_offset + PREAMBLE_SYMBOLS]
+    reference = model_burst.qpsk(codes) * math.sqrt(2.0)
+    positions = np.arange(slot.span[0] + 8, slot.span[1] + 8)
+    power = np.array([abs(np.sum(np.conj(reference) * narrow[p:p + 64:2])) ** 2
+                      for p in positions])
+    main = int(np.argmax(power))
+    apart = np.abs(np.arange(len(positions)) - main) >= 4
+    return float(np.max(power[apart]) / power[main])
+
+
 def contention():
     """Empty and doubly occupied contention slots (R2-5).
 
     Initial-ranging slots of 32 symbols at k = 2: empty, two bursts 20 symbols
     apart, two bursts 3 symbols apart (closer than one preamble), and a second
     burst 6 dB down, below the collision threshold. Channel 1 has two bursts
-    3 symbols apart inside a data window of plus or minus 4 symbols.
+    3 symbols apart inside a data window of plus or minus 4 symbols. PDET_SHIFT
+    is 7, so the correlator samples do not clip. The collision flag follows
+    collision_ratio, which must lie clear of the threshold.
     """
     built = model_built("contention", esn0_db=30.0)
+    built.regs.pdet_shift = 7
     initial = model_expect.CLASS_INITIAL
     built.profile(1, k=2, energy_thr=32)
     built.profile(3, k=2, energy_thr=32)
     symbol = 4.0
     built.grant(0, 0x301, 300, 64, initial, 1, ir_window=32)
     built.grant(0, 0x302, 700, 64, initial, 1, ir_window=32,
-                arrivals=[model_case.Arrival(-12.3 * symbol), model_case.Arrival(7.7 * symbol, -1.0, phase=1.0)])
+                arrivals=[model_case.Arrival(-12.3 * symbol), model_case.Arrival(7.7 * symbol, -0.3, phase=1.0)])
     built.grant(0, 0x303, 1100, 64, initial, 1, ir_window=32,
                 arrivals=[model_case.Arrival(4.2 * symbol), model_case.Arrival(1.2 * symbol, -1.5, phase=-2.0)])
     built.grant(0, 0x304, 1500, 64, initial, 1, ir_window=32,
@@ -908,15 +939,28 @@ def contention():
                 arrivals=[model_case.Arrival(1.6 * symbol), model_case.Arrival(-1.4 * symbol, -1.0, phase=2.5)])
     built.build()
     plain_reports = built.reports
+    threshold = built.regs.profiles[1].collision_thr / 256
+    collides = {}
+    for slot in built.slots:
+        if len(slot.arrivals) < 2:
+            continue
+        ratio = collision_ratio(built, slot)
+        if abs(ratio - threshold) < 0.1:
+            raise ValueError(f"grant {slot.grant.tag}: second peak ratio {ratio:.3f} too close to the threshold")
+        collides[slot.grant.tag] = ratio > threshold
 
-    # The offset bound holds for a single burst. With a collision only the choice
-    # of the stronger burst is checked, to half the distance between the two.
+    # The offset bound holds for a single burst. With two bursts only the choice
+    # of the stronger one is checked, to half the distance between the two.
     def reports():
         out = plain_reports()
         for report, slot in zip(out, built.slots):
-            if report.flags & model_expect.COLLISION:
-                apart = abs(slot.arrivals[0].offset - slot.arrivals[1].offset)
-                report.tolerance = int(apart * 256 / 2)
+            if slot.grant.tag not in collides:
+                continue
+            report.flags &= ~model_expect.COLLISION
+            if collides[slot.grant.tag]:
+                report.flags |= model_expect.COLLISION
+            apart = abs(slot.arrivals[0].offset - slot.arrivals[1].offset)
+            report.tolerance = int(apart * 256 / 2)
         return out
 
     built.reports = reports
