@@ -24,12 +24,12 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
        carrier's start phase and frequency come from the correlator half sums at the integer peak and
        the preamble timing is held at the refined position. The float model misses the bound on the
        same bursts too
-   * - top_k6_link, top_ir_double, top_reset, top_rate_switch, top_wrap, top_backpressure,
-       model_one_k1, model_one_k6, model_zero_offset, model_four_channels, model_backpressure,
-       model_immediate, model_wrap
-     - Soft symbols beyond the 0.1 bound, the cause given for ted_soft. In the model cases the
-       preamble MER of some reports is also lower than the model's by more than 1 dB (up to 5.1 dB
-       in model_four_channels), while cfo and power agree
+   * - top_k6_link, top_ir_double, top_reset, top_rate_switch, top_wrap, model_one_k1,
+       model_one_k6, model_zero_offset, model_four_channels, model_backpressure, model_immediate,
+       model_wrap
+     - Soft symbols beyond the 0.1 bound, the cause given for ted_soft (3 to 25 symbols in each
+       hand-made case). In the model cases the preamble MER of some reports is also lower than the
+       model's by more than 1 dB (up to 5.1 dB in model_four_channels), while cfo and power agree
    * - model_rolloffs, model_rolloff_bias
      - Offsets are within 0.05 symbol at every roll-off and detector. Soft symbols miss the 0.1 bound
        (119 at roll-off 0.25, 51 at 0.5 and 8 at 1.0 in model_rolloffs), and the MER of some reports
@@ -38,11 +38,11 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
      - Offsets meet the ranging target (RMS 0.0215 symbol, float model 0.0210 symbol). The preamble MER
        of the reports is 0.70 dB below the model on average at Es/N0 = 10 dB, and 308 of 2,000 reports
        are more than 1 dB from it. Power agrees within 0.05 dB
-   * - top_four
-     - The same soft-symbol misses, and a 40-symbol grant with a window of plus or minus 4 symbols is
-       reported 152 cycles after its limit (see the missed targets). The burst on channel 2 (roll-off
-       1.0, MMD) reports a power 0.52 dB below a unit burst, over the 0.5 dB bound. The case runs with
-       the reset ranging constants (see Work not done)
+   * - top_four, top_backpressure
+     - The same soft-symbol misses. In top_four a 40-symbol grant with a window of plus or minus 4
+       symbols is reported 152 cycles after its limit (see the missed targets). In both, the burst on
+       channel 2 (roll-off 1.0, MMD) reports a power 0.52 dB below a unit burst, over the 0.5 dB
+       bound. The case runs with the reset ranging constants (see Work not done)
    * - latency_one_33_w4, latency_one_33_w8, latency_one_40_w4, latency_one_40_w8, latency_one_48_w8
      - Reports leave 1,035, 1,522, 814, 1,339 and 802 cycles after the burst's last sample (make test),
        over the 512 allowed. The window closes near or after the last sample, and all the burst's
