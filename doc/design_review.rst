@@ -35,11 +35,11 @@ reconfiguration, and low where it needs a rare edge case.
      - high
      - The profile in effect changes only at a rate boundary in the guard. B's anchor is derived from the
        boundary and checked by the sync beat. Profile fields are snapshotted per grant
-     - grant_rate (boundary placement, both directions, with the calibration in the midpoint),
-       tbase_rate and front_rate (anchor from the boundary, four channels across the wrap),
-       tbase_strobe_rate (symbol strobes switch at the boundary, every pair of rates), mf_switch
-       (coefficients switch at the boundary index). The top-level rate change at minimum guard is not
-       yet written
+     - grant_rate (boundary placement, both directions, with the calibration in the midpoint), tbase_rate and front_rate (anchor from the
+       boundary, four channels across the wrap), tbase_strobe_rate (symbol strobes switch at the boundary, every pair of rates), mf_switch
+       (coefficients switch at the boundary index).
+       top_rate_switch (k = 1 to 2 and back, known: soft symbols) and top_rate_guard (k = 5 to 6 and
+       back with a set change, known: the k = 6 burst is one sample late)
    * - DR-3
      - An on-time burst with a nonzero channelizer latency reads an offset equal to that latency, because
        the latency was removed on both sides
@@ -70,7 +70,9 @@ reconfiguration, and low where it needs a rare edge case.
      - high
      - Anchor valid bit, immediate in-order report for an unanchored, early or late window, conversion
        again on every anchor change
-     - grant_reset and grant_skip at unit level. The top-level reset test is not yet written
+     - grant_reset and grant_skip at unit level. top_clk_reset at the top level (a clk reset with a
+       window open and a grant queued, a grant in the first cycle after it). top_reset covers the same
+       and is known (fails on the soft-symbol bound)
    * - DR-7
      - Grant A with coefficient set 0 and B with set 1. The filter followed the window pointer and filtered
        A's last symbols with B's coefficients. A profile rewrite during a burst gave neither outcome
@@ -84,7 +86,9 @@ reconfiguration, and low where it needs a rare edge case.
      - Reset-aware four-phase handshake: the clk side waits for request low after reset, the clk reset is
        stretched into pclk, the request rises only after the acknowledge is low
      - rpt_clk_reset, rpt_pclk_reset and their fast-pclk variants, make formal (ftr_rpt_apb:safety and
-       progress). ftr_rpt_apb:reset_error fails, see doc/known_issues.rst
+       progress), top_pclk_reset (writes and JUMP_CMD cut by a pclk reset at every pclk edge, executed
+       at most once). ftr_rpt_apb:reset_error and top_apb_clk_reset (4-cycle clk resets swept over a
+       write) fail, see doc/known_issues.rst
    * - DR-9
      - Ranging with the tracking detector: data-aided Mueller-Muller has a floor of 0.030 symbol RMS
        over 31 errors, over the 0.025 target
@@ -114,7 +118,8 @@ reconfiguration, and low where it needs a rare edge case.
      - high
      - The boundary is placed between A's latest possible burst end and B's earliest window start, and
        B's rate and coefficient set are taken when B is accepted
-     - grant_rate
+     - grant_rate, top_rate_guard (channel 1, initial ranging at k = 2 with a modem 10 symbols late,
+       then k = 1)
    * - R2-3
      - Noise-free pulse at roll-off 0.25 with the peak on a sample. The cubic Lagrange derivative is -0.082
        per sample where it should be 0, a ranging bias of up to 0.048 symbol
@@ -128,14 +133,16 @@ reconfiguration, and low where it needs a rare edge case.
      - high
      - A bias is latched only when both links' offsets are current, and ramps to zero. After holdover the
        offset is removed through the loop
-     - servo_holdover, servo_failover
+     - servo_holdover, servo_failover, top_failover (holdover of 100 exchange periods with a 3 ppm
+       server step, then return of the other link, RMS phase error against that link's view)
    * - R2-5
      - Two bursts 20 symbols apart in one initial-ranging slot. The second peak is kept only more than one
        preamble away, so no collision is flagged, and in a window of plus or minus 4 symbols never
      - medium
      - The second peak is the strongest position at least 4 samples from the main peak, judged against a
        relative threshold
-     - pdet_collision
+     - pdet_collision, top_contention (bursts 20 and 3 symbols apart in an initial-ranging slot, 3
+       symbols apart in a data window)
    * - R2-6
      - A grant reaches the window stage 100 samples after its expected start. Its window start is still in
        the ring, but the correlator only sees arriving samples, so no position is searched

@@ -24,12 +24,12 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
        carrier's start phase and frequency come from the correlator half sums at the integer peak and
        the preamble timing is held at the refined position. The float model misses the bound on the
        same bursts too
-   * - top_k6_link, top_ir_double, top_reset, top_rate_switch, top_wrap, top_backpressure,
-       model_one_k1, model_one_k6, model_zero_offset, model_four_channels, model_backpressure,
-       model_immediate, model_wrap
-     - Soft symbols beyond the 0.1 bound, the cause given for ted_soft. In the model cases the
-       preamble MER of one to four reports per case is also 1.2 to 3.5 dB below the model's, while
-       cfo and power agree
+   * - top_k6_link, top_ir_double, top_reset, top_rate_switch, top_wrap, model_one_k1,
+       model_one_k6, model_zero_offset, model_four_channels, model_backpressure, model_immediate,
+       model_wrap
+     - Soft symbols beyond the 0.1 bound, the cause given for ted_soft (3 to 25 symbols in each
+       hand-made case). In the model cases the preamble MER of some reports is also lower than the
+       model's by more than 1 dB (up to 5.1 dB in model_four_channels), while cfo and power agree
    * - model_rolloffs, model_rolloff_bias
      - Offsets are within 0.05 symbol at every roll-off and detector. Soft symbols miss the 0.1 bound
        (119 at roll-off 0.25, 49 at 0.5 and 8 at 1.0 in model_rolloffs), and the MER of 8 of its 30
@@ -38,9 +38,11 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
      - Offsets meet the ranging target (RMS 0.0213 symbol, float model 0.0211 symbol). The preamble MER
        of 417 of the 2,000 reports is more than 1 dB from the model's at Es/N0 = 10 dB. Power agrees
        within 0.05 dB
-   * - top_four
-     - The same soft-symbol misses, and a 40-symbol grant with a window of plus or minus 4 symbols is
-       reported 152 cycles after its limit (see the missed targets)
+   * - top_four, top_backpressure
+     - The same soft-symbol misses. In top_four a 40-symbol grant with a window of plus or minus 4
+       symbols is reported 152 cycles after its limit (see the missed targets). In both, the burst on
+       channel 2 (roll-off 1.0, MMD) reports a power 0.52 dB below a unit burst, over the 0.5 dB
+       bound. The case runs with the reset ranging constants (see Work not done)
    * - load_aligned, load_staggered, load_backpressure, latency_one_48_w4, latency_one_64_w4,
        latency_one_64_w8, latency_one_256_w4, latency_one_256_w8, latency_lane_48_w4,
        latency_lane_64_w4, latency_lane_64_w8, latency_lane_256_w4, latency_lane_256_w8
@@ -55,6 +57,19 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
        latency_lane_48_w8
      - The same shapes on 16 channels of one lane, 1,330, 1,895, 963, 1,513 and 1,135 cycles (make
        test), with the MER misses above
+   * - top_mu_wrap
+     - One soft symbol misses the 0.1 bound (0.119), the cause given for ted_soft. Flags and offsets
+       match the model at both window edges
+   * - top_rate_guard
+     - After a rate change from k = 5 to 6 (and, in a probe, from 3 to 4) the next burst is reported one
+       sample late and three sync slips are counted. The change back, and the change after an
+       initial-ranging grant (k = 2 to 1), are right. Soft symbols also miss the 0.1 bound, the cause
+       given for ted_soft
+   * - top_apb_clk_reset
+     - A write that meets a 4-cycle clk reset ends with OKAY in two windows. A reset in the first 4 clk
+       cycles of the transfer is followed by the write being executed after the reset. A reset after the
+       clk side has executed the write, before the acknowledge reaches pclk, leaves the register at its
+       reset value (the failing proof ftr_rpt_apb:reset_error)
 
 The reference model's own tests that fail are marked as expected failures in dv/model/tests, so
 ``make model-test`` prints them as xfailed and still passes. They are listed below.
@@ -137,8 +152,6 @@ Not built or not run
        preamble). It is not yet part of .ci/run
    * - Layout, equivalence and gate-level simulation (make pnr)
      - Not run. The SDC times the resets only after placement
-   * - Top-level coverage of link 1, failover, strobes and the rate change at minimum guard
-     - The timing-server model supports them, but no top-level case uses them yet
    * - Lint waivers
      - The demodulator files carry inline Verilator waivers (unused bits, open helper outputs), most
        without a written reason

@@ -7,8 +7,16 @@
 import argparse
 import math
 import os
+import sys
 
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+
+from ftr_model import burst as model_burst  # noqa: E402
+from ftr_model import case as model_case  # noqa: E402
+from ftr_model import expect as model_expect  # noqa: E402
+from ftr_model import rrc as model_rrc  # noqa: E402
 
 # =============================================================================
 # Block constants
@@ -17,10 +25,22 @@ import numpy as np
 CYCLES_PER_TICK = 37.5
 SETTLE_CYCLE = 1500
 SYMBOL_TOLERANCE = 819
+
+# Report field bounds: cfo in 2^-20 cycle per symbol, power in 1/256 dB. A unit
+# symbol leaves the matched filter at 8192, so its power field reads 1024.
+CFO_TOLERANCE = 1024
+UNIT_POWER = 1024
+POWER_TOLERANCE = 128
 PREAMBLE_SYMBOLS = 32
 DEADLINE_MARGIN = 256
 REPORT_LATENCY = 512
-REPORT_TAIL_SAMPLES = 9
+REPORT_TAIL_SAMPLES = 8
+
+# Exchange period, link-down count at reset, and a lock cycle with margin for
+# the servo's reset settings
+EXCHANGE_CYCLES = 6144
+DOWN_FRAMES = 4
+LINK_LOCK_CYCLE = 1_000_000
 
 FOUND, NO_ENERGY, OUT_OF_WINDOW, COLLISION = 0x1, 0x2, 0x4, 0x8
 TRUNCATED, LATE, EARLY, UNANCHORED, INVALID, DEADLINE = 0x10, 0x20, 0x40, 0x80, 0x100, 0x200
@@ -35,8 +55,10 @@ ROLLOFF_OF_SET = {0: 0.25, 1: 0.5, 2: 1.0, 3: 0.25}
 
 REG_CTRL = 0x0010
 REG_BURST_CTRL = 0x0140
+REG_IRQ_ENABLE = 0x0084
 REG_LINK_CTRL = 0x0200
 REG_LINK_ASYMMETRY = 0x0204
+LINK_STRIDE = 0x20
 REG_CHANNEL = 0x0400
 REG_PROFILE = 0x0800
 PDET_SHIFT = 6
@@ -115,13 +137,17 @@ class Burst:
     arrivals lists (delay in symbols, amplitude) pairs, the first the strongest.
     mode is (k, profile, coef_set, detector) where it differs from the channel's.
     guard_symbols places the burst that many of its symbols after the previous
-    burst's last granted symbol.
+    burst's last granted symbol. start_cycle places its window at or after a
+    case cycle. jump_ticks gives its minislot in the time scale after a
+    commanded jump of that many ticks, while it arrives on the case timeline.
     """
 
     def __init__(self, tag, length, arrivals, grant_class=CLASS_DATA, window=0,
                  lead_symbols=60, flags=None, mask=ALL_FLAGS, grant_cycle=None, mode=None,
-                 guard_symbols=None):
+                 guard_symbols=None, jump_ticks=0, start_cycle=None):
         self.tag = tag
+        self.jump_ticks = jump_ticks
+        self.start_cycle = start_cycle
         self.mode = mode
         self.guard_symbols = guard_symbols
         self.length = length
@@ -147,6 +173,12 @@ class Case:
         self.window = window
         self.channels = []
         self.keys = {}
+        self.events = []
+        self.irq_enable = 0
+        self.link1_asymmetry_ns = 0.0
+        self.strobes = False
+        self.boundaries = {}
+        self.symbol_values = True
 
     def cycle_of(self, ticks):
         return math.ceil((ticks - self.ts_start) * CYCLES_PER_TICK)
@@ -182,6 +214,7 @@ def plan_channel(case, channel):
     """
     for burst in channel.bursts:
         resolve_mode(channel, burst)
+    case.boundaries[channel.number] = []
     first_burst = channel.bursts[0]
     sync_period = 2 ** case.sync_shift
     first = case.ticks_of(channel.start_cycle) - channel.latency
@@ -198,15 +231,19 @@ def plan_channel(case, channel):
         pre_ticks, post_ticks = window_ticks(case, burst)
         if burst.grant_cycle is None:
             burst.grant_cycle = anchor_cycle + 200
+            if burst.start_cycle is not None:
+                burst.grant_cycle = max(burst.grant_cycle, burst.start_cycle - 4000)
         if burst.t_start is None:
             if burst.guard_symbols is not None and previous is not None:
                 start = (previous.t_start + previous.length * previous.symbol_ticks
                          + burst.guard_symbols * burst.symbol_ticks)
             else:
                 start = max(cursor, case.ticks_of(burst.grant_cycle))
+                if burst.start_cycle is not None:
+                    start = max(start, case.ticks_of(burst.start_cycle))
                 start += pre_ticks + burst.lead_symbols * burst.symbol_ticks
-            burst.minislot = math.ceil(start / minislot_ticks)
-            burst.t_start = burst.minislot * minislot_ticks
+            burst.minislot = math.ceil((start + burst.jump_ticks) / minislot_ticks)
+            burst.t_start = burst.minislot * minislot_ticks - burst.jump_ticks
         if previous is not None and (burst.k, burst.coef_set) != (previous.k, previous.coef_set):
             previous_post = window_ticks(case, previous)[1]
             latest = (previous.t_start + channel.calibration / 256.0 + previous_post
@@ -215,6 +252,7 @@ def plan_channel(case, channel):
             grid = 2 ** (max(previous.k, burst.k) - 1)
             boundary = math.ceil((latest + earliest) / 2.0 / grid) * grid
             segments.append((boundary, burst.k))
+            case.boundaries.setdefault(channel.number, []).append((boundary, burst.k))
         post_samples = post_ticks // burst.sample_ticks
         burst.deadline = (burst.t_start + (post_samples // 2 + burst.length + 16)
                           * burst.symbol_ticks + DEADLINE_MARGIN)
@@ -271,29 +309,56 @@ def expected_report(channel, burst):
     return flags, burst.mask, offset, tolerance, symbols
 
 
-def report_deadline(case, channel, burst):
-    """Case cycle by which the report must have left.
+def last_sample_cycle(case, channel, burst):
+    """Case cycle of the burst's last sample.
 
-    The burst's last sample is taken as the one REPORT_TAIL_SAMPLES after the
-    centre of its last symbol, the last that the matched filter and the
-    interpolator need.
+    It is the first sample at or after the instant REPORT_TAIL_SAMPLES samples
+    past the burst's last symbol.
     """
     last_centre = (burst.t_start + channel.calibration / 256.0
                    + (burst.arrivals[0][0] + burst.length - 1) * burst.symbol_ticks)
-    last_sample = (math.floor(last_centre / burst.sample_ticks) + REPORT_TAIL_SAMPLES) \
+    last_sample = math.ceil(last_centre / burst.sample_ticks + REPORT_TAIL_SAMPLES) \
         * burst.sample_ticks
-    return case.cycle_of(last_sample + channel.latency) + REPORT_LATENCY
+    return case.cycle_of(last_sample + channel.latency)
+
+
+def strobe_windows(case, last_cycle):
+    """Case cycles in which each strobe is checked, with the rate in effect.
+
+    A channel has a rate once its first grant reaches the window queue, which
+    follows its acceptance at once on an empty queue. The cycles next to a
+    rate boundary are left out, because the timestamp output and the switch
+    are not specified to the cycle there.
+    """
+    first = int(case.keys.get("lock_cycle", SETTLE_CYCLE)) + 10
+    lines = []
+    for channel in case.channels:
+        lines.append(("minislot", channel.number, first, last_cycle, channel.minislot_shift))
+        start = channel.bursts[0].grant_cycle + 1000
+        k = channel.bursts[0].k
+        for boundary, next_k in case.boundaries.get(channel.number, []):
+            cycle = case.cycle_of(boundary)
+            lines.append(("sym", channel.number, start, cycle - 3, k))
+            start, k = cycle + 3, next_k
+        lines.append(("sym", channel.number, start, last_cycle, k))
+    return lines
 
 
 def registers(case):
     lines = [(REG_CTRL, 0x0 if case.keys.get("time_source", "jump") == "jump" else 0x1),
              (REG_BURST_CTRL, case.sync_shift | (PDET_SHIFT << 8))]
+    if case.irq_enable:
+        lines.append((REG_IRQ_ENABLE, case.irq_enable))
     if case.keys.get("time_source") == "link":
         forward = case.keys.get("cable_ns", 1000)
         reverse = case.keys.get("cable_reverse_ns", forward)
         asymmetry = round((forward - reverse) * 1e-9 * 10.24e6 * 65536)
         lines.append((REG_LINK_CTRL, 0x0401))
         lines.append((REG_LINK_ASYMMETRY, asymmetry & 0xFFFFFFFF))
+    if case.keys.get("links", 1) > 1:
+        asymmetry = round(case.link1_asymmetry_ns * 1e-9 * 10.24e6 * 65536)
+        lines.append((REG_LINK_CTRL + LINK_STRIDE, 0x0401))
+        lines.append((REG_LINK_ASYMMETRY + LINK_STRIDE, asymmetry & 0xFFFFFFFF))
     profiles = {}
     for channel in case.channels:
         lines.append((channel_register(channel.number, 0x0),
@@ -372,15 +437,45 @@ def write_case(case, root):
                 line = (f"{channel.number} {burst.tag} {flags:04x} {mask:04x} {offset} "
                         f"{tolerance} {symbols}")
                 if flags & FOUND and burst.k == 1:
-                    line += f" {report_deadline(case, channel, burst)}"
+                    last = last_sample_cycle(case, channel, burst)
+                    line += f" {last + REPORT_LATENCY} {last}"
                 out.write(line + "\n")
+
+    if case.events:
+        with open(os.path.join(folder, "events.txt"), "w") as out:
+            out.write(header)
+            out.write("# case cycle, event, values (expect: 0 locked, 1 holdover, 2 active link)\n")
+            for event in case.events:
+                out.write(" ".join(str(v) for v in event) + "\n")
+
+    if case.strobes:
+        last_beat = max(beats)
+        with open(os.path.join(folder, "strobes.txt"), "w") as out:
+            out.write(header)
+            out.write("# sym|minislot, channel, first and last case cycle, k or M\n")
+            for line in strobe_windows(case, last_beat):
+                out.write(" ".join(str(v) for v in line) + "\n")
+
+    # Hand-made bursts have no carrier offset and no noise. The MER of a
+    # noise-free burst lies outside the range in which it is bounded.
+    with open(os.path.join(folder, "fields.txt"), "w") as out:
+        out.write(header)
+        out.write("# channel tag cfo tol power tol mer tol, power in 1/256 dB, -1 unchecked\n")
+        for channel in case.channels:
+            for burst in channel.bursts:
+                flags = expected_report(channel, burst)[0]
+                if flags != FOUND or burst.dropped or len(burst.arrivals) != 1:
+                    continue
+                power = round(UNIT_POWER * burst.arrivals[0][1] ** 2)
+                out.write(f"{channel.number} {burst.tag} 0 {CFO_TOLERANCE} {power} "
+                          f"{POWER_TOLERANCE} 0 -1\n")
 
     with open(os.path.join(folder, "symbols.txt"), "w") as out:
         out.write(header)
         for channel in case.channels:
             for burst in channel.bursts:
                 flags = expected_report(channel, burst)[0]
-                if not flags & FOUND or burst.dropped:
+                if not flags & FOUND or burst.dropped or not case.symbol_values:
                     continue
                 for n, symbol in enumerate(burst.symbols):
                     out.write(f"{channel.number} {burst.tag} {n} {round(symbol.real * 8192)} "
@@ -402,7 +497,7 @@ def one_channel_k1():
 
 def one_channel_k6_link():
     case = Case("one_k6_link", ts_start=0x0040_0000)
-    lock_cycle = 350000
+    lock_cycle = LINK_LOCK_CYCLE
     case.keys.update(time_source="link", lock_cycle=lock_cycle, cable_ns=1000)
     channel = Channel(0, k=6, profile=5, latency=40.0, calibration=-300,
                       start_cycle=lock_cycle + 2000)
@@ -486,6 +581,35 @@ def rate_switch():
     return case
 
 
+def rate_guard():
+    """Rate changes at the minimum guard at the slow end, and after initial ranging.
+
+    Channel 0 changes from k = 5 (set 0) to k = 6 (set 1) and back, 8 symbols
+    after each burst's last granted symbol (DR-2). Channel 1 has an
+    initial-ranging grant at k = 2 with a window of 16 symbols and a modem 10
+    symbols late, then a data grant at k = 1 whose window starts 8 symbols
+    after the latest end of the first burst (R2-2).
+    """
+    case = Case("rate_guard", ts_start=0x0700_0000)
+    case.strobes = True
+    channel = Channel(0, k=5, profile=4, latency=4.0, calibration=64)
+    channel.bursts.append(Burst(tag=0xB1, length=48, arrivals=[(0.3, 1.0)], lead_symbols=8))
+    channel.bursts.append(Burst(tag=0xB2, length=48, arrivals=[(-0.35, 1.0)], guard_symbols=8,
+                                mode=(6, 5, 1, 0)))
+    channel.bursts.append(Burst(tag=0xB3, length=48, arrivals=[(0.2, 1.0)], guard_symbols=8))
+    case.channels.append(channel)
+
+    window = 16
+    channel = Channel(1, k=2, profile=1, latency=3.0)
+    channel.bursts.append(Burst(tag=0xC1, length=48, arrivals=[(10.0, 1.0)],
+                                grant_class=CLASS_INITIAL, window=window, lead_symbols=20))
+    guard = (window * 4 + 8 * 2) // 2 + 8
+    channel.bursts.append(Burst(tag=0xC2, length=48, arrivals=[(0.6, 1.0)], guard_symbols=guard,
+                                mode=(1, 0, 0, 0)))
+    case.channels.append(channel)
+    return case
+
+
 def wrap():
     """Windows on both sides of the 2^32 tick wrap."""
     case = Case("wrap", ts_start=0xFFFF_FE00)
@@ -511,6 +635,344 @@ def link_stress():
     return case
 
 
+IRQ_LOCK, IRQ_UNLOCK, IRQ_HOLDOVER, IRQ_FAILOVER, IRQ_LINK_DOWN, IRQ_JUMP = 1, 2, 4, 8, 16, 32
+STATUS_LOCKED, STATUS_HOLDOVER, STATUS_ACTIVE_LINK = 0, 1, 2
+
+
+def ranging_series(channel, first_tag, from_cycle, count, spacing):
+    """Periodic-ranging grants whose windows follow one another from a case cycle."""
+    for n in range(count):
+        channel.bursts.append(Burst(tag=first_tag + n, length=64,
+                                    arrivals=[(0.3 * (n % 5) - 0.6, 1.0)],
+                                    grant_class=CLASS_PERIODIC, lead_symbols=4,
+                                    start_cycle=from_cycle + n * spacing))
+
+
+def failover():
+    """Failover, holdover entry and return of a link, with ranging bursts across each.
+
+    Link 1 has 4 ns of asymmetry that is left out of its register, so its
+    offset reads 2 ns from link 0's and the failover latches a bias. During
+    the holdover the server's frequency moves by 3 ppm. After link 1 returns
+    the drift must be removed by the loop and not kept as a bias (R2-4).
+    """
+    case = Case("failover", ts_start=0x0080_0000)
+    lock = LINK_LOCK_CYCLE
+    case.keys.update(time_source="link", links=2, lock_cycle=lock, cable_ns=1000,
+                     cable1_ns=1200, cable1_reverse_ns=1196)
+    case.symbol_values = False
+    link1_view_ps = -(1200 - 1196 - case.link1_asymmetry_ns) / 2 * 1000
+    case.irq_enable = IRQ_LOCK | IRQ_HOLDOVER | IRQ_FAILOVER | IRQ_LINK_DOWN
+    case.strobes = True
+    settle = DOWN_FRAMES + 2
+    drop0 = lock + 20 * EXCHANGE_CYCLES
+    drop1 = drop0 + 100 * EXCHANGE_CYCLES
+    ppm_change = drop1 + 10 * EXCHANGE_CYCLES
+    back1 = drop1 + 100 * EXCHANGE_CYCLES
+    case.events += [
+        (lock + 2000, "irq", 0x3F, IRQ_LOCK | IRQ_JUMP),
+        (lock + 3000, "expect", STATUS_ACTIVE_LINK, 0),
+        (drop0 - 4 * EXCHANGE_CYCLES, "watch", 80, 0, 0),
+        (drop0, "link_down", 0),
+        (drop0 + settle * EXCHANGE_CYCLES, "expect", STATUS_ACTIVE_LINK, 1),
+        (drop0 + settle * EXCHANGE_CYCLES + 1, "expect", STATUS_HOLDOVER, 0),
+        (drop0 + settle * EXCHANGE_CYCLES + 2, "irq", 0x3F, IRQ_FAILOVER | IRQ_LINK_DOWN),
+        (drop0 + 80 * EXCHANGE_CYCLES, "reference", round(link1_view_ps)),
+        (drop0 + 80 * EXCHANGE_CYCLES + 1, "watch", 16, 0, 500),
+        (drop1, "link_down", 1),
+        (drop1 + settle * EXCHANGE_CYCLES, "expect", STATUS_HOLDOVER, 1),
+        (drop1 + settle * EXCHANGE_CYCLES + 2, "irq", 0x3D, IRQ_HOLDOVER | IRQ_LINK_DOWN),
+        (ppm_change, "server_ppm", 3000),
+        (back1 - 2 * EXCHANGE_CYCLES, "watch", 300, 0, 0),
+        (back1, "link_up", 1),
+        (back1 + 200 * EXCHANGE_CYCLES, "watch", 96, 0, 500),
+        (back1 + 300 * EXCHANGE_CYCLES, "expect", STATUS_HOLDOVER, 0),
+        (back1 + 300 * EXCHANGE_CYCLES + 1, "expect", STATUS_ACTIVE_LINK, 1),
+        (back1 + 300 * EXCHANGE_CYCLES + 2, "expect", STATUS_LOCKED, 1),
+    ]
+    channel = Channel(0, k=2, profile=1, latency=3.0, calibration=20, start_cycle=lock + 4000)
+    ranging_series(channel, 0x500, drop0 + 2 * EXCHANGE_CYCLES, 6, 12000)
+    ranging_series(channel, 0x510, drop1 + 2 * EXCHANGE_CYCLES, 6, 12000)
+    ranging_series(channel, 0x520, back1 + 300 * EXCHANGE_CYCLES - 30000, 2, 12000)
+    case.channels.append(channel)
+    return case
+
+
+def jump_queued():
+    """Software jump of +2,048 ticks with two grants queued across it.
+
+    The queued grants name their minislots in the new time scale. Before the
+    jump their windows lie 2,048 samples late but inside the horizon, so they
+    wait in the queue and are converted again when the anchor moves.
+    """
+    case = Case("jump_queued", ts_start=0x0123_8000)
+    case.strobes = True
+    jump_cycle = 20000
+    jump_ticks = 2048
+    case.events.append((jump_cycle, "jump", jump_ticks * 65536))
+    case.irq_enable = IRQ_JUMP
+    case.events.append((jump_cycle + 3000, "irq", IRQ_JUMP, IRQ_JUMP))
+    channel = Channel(0, k=1, profile=0, latency=3.0, calibration=50)
+    channel.bursts.append(Burst(tag=0x71, length=64, arrivals=[(0.5, 1.0)]))
+    channel.bursts.append(Burst(tag=0x72, length=64, arrivals=[(-0.7, 1.0)], lead_symbols=8,
+                                grant_cycle=jump_cycle - 3000, start_cycle=jump_cycle + 3000,
+                                jump_ticks=jump_ticks))
+    channel.bursts.append(Burst(tag=0x73, length=64, arrivals=[(1.1, 1.0)], lead_symbols=8,
+                                grant_cycle=jump_cycle - 2900, start_cycle=jump_cycle + 9000,
+                                jump_ticks=jump_ticks))
+    channel.bursts.append(Burst(tag=0x74, length=64, arrivals=[(0.2, 1.0)], lead_symbols=8,
+                                grant_cycle=jump_cycle + 2000, start_cycle=jump_cycle + 15000,
+                                jump_ticks=jump_ticks))
+    case.channels.append(channel)
+    return case
+
+
+def strobes():
+    """Symbol strobes at k = 1 to 6 and minislot strobes at M = 0 to 3, and two
+    rate changes (k = 5 to 6 and 2 to 1) at the minimum guard. No grant has a
+    burst, so each is reported with no energy after its symbols."""
+    case = Case("strobes", ts_start=0x0155_0000)
+    case.strobes = True
+    quiet = dict(arrivals=[], length=40, lead_symbols=8, mask=ALL_FLAGS & ~OUT_OF_WINDOW)
+    for number in range(6):
+        channel = Channel(number, k=number + 1, profile=number, latency=2.0 + number,
+                          minislot_shift=number % 4)
+        channel.bursts.append(Burst(tag=0x800 + number, **quiet))
+        case.channels.append(channel)
+    channel = Channel(6, k=5, profile=4, latency=4.0)
+    channel.bursts.append(Burst(tag=0x806, **quiet))
+    channel.bursts.append(Burst(tag=0x816, guard_symbols=8, mode=(6, 5, 0, 0), **quiet))
+    case.channels.append(channel)
+    channel = Channel(7, k=2, profile=1, latency=4.0, minislot_shift=1)
+    channel.bursts.append(Burst(tag=0x807, **quiet))
+    channel.bursts.append(Burst(tag=0x817, guard_symbols=8, mode=(1, 0, 0, 0), **quiet))
+    case.channels.append(channel)
+    return case
+
+
+RESET_ACCESS_AFTER, RESET_ACCESS_DURING = 0, 1
+
+
+def clk_reset():
+    """clk resets alone with a window open, grants queued and APB reads.
+
+    The first reset meets burst 0x92 while its window is open and grant 0x93
+    queued. A grant and a sample beat are presented in the first cycle after
+    it, and ID is read in the first pclk cycle after it. The second reset is short and an ID read
+    started inside it must wait and be served. The third lasts over 16 pclk
+    cycles, so the read started inside it ends with PSLVERR.
+    """
+    case = Case("clk_reset", ts_start=0x0510_0000)
+    case.symbol_values = False
+    channel = Channel(0, k=1, profile=0, latency=3.0, calibration=-40)
+    case.channels.append(channel)
+    channel.bursts.append(Burst(tag=0x91, length=64, arrivals=[(0.4, 1.0)]))
+    cut = Burst(tag=0x92, length=64, arrivals=[(-0.3, 1.0)], lead_symbols=40)
+    queued = Burst(tag=0x93, length=64, arrivals=[(0.2, 1.0)], lead_symbols=40)
+    channel.bursts += [cut, queued]
+    instants = plan_channel(case, channel)[0]
+
+    # The preamble of 0x92 has arrived and its window is still open. The reset
+    # ends so that a sample beat falls in the first cycle after it.
+    reset_length = 24
+    target = case.cycle_of(cut.t_start + 20 * cut.symbol_ticks) + reset_length
+    reset_cycle = min(c for c in (case.cycle_of(t + channel.latency) for t in instants)
+                      if c >= target) - reset_length
+    after = reset_cycle + reset_length
+    cut.dropped = queued.dropped = True
+    case.keys.update(reset_cycle=reset_cycle, reset_length=reset_length)
+
+    unanchored = Burst(tag=0x94, length=64, arrivals=[], flags=UNANCHORED, grant_cycle=after)
+    unanchored.t_start = queued.t_start
+    unanchored.minislot = queued.minislot
+    channel.bursts.append(unanchored)
+    channel.bursts.append(Burst(tag=0x95, length=64, arrivals=[(0.7, 1.0)],
+                                grant_cycle=after + 8000, lead_symbols=100))
+    plan_channel(case, channel)
+
+    second = channel.bursts[-1].deadline
+    second = case.cycle_of(second) + 4000
+    case.events.append((second, "clk_reset", 24, RESET_ACCESS_DURING))
+    third = second + 10000
+    case.events.append((third, "clk_reset", 200, RESET_ACCESS_DURING))
+    channel.bursts.append(Burst(tag=0x96, length=64, arrivals=[(-0.9, 1.0)],
+                                grant_cycle=third + 8000, lead_symbols=100))
+    return case
+
+
+def pclk_reset():
+    """pclk resets alone, cutting APB writes at every pclk edge while bursts
+    are received, then cutting JUMP_CMD writes after the last burst."""
+    case = Case("pclk_reset", ts_start=0x0520_0000)
+    case.symbol_values = False
+    case.strobes = True
+    channel = Channel(0, k=1, profile=0, latency=3.0, calibration=30)
+    case.channels.append(channel)
+    for n in range(3):
+        channel.bursts.append(Burst(tag=0xA1 + n, length=64, arrivals=[(0.5 - 0.4 * n, 1.0)],
+                                    lead_symbols=20))
+    plan_channel(case, channel)
+    first = channel.bursts[0]
+    case.events.append((case.cycle_of(first.t_start) - 500, "pclk_sweep", 16))
+    last = max(burst.deadline for burst in channel.bursts)
+    case.events.append((case.cycle_of(last) + 6000, "pclk_jump_sweep", 16, 64 * 65536))
+    return case
+
+
+def link_reset():
+    """clk reset of a block locked over link 0, released with a receive strobe
+    in its first cycle, then the link and the lock must come back."""
+    case = Case("link_reset", ts_start=0x0540_0000)
+    lock = LINK_LOCK_CYCLE
+    reset_cycle = lock + 20 * EXCHANGE_CYCLES
+    case.keys.update(time_source="link", lock_cycle=lock, cable_ns=1000, reset_cycle=reset_cycle,
+                     reset_length=24)
+    case.irq_enable = IRQ_LOCK
+    relock = reset_cycle + LINK_LOCK_CYCLE
+    case.events += [
+        (reset_cycle + 10 * EXCHANGE_CYCLES, "link_check", 0),
+        (relock, "expect", STATUS_LOCKED, 1),
+        (relock + 1, "irq", IRQ_LOCK | IRQ_UNLOCK | IRQ_LINK_DOWN, IRQ_LOCK),
+        (relock + 2, "link_check", 0),
+    ]
+    return case
+
+
+def apb_clk_reset():
+    """Scratch register writes that meet a 4-cycle clk reset, swept over the
+    transfer one clk cycle at a time (DR-8)."""
+    case = Case("apb_clk_reset", ts_start=0x0530_0000)
+    case.events.append((3000, "clk_apb_sweep", 48))
+    return case
+
+
+# =============================================================================
+# Cases built with the reference model
+# =============================================================================
+
+# Fraction of a sample by which a burst starts before a sample position
+MU_EDGE = 0.97
+
+
+def model_built(name, seed=1, esn0_db=40.0):
+    built = model_case.Case(name, seed=seed, esn0_db=esn0_db)
+    built.generator = "dv/tb/hand_cases.py"
+    return built
+
+
+def mu_wrap():
+    """Bursts whose start puts mu just below 1 at both ends of a data window.
+
+    For a window [s, e) of preamble start positions, bursts start at
+    s - 1 + 0.97, s + 0.97, e - 3 + 0.97 and e - 2 + 0.97 samples, so the
+    integer peak is s, s + 1, e - 2 and e - 1 and the base index steps once
+    more than the symbol count within the first symbols. Peaks at s and e - 1
+    are window edges. Channel 0 runs at k = 1 and channel 1 at k = 3.
+    """
+    built = model_built("mu_wrap")
+    built.profile(0, k=1)
+    built.profile(2, k=3)
+    slots = []
+    for channel, profile in ((0, 0), (1, 2)):
+        for n in range(4):
+            slots.append((built.grant(channel, 0x900 + 16 * channel + n, 200 + 180 * n, 64,
+                                      model_expect.CLASS_DATA, profile), n))
+    built.place()
+    for slot, n in slots:
+        period = 1 << (built.regs.profiles[slot.grant.profile].k - 1)
+        start, stop = slot.span
+        position = (start - 1, start, stop - 3, stop - 2)[n] + MU_EDGE
+        slot.arrivals = [model_case.Arrival((position - slot.x) * period, phase=0.4 * n)]
+    return built.build()
+
+
+def collision_ratio(built, slot):
+    """Second peak over main peak of a slot, computed from doc/interface.rst.
+
+    The channel's beats pass the matched filter by its formula, are narrowed
+    to 8 bits by PDET_SHIFT with saturation, and are correlated with the 32
+    reference symbols at every window position. The second peak is the best
+    position at least 4 samples from the main one.
+    """
+    channel = slot.grant.channel
+    stream = np.array([complex(b[2], b[3]) for b in built.beats if b[1] == channel])
+    rolloff = built.slot_rolloff(slot)
+    filtered = model_rrc.mf_apply_int(stream, model_rrc.mf_coefficients(rolloff))
+    narrow = [np.clip(np.floor(part / 2 ** built.regs.pdet_shift), -128, 127)
+              for part in (filtered.real, filtered.imag)]
+    narrow = narrow[0] + 1j * narrow[1]
+    profile = built.regs.profiles[slot.grant.profile]
+    codes = built.regs.store()[profile.pre_offset:profile.pre_offset + PREAMBLE_SYMBOLS]
+    reference = model_burst.qpsk(codes) * math.sqrt(2.0)
+    positions = np.arange(slot.span[0] + 8, slot.span[1] + 8)
+    power = np.array([abs(np.sum(np.conj(reference) * narrow[p:p + 64:2])) ** 2
+                      for p in positions])
+    main = int(np.argmax(power))
+    apart = np.abs(np.arange(len(positions)) - main) >= 4
+    return float(np.max(power[apart]) / power[main])
+
+
+def contention():
+    """Empty and doubly occupied contention slots (R2-5).
+
+    Initial-ranging slots of 32 symbols at k = 2: empty, two bursts 20 symbols
+    apart, two bursts 3 symbols apart (closer than one preamble), and a second
+    burst 6 dB down, below the collision threshold. Channel 1 has two bursts
+    3 symbols apart inside a data window of plus or minus 4 symbols. PDET_SHIFT
+    is 7, so the correlator samples do not clip. The collision flag follows
+    collision_ratio, which must lie clear of the threshold.
+    """
+    built = model_built("contention", esn0_db=30.0)
+    built.regs.pdet_shift = 7
+    initial = model_expect.CLASS_INITIAL
+    built.profile(1, k=2, energy_thr=32)
+    built.profile(3, k=2, energy_thr=32)
+    symbol = 4.0
+    built.grant(0, 0x301, 300, 64, initial, 1, ir_window=32)
+    built.grant(0, 0x302, 700, 64, initial, 1, ir_window=32,
+                arrivals=[model_case.Arrival(-12.3 * symbol), model_case.Arrival(7.7 * symbol, -0.3, phase=1.0)])
+    built.grant(0, 0x303, 1100, 64, initial, 1, ir_window=32,
+                arrivals=[model_case.Arrival(4.2 * symbol), model_case.Arrival(1.2 * symbol, -1.5, phase=-2.0)])
+    built.grant(0, 0x304, 1500, 64, initial, 1, ir_window=32,
+                arrivals=[model_case.Arrival(-3.6 * symbol), model_case.Arrival(6.4 * symbol, -6.0, phase=0.5)])
+    built.grant(1, 0x311, 300, 64, model_expect.CLASS_DATA, 3,
+                arrivals=[model_case.Arrival(1.6 * symbol), model_case.Arrival(-1.4 * symbol, -1.0, phase=2.5)])
+    built.build()
+    plain_reports = built.reports
+    threshold = built.regs.profiles[1].collision_thr / 256
+    collides = {}
+    for slot in built.slots:
+        if len(slot.arrivals) < 2:
+            continue
+        ratio = collision_ratio(built, slot)
+        if abs(ratio - threshold) < 0.1:
+            raise ValueError(f"grant {slot.grant.tag}: second peak ratio {ratio:.3f} too close to the threshold")
+        collides[slot.grant.tag] = ratio > threshold
+
+    # The offset bound holds for a single burst. With two bursts only the choice
+    # of the stronger one is checked, to half the distance between the two.
+    def reports():
+        out = plain_reports()
+        for report, slot in zip(out, built.slots):
+            if slot.grant.tag not in collides:
+                continue
+            report.flags &= ~model_expect.COLLISION
+            if collides[slot.grant.tag]:
+                report.flags |= model_expect.COLLISION
+            apart = abs(slot.arrivals[0].offset - slot.arrivals[1].offset)
+            report.tolerance = int(apart * 256 / 2)
+        return out
+
+    built.reports = reports
+    return built
+
+
+MODEL_CASES = {
+    "mu_wrap": mu_wrap,
+    "contention": contention,
+}
+
+
 CASES = {
     "one_k1_jump": one_channel_k1,
     "one_k6_link": one_channel_k6_link,
@@ -520,7 +982,15 @@ CASES = {
     "reset_mid": reset_mid_traffic,
     "rate_switch": rate_switch,
     "wrap": wrap,
+    "rate_guard": rate_guard,
     "link_stress": link_stress,
+    "failover": failover,
+    "jump_queued": jump_queued,
+    "strobes": strobes,
+    "clk_reset": clk_reset,
+    "pclk_reset": pclk_reset,
+    "apb_clk_reset": apb_clk_reset,
+    "link_reset": link_reset,
 }
 
 
@@ -529,10 +999,13 @@ def main():
     default_out = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..",
                                                 "tests", "cases"))
     parser.add_argument("--out", default=default_out)
-    parser.add_argument("names", nargs="*", default=sorted(CASES))
+    parser.add_argument("names", nargs="*", default=sorted(list(CASES) + list(MODEL_CASES)))
     options = parser.parse_args()
     for name in options.names:
-        write_case(CASES[name](), options.out)
+        if name in MODEL_CASES:
+            MODEL_CASES[name]().write(os.path.join(options.out, name))
+        else:
+            write_case(CASES[name](), options.out)
         print(f"wrote {os.path.join(options.out, name)}")
 
 
