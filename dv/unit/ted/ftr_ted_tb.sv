@@ -487,7 +487,7 @@ module ftr_ted_tb;
   int  moved   [int];
 
   always @(posedge clk) begin
-    if (loop.valid) begin
+    if (rst_n && loop.valid) begin
       int channel;
       channel = int'(loop.channel);
       if (!position.exists(channel)) begin
@@ -586,7 +586,7 @@ module ftr_ted_tb;
   end
 
   always @(posedge clk) begin
-    if (sym.valid && sym.ready) begin
+    if (rst_n && sym.valid && sym.ready) begin
       int    channel;
       int    n;
       qpsk_t decided;
@@ -645,7 +645,7 @@ module ftr_ted_tb;
       end
       symbol_count[channel] = n + 1;
     end
-    if (sum.valid && sum.ready) begin
+    if (rst_n && sum.valid && sum.ready) begin
       int channel;
       channel = int'(sum.summary.channel);
       if (summaries.exists(channel)) begin
