@@ -28,6 +28,11 @@ module tb_servo;
   localparam real PHASE_STEP_NS = 0.3;
   localparam longint CORRECTION_STEP = 64'd524288;
 
+  // In holdover the correction is the integrator, the locked frequency. A correction off by the
+  // 2,097,152-unit slew limit (about 72 ppm) drifts about 74 ns in 64 exchanges.
+  localparam int HOLDOVER_EXCHANGES = 64;
+  localparam real HOLDOVER_DRIFT_NS = 5.0;
+
   // ===========================================================================
   // Clock, reset and cycle count
   // ===========================================================================
@@ -548,6 +553,33 @@ module tb_servo;
     if (rms > RMS_LIMIT_NS) fail($sformatf("RMS phase error %0.3f ns after holdover", rms));
   endtask
 
+  // holdover with an unchanged oscillator, at the frequency offset of +ppm
+  task automatic run_holdover_drift();
+    int  taken;
+    real ppm;
+    real start_phase;
+    real drift;
+
+    configure();
+    if ($value$plusargs("ppm=%f", ppm)) set_frequency(0, ppm);
+    set_line(0, 1'b1);
+    start(1000.0);
+    check_lock(taken);
+    if (taken < 0) return;
+    wait_exchanges(SETTLE_EXCHANGES);
+
+    start_phase = phase_error;
+    set_line(0, 1'b0);
+    wait_exchanges(16);
+    if (!status.holdover) fail("no holdover after the link went down");
+    wait_exchanges(HOLDOVER_EXCHANGES);
+    drift = phase_error - start_phase;
+    $display("servo_holdover_drift %0.3f ns over %0d exchanges", drift, HOLDOVER_EXCHANGES + 16);
+    if ((drift < 0 ? -drift : drift) > HOLDOVER_DRIFT_NS) begin
+      fail($sformatf("phase drifted %0.3f ns in holdover", drift));
+    end
+  endtask
+
   task automatic run_resume();
     int  taken;
     int  unlocks_before;
@@ -616,12 +648,13 @@ module tb_servo;
     test_name = {"servo_", scenario};
     void'($value$plusargs("test=%s", test_name));
     case (scenario)
-      "acquire":  run_acquire();
-      "dr4":      run_dr4();
-      "failover": run_failover();
-      "holdover": run_holdover();
-      "resume":   run_resume();
-      default:    fail($sformatf("unknown scenario %s", scenario));
+      "acquire":        run_acquire();
+      "dr4":            run_dr4();
+      "failover":       run_failover();
+      "holdover":       run_holdover();
+      "resume":         run_resume();
+      "holdover_drift": run_holdover_drift();
+      default:          fail($sformatf("unknown scenario %s", scenario));
     endcase
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s %0d errors", test_name, errors);
