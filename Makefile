@@ -20,7 +20,7 @@ PARAMS_reduced     := -GCHANNELS=4 -GLINKS=2
 RTL_FLIST := rtl/ftr_top.f
 SIM_MODELS := rtl/common/sim/fakeram_256x64.sv rtl/common/sim/fakeregfile_128x64.sv
 
-.PHONY: all lint elab test sim sim-one build-one lint-one model-test model-budget ted-ndv mutants clean
+.PHONY: all lint elab test sim sim-one build-one lint-one model-test model-budget ted-ndv ted-ndv-gen mutants clean
 
 all: lint elab test
 
@@ -72,7 +72,7 @@ sim-one:
 build-one:
 	$(SIM_ELAB) $(call SIM_FILES,$(abspath $(FLIST))) $(abspath $(SIM_MODELS)) $(call SIM_TOP,$(TOP))
 
-mutants:
+mutants: ted-ndv-gen
 	$(PYTHON) dv/mutants/mutate.py run
 
 # =============================================================================
@@ -86,8 +86,10 @@ model-budget:
 	$(PYTHON) dv/model/budget.py --build $(BUILD_DIR)/model
 
 # detector delay variance of the RTL loop against the float model, same noise draws
-ted-ndv:
-	$(PYTHON) dv/model/ted_ndv.py gen
+ted-ndv-gen:
+	$(PYTHON) dv/model/ted_ndv.py gen > /dev/null
+
+ted-ndv: ted-ndv-gen
 	@mkdir -p $(BUILD_DIR)/ted_ndv/tau
 	$(MAKE) -s sim-one TOP=ftr_ted_ndv_tb FLIST=dv/unit/ted/ted_ndv.f SEED=1 \
 	  BUILD=$(BUILD_DIR)/ted_ndv \

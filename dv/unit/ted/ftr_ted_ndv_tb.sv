@@ -22,6 +22,11 @@ module ftr_ted_ndv_tb;
   localparam real STEP_ONE = 16777216.0;
   localparam real SQRT2 = 1.4142135623730951;
 
+  // +detector runs one detector and checks its delay variance against the float model, over the
+  // symbols and within the tolerance of the comparison script
+  localparam int NDV_SKIP = 512;
+  localparam real NDV_TOLERANCE = 0.10;
+
   // First-order loop at B_L T = 0.01: K / (2 (2 - K)) = 0.01
   localparam real LOOP_K = 0.04 / 1.02;
 
@@ -44,6 +49,8 @@ module ftr_ted_ndv_tb;
   string  out_dir;
   int     timeout_cycles;
   int     bpsk;
+  int     only;
+  real    float_ndv[ROLLOFFS][DETECTORS][POINTS];
   int     errors;
   int     written;
   longint cycle;
@@ -111,6 +118,44 @@ module ftr_ted_ndv_tb;
     // Symbol amplitude from the on-time power less the noise share
     noise = 10.0 ** (-0.5 * real'(point));
     sample_gain[rolloff][point] = $sqrt(power / real'(count) / (1.0 + noise));
+  endtask
+
+  task automatic read_float_ndv();
+    string file;
+    string line;
+    int    handle;
+    foreach (float_ndv[rolloff, detector, point]) begin
+      float_ndv[rolloff][detector][point] = -1.0;
+    end
+    file   = $sformatf("%s/float_ndv.txt", in_dir);
+    handle = $fopen(file, "r");
+    if (handle == 0) begin
+      $error("cannot open %s", file);
+      $display("FAIL %s missing %s", name, file);
+      $finish;
+    end
+    while (!$feof(
+        handle
+    )) begin
+      string kind;
+      real   rolloff_value;
+      int    esn0;
+      real   value;
+      line = "";
+      void'($fgets(line, handle));
+      if (line.len() > 1 && line[0] != "#"
+          && $sscanf(line, "%s %f %d %f", kind, rolloff_value, esn0, value) == 4) begin
+        for (int rolloff = 0; rolloff < ROLLOFFS; rolloff++) begin
+          for (int detector = 0; detector < DETECTORS; detector++) begin
+            if (kind == DETECTOR_NAME[detector] && $rtoi(rolloff_value * 100.0 + 0.5)
+                == ROLLOFF_NAME[rolloff] && esn0 % 5 == 0 && esn0 / 5 < POINTS) begin
+              float_ndv[rolloff][detector][esn0/5] = value;
+            end
+          end
+        end
+      end
+    end
+    $fclose(handle);
   endtask
 
   // ===========================================================================
@@ -206,6 +251,9 @@ module ftr_ted_ndv_tb;
     real position       [LANE_CHANNELS];
     int  issued         [LANE_CHANNELS];
     int  busy           [LANE_CHANNELS];
+    real tau_sum        [LANE_CHANNELS];
+    real tau_squares    [LANE_CHANNELS];
+    int  tau_count      [LANE_CHANNELS];
     int  done;
 
     // Ring reads of the stream on the channel, zero outside it
@@ -250,23 +298,50 @@ module ftr_ted_ndv_tb;
 
     // Timing estimate per symbol: loop position minus the nominal 2n
     always @(posedge clk) begin
-      if (loop.valid) begin
+      if (rst_n && loop.valid) begin
         int lc;
         lc = int'(loop.channel) / 2;
         position[lc] += real'(loop.step) / STEP_ONE - 2.0;
         issued[lc]++;
         if (issued[lc] < samples[rolloff][stream_point[lc]].size() / 2) begin
           $fdisplay(stream_file[lc], "%0.6f", position[lc] - real'(PAD));
+          if (issued[lc] >= NDV_SKIP) begin
+            tau_sum[lc] += (position[lc] - real'(PAD)) / 2.0;
+            tau_squares[lc] += (position[lc] - real'(PAD)) * (position[lc] - real'(PAD)) / 4.0;
+            tau_count[lc]++;
+          end
         end
       end
-      if (sum.valid && sum.ready) begin
+      if (rst_n && sum.valid && sum.ready) begin
         int lc;
         lc = int'(sum.summary.channel) / 2;
         $fclose(stream_file[lc]);
+        if (only >= 0) begin
+          check_ndv(lc);
+        end
         busy[lc] = 0;
         done++;
       end
     end
+
+    function automatic void check_ndv(int lc);
+      real mean;
+      real ndv;
+      real reference;
+      mean = tau_sum[lc] / real'(tau_count[lc]);
+      ndv = tau_squares[lc] / real'(tau_count[lc]) - mean * mean;
+      reference = float_ndv[rolloff][stream_detector[lc]][stream_point[lc]];
+      $display("ndv %s r%0d e%0d rtl %0.4e float %0.4e ratio %0.3f",
+               DETECTOR_NAME[stream_detector[lc]], ROLLOFF_NAME[rolloff], 5 * stream_point[lc],
+               ndv, reference, ndv / reference);
+      if (!(reference > 0.0 && ndv <= (1.0 + NDV_TOLERANCE) * reference
+            && ndv >= (1.0 - NDV_TOLERANCE) * reference)) begin
+        $error("%s at roll-off %0d and %0d dB: delay variance %0.4e, float model %0.4e",
+               DETECTOR_NAME[stream_detector[lc]], ROLLOFF_NAME[rolloff], 5 * stream_point[lc],
+               ndv, reference);
+        errors++;
+      end
+    endfunction
 
     // Jobs: every detector at every point, 16 channels at a time. The
     // handshake is sampled in a clocked block, so it reads the values of the edge.
@@ -300,6 +375,9 @@ module ftr_ted_ndv_tb;
           job_t desc;
           real  magnitude;
           real  angle;
+          if (only >= 0 && detector != only) begin
+            continue;
+          end
           lc = -1;
           while (lc < 0) begin
             foreach (busy[k]) begin
@@ -326,6 +404,9 @@ module ftr_ted_ndv_tb;
           );
           position[lc] = real'(PAD);
           issued[lc] = 0;
+          tau_sum[lc] = 0.0;
+          tau_squares[lc] = 0.0;
+          tau_count[lc] = 0;
           $fdisplay(stream_file[lc], "%0.6f", 0.0);
 
           // Phase 0 for QPSK input, -45 degrees to put BPSK on the diagonal
@@ -366,6 +447,8 @@ module ftr_ted_ndv_tb;
   // ===========================================================================
 
   initial begin
+    string detector_name;
+    int    streams;
     cycle  = 0;
     errors = 0;
     if (!$value$plusargs("name=%s", name)) name = "ted_ndv";
@@ -373,19 +456,32 @@ module ftr_ted_ndv_tb;
     if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = in_dir;
     if (!$value$plusargs("timeout_cycles=%d", timeout_cycles)) timeout_cycles = 2000000;
     if (!$value$plusargs("bpsk=%d", bpsk)) bpsk = 0;
+    only = -1;
+    if ($value$plusargs("detector=%s", detector_name)) begin
+      foreach (DETECTOR_NAME[detector]) begin
+        if (DETECTOR_NAME[detector] == detector_name) only = detector;
+      end
+      if (only < 0) begin
+        $display("FAIL %s unknown detector %s", name, detector_name);
+        $finish;
+      end
+      read_float_ndv();
+    end
     for (int rolloff = 0; rolloff < ROLLOFFS; rolloff++) begin
       for (int point = 0; point < POINTS; point++) begin
         read_samples(rolloff, point);
       end
     end
 
+    streams = (only >= 0) ? POINTS : DETECTORS * POINTS;
+
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
     fork
       begin
-        while (g_lane[0].done != DETECTORS * POINTS || g_lane[1].done != DETECTORS * POINTS
-               || g_lane[2].done != DETECTORS * POINTS) begin
+        while (g_lane[0].done != streams || g_lane[1].done != streams
+               || g_lane[2].done != streams) begin
           @(posedge clk);
         end
         repeat (10) @(posedge clk);
@@ -399,7 +495,11 @@ module ftr_ted_ndv_tb;
     disable fork;
 
     if (errors == 0) begin
-      $display("PASS %s (tau files in %s, compare them with the model)", name, out_dir);
+      if (only >= 0) begin
+        $display("PASS %s", name);
+      end else begin
+        $display("PASS %s (tau files in %s, compare them with the model)", name, out_dir);
+      end
     end else begin
       $display("FAIL %s %0d errors", name, errors);
     end
