@@ -21,7 +21,7 @@ RTL_FLIST := rtl/ftr_top.f
 SIM_MODELS := rtl/common/sim/fakeram_256x64.sv rtl/common/sim/fakeregfile_128x64.sv
 
 .PHONY: all lint elab test sim sim-one build-one lint-one model-test model-budget model-cases ranging-bias \
-        ted-ndv mutants load-cases clean
+        ted-ndv ted-ndv-gen mutants load-cases clean
 
 all: lint elab test
 
@@ -73,7 +73,7 @@ sim-one:
 build-one:
 	$(SIM_ELAB) $(call SIM_FILES,$(abspath $(FLIST))) $(abspath $(SIM_MODELS)) $(call SIM_TOP,$(TOP))
 
-mutants:
+mutants: ted-ndv-gen
 	$(PYTHON) dv/mutants/mutate.py run
 
 # full-load and report latency cases, too large to commit
@@ -106,8 +106,10 @@ model-cases:
 	$(PYTHON) dv/model/make_case.py ranging --out build/model/cases/ranging
 
 # detector delay variance of the RTL loop against the float model, same noise draws
-ted-ndv:
-	$(PYTHON) dv/model/ted_ndv.py gen
+ted-ndv-gen:
+	$(PYTHON) dv/model/ted_ndv.py gen > /dev/null
+
+ted-ndv: ted-ndv-gen
 	@mkdir -p $(BUILD_DIR)/ted_ndv/tau
 	$(MAKE) -s sim-one TOP=ftr_ted_ndv_tb FLIST=dv/unit/ted/ted_ndv.f SEED=1 \
 	  BUILD=$(BUILD_DIR)/ted_ndv \
