@@ -431,6 +431,284 @@ The bound checker asserts that every write-back comes within 21 cycles of its is
 which holds the round trip at 24 cycles or less. A lane issues at most one symbol per cycle, so 16 busy
 channels keep a lane issuing on 16 of every 22 cycles.
 
+Start pass and free issue
+-------------------------
+
+A burst's carrier estimate comes from a start pass over its own preamble, interpolated at the refined
+start t0. The symbols that need no loop write-back, the start pass itself and the preamble while the
+loop is held, issue without waiting for the round trip. The notation below is used throughout: L is the
+profile's PRE_LENGTH, N the grant length in symbols, L' = min(L, N) the preamble symbols the burst
+holds, c[n] the known preamble symbol (+-1 +-j) and s[n] the soft value of symbol n (the six-point
+interpolant, 0.75 scale).
+
+Start pass
+~~~~~~~~~~
+
+Every job other than a skip job starts with a start pass. interp sets t0 = base + mu from the
+detection record as before (the refined peak, or x + 8 without a detection) and issues the first M
+preamble symbols at t0 + 2n, n = 0 to M - 1, with mu unchanged and no loop write-back. The pass length
+follows from the half length h = min(floor(L' / 2), 16), with M = 2h. A burst with L' = 1 takes
+M = 1 and h = 1, and symbol 0 is added to both halves.
+
+Start-pass symbols run through the Farrow like any other symbol, reach the carrier, and stop there.
+They are not derotated, never reach ted, produce no output symbol and use no credit. The carrier forms
+conj(c[n]) s[n] (sign changes and one add per axis) and sums it per channel into S1 over n < h and S2
+over h <= n < 2h, in 22-bit I and Q. With the sum of the last start symbol, S1 and S2 go to
+ftr_carrier_start, which computes the following:
+
+1. Two vectoring CORDICs (18 iterations) give phi1 = arg S1, phi2 = arg S2 and K abs(S1), K abs(S2).
+2. delta = phi2 - phi1, wrapped to a half turn, and G = K (abs(S1) + abs(S2)).
+3. The frequency f = delta / h per symbol, as delta times a 16-entry table of 2^16 / h.
+4. The phase of symbol 0, theta0 = phi1 - f (h - 1) / 2.
+5. The gain. The pipelined divider gives q = floor(NG[h] / (G << z)), with z the leading zeros of G in
+   24 bits and NG[h] = 8192 sqrt(2) x 2^23 x 2h / 2^e(h), e(h) = ceil(log2(2h)), from a 16-entry
+   table, so q lies between 2,896 and 11,585 and the phasor stays below 2^15. The derotation shift is
+   23 - e(h) - z, limited to 0 to 31. A unit symbol of amplitude g then gives
+   G = 0.75 sqrt(2) x 2h x g K and derotates to 8192 on the unit constellation, because the CORDIC
+   gains K of the magnitude and of the phasor cancel.
+6. A rotation CORDIC turns (q, 0) by -theta0 into the phasor P0.
+
+The results (theta0, f, q, shift and P0) load the carrier context as before, and started_valid lets
+the burst's output symbols issue. From the last start-pass pick to started_valid takes 64 cycles. The
+carrier takes one set of sums per cycle, so start passes of several channels can end in consecutive
+cycles.
+
+At t0 the interpolants sample the combined pulse at the symbol instants, where it is free of
+intersymbol interference, so conj(c[n]) s[n] has the mean 0.75 sqrt(2) g exp(j (theta0 + 2 pi f n))
+whatever the position of t0 on the sample grid and whatever the roll-off. Nothing in the estimate
+depends on the integer peak or on a pulse shape, and the p(r) table goes. The remaining error sources
+are the soft value's interpolation error, the offset of t0 from the true start (the correlator's
+refinement error), and noise. The gain uses abs(S1) + abs(S2) rather than abs(S1 + S2), which keeps
+the loss from a frequency offset at (pi f h)^2 / 6 instead of (2 pi f h)^2 / 6.
+
+The detection record still gives the peak index, the refinement, the window energy and the flags. Its
+correlation and half sums are no longer read by the demodulator.
+
+Free issue
+~~~~~~~~~~
+
+A channel's job goes through three phases. In START it issues its start-pass symbols. In WAIT it waits
+for started_valid while its prefetch restarts. In OUTPUT it issues its N symbols, first free ones and
+then loop symbols.
+
+A free symbol issues without waiting for any write-back: interp adds 2 to the base at issue, keeps mu,
+and sets no in_flight. The output pass has F free symbols, with F = L' for a job whose loop is held
+over the preamble (found, kp_pre = GAIN_OFF and L >= 2, the ranging setting) or whose loop never runs
+(no detection), and F = 0 otherwise. Symbols 0 to F - 2 issue free. ted still returns a step for each,
+marked free, which is exactly 2 and which interp drops. Symbol F - 1 (the last preamble symbol, or the
+burst's last symbol when N <= L) is the tracked symbol: it issues once F - 1 free symbols have issued,
+sets in_flight, and takes its step at write-back. That step carries the ranging load, so the first loop
+symbol starts from the ranging estimate. All symbols from F on are loop symbols with one in flight, as
+before. With kp_pre on and a detection, F = 0: the start pass runs first and the whole preamble then
+tracks through the loop as before.
+
+Start-pass symbols are free in the same way. When the last one has issued, interp sets the base back to
+t0, clears the count, and restarts the prefetch at t0 - 4 (read and receive words reset, generation
+toggled so that responses still in flight for the pass are dropped).
+
+The issue condition of a free symbol is the same as for a loop symbol without the in_flight term:
+channel active, samples present (up to b + 5 for a symbol that enters the ranging sums, up to b + 3
+otherwise), a symbol credit for an output symbol, and a summary credit for the burst's last symbol.
+Start-pass symbols need samples up to b + 3 and no credit. The round-robin scheduler picks one ready
+channel per cycle as before. Because count and base are updated in the cycle after the pick and the
+ready vector is registered from them, a channel is masked for the two cycles after its own pick. A
+channel therefore issues free symbols at most every third cycle, and a lane issues one per cycle when
+three or more of its channels have free symbols ready.
+
+Back-to-back hazards
+~~~~~~~~~~~~~~~~~~~~
+
+Two free symbols of one channel can be three cycles apart in every stage. Each piece of context that a
+symbol reads and a later symbol of the same channel needs is handled as follows.
+
+.. list-table:: Context hazards of free symbols
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Context
+     - Handling
+   * - interp base, count
+     - Updated at issue for free symbols, so the write-back of a free symbol changes nothing
+   * - Carrier phasor
+     - Per-symbol formula. In the cycle after a free symbol's pick, interp signals its channel to the
+       carrier, which reads the channel's issue phase theta_i (loaded with theta0 with the estimate),
+       adds f to it in the same cycle, and starts a 12-iteration rotation CORDIC (two iterations per
+       stage) on (q, 0) by -theta_n. The phasor leaves the CORDIC in cycle 9, in step with the symbol's
+       interpolants, and replaces the context phasor in the first carrier stage. The residual angle of
+       12 iterations is below 2^-11 rad
+   * - Carrier theta
+     - theta_n travels with the symbol, and the phase update writes theta = theta_n + f from it (no phase
+       step on the preamble). Writes land in symbol order, so after the tracked symbol theta is
+       theta0 + L' f and the context phasor is its rotation, written 11 cycles after the symbol leaves
+       the carrier and at least 11 cycles before the first loop symbol reads it
+   * - Start sums S1, S2
+     - Read, added and written in one carrier stage, so any spacing is safe
+   * - ted detector history
+     - Read and written in the first ted stage, as before
+   * - ted integral
+     - Read and written in the same stage, as before, so any spacing is safe
+   * - ted ranging sum
+     - The load of the tracked symbol needs the sum over every earlier counted symbol. The sum of
+       s_r[n] = sum over both axes of sign(c[n]) D[n] is kept unscaled (26 bits) and updated in the
+       second ted stage in one read-add-write, where the tracked symbol also reads it. E follows from
+       it by one product with the ranging gain in the next stage, and (C - E) / S by the product with
+       1 / S after that, so the load is ready for the proportional-plus-integral stage as before. The
+       offset C enters as C / S, which is computed once per job
+   * - ted power, miss, drift sums and counts
+     - Each is read, added and written in one stage. The 40-bit sums are split into a 24-bit low part
+       and a 16-bit high part, and the high part takes the carry one stage later, so no stage adds more
+       than 24 bits
+   * - ted drift
+     - Every free symbol has a correction of 0, so drift[n] is 0 over the ranging sums. The checker
+       asserts that the step of every free symbol is exactly 2
+   * - Ring prefetch
+     - A free symbol moves the base by exactly 2, one ring word. The prefetch reach (b + 8) stays four
+       samples ahead of the next symbol's last sample, and the eight-word buffer is never overrun
+       because a word is requested only when word w - 8 is below the next symbol's first word
+
+Loop round trip
+~~~~~~~~~~~~~~~
+
+The round trip of a loop symbol stays 22 cycles. The changed stages are listed below, with cycle 1 the
+pick. The others are as in the stage list further down.
+
+.. list-table:: Changed stages of the loop round trip
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Cycle
+     - Unit
+     - Work
+   * - 2
+     - interp, carrier
+     - Free notice. Issue phase read, add of f, and CORDIC input, beside the context read of interp
+   * - 3 to 9
+     - carrier
+     - Free phasor CORDIC (pre-rotation and six stages), beside the Farrow
+   * - 10
+     - carrier
+     - Context read, with the free phasor selected for a free symbol
+   * - 11, 12
+     - carrier
+     - Start-pass terms conj(c) s, then the in-stage start sums, beside the products and sums
+   * - 15
+     - ted
+     - Sum of the axes, and the in-stage ranging sum
+   * - 16
+     - ted
+     - Error times detector gain, and ranging sum times the ranging gain
+   * - 17
+     - ted
+     - Gain shifts, integral, and times 1 / S
+   * - 18
+     - ted
+     - Proportional plus integral, or the hold and the load plus C / S
+
+Lane budget
+~~~~~~~~~~~
+
+The budget below is for one lane at full load: 16 channels at k = 1 with aligned 64-symbol grants,
+32-symbol preambles, 8-symbol guards and windows of plus or minus 4 symbols. Windows close about 2,925
+cycles into the burst, and the last sample arrives at 4,763. A grant period is 72 symbols, 5,400
+cycles.
+
+.. list-table:: Lane work per grant period at full load
+   :header-rows: 1
+
+   * - Item
+     - Issues
+     - Ring words
+   * - Start passes, 16 x 32 symbols
+     - 512
+     - 560
+   * - Free preamble symbols, 16 x 32
+     - 512
+     - 576
+   * - Loop symbols, 16 x 32
+     - 512
+     - 512
+   * - Total
+     - 1,536 (28 percent of the period)
+     - 1,648 (31 percent)
+
+The ring port delivers about 0.89 words per cycle to a lane, because bank writes (11 percent) take
+priority. The start passes take about 630 cycles after the close and the estimates 64 more. The free
+preambles take about 650 cycles, so every channel enters loop issue by cycle 4,270 with 25 symbols
+waiting. Loop issue runs at one symbol per 22 cycles per channel (16 / 22 of the lane), which catches
+up with the arriving symbols at 1/22 - 1/75 symbols per cycle. By the time the last symbol's samples
+are in the ring, at about 4,913 (three or four samples after the last sample), each channel has about
+2.5 symbols left, which take 55 cycles. The last symbol issues at about 4,970, and its report, behind
+up to 31 others, leaves under 170 cycles later, about 5,140, which is 377 cycles after the last sample,
+against 512. These figures are a budget. They are to be measured by the full-load throughput test.
+
+Report latency
+~~~~~~~~~~~~~~
+
+The latency statement of doc/interface.rst is the following. Every case assumes that the report and
+symbol ports are ready, and backpressure on either port adds its stall time. Full load is the load of
+the requirements: all 32 channels at k = 1, grants of 64 symbols with 8-symbol guards, 32-symbol
+preambles and windows of plus or minus 4 symbols. Traffic within full load is any traffic with fewer
+channels, higher k, longer grants or guards, or narrower windows.
+
+.. list-table:: Report latency
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Grant
+     - Report leaves within
+   * - Data or periodic ranging, N >= L, k = 1 or 2, traffic within full load
+     - 512 cycles of the burst's last sample
+   * - As above at k >= 3
+     - 150 x 2^(k-1) + 170 cycles of the burst's last sample, because the last symbol needs ring
+       samples up to four samples past the burst's last sample (600 cycles at k = 3)
+   * - Initial ranging, any grant with N < L, or traffic beyond full load
+     - the bound above, or the window's close plus T_close, whichever is later
+
+T_close covers a burst whose samples are all in the ring when its window closes, with n channels of
+the lane issuing at that time:
+
+    T_close = 80 + r (M + L' - 1) + 22 (N - L' + 1) + 170 cycles, with r = max(3, 1.15 n)
+
+The 80 cycles are the job accept, the first prefetch and the 64-cycle estimate, r is the spacing of the
+burst's free symbols under round robin and ring retries, 22 cycles is the loop round trip and 170 covers
+the datapath, the summary, the ranging arithmetic and up to 31 reports queued ahead. For one channel,
+M = L' = N = 32 gives 461 cycles. An initial-ranging burst of 32 preamble and 8 data symbols lying in
+the ring at the close gives 637 cycles, so its report can leave 125 cycles later than 512 cycles after the
+close.
+
+Special cases
+~~~~~~~~~~~~~
+
+The cases below involve a start pass in progress.
+
+.. list-table:: Start pass in special cases
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - Window closes while another channel of the lane is in its start pass
+     - The new job is accepted when its channel is free and the lane's start handshake is idle (one
+       cycle). Both start passes run interleaved by the scheduler, each to its own sums. Their sums
+       reach ftr_carrier_start in different cycles, because one symbol leaves the Farrow per cycle
+   * - Ring words missing during the start pass (overrun)
+     - The start symbol issues with zero samples and adds nothing to S1 or S2. TRUNCATED is set. The
+       gain reads high by the missing share, and the output symbols of those words are zero as well
+   * - Deadline reached during the start pass
+     - The channel enters zero mode. The remaining start symbols issue at once with zero samples, the
+       estimate is formed from what was summed (a zero G saturates the divider), and every output symbol
+       issues at once as zero. TRUNCATED and DEADLINE are set and the burst gives exactly N symbols
+   * - clk reset during the start pass or the estimate
+     - Every valid bit of interp, the carrier, ftr_carrier_start, the CORDICs, the divider and ted is
+       reset, so no estimate lands after the reset. The job is cleared without a report, as every queued
+       grant is. Start sums are held in flops without reset and are overwritten by the first start
+       symbol of the next job
+   * - Skip job or length 0
+     - No start pass. The summary goes out at once with no symbols, as before
+   * - No detection
+     - The start pass runs at x + 8. The loop never runs, so the whole preamble issues free. The
+       estimate is formed from whatever the ring holds there
+
 Ranging estimator
 -----------------
 
