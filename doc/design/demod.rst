@@ -513,13 +513,19 @@ Start-pass symbols need samples up to b + 3 and no credit. The round-robin sched
 channel per cycle as before. Because count and base are updated in the cycle after the pick and the
 ready vector is registered from them, a channel is masked for the two cycles after its own pick. A
 channel therefore issues free symbols at most every third cycle, and a lane issues one per cycle when
-three or more of its channels have free symbols ready.
+three or more of its channels have free symbols ready. The tracked symbol waits at least five cycles
+after the channel's previous free symbol (see the hazards below).
+
+The preamble symbols of a held loop are emitted from t0 and carry its error. The float model shows
+noise-free preamble soft symbols up to 0.136 from their points at roll-off 0.25 and 0.110 at 0.5,
+because the parabolic refinement is up to 0.1 sample off the true peak. The start pass removes the
+carrier part of the soft-symbol error, and this timing part stays until the refinement improves.
 
 Back-to-back hazards
 ~~~~~~~~~~~~~~~~~~~~
 
-Two free symbols of one channel can be three cycles apart in every stage. Each piece of context that a
-symbol reads and a later symbol of the same channel needs is handled as follows.
+Two free symbols of one channel are at least three cycles apart in every stage. Each piece of context
+that a symbol reads and a later symbol of the same channel needs is handled as follows.
 
 .. list-table:: Context hazards of free symbols
    :header-rows: 1
@@ -543,24 +549,22 @@ symbol reads and a later symbol of the same channel needs is handled as follows.
        the carrier and at least 11 cycles before the first loop symbol reads it
    * - Start sums S1, S2
      - Read, added and written in one carrier stage, so any spacing is safe
-   * - ted detector history
-     - Read and written in the first ted stage, as before
-   * - ted integral
-     - Read and written in the same stage, as before, so any spacing is safe
-   * - ted ranging sum
-     - The load of the tracked symbol needs the sum over every earlier counted symbol. The sum of
-       s_r[n] = sum over both axes of sign(c[n]) D[n] is kept unscaled (26 bits) and updated in the
-       second ted stage in one read-add-write, where the tracked symbol also reads it. E follows from
-       it by one product with the ranging gain in the next stage, and (C - E) / S by the product with
-       1 / S after that, so the load is ready for the proportional-plus-integral stage as before. The
-       offset C enters as C / S, which is computed once per job
-   * - ted power, miss, drift sums and counts
-     - Each is read, added and written in one stage. The 40-bit sums are split into a 24-bit low part
-       and a 16-bit high part, and the high part takes the carry one stage later, so no stage adds more
-       than 24 bits
+   * - ted detector history and integral
+     - Read and written in one stage, as before, so any spacing is safe
+   * - ted preamble sums (ranging, drift, power, miss and the counts)
+     - Read two stages before their write, which is safe at a spacing of two cycles or more. The 40-bit
+       sums are split into a 24-bit low part written in one stage and a 16-bit high part that takes the
+       carry one stage later, so no stage adds more than 24 bits. The high part is then read three
+       stages before its write, safe at a spacing of three
+   * - ted ranging load
+     - The tracked symbol reads the ranging sum in the second ted stage, and that sum must hold every
+       earlier counted symbol, whose high part is written five stages after its own second stage. The
+       tracked symbol therefore issues at least five cycles after the channel's previous free symbol,
+       which costs at most two cycles once per burst
    * - ted drift
-     - Every free symbol has a correction of 0, so drift[n] is 0 over the ranging sums. The checker
-       asserts that the step of every free symbol is exactly 2
+     - Every free symbol has a correction of 0, so drift[n] is 0 over the ranging sums and its late
+       write is never needed by a free symbol. The checker asserts that the step of every free symbol
+       is exactly 2
    * - Ring prefetch
      - A free symbol moves the base by exactly 2, one ring word. The prefetch reach (b + 8) stays four
        samples ahead of the next symbol's last sample, and the eight-word buffer is never overrun
@@ -591,18 +595,9 @@ pick. The others are as in the stage list further down.
    * - 11, 12
      - carrier
      - Start-pass terms conj(c) s, then the in-stage start sums, beside the products and sums
-   * - 15
+   * - 18, 19
      - ted
-     - Sum of the axes, and the in-stage ranging sum
-   * - 16
-     - ted
-     - Error times detector gain, and ranging sum times the ranging gain
-   * - 17
-     - ted
-     - Gain shifts, integral, and times 1 / S
-   * - 18
-     - ted
-     - Proportional plus integral, or the hold and the load plus C / S
+     - Low and high parts of the preamble sums (the high part one stage after the low part)
 
 Lane budget
 ~~~~~~~~~~~
