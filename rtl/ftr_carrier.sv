@@ -6,9 +6,7 @@
 module ftr_carrier
   import ftr_pkg::*;
 #(
-    // verilator lint_off UNUSEDPARAM
     parameter int LANE     = 0,
-    // verilator lint_on UNUSEDPARAM
     parameter int CHANNELS = 32
 ) (
     input logic                 clk,
@@ -42,6 +40,17 @@ module ftr_carrier
   // it is about half a unit of 2^-32 turn per radian before the loop gain.
   localparam int PHASE_ERROR_SHIFT = 15;
 
+  // Start pass sums, two halves of at most 16 symbols
+  localparam int START_TERM_W = SAMPLE_W + 1;
+  localparam int START_SUM_W = START_TERM_W + 5;
+  localparam int HALF_W = 5;
+  localparam int HALF_MAX = 16;
+  localparam int PASS_INDEX_W = 6;
+
+  // Held symbols take their phasor from a short rotation of their own, which
+  // matches the Farrow in latency.
+  localparam int HELD_ITERATIONS = 14;
+
   // derotated interpolants
   localparam int POINT_ON = 0;
   localparam int POINT_MID = 1;
@@ -61,6 +70,14 @@ module ftr_carrier
   logic [LANE_CHANNELS-1:0]                   track;
   logic [LANE_CHANNELS-1:0][GAIN_SHIFT_W-1:0] kc_phase;
   logic [LANE_CHANNELS-1:0][GAIN_SHIFT_W-1:0] kc_freq;
+  logic [LANE_CHANNELS-1:0][      TURN_W-1:0] issue_phase;
+  logic [LANE_CHANNELS-1:0][      HALF_W-1:0] half;
+  logic [LANE_CHANNELS-1:0]                   preset;
+  logic [LANE_CHANNELS-1:0][PASS_INDEX_W-1:0] pass_index;
+  logic signed [LANE_CHANNELS-1:0][START_SUM_W-1:0] first_i;
+  logic signed [LANE_CHANNELS-1:0][START_SUM_W-1:0] first_q;
+  logic signed [LANE_CHANNELS-1:0][START_SUM_W-1:0] second_i;
+  logic signed [LANE_CHANNELS-1:0][START_SUM_W-1:0] second_q;
 
   // ===========================================================================
   // Job start
@@ -82,16 +99,50 @@ module ftr_carrier
   assign start_lc = farrow.start_job.channel[LC_W:1];
   assign estimate_lc = estimate_channel[LC_W:1];
 
-  ftr_carrier_start u_start (
+  // h = min(L' / 2, 16) with L' = min(L, N), and 1 for a one-symbol preamble.
+  // A job without preamble symbols takes the detection record's half sums as
+  // its start sums, as halves of 16 symbols, and its one start symbol adds
+  // nothing.
+  logic [LENGTH_W-1:0] start_pre_symbols;
+  logic [  HALF_W-1:0] start_half;
+  logic                start_preset;
+
+  always_comb begin
+    start_pre_symbols = LENGTH_W'(farrow.start_job.profile.pre_length);
+    if (farrow.start_job.length < start_pre_symbols) begin
+      start_pre_symbols = farrow.start_job.length;
+    end
+    start_preset = (start_pre_symbols == '0);
+    if ((start_pre_symbols > LENGTH_W'(2 * HALF_MAX - 1)) || start_preset) begin
+      start_half = HALF_W'(HALF_MAX);
+    end else if (start_pre_symbols < LENGTH_W'(2)) begin
+      start_half = HALF_W'(1);
+    end else begin
+      start_half = start_pre_symbols[HALF_W:1];
+    end
+  end
+
+  logic                       launch_valid;
+  logic [      CHANNEL_W-1:0] launch_channel;
+  logic [         HALF_W-1:0] launch_half;
+  logic signed [START_SUM_W-1:0] launch_first_i;
+  logic signed [START_SUM_W-1:0] launch_first_q;
+  logic signed [START_SUM_W-1:0] launch_second_i;
+  logic signed [START_SUM_W-1:0] launch_second_q;
+
+  ftr_carrier_start #(
+      .SUM_W (START_SUM_W),
+      .HALF_W(HALF_W)
+  ) u_start (
       .clk        (clk),
       .rst_n      (rst_n),
-      .pdet_shift (cfg.burst.pdet_shift),
-      .in_valid   (start_take),
-      .in_channel (farrow.start_job.channel),
-      .in_refine  (farrow.start_job.det.refine),
-      .in_corr    (farrow.start_job.det.corr),
-      .in_first   (farrow.start_job.det.corr_first),
-      .in_second  (farrow.start_job.det.corr_second),
+      .in_valid   (launch_valid),
+      .in_channel (launch_channel),
+      .in_half    (launch_half),
+      .in_first_i (launch_first_i),
+      .in_first_q (launch_first_q),
+      .in_second_i(launch_second_i),
+      .in_second_q(launch_second_q),
       .out_valid  (estimate_valid),
       .out_channel(estimate_channel),
       .out_phase  (estimate_phase),
@@ -139,6 +190,9 @@ module ftr_carrier
     logic                 zero;
     qpsk_t                pre_symbol;
     logic [FLAGS_W-1:0]   flags;
+    logic                 free;
+    logic                 start_pass;
+    logic                 start_last;
     iq_t                  raw;
   } token_t;
 
@@ -167,6 +221,47 @@ module ftr_carrier
     end
   end
 
+  // Held phasor: -theta_n of the channel's issue phase, turned while the Farrow
+  // runs, with theta_n carried along for the phase update
+  logic [LC_W-1:0] held_lc;
+  // Read only by the bound checker, which holds it in step with the Farrow.
+  // verilator lint_off UNUSEDSIGNAL
+  logic            held_out_valid;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [TURN_W-1:0] held_theta;
+  // Growth bits stay clear because the scale stays below 11,586.
+  // verilator lint_off UNUSEDSIGNAL
+  logic signed [SCALE_W+1:0] held_i;
+  logic signed [SCALE_W+1:0] held_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign held_lc = farrow.held_channel[LC_W:1];
+
+  // A rotation has no angle to read back.
+  // verilator lint_off PINCONNECTEMPTY
+  ftr_cordic #(
+      .VECTORING (1'b0),
+      .DATA_W    (SCALE_W),
+      .ANGLE_W   (ROTATE_ANGLE_W),
+      .ITERATIONS(HELD_ITERATIONS),
+      .PER_STAGE (2),
+      .USER_W    (TURN_W)
+  ) u_held (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (farrow.held_valid),
+      .in_x     (scale[held_lc]),
+      .in_y     ('0),
+      .in_angle (-issue_phase[held_lc][TURN_W-1-:ROTATE_ANGLE_W]),
+      .in_user  (issue_phase[held_lc]),
+      .out_valid(held_out_valid),
+      .out_x    (held_i),
+      .out_y    (held_q),
+      .out_angle(),
+      .out_user (held_theta)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
   // C1: context read
   iq_t c1_on;
   iq_t c1_mid;
@@ -183,8 +278,11 @@ module ftr_carrier
     stage_token[1].zero       <= farrow.zero;
     stage_token[1].pre_symbol <= farrow.pre_symbol;
     stage_token[1].flags      <= farrow.flags;
+    stage_token[1].free       <= farrow.free;
+    stage_token[1].start_pass <= farrow.start_pass;
+    stage_token[1].start_last <= farrow.start_last;
     stage_token[1].raw        <= farrow.on_time;
-    stage_state[1].theta      <= theta[farrow_lc];
+    stage_state[1].theta      <= farrow.held ? held_theta : theta[farrow_lc];
     stage_state[1].freq       <= freq[farrow_lc];
     stage_state[1].scale      <= scale[farrow_lc];
     stage_track[1]            <= track[farrow_lc];
@@ -195,7 +293,8 @@ module ftr_carrier
     c1_mid                    <= farrow.mid;
     c1_der                    <= farrow.derivative;
     c1_soft                   <= farrow.soft_symbol;
-    c1_phasor                 <= phasor[farrow_lc];
+    c1_phasor                 <= farrow.held ? '{q: SAMPLE_W'(held_q), i: SAMPLE_W'(held_i)}
+        : phasor[farrow_lc];
   end
 
   for (genvar stage = 2; stage <= 4; stage++) begin : g_carry
@@ -259,7 +358,7 @@ module ftr_carrier
 
   assign cfo_turn = $signed(stage_state[4].freq) >>> CFO_SHIFT;
 
-  assign derot.valid = stage_valid[4];
+  assign derot.valid = stage_valid[4] && !stage_token[4].start_pass;
   assign derot.channel = stage_token[4].channel;
   assign derot.first = stage_token[4].first;
   assign derot.last = stage_token[4].last;
@@ -268,6 +367,7 @@ module ftr_carrier
   assign derot.zero = stage_token[4].zero;
   assign derot.pre_symbol = stage_token[4].pre_symbol;
   assign derot.flags = stage_token[4].flags;
+  assign derot.free = stage_token[4].free;
   assign derot.raw = stage_token[4].raw;
   assign derot.on_time = derot_value[POINT_ON];
   assign derot.mid = derot_value[POINT_MID];
@@ -275,6 +375,72 @@ module ftr_carrier
   assign derot.soft_symbol = derot_value[POINT_SOFT];
   assign derot.cfo        = (cfo_turn > TURN_W'(CFO_MAX)) ? CFO_W'(CFO_MAX) :
       ((cfo_turn < TURN_W'(CFO_MIN)) ? CFO_W'(CFO_MIN) : CFO_W'(cfo_turn));
+
+  // ===========================================================================
+  // Start pass sums (stages C2, C3)
+  // ===========================================================================
+
+  // conj(c) s with c = +-1 +-j takes sign changes and one add per axis.
+  logic                           term_valid;
+  logic                           term_last;
+  logic        [        LC_W-1:0] term_lc;
+  logic signed [START_TERM_W-1:0] term_i;
+  logic signed [START_TERM_W-1:0] term_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      term_valid <= 1'b0;
+    end else begin
+      term_valid <= stage_valid[1] && stage_token[1].start_pass;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic signed [START_TERM_W-1:0] soft_i;
+    logic signed [START_TERM_W-1:0] soft_q;
+    soft_i = START_TERM_W'(c1_soft.i);
+    soft_q = START_TERM_W'(c1_soft.q);
+    term_last <= stage_token[1].start_last;
+    term_lc   <= stage_token[1].channel[LC_W:1];
+    term_i    <= (stage_token[1].pre_symbol[0] ? -soft_i : soft_i)
+        + (stage_token[1].pre_symbol[1] ? -soft_q : soft_q);
+    term_q    <= (stage_token[1].pre_symbol[0] ? -soft_q : soft_q)
+        - (stage_token[1].pre_symbol[1] ? -soft_i : soft_i);
+  end
+
+  // Read, add and write in one stage, so start symbols of one channel may come
+  // in consecutive cycles. A one-symbol pass adds its symbol to both halves.
+  logic                          in_first;
+  logic                          in_second;
+  logic signed [START_SUM_W-1:0] first_i_next;
+  logic signed [START_SUM_W-1:0] first_q_next;
+  logic signed [START_SUM_W-1:0] second_i_next;
+  logic signed [START_SUM_W-1:0] second_q_next;
+
+  assign in_first = !preset[term_lc] && (pass_index[term_lc] < PASS_INDEX_W'(half[term_lc]));
+  assign in_second = !preset[term_lc]
+      && (!in_first || (term_last && (pass_index[term_lc] == '0)));
+  assign first_i_next = first_i[term_lc] + (in_first ? START_SUM_W'(term_i) : '0);
+  assign first_q_next = first_q[term_lc] + (in_first ? START_SUM_W'(term_q) : '0);
+  assign second_i_next = second_i[term_lc] + (in_second ? START_SUM_W'(term_i) : '0);
+  assign second_q_next = second_q[term_lc] + (in_second ? START_SUM_W'(term_q) : '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      launch_valid <= 1'b0;
+    end else begin
+      launch_valid <= term_valid && term_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    launch_channel  <= CHANNEL_W'({term_lc, LANE[0]});
+    launch_half     <= half[term_lc];
+    launch_first_i  <= first_i_next;
+    launch_first_q  <= first_q_next;
+    launch_second_i <= second_i_next;
+    launch_second_q <= second_q_next;
+  end
 
   // ===========================================================================
   // Decision-directed phase tracking (stages U1, U2 and the rotation)
@@ -292,7 +458,7 @@ module ftr_carrier
     if (!rst_n) begin
       u1_valid <= 1'b0;
     end else begin
-      u1_valid <= stage_valid[4];
+      u1_valid <= stage_valid[4] && !stage_token[4].start_pass;
     end
   end
 
@@ -379,12 +545,32 @@ module ftr_carrier
 
   always_ff @(posedge clk) begin
     if (start_take) begin
+      half[start_lc]       <= start_half;
+      preset[start_lc]     <= start_preset;
+      pass_index[start_lc] <= '0;
+      first_i[start_lc]    <= start_preset ? START_SUM_W'(farrow.start_job.det.corr_first.i) : '0;
+      first_q[start_lc]    <= start_preset ? START_SUM_W'(farrow.start_job.det.corr_first.q) : '0;
+      second_i[start_lc]   <= start_preset ? START_SUM_W'(farrow.start_job.det.corr_second.i) : '0;
+      second_q[start_lc]   <= start_preset ? START_SUM_W'(farrow.start_job.det.corr_second.q) : '0;
       track[start_lc]    <= (farrow.start_job.profile.modulation == MOD_QPSK);
       kc_phase[start_lc] <= farrow.start_job.profile.kc_phase;
       kc_freq[start_lc]  <= farrow.start_job.profile.kc_freq;
     end
 
+    if (term_valid) begin
+      pass_index[term_lc] <= pass_index[term_lc] + PASS_INDEX_W'(1);
+      first_i[term_lc]    <= first_i_next;
+      first_q[term_lc]    <= first_q_next;
+      second_i[term_lc]   <= second_i_next;
+      second_q[term_lc]   <= second_q_next;
+    end
+
+    if (farrow.held_valid) begin
+      issue_phase[held_lc] <= issue_phase[held_lc] + freq[held_lc];
+    end
+
     if (estimate_valid) begin
+      issue_phase[estimate_lc] <= estimate_phase;
       theta[estimate_lc]  <= estimate_phase;
       freq[estimate_lc]   <= estimate_freq;
       scale[estimate_lc]  <= estimate_scale;

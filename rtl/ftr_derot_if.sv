@@ -19,6 +19,7 @@ interface ftr_derot_if;
   logic                        zero;
   qpsk_t                       pre_symbol;
   logic        [  FLAGS_W-1:0] flags;
+  logic                        free;
   iq_t                         on_time;
   iq_t                         mid;
   iq_t                         derivative;
@@ -45,6 +46,7 @@ interface ftr_derot_if;
       output zero,
       output pre_symbol,
       output flags,
+      output free,
       output on_time,
       output mid,
       output derivative,
@@ -64,6 +66,7 @@ interface ftr_derot_if;
       input zero,
       input pre_symbol,
       input flags,
+      input free,
       input on_time,
       input mid,
       input derivative,

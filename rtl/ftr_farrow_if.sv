@@ -21,10 +21,24 @@ interface ftr_farrow_if;
   logic                  zero;
   qpsk_t                 pre_symbol;
   logic  [  FLAGS_W-1:0] flags;
+  logic                  held;
+  logic                  free;
+  logic                  start_pass;
+  logic                  start_last;
   iq_t                   on_time;
   iq_t                   mid;
   iq_t                   derivative;
   iq_t                   soft_symbol;
+
+  // ===========================================================================
+  // Held symbol notice, seven cycles ahead of its interpolants
+  // ===========================================================================
+
+  logic                  held_valid;
+  // The lane bit of a channel is implied by the lane.
+  // verilator lint_off UNUSEDSIGNAL
+  logic  [CHANNEL_W-1:0] held_channel;
+  // verilator lint_on UNUSEDSIGNAL
 
   // ===========================================================================
   // Job start
@@ -36,6 +50,7 @@ interface ftr_farrow_if;
 
   // carrier context loaded, first symbol may issue
   logic                  started_valid;
+  // The lane bit of a channel is implied by the lane.
   // verilator lint_off UNUSEDSIGNAL
   logic  [CHANNEL_W-1:0] started_channel;
   // verilator lint_on UNUSEDSIGNAL
@@ -50,10 +65,16 @@ interface ftr_farrow_if;
       output zero,
       output pre_symbol,
       output flags,
+      output held,
+      output free,
+      output start_pass,
+      output start_last,
       output on_time,
       output mid,
       output derivative,
       output soft_symbol,
+      output held_valid,
+      output held_channel,
       output start_valid,
       input start_ready,
       output start_job,
@@ -70,10 +91,16 @@ interface ftr_farrow_if;
       input zero,
       input pre_symbol,
       input flags,
+      input held,
+      input free,
+      input start_pass,
+      input start_last,
       input on_time,
       input mid,
       input derivative,
       input soft_symbol,
+      input held_valid,
+      input held_channel,
       input start_valid,
       output start_ready,
       input start_job,

@@ -46,6 +46,16 @@ module ftr_interp
   localparam int VALUE_AFTER = 3;
   localparam int FETCH_AHEAD = 8;
 
+  // Start pass of at most 32 symbols, two halves of h
+  localparam int HALF_MAX = 16;
+  localparam int PASS_W = 6;
+
+  // After a free pick the channel waits two cycles for its count and base. The
+  // tracked symbol waits four, so ted's preamble sums hold the symbol before it.
+  localparam int HOLD_OFF_W = 3;
+  localparam int FREE_HOLD_OFF = 2;
+  localparam int TRACKED_HOLD_OFF = 4;
+
   localparam int SYMBOL_CREDITS = 32;
   localparam int SUMMARY_CREDITS = 4;
   localparam int CREDIT_W = 6;
@@ -59,6 +69,10 @@ module ftr_interp
     logic                 zero;
     qpsk_t                pre_symbol;
     logic [FLAGS_W-1:0]   flags;
+    logic                 held;
+    logic                 free;
+    logic                 start_pass;
+    logic                 start_last;
   } token_t;
 
   localparam int TOKEN_W = $bits(token_t);
@@ -108,6 +122,11 @@ module ftr_interp
   logic [LANE_CHANNELS-1:0][      WORD_W-1:0]                       rcv_word;
   logic [LANE_CHANNELS-1:0][       SLOTS-1:0][1:0][$bits(iq_t)-1:0] buffer;
   logic [LANE_CHANNELS-1:0][       SLOTS-1:0]                       bad;
+  logic [LANE_CHANNELS-1:0]                                         in_start;
+  logic [LANE_CHANNELS-1:0][      PASS_W-1:0]                       pass_length;
+  logic [LANE_CHANNELS-1:0][    LENGTH_W-1:0]                       held_count;
+  logic [LANE_CHANNELS-1:0][       IDX_W-1:0]                       start_base;
+  logic [LANE_CHANNELS-1:0][  HOLD_OFF_W-1:0]                       hold_off;
 
   // ===========================================================================
   // Job accept
@@ -145,6 +164,31 @@ module ftr_interp
     end
   end
 
+  // Start pass over 2h preamble symbols, h = min(L' / 2, 16), L' = min(L, N),
+  // and a single symbol for L' of 0 or 1. The preamble issues held at t0 when
+  // the loop holds it (ranging setting) or never runs (no detection).
+  logic [    LENGTH_W-1:0] job_pre_symbols;
+  logic [      PASS_W-1:0] job_pass_length;
+  logic [    LENGTH_W-1:0] job_held_count;
+  logic                    job_held;
+
+  always_comb begin
+    job_pre_symbols = LENGTH_W'(job.desc.profile.pre_length);
+    if (job.desc.length < job_pre_symbols) begin
+      job_pre_symbols = job.desc.length;
+    end
+    if (job_pre_symbols > LENGTH_W'(2 * HALF_MAX - 1)) begin
+      job_pass_length = PASS_W'(2 * HALF_MAX);
+    end else if (job_pre_symbols < LENGTH_W'(2)) begin
+      job_pass_length = PASS_W'(1);
+    end else begin
+      job_pass_length = {job_pre_symbols[PASS_W-1:1], 1'b0};
+    end
+    job_held = !job.desc.det.found
+        || ((job.desc.profile.kp_pre == GAIN_OFF) && (job.desc.profile.pre_length > PRE_LEN_W'(1)));
+    job_held_count = job_held ? job_pre_symbols : '0;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       start_pending <= 1'b0;
@@ -172,6 +216,9 @@ module ftr_interp
   logic [LANE_CHANNELS-1:0] fetch_want_q;
   logic [LANE_CHANNELS-1:0] issue_ready_q;
   logic [LANE_CHANNELS-1:0] next_last_q;
+  logic [LANE_CHANNELS-1:0] next_tracked_q;
+  logic [LANE_CHANNELS-1:0] free_q;
+  logic [LANE_CHANNELS-1:0] start_q;
   logic [LANE_CHANNELS-1:0] expire_q;
 
   for (genvar lc = 0; lc < LANE_CHANNELS; lc++) begin : g_view
@@ -183,6 +230,7 @@ module ftr_interp
     logic             slope_needed;
     logic             missing;
     logic             late;
+    logic             running;
 
     assign write_index = level.write_index[2*lc+LANE];
 
@@ -198,10 +246,11 @@ module ftr_interp
     assign have_values = {rcv_word[lc], 1'b0} - base[lc] - IDX_W'(VALUE_AFTER + 2)
         + IDX_W'(!base[lc][0]);
 
-    assign slope_needed = (count[lc] + LENGTH_W'(1)) < LENGTH_W'(pre_length[lc]);
+    assign slope_needed = !in_start[lc] && ((count[lc] + LENGTH_W'(1)) < LENGTH_W'(pre_length[lc]));
     assign missing = slope_needed ? have_room[IDX_W-1] : have_values[IDX_W-1];
 
     assign late = ($signed(ts.now.tick - deadline[lc]) >= 0);
+    assign running = active[lc] && (in_start[lc] || started[lc]) && !in_flight[lc];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -209,14 +258,18 @@ module ftr_interp
         issue_ready_q[lc] <= 1'b0;
         expire_q[lc]      <= 1'b0;
         next_last_q[lc]   <= 1'b0;
+        next_tracked_q[lc] <= 1'b0;
+        free_q[lc]        <= 1'b0;
+        start_q[lc]       <= 1'b0;
       end else begin
         fetch_want_q[lc] <= active[lc] && !zero_mode[lc] && !fetch_room[IDX_W-1]
             && !written_room[IDX_W-1];
-        issue_ready_q[lc] <= active[lc] && started[lc] && !in_flight[lc]
-            && (zero_mode[lc] || !missing);
-        expire_q[lc] <= active[lc] && started[lc] && !in_flight[lc] && !zero_mode[lc] && missing
-            && late;
-        next_last_q[lc] <= (count[lc] == length[lc] - LENGTH_W'(1));
+        issue_ready_q[lc] <= running && (hold_off[lc] == '0) && (zero_mode[lc] || !missing);
+        expire_q[lc] <= running && !zero_mode[lc] && missing && late;
+        next_last_q[lc] <= !in_start[lc] && (count[lc] == length[lc] - LENGTH_W'(1));
+        next_tracked_q[lc] <= !in_start[lc] && (count[lc] + LENGTH_W'(2) == held_count[lc]);
+        free_q[lc] <= !in_start[lc] && (count[lc] + LENGTH_W'(1) < held_count[lc]);
+        start_q[lc] <= in_start[lc];
       end
     end
   end
@@ -329,6 +382,7 @@ module ftr_interp
   logic [           LC_W:0] issue_pick;
   logic                     issue_take;
   logic                     issue_last;
+  logic                     issue_output;
 
   always_comb begin
     issue_mask = '1;
@@ -340,13 +394,27 @@ module ftr_interp
       issue_request = issue_request & ~next_last_q;
     end
     if (symbol_credits == '0) begin
-      issue_request = '0;
+      issue_request = issue_request & start_q;
     end
   end
 
   assign issue_pick = rr_pick(issue_request, issue_lc_q);
   assign issue_take = issue_pick[LC_W];
   assign issue_last = next_last_q[issue_pick[LC_W-1:0]];
+  assign issue_output = issue_take && !start_q[issue_pick[LC_W-1:0]];
+
+  always_ff @(posedge clk) begin
+    for (int lc = 0; lc < LANE_CHANNELS; lc++) begin
+      if (!rst_n) begin
+        hold_off[lc] <= '0;
+      end else if (issue_take && (issue_pick[LC_W-1:0] == LC_W'(lc))) begin
+        hold_off[lc] <= next_tracked_q[lc] ? HOLD_OFF_W'(TRACKED_HOLD_OFF - 1)
+            : HOLD_OFF_W'(FREE_HOLD_OFF - 1);
+      end else if (hold_off[lc] != '0) begin
+        hold_off[lc] <= hold_off[lc] - HOLD_OFF_W'(1);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -369,7 +437,7 @@ module ftr_interp
       symbol_credits  <= CREDIT_W'(SYMBOL_CREDITS);
       summary_credits <= CREDIT_W'(SUMMARY_CREDITS);
     end else begin
-      symbol_credits <= symbol_credits - CREDIT_W'(issue_take) + CREDIT_W'(loop.symbol_credit);
+      symbol_credits <= symbol_credits - CREDIT_W'(issue_output) + CREDIT_W'(loop.symbol_credit);
       summary_credits <= summary_credits - CREDIT_W'(issue_take && issue_last)
           - CREDIT_W'(job_take && job_skip) + CREDIT_W'(loop.summary_credit);
     end
@@ -388,6 +456,10 @@ module ftr_interp
   logic   [        SPAN/2:0]                                   read_bad;
   logic                                                        read_missing;
   logic                                                        read_slope;
+  logic                                                        read_pass;
+  logic                                                        read_held;
+  logic                                                        read_free;
+  logic                                                        read_pass_end;
   logic   [PRE_OFFSET_W-1:0]                                   read_ref_index;
   iq_t    [        SPAN-1:0]                                   align_samples;
   token_t                                                      read_token;
@@ -412,18 +484,30 @@ module ftr_interp
 
   // Values use samples 2 .. 7 of the aligned span, which sit in words 1 .. 3,
   // and also in word 4 for an odd start.
-  assign read_slope = (count[issue_lc_q] + LENGTH_W'(1)) < LENGTH_W'(pre_length[issue_lc_q]);
+  assign read_pass = in_start[issue_lc_q];
+  assign read_pass_end = read_pass
+      && (count[issue_lc_q] == LENGTH_W'(pass_length[issue_lc_q]) - LENGTH_W'(1));
+  assign read_held = !read_pass && (count[issue_lc_q] < held_count[issue_lc_q]);
+  assign read_free = read_held && (count[issue_lc_q] + LENGTH_W'(1) < held_count[issue_lc_q]);
+  assign read_slope = !read_pass
+      && ((count[issue_lc_q] + LENGTH_W'(1)) < LENGTH_W'(pre_length[issue_lc_q]));
   assign read_missing = read_slope ? ((|read_bad[SPAN/2-1:0]) || (read_odd && read_bad[SPAN/2]))
       : ((|read_bad[3:1]) || (read_odd && read_bad[4]));
   assign read_ref_index = pre_offset[issue_lc_q] + PRE_OFFSET_W'(count[issue_lc_q]);
 
   always_comb begin
     read_token.channel = global_channel(issue_lc_q);
-    read_token.first = (count[issue_lc_q] == '0);
-    read_token.last = (count[issue_lc_q] == length[issue_lc_q] - LENGTH_W'(1));
-    read_token.preamble = (count[issue_lc_q] < LENGTH_W'(pre_length[issue_lc_q]));
-    read_token.pre_last = (count[issue_lc_q] == LENGTH_W'(pre_length[issue_lc_q]) - LENGTH_W'(1))
+    read_token.first = !read_pass && (count[issue_lc_q] == '0);
+    read_token.last = !read_pass && (count[issue_lc_q] == length[issue_lc_q] - LENGTH_W'(1));
+    read_token.preamble = !read_pass
+        && (count[issue_lc_q] < LENGTH_W'(pre_length[issue_lc_q]));
+    read_token.pre_last = !read_pass
+        && (count[issue_lc_q] == LENGTH_W'(pre_length[issue_lc_q]) - LENGTH_W'(1))
         && (pre_length[issue_lc_q] != '0);
+    read_token.held = read_held;
+    read_token.free = read_free;
+    read_token.start_pass = read_pass;
+    read_token.start_last = read_pass_end;
     read_token.zero = zero_mode[issue_lc_q] || read_missing;
     read_token.pre_symbol = cfg.preamble[read_ref_index];
     read_token.flags = '0;
@@ -484,6 +568,14 @@ module ftr_interp
   assign farrow.zero       = farrow_out_token.zero;
   assign farrow.pre_symbol = farrow_out_token.pre_symbol;
   assign farrow.flags      = farrow_out_token.flags;
+  assign farrow.held       = farrow_out_token.held;
+  assign farrow.free       = farrow_out_token.free;
+  assign farrow.start_pass = farrow_out_token.start_pass;
+  assign farrow.start_last = farrow_out_token.start_last;
+
+  // The carrier turns the phasor of a held symbol while the Farrow runs.
+  assign farrow.held_valid   = issue_valid_q && read_held;
+  assign farrow.held_channel = global_channel(issue_lc_q);
 
   // ===========================================================================
   // Loop write-back
@@ -502,7 +594,7 @@ module ftr_interp
     if (!rst_n) begin
       back_valid_q <= 1'b0;
     end else begin
-      back_valid_q <= loop.valid;
+      back_valid_q <= loop.valid && !loop.free;
     end
   end
 
@@ -522,6 +614,7 @@ module ftr_interp
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active       <= '0;
+      in_start     <= '0;
       started      <= '0;
       in_flight    <= '0;
       zero_mode    <= '0;
@@ -532,6 +625,7 @@ module ftr_interp
       // job start
       if (job_take && !job_skip) begin
         active[job_lc]       <= 1'b1;
+        in_start[job_lc]     <= 1'b1;
         started[job_lc]      <= 1'b0;
         in_flight[job_lc]    <= 1'b0;
         zero_mode[job_lc]    <= 1'b0;
@@ -544,12 +638,18 @@ module ftr_interp
         started[farrow.started_channel[LC_W:1]] <= 1'b1;
       end
 
-      // issue and read
-      if (issue_take) begin
+      // issue and read; start-pass and free symbols leave nothing in flight
+      if (issue_take && !start_q[issue_pick[LC_W-1:0]] && !free_q[issue_pick[LC_W-1:0]]) begin
         in_flight[issue_pick[LC_W-1:0]] <= 1'b1;
       end
       if (issue_valid_q && read_missing && !zero_mode[issue_lc_q]) begin
         truncated[issue_lc_q] <= 1'b1;
+      end
+
+      // end of the start pass, output from t0 with a new prefetch
+      if (issue_valid_q && read_pass_end) begin
+        in_start[issue_lc_q]   <= 1'b0;
+        generation[issue_lc_q] <= !generation[issue_lc_q];
       end
 
       // samples missing at the deadline
@@ -578,6 +678,9 @@ module ftr_interp
       mu[job_lc]         <= job_mu;
       count[job_lc]      <= '0;
       length[job_lc]     <= job.desc.length;
+      pass_length[job_lc] <= job_pass_length;
+      held_count[job_lc] <= job_held_count;
+      start_base[job_lc] <= job_base;
       pre_length[job_lc] <= job.desc.profile.pre_length;
       pre_offset[job_lc] <= job.desc.profile.pre_offset;
       deadline[job_lc]   <= job.desc.deadline;
@@ -597,6 +700,17 @@ module ftr_interp
 
     if (issue_valid_q) begin
       count[issue_lc_q] <= count[issue_lc_q] + LENGTH_W'(1);
+      if (read_pass || read_free) begin
+        base[issue_lc_q] <= base[issue_lc_q] + IDX_W'(2);
+      end
+    end
+
+    // These writes come last and win over the prefetch and the issue above.
+    if (issue_valid_q && read_pass_end) begin
+      count[issue_lc_q]    <= '0;
+      base[issue_lc_q]     <= start_base[issue_lc_q];
+      req_word[issue_lc_q] <= word_of(start_base[issue_lc_q] - IDX_W'(SPAN_BEFORE));
+      rcv_word[issue_lc_q] <= word_of(start_base[issue_lc_q] - IDX_W'(SPAN_BEFORE));
     end
 
     if (back_valid_q) begin

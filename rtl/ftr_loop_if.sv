@@ -15,6 +15,8 @@ interface ftr_loop_if;
   logic [CHANNEL_W-1:0] channel;
   // verilator lint_on UNUSEDSIGNAL
   logic [   STEP_W-1:0] step;
+  // step of a free symbol, already taken at issue
+  logic                 free;
 
   // one output FIFO entry freed
   logic                 symbol_credit;
@@ -24,8 +26,16 @@ interface ftr_loop_if;
       output valid,
       output channel,
       output step,
+      output free,
       output symbol_credit,
       output summary_credit
   );
-  modport interp(input valid, input channel, input step, input symbol_credit, input summary_credit);
+  modport interp(
+      input valid,
+      input channel,
+      input step,
+      input free,
+      input symbol_credit,
+      input summary_credit
+  );
 endinterface

@@ -30,6 +30,8 @@ module ftr_ted
   localparam int LOOP_W = 32;
   localparam int LOOP_FRAC_W = 24;
   localparam int SUM_W = 40;
+  localparam int SUM_LOW_W = 24;
+  localparam int SUM_HIGH_W = SUM_W - SUM_LOW_W;
   localparam int SQUARE_W = 2 * SAMPLE_W;
   localparam int HISTORY_W = 2;
   localparam int SYMBOL_FIFO_DEPTH = 32;
@@ -256,6 +258,7 @@ module ftr_ted
     logic                    pre_last;
     logic                    hold;
     logic                    zero;
+    logic                    free;
     logic [FLAGS_W-1:0]      flags;
     logic [CFO_W-1:0]        cfo;
     logic [GAIN_SHIFT_W-1:0] kp;
@@ -281,6 +284,7 @@ module ftr_ted
     stage_token[1].pre_last      <= derot.pre_last;
     stage_token[1].hold          <= derot_burst.hold && derot.preamble;
     stage_token[1].zero          <= derot.zero;
+    stage_token[1].free          <= derot.free;
     stage_token[1].flags         <= derot.flags;
     stage_token[1].cfo           <= derot.cfo;
     stage_token[1].kp            <= derot.preamble ? derot_burst.kp_pre : derot_burst.kp_data;
@@ -353,6 +357,7 @@ module ftr_ted
 
   always_ff @(posedge clk) begin
     loop.channel <= CHANNEL_W'({stage_token[5].lc, LANE[0]});
+    loop.free    <= stage_token[5].free;
     loop.step    <= NOMINAL_STEP + correction;
   end
 
@@ -464,6 +469,81 @@ module ftr_ted
     drift_d            <= drift_t3;
     power_d            <= power_q;
     miss_d             <= miss_q;
+  end
+
+  // T5 and T6: each 40-bit sum adds its low 24 bits in T5 and its high 16 bits
+  // with the carry in T6. A later symbol of the channel reads the sum in T4,
+  // which needs the symbols of one channel three cycles apart or more.
+  typedef struct packed {
+    logic [SUM_HIGH_W-1:0] base;
+    logic [SUM_HIGH_W-1:0] term;
+    logic                  carry;
+  } high_part_t;
+
+  typedef struct packed {
+    logic            enable;
+    logic            ranging;
+    logic [LC_W-1:0] lc;
+    high_part_t      late;
+    high_part_t      drift;
+    high_part_t      power;
+    high_part_t      error;
+  } high_t;
+
+  function automatic logic [SUM_HIGH_W-1:0] high_sum(input high_part_t part);
+    return part.base + part.term + SUM_HIGH_W'(part.carry);
+  endfunction
+
+  logic             sum_low_enable;
+  logic             sum_low_ranging;
+  logic [SUM_W-1:0] late_term_wide;
+  logic [SUM_W-1:0] drift_term_wide;
+  logic [SUM_W-1:0] power_term_wide;
+  logic [SUM_W-1:0] error_term_wide;
+  logic [SUM_LOW_W:0] late_low;
+  logic [SUM_LOW_W:0] drift_low;
+  logic [SUM_LOW_W:0] power_low;
+  logic [SUM_LOW_W:0] error_low;
+  high_t            high_q;
+
+  assign sum_low_enable = stage_valid[4] && stage_token[4].preamble && !stage_token[4].zero;
+  assign sum_low_ranging = !stage_token[4].pre_last;
+  assign late_term_wide = SUM_W'(late_term_d);
+  assign drift_term_wide = SUM_W'(drift_d);
+  assign power_term_wide = SUM_W'(power_d);
+  assign error_term_wide = SUM_W'(miss_d);
+  assign late_low = (SUM_LOW_W + 1)'(sums_q.late[SUM_LOW_W-1:0])
+      + (SUM_LOW_W + 1)'(late_term_wide[SUM_LOW_W-1:0]);
+  assign drift_low = (SUM_LOW_W + 1)'(sums_q.drift[SUM_LOW_W-1:0])
+      + (SUM_LOW_W + 1)'(drift_term_wide[SUM_LOW_W-1:0]);
+  assign power_low = (SUM_LOW_W + 1)'(sums_q.power[SUM_LOW_W-1:0])
+      + (SUM_LOW_W + 1)'(power_term_wide[SUM_LOW_W-1:0]);
+  assign error_low = (SUM_LOW_W + 1)'(sums_q.error[SUM_LOW_W-1:0])
+      + (SUM_LOW_W + 1)'(error_term_wide[SUM_LOW_W-1:0]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      high_q.enable <= 1'b0;
+    end else begin
+      high_q.enable <= sum_low_enable;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    high_q.ranging     <= sum_low_ranging;
+    high_q.lc          <= stage_token[4].lc;
+    high_q.late.base   <= sums_q.late[SUM_W-1:SUM_LOW_W];
+    high_q.late.term   <= late_term_wide[SUM_W-1:SUM_LOW_W];
+    high_q.late.carry  <= late_low[SUM_LOW_W];
+    high_q.drift.base  <= sums_q.drift[SUM_W-1:SUM_LOW_W];
+    high_q.drift.term  <= drift_term_wide[SUM_W-1:SUM_LOW_W];
+    high_q.drift.carry <= drift_low[SUM_LOW_W];
+    high_q.power.base  <= sums_q.power[SUM_W-1:SUM_LOW_W];
+    high_q.power.term  <= power_term_wide[SUM_W-1:SUM_LOW_W];
+    high_q.power.carry <= power_low[SUM_LOW_W];
+    high_q.error.base  <= sums_q.error[SUM_W-1:SUM_LOW_W];
+    high_q.error.term  <= error_term_wide[SUM_W-1:SUM_LOW_W];
+    high_q.error.carry <= error_low[SUM_LOW_W];
   end
 
   // T4: load, the estimate less t0
@@ -693,16 +773,27 @@ module ftr_ted
       integral[stage_token[3].lc] <= integral_next;
     end
 
-    // T5: preamble sums; the last preamble symbol is left out of the ranging sums
-    if (stage_valid[4] && stage_token[4].preamble && !stage_token[4].zero) begin
-      if (!stage_token[4].pre_last) begin
-        late_sum[stage_token[4].lc]    <= sums_q.late + SUM_W'(late_term_d);
-        drift_sum[stage_token[4].lc]   <= sums_q.drift + SUM_W'(drift_d);
-        drift_count[stage_token[4].lc] <= sums_q.drift_count + 1'b1;
+    // T5: low parts of the preamble sums; the last preamble symbol is left out of
+    // the ranging sums
+    if (sum_low_enable) begin
+      if (sum_low_ranging) begin
+        late_sum[stage_token[4].lc][SUM_LOW_W-1:0]  <= late_low[SUM_LOW_W-1:0];
+        drift_sum[stage_token[4].lc][SUM_LOW_W-1:0] <= drift_low[SUM_LOW_W-1:0];
+        drift_count[stage_token[4].lc]              <= sums_q.drift_count + 1'b1;
       end
-      power_sum[stage_token[4].lc] <= sums_q.power + SUM_W'(power_d);
-      error_sum[stage_token[4].lc] <= sums_q.error + SUM_W'(miss_d);
-      pre_count[stage_token[4].lc] <= sums_q.pre_count + 1'b1;
+      power_sum[stage_token[4].lc][SUM_LOW_W-1:0] <= power_low[SUM_LOW_W-1:0];
+      error_sum[stage_token[4].lc][SUM_LOW_W-1:0] <= error_low[SUM_LOW_W-1:0];
+      pre_count[stage_token[4].lc]                <= sums_q.pre_count + 1'b1;
+    end
+
+    // T6: high parts with the carries
+    if (high_q.enable) begin
+      if (high_q.ranging) begin
+        late_sum[high_q.lc][SUM_W-1:SUM_LOW_W]  <= high_sum(high_q.late);
+        drift_sum[high_q.lc][SUM_W-1:SUM_LOW_W] <= high_sum(high_q.drift);
+      end
+      power_sum[high_q.lc][SUM_W-1:SUM_LOW_W] <= high_sum(high_q.power);
+      error_sum[high_q.lc][SUM_W-1:SUM_LOW_W] <= high_sum(high_q.error);
     end
 
     // T5: ranging estimate less t0

@@ -17,6 +17,9 @@ module ftr_carrier_chk
     input logic [LC_W-1:0] estimate_lc,
     input logic            symbol_valid,
     input logic [LC_W-1:0] symbol_lc,
+    input logic            symbol_start,
+    input logic            symbol_held,
+    input logic            held_phasor_valid,
     input logic            update_valid,
     input logic [LC_W-1:0] update_lc,
     input logic            rotate_valid,
@@ -47,12 +50,20 @@ module ftr_carrier_chk
     end
   end
 
-  // A symbol only meets a loaded context whose last phasor update has landed.
+  // An output symbol only meets a loaded context. A symbol that reads the
+  // context phasor finds its last update landed.
   a_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n) symbol_valid |-> loaded[symbol_lc]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      symbol_valid && !symbol_start |-> loaded[symbol_lc]);
 
   a_phasor_current :
-  assert property (@(posedge clk) disable iff (!rst_n) symbol_valid |-> !updating[symbol_lc]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      symbol_valid && !symbol_start && !symbol_held |-> !updating[symbol_lc]);
+
+  // The held phasor leaves its rotation in the cycle its symbol leaves the Farrow.
+  a_held_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_phasor_valid == (symbol_valid && symbol_held));
 
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start_take |-> !updating[start_lc]);
@@ -71,6 +82,9 @@ bind ftr_carrier ftr_carrier_chk #(
     .estimate_lc   (estimate_lc),
     .symbol_valid  (farrow.valid),
     .symbol_lc     (farrow_lc),
+    .symbol_start  (farrow.start_pass),
+    .symbol_held   (farrow.held),
+    .held_phasor_valid(held_out_valid),
     .update_valid  (u2_valid),
     .update_lc     (u2_lc),
     .rotate_valid  (rotate_valid),

@@ -17,6 +17,8 @@ module ftr_interp_chk
     input logic                                   issue_take,
     input logic [         LC_W-1:0]               issue_lc,
     input logic                                   loop_valid,
+    input logic                                   loop_free,
+    input logic [                  31:0]          loop_step,
     input logic [    CHANNEL_W-1:0]               loop_channel,
     input logic [              7:0]               loop_advance,
     input logic                                   ring_req_valid,
@@ -47,7 +49,12 @@ module ftr_interp_chk
 
   a_write_back_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
-      loop_valid |-> (loop_channel[0] == LANE[0]) && in_flight[loop_channel[LC_W:1]]);
+      loop_valid && !loop_free |-> (loop_channel[0] == LANE[0]) && in_flight[loop_channel[LC_W:1]]);
+
+  // A free symbol's base moved by exactly two samples at issue.
+  a_free_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loop_valid && loop_free |-> loop_step == 32'h0200_0000);
 
   // ===========================================================================
   // Step within one sample of nominal, so mu stays in [0, 1) with one pair
@@ -114,6 +121,8 @@ bind ftr_interp ftr_interp_chk #(
     .issue_take      (issue_take),
     .issue_lc        (issue_pick[LC_W-1:0]),
     .loop_valid      (loop.valid),
+    .loop_free       (loop.free),
+    .loop_step       (loop.step),
     .loop_channel    (loop.channel),
     .loop_advance    (loop.step[31:24]),
     .ring_req_valid  (ring.req_valid),

@@ -408,8 +408,10 @@ module ftr_ted_ndv_tb;
           tau_count[lc] = 0;
           $fdisplay(stream_file[lc], "%0.6f", 0.0);
 
-          // Phase 0 for QPSK input, -45 degrees to put BPSK on the diagonal
-          magnitude = 32.0 * SQRT2 * sample_gain[rolloff][point];
+          // The stream has no preamble, so the record's half sums stand in for the
+          // start sums: 16 symbols of 0.75 y against +-1 +-j references each.
+          // Phase 0 for QPSK input, -45 degrees to put BPSK on the diagonal.
+          magnitude = 0.75 * SQRT2 * 16.0 * sample_gain[rolloff][point];
           angle = bpsk ? -0.7853981633974483 : 0.0;
           desc = '0;
           desc.channel = CHANNEL_W'(2 * lc);
@@ -428,9 +430,8 @@ module ftr_ted_ndv_tb;
           desc.profile.kc_freq = GAIN_OFF;
           desc.det.found = 1'b1;
           desc.det.peak_index = IDX_W'(PAD);
-          desc.det.corr.i = CORR_W'($rtoi(magnitude * $cos(angle)));
-          desc.det.corr.q = CORR_W'($rtoi(magnitude * $sin(angle)));
-          desc.det.corr_first = '{i: desc.det.corr.i >>> 1, q: desc.det.corr.q >>> 1};
+          desc.det.corr_first.i = CORR_W'($rtoi(magnitude * $cos(angle)));
+          desc.det.corr_first.q = CORR_W'($rtoi(magnitude * $sin(angle)));
           desc.det.corr_second = desc.det.corr_first;
           send_desc = desc;
           send = 1'b1;

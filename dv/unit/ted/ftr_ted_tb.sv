@@ -24,27 +24,8 @@ module ftr_ted_tb;
   localparam real UNIT_ONE = 8192.0;
   localparam int SOFT_REPORTS = 8;
 
-  // Detector gains at roll-off 0.25 (ZCD, MZCD, ELD, MELD, MMD), zero for the unused codes
-  localparam logic [DETECTOR_GAIN_W-1:0] CASE_DETECTOR_GAIN[8] = '{
-      16'd19036,
-      16'd38072,
-      16'd19034,
-      16'd39361,
-      16'd24742,
-      16'd0,
-      16'd0,
-      16'd0
-  };
-
-  // Ranging constants that the case generator assumes: roll-off 0.25, S = L - 1 and C = 0
-  function automatic job_t with_case_constants(input job_t job, input int pre_length,
-                                               input int detector);
-    job.profile.detector_gain = CASE_DETECTOR_GAIN[detector%8];
-    job.profile.range_gain = RANGE_GAIN_RESET;
-    job.profile.range_slope = RANGE_SLOPE_W'((pre_length - 1) << RANGE_SLOPE_FRAC_W);
-    job.profile.range_offset = '0;
-    return job;
-  endfunction
+  // Detector gains at roll-off 0.25 (ZCD, MZCD, ELD, MELD, MMD)
+  localparam logic [15:0] DETECTOR_GAIN_25[8] = '{19036, 38072, 19034, 39361, 24742, 0, 0, 0};
 
   string  name;
   string  case_dir;
@@ -248,6 +229,10 @@ module ftr_ted_tb;
       job_desc.profile.ki_data    = GAIN_SHIFT_W'(fields[8]);
       job_desc.profile.kc_phase   = GAIN_SHIFT_W'(kc_phase);
       job_desc.profile.kc_freq    = GAIN_SHIFT_W'(kc_freq);
+      job_desc.profile.detector_gain = DETECTOR_GAIN_25[fields[4]];
+      job_desc.profile.range_gain = RANGE_GAIN_RESET;
+      job_desc.profile.range_slope = RANGE_SLOPE_W'((fields[3] - 1) << RANGE_SLOPE_FRAC_W);
+      job_desc.profile.range_offset = '0;
       job_desc.det.found          = fields[9][0];
       job_desc.det.peak_index     = IDX_W'(fields[10]);
       job_desc.det.refine         = REFINE_W'(fields[11]);
@@ -259,7 +244,7 @@ module ftr_ted_tb;
       job_desc.det.corr_second.q  = CORR_W'(fields[17]);
       job_desc.flags[FLAG_FOUND]  = fields[9][0];
       cfg.burst.pdet_shift        = 3'(fields[18]);
-      jobs.push_back(with_case_constants(job_desc, fields[3], fields[4]));
+      jobs.push_back(job_desc);
       bursts[fields[0]].channel = fields[0];
       bursts[fields[0]].length  = fields[2];
       bursts[fields[0]].start   = real'(fields[10]) + real'(fields[11]) / REFINE_ONE;
@@ -509,7 +494,7 @@ module ftr_ted_tb;
   int  moved   [int];
 
   always @(posedge clk) begin
-    if (rst_n && loop.valid) begin
+    if (loop.valid) begin
       int channel;
       channel = int'(loop.channel);
       if (!position.exists(channel)) begin
@@ -608,7 +593,7 @@ module ftr_ted_tb;
   end
 
   always @(posedge clk) begin
-    if (rst_n && sym.valid && sym.ready) begin
+    if (sym.valid && sym.ready) begin
       int    channel;
       int    n;
       qpsk_t decided;
@@ -667,7 +652,7 @@ module ftr_ted_tb;
       end
       symbol_count[channel] = n + 1;
     end
-    if (rst_n && sum.valid && sum.ready) begin
+    if (sum.valid && sum.ready) begin
       int channel;
       channel = int'(sum.summary.channel);
       if (summaries.exists(channel)) begin

@@ -11,8 +11,10 @@ peaks at ring index tau + 8. The detection record follows the correlator's
 integer form: 8-bit samples (16-bit >> pdet_shift, saturated), references
 +-1+-1j, two 16-symbol half sums and a parabolic refine in 1/8192 sample.
 The expected ranging estimate comes from ftr_model.ranging.demodulate started
-from the same record and the refine-corrected burst gain, with the loop held
-over the preamble and loaded with the estimate after it. The model weighs the
+from the same record, with the loop held over the preamble and loaded with the
+estimate after it. Its phase, frequency and gain come from a start pass
+computed here: the six-point interpolant at t0 + 2n, conj(c[n]) y summed over
+two halves of 16 symbols. The model weighs the
 preamble with its own slope S and pattern offset C. The block takes S = L - 1
 and C = 0 until the profile carries them, so the case also gives the model's
 estimate rebuilt with those values.
@@ -59,6 +61,20 @@ def pdet_record(filtered, codes, pdet_shift, around):
     refine_q = int(np.clip(np.round(refine * REFINE_ONE), -REFINE_ONE // 2, REFINE_ONE // 2 - 1))
     corr, c1, c2, _ = mags[best]
     return best, refine_q, corr, c1, c2
+
+
+def start_pass(filtered, start, reference, half):
+    """Phase of symbol 0, frequency (rad per symbol) and gain of a unit symbol."""
+    terms = np.array([
+        np.conj(reference[n]) * farrow.interpolate(
+            filtered[None, :].astype(complex), np.array([start + 2.0 * n]), points=6)[0]
+        for n in range(2 * half)])
+    first = terms[:half].sum()
+    second = terms[half:].sum()
+    freq = np.angle(second * np.conj(first)) / half
+    phase = np.angle(first) - freq * (half - 1) / 2
+    gain = (abs(first) + abs(second)) / (2 * half)
+    return np.array([phase]), np.array([freq]), np.array([gain])
 
 
 def main():
@@ -126,17 +142,13 @@ def main():
         peak, refine_q, corr, c1, c2 = pdet_record(
             filtered, codes_pre, options.pdet_shift, int(round(true_peak)))
 
-        # Float model from the same start and record
-        scale = 2**options.pdet_shift / np.sqrt(2)
-        det = ranging.Detection(np.array([peak]), np.array([refine_q / REFINE_ONE]),
-                                np.array([corr * scale]), np.array([c1 * scale]),
-                                np.array([c2 * scale]), None)
-        phase, freq, gain = ranging.carrier(det, PDET_SYMBOLS, options.rolloff)
+        # Float model from the same start, after a start pass
+        start = peak + refine_q / REFINE_ONE
+        phase, freq, gain = start_pass(filtered, start, reference, PDET_SYMBOLS // 2)
         result = ranging.demodulate(
             filtered[None, :].astype(complex),
-            np.array([peak + refine_q / REFINE_ONE]), reference, length, options.rolloff,
+            np.array([start]), reference, length, options.rolloff,
             phase, freq, gain, detector=name)
-        start = peak + refine_q / REFINE_ONE
         weights, offsets = ranging.preamble_constants(reference, options.rolloff, skip=1)
         late_sum = (start - result.estimate[0]) * weights.sum() + offsets.sum()
         block_estimate = start - late_sum / (PDET_SYMBOLS - 1)
