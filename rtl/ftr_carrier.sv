@@ -46,6 +46,7 @@ module ftr_carrier
   localparam int HALF_W = 5;
   localparam int HALF_MAX = 16;
   localparam int PASS_INDEX_W = 6;
+  localparam int RANGE_SUM_W = 26;
 
   // Held symbols take their phasor from a short rotation of their own, which
   // matches the Farrow in latency.
@@ -73,6 +74,13 @@ module ftr_carrier
   logic [LANE_CHANNELS-1:0][      TURN_W-1:0] issue_phase;
   logic [LANE_CHANNELS-1:0][      HALF_W-1:0] half;
   logic [LANE_CHANNELS-1:0]                   preset;
+  logic [LANE_CHANNELS-1:0][   PRE_LEN_W-1:0] pre_length;
+  logic signed [LANE_CHANNELS-1:0][START_SUM_W-1:0] slope_first_i;
+  logic signed [LANE_CHANNELS-1:0][START_SUM_W-1:0] slope_first_q;
+  logic signed [LANE_CHANNELS-1:0][START_SUM_W-1:0] slope_second_i;
+  logic signed [LANE_CHANNELS-1:0][START_SUM_W-1:0] slope_second_q;
+  logic [LANE_CHANNELS-1:0]                   first_present;
+  logic [LANE_CHANNELS-1:0]                   second_present;
   logic [LANE_CHANNELS-1:0][PASS_INDEX_W-1:0] pass_index;
   logic signed [LANE_CHANNELS-1:0][START_SUM_W-1:0] first_i;
   logic signed [LANE_CHANNELS-1:0][START_SUM_W-1:0] first_q;
@@ -86,7 +94,10 @@ module ftr_carrier
   logic                                       start_take;
   logic [         LC_W-1:0]                   start_lc;
   logic                                       estimate_valid;
+  // The lane bit of a channel is implied by the lane.
+  // verilator lint_off UNUSEDSIGNAL
   logic [    CHANNEL_W-1:0]                   estimate_channel;
+  // verilator lint_on UNUSEDSIGNAL
   logic [       TURN_W-1:0]                   estimate_phase;
   logic [       TURN_W-1:0]                   estimate_freq;
   logic [      SCALE_W-1:0]                   estimate_scale;
@@ -125,47 +136,67 @@ module ftr_carrier
   logic                       launch_valid;
   logic [      CHANNEL_W-1:0] launch_channel;
   logic [         HALF_W-1:0] launch_half;
+  logic                       launch_first_present;
+  logic                       launch_second_present;
   logic signed [START_SUM_W-1:0] launch_first_i;
   logic signed [START_SUM_W-1:0] launch_first_q;
   logic signed [START_SUM_W-1:0] launch_second_i;
   logic signed [START_SUM_W-1:0] launch_second_q;
+  logic signed [START_SUM_W-1:0] launch_slope_first_i;
+  logic signed [START_SUM_W-1:0] launch_slope_first_q;
+  logic signed [START_SUM_W-1:0] launch_slope_second_i;
+  logic signed [START_SUM_W-1:0] launch_slope_second_q;
+  logic                          range_valid;
+  logic [      CHANNEL_W-1:0]    range_channel;
+  logic signed [  RANGE_SUM_W-1:0] range_sum;
 
   ftr_carrier_start #(
-      .SUM_W (START_SUM_W),
-      .HALF_W(HALF_W)
+      .SUM_W      (START_SUM_W),
+      .HALF_W     (HALF_W),
+      .RANGE_SUM_W(RANGE_SUM_W)
   ) u_start (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (launch_valid),
       .in_channel (launch_channel),
       .in_half    (launch_half),
+      .in_first_present(launch_first_present),
+      .in_second_present(launch_second_present),
       .in_first_i (launch_first_i),
       .in_first_q (launch_first_q),
       .in_second_i(launch_second_i),
       .in_second_q(launch_second_q),
+      .in_slope_first_i(launch_slope_first_i),
+      .in_slope_first_q(launch_slope_first_q),
+      .in_slope_second_i(launch_slope_second_i),
+      .in_slope_second_q(launch_slope_second_q),
       .out_valid  (estimate_valid),
       .out_channel(estimate_channel),
       .out_phase  (estimate_phase),
       .out_freq   (estimate_freq),
       .out_scale  (estimate_scale),
       .out_shift  (estimate_shift),
-      .out_phasor (estimate_phasor)
+      .out_phasor (estimate_phasor),
+      .out_range_valid(range_valid),
+      .out_range_channel(range_channel),
+      .out_range_sum(range_sum)
   );
 
   // The detector learns of the job at once, long before its first symbol.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      derot.start_valid    <= 1'b0;
-      farrow.started_valid <= 1'b0;
+      derot.start_valid   <= 1'b0;
+      derot.started_valid <= 1'b0;
     end else begin
-      derot.start_valid    <= farrow.start_valid;
-      farrow.started_valid <= estimate_valid;
+      derot.start_valid   <= farrow.start_valid;
+      derot.started_valid <= range_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    derot.start_job        <= farrow.start_job;
-    farrow.started_channel <= estimate_channel;
+    derot.start_job       <= farrow.start_job;
+    derot.started_channel <= range_channel;
+    derot.started_range   <= range_sum;
   end
 
   // ===========================================================================
@@ -383,9 +414,12 @@ module ftr_carrier
   // conj(c) s with c = +-1 +-j takes sign changes and one add per axis.
   logic                           term_valid;
   logic                           term_last;
+  logic                           term_zero;
   logic        [        LC_W-1:0] term_lc;
   logic signed [START_TERM_W-1:0] term_i;
   logic signed [START_TERM_W-1:0] term_q;
+  logic signed [START_TERM_W-1:0] slope_term_i;
+  logic signed [START_TERM_W-1:0] slope_term_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -398,14 +432,23 @@ module ftr_carrier
   always_ff @(posedge clk) begin
     logic signed [START_TERM_W-1:0] soft_i;
     logic signed [START_TERM_W-1:0] soft_q;
+    logic signed [START_TERM_W-1:0] slope_i;
+    logic signed [START_TERM_W-1:0] slope_q;
     soft_i = START_TERM_W'(c1_soft.i);
     soft_q = START_TERM_W'(c1_soft.q);
+    slope_i = START_TERM_W'(c1_der.i);
+    slope_q = START_TERM_W'(c1_der.q);
     term_last <= stage_token[1].start_last;
+    term_zero <= stage_token[1].zero;
     term_lc   <= stage_token[1].channel[LC_W:1];
     term_i    <= (stage_token[1].pre_symbol[0] ? -soft_i : soft_i)
         + (stage_token[1].pre_symbol[1] ? -soft_q : soft_q);
     term_q    <= (stage_token[1].pre_symbol[0] ? -soft_q : soft_q)
         - (stage_token[1].pre_symbol[1] ? -soft_i : soft_i);
+    slope_term_i <= (stage_token[1].pre_symbol[0] ? -slope_i : slope_i)
+        + (stage_token[1].pre_symbol[1] ? -slope_q : slope_q);
+    slope_term_q <= (stage_token[1].pre_symbol[0] ? -slope_q : slope_q)
+        - (stage_token[1].pre_symbol[1] ? -slope_i : slope_i);
   end
 
   // Read, add and write in one stage, so start symbols of one channel may come
@@ -425,6 +468,24 @@ module ftr_carrier
   assign second_i_next = second_i[term_lc] + (in_second ? START_SUM_W'(term_i) : '0);
   assign second_q_next = second_q[term_lc] + (in_second ? START_SUM_W'(term_q) : '0);
 
+  // Derivative sums over the symbols that enter the ranging sums (n < L - 1)
+  logic                          in_ranging;
+  logic signed [START_SUM_W-1:0] slope_first_i_next;
+  logic signed [START_SUM_W-1:0] slope_first_q_next;
+  logic signed [START_SUM_W-1:0] slope_second_i_next;
+  logic signed [START_SUM_W-1:0] slope_second_q_next;
+
+  assign in_ranging = !preset[term_lc]
+      && ((PRE_LEN_W + 1)'(pass_index[term_lc]) + (PRE_LEN_W + 1)'(1) < (PRE_LEN_W + 1)'(pre_length[term_lc]));
+  assign slope_first_i_next = slope_first_i[term_lc]
+      + ((in_first && in_ranging) ? START_SUM_W'(slope_term_i) : '0);
+  assign slope_first_q_next = slope_first_q[term_lc]
+      + ((in_first && in_ranging) ? START_SUM_W'(slope_term_q) : '0);
+  assign slope_second_i_next = slope_second_i[term_lc]
+      + ((in_second && !in_first && in_ranging) ? START_SUM_W'(slope_term_i) : '0);
+  assign slope_second_q_next = slope_second_q[term_lc]
+      + ((in_second && !in_first && in_ranging) ? START_SUM_W'(slope_term_q) : '0);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       launch_valid <= 1'b0;
@@ -436,10 +497,16 @@ module ftr_carrier
   always_ff @(posedge clk) begin
     launch_channel  <= CHANNEL_W'({term_lc, LANE[0]});
     launch_half     <= half[term_lc];
+    launch_first_present <= first_present[term_lc] || (in_first && !term_zero);
+    launch_second_present <= second_present[term_lc] || (in_second && !term_zero);
     launch_first_i  <= first_i_next;
     launch_first_q  <= first_q_next;
     launch_second_i <= second_i_next;
     launch_second_q <= second_q_next;
+    launch_slope_first_i  <= slope_first_i_next;
+    launch_slope_first_q  <= slope_first_q_next;
+    launch_slope_second_i <= slope_second_i_next;
+    launch_slope_second_q <= slope_second_q_next;
   end
 
   // ===========================================================================
@@ -547,6 +614,13 @@ module ftr_carrier
     if (start_take) begin
       half[start_lc]       <= start_half;
       preset[start_lc]     <= start_preset;
+      first_present[start_lc] <= start_preset;
+      pre_length[start_lc] <= farrow.start_job.profile.pre_length;
+      slope_first_i[start_lc] <= '0;
+      slope_first_q[start_lc] <= '0;
+      slope_second_i[start_lc] <= '0;
+      slope_second_q[start_lc] <= '0;
+      second_present[start_lc] <= start_preset;
       pass_index[start_lc] <= '0;
       first_i[start_lc]    <= start_preset ? START_SUM_W'(farrow.start_job.det.corr_first.i) : '0;
       first_q[start_lc]    <= start_preset ? START_SUM_W'(farrow.start_job.det.corr_first.q) : '0;
@@ -559,10 +633,16 @@ module ftr_carrier
 
     if (term_valid) begin
       pass_index[term_lc] <= pass_index[term_lc] + PASS_INDEX_W'(1);
+      first_present[term_lc] <= first_present[term_lc] || (in_first && !term_zero);
+      second_present[term_lc] <= second_present[term_lc] || (in_second && !term_zero);
       first_i[term_lc]    <= first_i_next;
       first_q[term_lc]    <= first_q_next;
       second_i[term_lc]   <= second_i_next;
       second_q[term_lc]   <= second_q_next;
+      slope_first_i[term_lc] <= slope_first_i_next;
+      slope_first_q[term_lc] <= slope_first_q_next;
+      slope_second_i[term_lc] <= slope_second_i_next;
+      slope_second_q[term_lc] <= slope_second_q_next;
     end
 
     if (farrow.held_valid) begin

@@ -6,25 +6,35 @@
 module ftr_carrier_start
   import ftr_pkg::*;
 #(
-    parameter int SUM_W  = 22,
-    parameter int HALF_W = 5
+    parameter int SUM_W       = 22,
+    parameter int HALF_W      = 5,
+    parameter int RANGE_SUM_W = 26
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic                              in_valid,
     input  logic               [CHANNEL_W-1:0] in_channel,
     input  logic               [   HALF_W-1:0] in_half,
+    input  logic                              in_first_present,
+    input  logic                              in_second_present,
     input  logic signed        [    SUM_W-1:0] in_first_i,
     input  logic signed        [    SUM_W-1:0] in_first_q,
     input  logic signed        [    SUM_W-1:0] in_second_i,
     input  logic signed        [    SUM_W-1:0] in_second_q,
+    input  logic signed        [    SUM_W-1:0] in_slope_first_i,
+    input  logic signed        [    SUM_W-1:0] in_slope_first_q,
+    input  logic signed        [    SUM_W-1:0] in_slope_second_i,
+    input  logic signed        [    SUM_W-1:0] in_slope_second_q,
     output logic                              out_valid,
     output logic               [CHANNEL_W-1:0] out_channel,
     output logic               [         31:0] out_phase,
     output logic               [         31:0] out_freq,
     output logic               [         15:0] out_scale,
     output logic               [          4:0] out_shift,
-    output iq_t                               out_phasor
+    output iq_t                               out_phasor,
+    output logic                              out_range_valid,
+    output logic               [CHANNEL_W-1:0] out_range_channel,
+    output logic signed        [RANGE_SUM_W-1:0] out_range_sum
 );
 
   // ===========================================================================
@@ -45,6 +55,13 @@ module ftr_carrier_start
   localparam int RECIP_W = 17;
   localparam int RECIP_FRAC_W = 16;
   localparam int HALVES = 2 ** HALF_W;
+  localparam int SLOPE_W = SUM_W + 2;
+  localparam int REAL_W = SLOPE_W + 1;
+
+  // The derivative sums turn in eight cycles, the gain takes four stages and the
+  // divider, so their real part waits for the quotient this long.
+  localparam int ROTATE_LATENCY = 1 + (ROTATE_ITERATIONS + 1) / 2;
+  localparam int REAL_DELAY = 4 + (QUO_W + 1) - ROTATE_LATENCY - 1;
 
   // Gain numerator 8192 sqrt(2) 2^23 x 2h / 2^e(h), e(h) = ceil(log2(2h)). With
   // the magnitude sum normalized to [2^23, 2^24) the quotient stays within
@@ -114,6 +131,12 @@ module ftr_carrier_start
   logic                        vector_valid;
   logic        [CHANNEL_W-1:0] vector_channel;
   logic        [   HALF_W-1:0] vector_half;
+  logic                        vector_first_present;
+  logic                        vector_second_present;
+  logic signed [    SUM_W-1:0] vector_slope_first_i;
+  logic signed [    SUM_W-1:0] vector_slope_first_q;
+  logic signed [    SUM_W-1:0] vector_slope_second_i;
+  logic signed [    SUM_W-1:0] vector_slope_second_q;
   logic signed [      MAG_W-1:0] first_magnitude;
   logic signed [      MAG_W-1:0] second_magnitude;
   logic        [    ANGLE_W-1:0] first_angle;
@@ -127,7 +150,7 @@ module ftr_carrier_start
       .ANGLE_W   (ANGLE_W),
       .ITERATIONS(VECTOR_ITERATIONS),
       .PER_STAGE (1),
-      .USER_W    (CHANNEL_W + HALF_W)
+      .USER_W    (CHANNEL_W + HALF_W + 2 + 4 * SUM_W)
   ) u_first (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -135,12 +158,30 @@ module ftr_carrier_start
       .in_x     (in_first_i),
       .in_y     (in_first_q),
       .in_angle ('0),
-      .in_user  ({in_channel, in_half}),
+      .in_user  ({
+        in_channel,
+        in_half,
+        in_first_present,
+        in_second_present,
+        in_slope_first_i,
+        in_slope_first_q,
+        in_slope_second_i,
+        in_slope_second_q
+      }),
       .out_valid(vector_valid),
       .out_x    (first_magnitude),
       .out_y    (),
       .out_angle(first_angle),
-      .out_user ({vector_channel, vector_half})
+      .out_user ({
+        vector_channel,
+        vector_half,
+        vector_first_present,
+        vector_second_present,
+        vector_slope_first_i,
+        vector_slope_first_q,
+        vector_slope_second_i,
+        vector_slope_second_q
+      })
   );
 
   ftr_cordic #(
@@ -167,6 +208,72 @@ module ftr_carrier_start
   // verilator lint_on PINCONNECTEMPTY
 
   // ===========================================================================
+  // Derivative sums turned by their half's angle
+  // ===========================================================================
+
+  // Re(conj(S_k) B_k) / abs(S_k) for each half k, with B_k the derivative sum:
+  // the timing part of the start pass, whatever the carrier phase.
+  logic signed [SLOPE_W-1:0] first_real;
+  logic signed [SLOPE_W-1:0] second_real;
+  logic signed [ REAL_W-1:0] slope_real_q;
+  logic signed [ REAL_W-1:0] real_delay_q[REAL_DELAY];
+
+  // Only the real parts are read; the second rotation runs in step with the first.
+  // verilator lint_off PINCONNECTEMPTY
+  ftr_cordic #(
+      .VECTORING (1'b0),
+      .DATA_W    (SUM_W),
+      .ANGLE_W   (ROTATE_ANGLE_W),
+      .ITERATIONS(ROTATE_ITERATIONS),
+      .PER_STAGE (2),
+      .USER_W    (1)
+  ) u_first_slope (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (vector_valid),
+      .in_x     (vector_slope_first_i),
+      .in_y     (vector_slope_first_q),
+      .in_angle (-first_angle[ANGLE_W-1-:ROTATE_ANGLE_W]),
+      .in_user  (1'b0),
+      .out_valid(),
+      .out_x    (first_real),
+      .out_y    (),
+      .out_angle(),
+      .out_user ()
+  );
+
+  ftr_cordic #(
+      .VECTORING (1'b0),
+      .DATA_W    (SUM_W),
+      .ANGLE_W   (ROTATE_ANGLE_W),
+      .ITERATIONS(ROTATE_ITERATIONS),
+      .PER_STAGE (2),
+      .USER_W    (1)
+  ) u_second_slope (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (vector_valid),
+      .in_x     (vector_slope_second_i),
+      .in_y     (vector_slope_second_q),
+      .in_angle (-second_angle[ANGLE_W-1-:ROTATE_ANGLE_W]),
+      .in_user  (1'b0),
+      .out_valid(),
+      .out_x    (second_real),
+      .out_y    (),
+      .out_angle(),
+      .out_user ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  always_ff @(posedge clk) begin
+    slope_real_q <= REAL_W'(first_real) + REAL_W'(second_real);
+    real_delay_q[0] <= slope_real_q;
+    for (int stage = 1; stage < REAL_DELAY; stage++) begin
+      real_delay_q[stage] <= real_delay_q[stage-1];
+    end
+  end
+
+  // ===========================================================================
   // Angle step and magnitude sum (stage A)
   // ===========================================================================
 
@@ -186,11 +293,13 @@ module ftr_carrier_start
   end
 
   // Vectoring leaves both magnitudes non-negative, so their sum fits MAG_W bits.
+  // A half whose symbols all missed the ring has no angle, so the other half
+  // gives the phase and the frequency is taken as zero.
   always_ff @(posedge clk) begin
     a_channel <= vector_channel;
     a_half    <= vector_half;
-    a_phi     <= first_angle;
-    a_delta   <= second_angle - first_angle;
+    a_phi     <= vector_first_present ? first_angle : second_angle;
+    a_delta   <= (vector_first_present && vector_second_present) ? second_angle - first_angle : '0;
     a_gain    <= GAIN_W'(first_magnitude) + GAIN_W'(second_magnitude);
   end
 
@@ -315,6 +424,8 @@ module ftr_carrier_start
   carry_t             div_in;
   logic               div_valid;
   logic   [QUO_W-1:0] div_quotient;
+  logic               div_saturated;
+  logic   [QUO_W-1:0] gain_quotient;
   carry_t             div_carry;
 
   // The phase of a half sum belongs to its centre, (h - 1) / 2 symbols in.
@@ -325,8 +436,7 @@ module ftr_carrier_start
     div_in.shift   = d_shift;
   end
 
-  // The remainder and the saturation flag are not needed. A zero gain saturates
-  // the quotient, which is the wanted outcome.
+  // The remainder is not needed.
   // verilator lint_off PINCONNECTEMPTY
   ftr_div #(
       .NUM_W (NUM_W),
@@ -343,10 +453,13 @@ module ftr_carrier_start
       .out_valid  (div_valid),
       .quotient   (div_quotient),
       .remainder  (),
-      .saturated  (),
+      .saturated  (div_saturated),
       .out_user   (div_carry)
   );
   // verilator lint_on PINCONNECTEMPTY
+
+  // Only a zero magnitude sum saturates the quotient. No signal gives a zero gain.
+  assign gain_quotient = div_saturated ? '0 : div_quotient;
 
   // ===========================================================================
   // Phasor of the first symbol
@@ -358,6 +471,7 @@ module ftr_carrier_start
     logic [TURN_W-1:0]    freq;
     logic [SCALE_W-1:0]   scale;
     logic [4:0]           shift;
+    logic [REAL_W-1:0]    slope_real;
   } result_t;
 
   logic        [ROTATE_ANGLE_W-1:0] rotate_angle;
@@ -376,8 +490,9 @@ module ftr_carrier_start
     rotate_in.channel = div_carry.channel;
     rotate_in.theta   = div_carry.theta;
     rotate_in.freq    = div_carry.freq;
-    rotate_in.scale   = div_quotient;
+    rotate_in.scale   = gain_quotient;
     rotate_in.shift   = div_carry.shift;
+    rotate_in.slope_real = real_delay_q[REAL_DELAY-1];
   end
 
   // The rotation leaves no angle to read.
@@ -393,7 +508,7 @@ module ftr_carrier_start
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (div_valid),
-      .in_x     (div_quotient),
+      .in_x     (gain_quotient),
       .in_y     ('0),
       .in_angle (rotate_angle),
       .in_user  (rotate_in),
@@ -411,5 +526,35 @@ module ftr_carrier_start
   assign out_scale   = rotate_out.scale;
   assign out_shift   = rotate_out.shift;
   assign out_phasor  = '{q: SAMPLE_W'(phasor_q), i: SAMPLE_W'(phasor_i)};
+
+  // ===========================================================================
+  // Start pass ranging sum
+  // ===========================================================================
+
+  // The derivative derotates like a symbol, by the phasor gain and shift, so the
+  // sum of Re(conj(c) D) over the counted symbols is the real part times the
+  // gain, shifted.
+  logic                           range_valid_q;
+  logic        [   CHANNEL_W-1:0] range_channel_q;
+  logic signed [REAL_W+SCALE_W:0] range_product_q;
+  logic        [             4:0] range_shift_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      range_valid_q   <= 1'b0;
+      out_range_valid <= 1'b0;
+    end else begin
+      range_valid_q   <= out_valid;
+      out_range_valid <= range_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    range_channel_q   <= rotate_out.channel;
+    range_product_q   <= $signed(rotate_out.slope_real) * $signed({1'b0, rotate_out.scale});
+    range_shift_q     <= rotate_out.shift;
+    out_range_channel <= range_channel_q;
+    out_range_sum     <= RANGE_SUM_W'(range_product_q >>> range_shift_q);
+  end
 
 endmodule

@@ -36,6 +36,17 @@ interface ftr_derot_if;
   logic                        start_valid;
   job_t                        start_job;
 
+  // Carrier estimate landed, with the start pass ranging sum: the sum over the
+  // counted start symbols of Re(conj(c) D), D the derotated derivative (Q2.13)
+  localparam int RANGE_SUM_W = 26;
+
+  logic                        started_valid;
+  // The lane bit of a channel is implied by the lane.
+  // verilator lint_off UNUSEDSIGNAL
+  logic        [CHANNEL_W-1:0] started_channel;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [RANGE_SUM_W-1:0] started_range;
+
   modport carrier(
       output valid,
       output channel,
@@ -54,7 +65,10 @@ interface ftr_derot_if;
       output raw,
       output cfo,
       output start_valid,
-      output start_job
+      output start_job,
+      output started_valid,
+      output started_channel,
+      output started_range
   );
   modport ted(
       input valid,
@@ -74,6 +88,9 @@ interface ftr_derot_if;
       input raw,
       input cfo,
       input start_valid,
-      input start_job
+      input start_job,
+      input started_valid,
+      input started_channel,
+      input started_range
   );
 endinterface

@@ -48,13 +48,6 @@ interface ftr_farrow_if;
   logic                  start_ready;
   job_t                  start_job;
 
-  // carrier context loaded, first symbol may issue
-  logic                  started_valid;
-  // The lane bit of a channel is implied by the lane.
-  // verilator lint_off UNUSEDSIGNAL
-  logic  [CHANNEL_W-1:0] started_channel;
-  // verilator lint_on UNUSEDSIGNAL
-
   modport interp(
       output valid,
       output channel,
@@ -77,9 +70,7 @@ interface ftr_farrow_if;
       output held_channel,
       output start_valid,
       input start_ready,
-      output start_job,
-      input started_valid,
-      input started_channel
+      output start_job
   );
   modport carrier(
       input valid,
@@ -103,8 +94,6 @@ interface ftr_farrow_if;
       input held_channel,
       input start_valid,
       output start_ready,
-      input start_job,
-      output started_valid,
-      output started_channel
+      input start_job
   );
 endinterface

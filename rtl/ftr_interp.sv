@@ -51,10 +51,11 @@ module ftr_interp
   localparam int PASS_W = 6;
 
   // After a free pick the channel waits two cycles for its count and base. The
-  // tracked symbol waits four, so ted's preamble sums hold the symbol before it.
+  // tracked symbol waits five, one more than ted needs before it reads the
+  // ranging sum that must hold the symbol before it.
   localparam int HOLD_OFF_W = 3;
   localparam int FREE_HOLD_OFF = 2;
-  localparam int TRACKED_HOLD_OFF = 4;
+  localparam int TRACKED_HOLD_OFF = 5;
 
   localparam int SYMBOL_CREDITS = 32;
   localparam int SUMMARY_CREDITS = 4;
@@ -604,6 +605,32 @@ module ftr_interp
   end
 
   // ===========================================================================
+  // Start offset
+  // ===========================================================================
+
+  // The output pass starts at t0 plus the start pass timing estimate, and its
+  // symbols may issue from the next cycle.
+  logic                offset_valid_q;
+  logic [    LC_W-1:0] offset_lc_q;
+  logic [  STEP_W:0]   offset_sum_q;
+  logic [    LC_W-1:0] offset_lc;
+
+  assign offset_lc = loop.start_channel[LC_W:1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offset_valid_q <= 1'b0;
+    end else begin
+      offset_valid_q <= loop.start_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    offset_lc_q  <= offset_lc;
+    offset_sum_q <= (STEP_W + 1)'({1'b0, mu[offset_lc]}) + (STEP_W + 1)'($signed(loop.start_offset));
+  end
+
+  // ===========================================================================
   // Context update
   // ===========================================================================
 
@@ -634,8 +661,8 @@ module ftr_interp
         generation[job_lc]   <= !generation[job_lc];
       end
 
-      if (farrow.started_valid) begin
-        started[farrow.started_channel[LC_W:1]] <= 1'b1;
+      if (offset_valid_q) begin
+        started[offset_lc_q] <= 1'b1;
       end
 
       // issue and read; start-pass and free symbols leave nothing in flight
@@ -711,6 +738,12 @@ module ftr_interp
       base[issue_lc_q]     <= start_base[issue_lc_q];
       req_word[issue_lc_q] <= word_of(start_base[issue_lc_q] - IDX_W'(SPAN_BEFORE));
       rcv_word[issue_lc_q] <= word_of(start_base[issue_lc_q] - IDX_W'(SPAN_BEFORE));
+    end
+
+    if (offset_valid_q) begin
+      mu[offset_lc_q]   <= offset_sum_q[POS_FRAC_W-1:0];
+      base[offset_lc_q] <= base[offset_lc_q]
+          + IDX_W'($signed(offset_sum_q[STEP_W:POS_FRAC_W]));
     end
 
     if (back_valid_q) begin

@@ -18,6 +18,15 @@ interface ftr_loop_if;
   // step of a free symbol, already taken at issue
   logic                 free;
 
+  // Start offset of a burst after its start pass, signed Q8.24 sample, which
+  // also lets its output symbols issue
+  logic                 start_valid;
+  // The lane bit is implied by the lane, as for channel.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [CHANNEL_W-1:0] start_channel;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [   STEP_W-1:0] start_offset;
+
   // one output FIFO entry freed
   logic                 symbol_credit;
   logic                 summary_credit;
@@ -27,6 +36,9 @@ interface ftr_loop_if;
       output channel,
       output step,
       output free,
+      output start_valid,
+      output start_channel,
+      output start_offset,
       output symbol_credit,
       output summary_credit
   );
@@ -35,6 +47,9 @@ interface ftr_loop_if;
       input channel,
       input step,
       input free,
+      input start_valid,
+      input start_channel,
+      input start_offset,
       input symbol_credit,
       input summary_credit
   );

@@ -89,6 +89,7 @@ module ftr_ted
     logic signed [REFINE_W-1:0]       refine;
     logic                             found;
     logic                             hold;
+    logic                             ranged;
     ted_e                             detector;
     modulation_e                      modulation;
     logic [GAIN_SHIFT_W-1:0]          kp_pre;
@@ -154,6 +155,7 @@ module ftr_ted
     // the ranging estimate after it.
     start_burst.hold = start_burst.found && (start_job.profile.kp_pre == GAIN_OFF)
         && (start_job.profile.pre_length > PRE_LEN_W'(1));
+    start_burst.ranged = start_burst.found && (start_job.profile.pre_length > PRE_LEN_W'(1));
     start_burst.detector = start_job.profile.detector;
     start_burst.modulation = start_job.profile.modulation;
     start_burst.kp_pre = start_job.profile.kp_pre;
@@ -552,6 +554,69 @@ module ftr_ted
   end
 
   // ===========================================================================
+  // Start offset from the start pass (O1 .. O4)
+  // ===========================================================================
+
+  // The load's arithmetic on the start pass sum gives the output pass its start,
+  // t0 plus the offset. drift begins at the offset, so D0 carries it into the
+  // estimate. A burst without a detection or a ranging preamble starts at t0.
+  localparam int RANGE_SUM_W = 26;
+
+  logic                                        o1_valid;
+  logic        [                   LC_W-1:0] o1_lc;
+  logic                                        o1_ranged;
+  logic signed [RANGE_SUM_W+RANGE_GAIN_W:0]    o1_product;
+  logic signed [         RANGE_OFFSET_W-1:0] o1_offset;
+  logic        [              INVERSE_W-1:0] o1_inverse;
+  logic                                        o2_valid;
+  logic        [                   LC_W-1:0] o2_lc;
+  logic                                        o2_ranged;
+  logic signed [                  GAP_W-1:0] o2_gap;
+  logic        [              INVERSE_W-1:0] o2_inverse;
+  logic                                        o3_valid;
+  logic        [                   LC_W-1:0] o3_lc;
+  logic                                        o3_ranged;
+  logic signed [          GAP_W+INVERSE_W:0] o3_scaled;
+  logic signed [                 LOOP_W-1:0] start_offset;
+  logic        [                   LC_W-1:0] started_lc;
+
+  assign started_lc = derot.started_channel[LC_W:1];
+  assign start_offset = o3_ranged
+      ? clamp((LOOP_W + 1)'(o3_scaled >>> (INVERSE_FRAC_W - GAP_DROP)), CORRECTION_MAX) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      o1_valid          <= 1'b0;
+      o2_valid          <= 1'b0;
+      o3_valid          <= 1'b0;
+      loop.start_valid  <= 1'b0;
+    end else begin
+      o1_valid          <= derot.started_valid;
+      o2_valid          <= o1_valid;
+      o3_valid          <= o2_valid;
+      loop.start_valid  <= o3_valid;
+    end
+  end
+
+  // C - E with E = -(sum of s) x range gain / 16, then times 1 / S
+  always_ff @(posedge clk) begin
+    o1_lc         <= started_lc;
+    o1_ranged     <= burst[started_lc].ranged;
+    o1_product    <= derot.started_range * $signed({1'b0, burst[started_lc].range_gain});
+    o1_offset     <= burst[started_lc].range_offset;
+    o1_inverse    <= inverse[started_lc];
+    o2_lc         <= o1_lc;
+    o2_ranged     <= o1_ranged;
+    o2_gap        <= GAP_W'(o1_offset) + GAP_W'(o1_product >>> (GAIN_FRAC_W + GAP_DROP));
+    o2_inverse    <= o1_inverse;
+    o3_lc         <= o2_lc;
+    o3_ranged     <= o2_ranged;
+    o3_scaled     <= o2_gap * $signed({1'b0, o2_inverse});
+    loop.start_channel <= CHANNEL_W'({o3_lc, LANE[0]});
+    loop.start_offset  <= start_offset;
+  end
+
+  // ===========================================================================
   // Output symbols
   // ===========================================================================
 
@@ -799,6 +864,11 @@ module ftr_ted
     // T5: ranging estimate less t0
     if (stage_valid[4] && stage_token[4].pre_last) begin
       load[stage_token[4].lc] <= load_q;
+    end
+
+    // O4: the output pass starts at the offset
+    if (o3_valid) begin
+      drift[o3_lc] <= start_offset;
     end
 
     // T6: position relative to nominal, flags and frequency of the last symbol

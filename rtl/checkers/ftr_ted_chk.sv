@@ -25,7 +25,15 @@ module ftr_ted_chk
     input logic     [         LC_W-1:0] start_lc,
     input logic     [LANE_CHANNELS-1:0] pending,
     input logic                         last_valid,
-    input logic     [         LC_W-1:0] last_lc
+    input logic     [         LC_W-1:0] last_lc,
+    input logic                         sum_read_valid,
+    input logic     [         LC_W-1:0] sum_read_lc,
+    input logic                         load_read_valid,
+    input logic     [         LC_W-1:0] load_read_lc,
+    input logic                         low_write_valid,
+    input logic     [         LC_W-1:0] low_write_lc,
+    input logic                         high_write_valid,
+    input logic     [         LC_W-1:0] high_write_lc
 );
 
   // ===========================================================================
@@ -64,6 +72,21 @@ module ftr_ted_chk
   a_last_once :
   assert property (@(posedge clk) disable iff (!rst_n) last_valid |-> !pending[last_lc]);
 
+
+  // ===========================================================================
+  // Preamble sums read after the last write of the channel's symbol before
+  // ===========================================================================
+
+  a_sum_read_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sum_read_valid |-> !(low_write_valid && (low_write_lc == sum_read_lc))
+      && !(high_write_valid && (high_write_lc == sum_read_lc)));
+
+  a_load_read_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_read_valid |-> !(low_write_valid && (low_write_lc == load_read_lc))
+      && !(high_write_valid && (high_write_lc == load_read_lc)));
+
 endmodule
 
 bind ftr_ted ftr_ted_chk #(
@@ -86,5 +109,13 @@ bind ftr_ted ftr_ted_chk #(
     .start_lc    (start_lc),
     .pending     (pending),
     .last_valid  (stage_valid[5] && stage_token[5].last),
-    .last_lc     (stage_token[5].lc)
+    .last_lc     (stage_token[5].lc),
+    .sum_read_valid(stage_valid[3]),
+    .sum_read_lc (stage_token[3].lc),
+    .load_read_valid(stage_valid[1] && stage_token[1].pre_last),
+    .load_read_lc(stage_token[1].lc),
+    .low_write_valid(sum_low_enable),
+    .low_write_lc(stage_token[4].lc),
+    .high_write_valid(high_q.enable),
+    .high_write_lc(high_q.lc)
 );

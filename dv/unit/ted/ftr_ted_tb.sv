@@ -494,6 +494,13 @@ module ftr_ted_tb;
   int  moved   [int];
 
   always @(posedge clk) begin
+    // The output pass starts at t0 plus the start pass offset.
+    if (loop.start_valid) begin
+      int channel;
+      channel = int'(loop.start_channel);
+      position[channel] = bursts[channel].start + real'($signed(loop.start_offset)) / STEP_ONE;
+      steps[channel] = 0;
+    end
     if (loop.valid) begin
       int channel;
       channel = int'(loop.channel);
@@ -520,9 +527,8 @@ module ftr_ted_tb;
         begin
       $display("trace start %0d", cycle);
     end
-    if (trace_channel >= 0 && farrow.started_valid && int'(farrow.started_channel) == trace_channel)
-        begin
-      $display("trace started %0d", cycle);
+    if (trace_channel >= 0 && loop.start_valid && int'(loop.start_channel) == trace_channel) begin
+      $display("trace started %0d offset %0.5f", cycle, real'($signed(loop.start_offset)) / STEP_ONE);
     end
     if (trace_channel >= 0 && derot.valid && int'(derot.channel) == trace_channel) begin
       $display("trace derot %0d raw %0d %0d on %0d %0d mid %0d %0d der %0d %0d", cycle,

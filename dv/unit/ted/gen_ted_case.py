@@ -14,7 +14,9 @@ The expected ranging estimate comes from ftr_model.ranging.demodulate started
 from the same record, with the loop held over the preamble and loaded with the
 estimate after it. Its phase, frequency and gain come from a start pass
 computed here: the six-point interpolant at t0 + 2n, conj(c[n]) y summed over
-two halves of 16 symbols. The model weighs the
+two halves of 16 symbols. The same pass gives the start offset, the mean of the
+late errors of symbols 0 to L - 2 with each half turned back by its own angle
+(S = L - 1, C = 0), and the output pass runs from t0 plus that offset. The model weighs the
 preamble with its own slope S and pattern offset C. The block takes S = L - 1
 and C = 0 until the profile carries them, so the case also gives the model's
 estimate rebuilt with those values.
@@ -74,7 +76,21 @@ def start_pass(filtered, start, reference, half):
     freq = np.angle(second * np.conj(first)) / half
     phase = np.angle(first) - freq * (half - 1) / 2
     gain = (abs(first) + abs(second)) / (2 * half)
-    return np.array([phase]), np.array([freq]), np.array([gain])
+    return (np.array([phase]), np.array([freq]), np.array([gain]),
+            np.angle(first), np.angle(second))
+
+
+def start_offset(filtered, start, reference, half, angles, gain, rolloff, count):
+    """Start offset from the late errors of the start pass, S = count, C = 0."""
+    derivative = ranging.RangingConfig().derivative
+    prepared = derivative.prepare(filtered[None, :].astype(complex))
+    curvature = ranging.pulse_curvature(rolloff)
+    late = 0.0
+    for n in range(min(count, 2 * half)):
+        rotation = np.exp(-1j * angles[0 if n < half else 1]) / gain
+        der = derivative.at(prepared, np.array([start + 2.0 * n]))[0] * rotation
+        late += np.real(np.conj(reference[n]) * der) / (abs(reference[n]) ** 2 * curvature)
+    return float(np.clip(-late / count, -1.0, 1.0))
 
 
 def main():
@@ -144,7 +160,11 @@ def main():
 
         # Float model from the same start, after a start pass
         start = peak + refine_q / REFINE_ONE
-        phase, freq, gain = start_pass(filtered, start, reference, PDET_SYMBOLS // 2)
+        phase, freq, gain, first_angle, second_angle = start_pass(
+            filtered, start, reference, PDET_SYMBOLS // 2)
+        start += start_offset(filtered, start, reference, PDET_SYMBOLS // 2,
+                              (first_angle, second_angle), gain[0], options.rolloff,
+                              PDET_SYMBOLS - 1)
         result = ranging.demodulate(
             filtered[None, :].astype(complex),
             np.array([start]), reference, length, options.rolloff,
