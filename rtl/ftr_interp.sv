@@ -247,7 +247,8 @@ module ftr_interp
     assign have_values = {rcv_word[lc], 1'b0} - base[lc] - IDX_W'(VALUE_AFTER + 2)
         + IDX_W'(!base[lc][0]);
 
-    assign slope_needed = !in_start[lc] && ((count[lc] + LENGTH_W'(1)) < LENGTH_W'(pre_length[lc]));
+    // Start-pass symbols of the ranging set sum their derivative as well.
+    assign slope_needed = (count[lc] + LENGTH_W'(1)) < LENGTH_W'(pre_length[lc]);
     assign missing = slope_needed ? have_room[IDX_W-1] : have_values[IDX_W-1];
 
     assign late = ($signed(ts.now.tick - deadline[lc]) >= 0);
@@ -490,8 +491,7 @@ module ftr_interp
       && (count[issue_lc_q] == LENGTH_W'(pass_length[issue_lc_q]) - LENGTH_W'(1));
   assign read_held = !read_pass && (count[issue_lc_q] < held_count[issue_lc_q]);
   assign read_free = read_held && (count[issue_lc_q] + LENGTH_W'(1) < held_count[issue_lc_q]);
-  assign read_slope = !read_pass
-      && ((count[issue_lc_q] + LENGTH_W'(1)) < LENGTH_W'(pre_length[issue_lc_q]));
+  assign read_slope = (count[issue_lc_q] + LENGTH_W'(1)) < LENGTH_W'(pre_length[issue_lc_q]);
   assign read_missing = read_slope ? ((|read_bad[SPAN/2-1:0]) || (read_odd && read_bad[SPAN/2]))
       : ((|read_bad[3:1]) || (read_odd && read_bad[4]));
   assign read_ref_index = pre_offset[issue_lc_q] + PRE_OFFSET_W'(count[issue_lc_q]);

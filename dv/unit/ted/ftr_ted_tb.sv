@@ -24,8 +24,14 @@ module ftr_ted_tb;
   localparam real UNIT_ONE = 8192.0;
   localparam int SOFT_REPORTS = 8;
 
-  // Detector gains at roll-off 0.25 (ZCD, MZCD, ELD, MELD, MMD)
+  // Detector gains (ZCD, MZCD, ELD, MELD, MMD) and ranging gains at roll-offs
+  // 0.25, 0.5 and 1.0, from doc/registers.rst
   localparam logic [15:0] DETECTOR_GAIN_25[8] = '{19036, 38072, 19034, 39361, 24742, 0, 0, 0};
+  localparam logic [15:0] DETECTOR_GAIN_50[8] = '{18509, 37018, 18507, 38249, 29020, 0, 0, 0};
+  localparam logic [15:0] DETECTOR_GAIN_100[8] = '{17111, 34222, 17110, 35425, 55628, 0, 0, 0};
+  localparam logic [15:0] RANGE_GAIN_50 = 16'd19744;
+  localparam logic [15:0] RANGE_GAIN_100 = 16'd14376;
+  localparam real TURN = 6.283185307179586;
 
   string  name;
   string  case_dir;
@@ -38,6 +44,12 @@ module ftr_ted_tb;
   real    soft_bound;
   int     kc_phase;
   int     kc_freq;
+  int     rolloff;
+  int     start_check;
+  real    start_phase_bound;
+  real    start_gain_bound;
+  real    true_phase[int];
+  real    true_gain[int];
   int     errors;
   longint cycle;
 
@@ -229,8 +241,20 @@ module ftr_ted_tb;
       job_desc.profile.ki_data    = GAIN_SHIFT_W'(fields[8]);
       job_desc.profile.kc_phase   = GAIN_SHIFT_W'(kc_phase);
       job_desc.profile.kc_freq    = GAIN_SHIFT_W'(kc_freq);
-      job_desc.profile.detector_gain = DETECTOR_GAIN_25[fields[4]];
-      job_desc.profile.range_gain = RANGE_GAIN_RESET;
+      case (rolloff)
+        50: begin
+          job_desc.profile.detector_gain = DETECTOR_GAIN_50[fields[4]];
+          job_desc.profile.range_gain = RANGE_GAIN_50;
+        end
+        100: begin
+          job_desc.profile.detector_gain = DETECTOR_GAIN_100[fields[4]];
+          job_desc.profile.range_gain = RANGE_GAIN_100;
+        end
+        default: begin
+          job_desc.profile.detector_gain = DETECTOR_GAIN_25[fields[4]];
+          job_desc.profile.range_gain = RANGE_GAIN_RESET;
+        end
+      endcase
       job_desc.profile.range_slope = RANGE_SLOPE_W'((fields[3] - 1) << RANGE_SLOPE_FRAC_W);
       job_desc.profile.range_offset = '0;
       job_desc.det.found          = fields[9][0];
@@ -270,6 +294,21 @@ module ftr_ted_tb;
       bursts[channel].true_peak      = true_peak;
     end
     $fclose(handle);
+
+    if (start_check) begin
+      handle = open_case("start.txt");
+      while (next_line(
+          handle, line
+      )) begin
+        int  channel;
+        real phase;
+        real gain;
+        void'($sscanf(line, "%d %f %f", channel, phase, gain));
+        true_phase[channel] = phase;
+        true_gain[channel]  = gain;
+      end
+      $fclose(handle);
+    end
 
     handle = open_case("symbols.txt");
     while (next_line(
@@ -312,6 +351,9 @@ module ftr_ted_tb;
   // +bpsk=<channel>: BPSK profile, the data loop runs on the I axis
   // +soft_bound=<distance>: soft symbols of normal bursts within that distance of their point
   // +kc_phase=<shift>, +kc_freq=<shift>: carrier loop gains of every job, 6 and 12 by default
+  // +rolloff=<25|50|100>: detector and ranging gains of that roll-off, 25 by default
+  // +start_phase_bound=<rad>, +start_gain_bound=<fraction>: carrier start of every burst against
+  // the true phase and amplitude in start.txt
   int hole_channel = -1;
   int hole_first;
   int hole_last;
@@ -676,6 +718,68 @@ module ftr_ted_tb;
   // Checks
   // ===========================================================================
 
+  // ===========================================================================
+  // Carrier start against the true phase and amplitude
+  // ===========================================================================
+
+  // The carrier's effective gain is 8192 x 2^shift / (0.75 abs(P0)): the sample
+  // amplitude of a unit symbol that it scales to 1.0.
+  real start_phase_error[int];
+  real start_gain_error[int];
+
+  always @(posedge clk) begin
+    if (start_check && u_carrier.estimate_valid) begin
+      int  channel;
+      real phase;
+      real magnitude;
+      real gain;
+      real error;
+      channel = int'(u_carrier.estimate_channel);
+      phase = real'($signed(u_carrier.estimate_phase)) / 4294967296.0 * TURN;
+      magnitude = $sqrt(real'($signed(u_carrier.estimate_phasor.i)) ** 2
+          + real'($signed(u_carrier.estimate_phasor.q)) ** 2);
+      gain = 8192.0 * real'(2 ** int'(u_carrier.estimate_shift)) / (0.75 * magnitude);
+      error = phase - true_phase[channel];
+      error = error - TURN * $floor(error / TURN + 0.5);
+      start_phase_error[channel] = error;
+      start_gain_error[channel] = gain / true_gain[channel] - 1.0;
+    end
+  end
+
+  task automatic check_start();
+    real worst_phase;
+    real worst_gain;
+    worst_phase = 0.0;
+    worst_gain  = 0.0;
+    foreach (true_phase[channel]) begin
+      if (!start_phase_error.exists(channel)) begin
+        $error("channel %0d has no carrier start", channel);
+        errors++;
+        continue;
+      end
+      $display("channel %0d mu %0.4f start phase error %0.5f rad gain error %0.3f percent", channel,
+               bursts[channel].true_peak - $floor(bursts[channel].true_peak),
+               start_phase_error[channel], 100.0 * start_gain_error[channel]);
+      if ($abs(start_phase_error[channel]) > $abs(worst_phase)) begin
+        worst_phase = start_phase_error[channel];
+      end
+      if ($abs(start_gain_error[channel]) > $abs(worst_gain)) begin
+        worst_gain = start_gain_error[channel];
+      end
+      if ($abs(start_phase_error[channel]) > start_phase_bound) begin
+        $error("channel %0d start phase %0.5f rad off", channel, start_phase_error[channel]);
+        errors++;
+      end
+      if ($abs(start_gain_error[channel]) > start_gain_bound) begin
+        $error("channel %0d start gain %0.3f percent off", channel,
+               100.0 * start_gain_error[channel]);
+        errors++;
+      end
+    end
+    $display("start worst phase error %0.5f rad, worst gain error %0.3f percent", worst_phase,
+             100.0 * worst_gain);
+  endtask
+
   task automatic check_results();
     foreach (bursts[channel]) begin
       real      estimate;
@@ -815,6 +919,10 @@ module ftr_ted_tb;
     if (!$value$plusargs("kc_phase=%d", kc_phase)) kc_phase = 6;
     if (!$value$plusargs("kc_freq=%d", kc_freq)) kc_freq = 12;
     if (!$value$plusargs("trace=%d", trace_channel)) trace_channel = -1;
+    if (!$value$plusargs("rolloff=%d", rolloff)) rolloff = 25;
+    start_check = $test$plusargs("start_phase_bound");
+    if (!$value$plusargs("start_phase_bound=%f", start_phase_bound)) start_phase_bound = 0.0;
+    if (!$value$plusargs("start_gain_bound=%f", start_gain_bound)) start_gain_bound = 0.0;
     read_case();
     apply_modes();
     foreach (preamble_code[n]) begin
@@ -840,6 +948,9 @@ module ftr_ted_tb;
     disable fork;
 
     check_results();
+    if (start_check) begin
+      check_start();
+    end
     if (issued_symbols > 1) begin
       $display("lane issue rate %0.3f symbols per cycle over %0d symbols",
                real'(issued_symbols) / real'(last_issue - first_issue + 1), issued_symbols);

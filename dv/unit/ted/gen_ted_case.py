@@ -22,6 +22,9 @@ and C = 0 until the profile carries them, so the case also gives the model's
 estimate rebuilt with those values.
 With --fractions every burst peaks at that fraction of a sample past the ring
 grid, which sets mu of every symbol and the refine of the record.
+start.txt gives each burst's true carrier phase at symbol 0 and the filtered
+amplitude of a unit symbol, from the waveform's own parameters and the matched
+filter's taps, for the carrier start check.
 """
 
 import argparse
@@ -93,11 +96,20 @@ def start_offset(filtered, start, reference, half, angles, gain, rolloff, count)
     return float(np.clip(-late / count, -1.0, 1.0))
 
 
+def unit_amplitude(rolloff, coefficients):
+    """Filtered peak of one unit symbol on the sample grid, in sample units."""
+    single = burst.amplitude_for_rms(burst.DEFAULT_RMS) * burst.shape(
+        np.array([[1.0]]), 40.0, 100, rolloff)[0]
+    taps = rrc.mf_taps(coefficients) / 2.0**14
+    return float(np.max(np.abs(np.convolve(single.real, taps))))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--esn0", type=float, default=30.0)
+    parser.add_argument("--noise-free", action="store_true")
     parser.add_argument("--rolloff", type=float, default=0.25)
     parser.add_argument("--data", type=int, default=64)
     parser.add_argument("--detectors", default="zcd,mzcd,eld,meld,mmd")
@@ -120,21 +132,26 @@ def main():
 
     os.makedirs(options.out, exist_ok=True)
     origin = f"--seed {options.seed} --esn0 {options.esn0} --rolloff {options.rolloff}"
-    for option in ("data", "detectors", "pdet_shift", "fractions"):
+    for option in ("data", "detectors", "pdet_shift", "fractions", "noise_free"):
         value = getattr(options, option)
-        if value != parser.get_default(option):
+        if value is True:
+            origin += f" --{option.replace('_', '-')}"
+        elif value != parser.get_default(option):
             origin += f" --{option.replace('_', '-')} {value}"
     origin = f"# written by dv/unit/ted/gen_ted_case.py {origin}\n"
     jobs = open(os.path.join(options.out, "jobs.txt"), "w")
     samples = open(os.path.join(options.out, "samples.txt"), "w")
     expect = open(os.path.join(options.out, "expect.txt"), "w")
     symbols_out = open(os.path.join(options.out, "symbols.txt"), "w")
-    for out in (jobs, samples, expect, symbols_out):
+    start_out = open(os.path.join(options.out, "start.txt"), "w")
+    for out in (jobs, samples, expect, symbols_out, start_out):
         out.write(origin)
     jobs.write("# channel tag length pre_length detector kp_pre ki_pre kp_data ki_data found "
                "peak refine corr_i corr_q first_i first_q second_i second_q pdet_shift\n")
     expect.write("# channel block_estimate model_estimate true_peak (ring index, samples) power\n")
     symbols_out.write("# channel n code (data symbols sent)\n")
+    start_out.write("# channel phase_of_symbol_0 (rad) unit_amplitude (filtered sample units)\n")
+    amplitude = unit_amplitude(options.rolloff, coefficients)
 
     with open(os.path.join(options.out, "preamble.txt"), "w") as out:
         out.write(origin)
@@ -148,9 +165,12 @@ def main():
         if fractions is not None:
             tau = 60.0 + fractions[index]
         codes = np.concatenate([codes_pre, rng.integers(0, 4, options.data)])
+        cfo = rng.uniform(-2e-4, 2e-4)
+        phase_0 = rng.uniform(-np.pi, np.pi)
         raw = burst.burst_waveform(
-            burst.qpsk(codes)[None, :], tau, span, options.rolloff, esn0_db=options.esn0,
-            cfo=rng.uniform(-2e-4, 2e-4), phase=rng.uniform(-np.pi, np.pi), rng=rng)
+            burst.qpsk(codes)[None, :], tau, span, options.rolloff,
+            esn0_db=None if options.noise_free else options.esn0,
+            cfo=cfo, phase=phase_0, rng=rng)
         i, q = burst.quantize(raw[0])
         filtered = rrc.mf_apply_int(i + 1j * q, coefficients)
         true_peak = tau + MF_DELAY
@@ -185,6 +205,8 @@ def main():
                    f"{int(c2.real)} {int(c2.imag)} {options.pdet_shift}\n")
         expect.write(f"{channel} {block_estimate:.6f} {result.estimate[0]:.6f} {true_peak:.6f} "
                      f"{power:.2f}\n")
+        true_phase = np.angle(np.exp(1j * (phase_0 + 2 * np.pi * cfo * tau)))
+        start_out.write(f"{channel} {true_phase:.6f} {amplitude:.3f}\n")
         for n, code in enumerate(codes):
             symbols_out.write(f"{channel} {n} {int(code)}\n")
         for k in range(span):
