@@ -166,8 +166,9 @@ module ftr_interp
   end
 
   // Start pass over 2h preamble symbols, h = min(L' / 2, 16), L' = min(L, N),
-  // and a single symbol for L' of 0 or 1. The preamble issues held at t0 when
-  // the loop holds it (ranging setting) or never runs (no detection).
+  // and a single symbol for L' of 0 or 1. The preamble issues held at its start
+  // when the loop holds it (a found burst with L >= 2) or never runs (no
+  // detection).
   logic [    LENGTH_W-1:0] job_pre_symbols;
   logic [      PASS_W-1:0] job_pass_length;
   logic [    LENGTH_W-1:0] job_held_count;
@@ -185,8 +186,7 @@ module ftr_interp
     end else begin
       job_pass_length = {job_pre_symbols[PASS_W-1:1], 1'b0};
     end
-    job_held = !job.desc.det.found
-        || ((job.desc.profile.kp_pre == GAIN_OFF) && (job.desc.profile.pre_length > PRE_LEN_W'(1)));
+    job_held = !job.desc.det.found || (job.desc.profile.pre_length > PRE_LEN_W'(1));
     job_held_count = job_held ? job_pre_symbols : '0;
   end
 
@@ -290,11 +290,9 @@ module ftr_interp
   logic       [         LC_W-1:0] fetch_lc_q;
   logic       [       WORD_W-1:0] fetch_word_q;
   logic                           fetch_generation_q;
-  logic                           fetch_current;
   logic                           fetch_fifo_ready;
   logic                           fetch_accept;
-  logic                           fetch_accept_q;
-  logic       [         LC_W-1:0] fetch_accept_lc_q;
+  logic                           fetch_request;
   logic       [LANE_CHANNELS-1:0] fetch_mask;
   logic       [           LC_W:0] fetch_pick;
   logic                           fetch_advance;
@@ -304,8 +302,10 @@ module ftr_interp
 
   assign fetch_accept  = fetch_valid_q && ring.req_ready;
 
-  // A request left over from an ended job still goes out, but counts for nothing.
-  assign fetch_current = active[fetch_lc_q] && (fetch_generation_q == generation[fetch_lc_q]);
+  // The read word advances when the request is made, so a channel can ask for
+  // its next word two cycles later. Its want is one cycle stale meanwhile, and
+  // its pending request masks it. A request left over from an ended job still
+  // goes out, but its response is dropped by the generation bit.
   assign fetch_advance = !fetch_valid_q || fetch_accept;
 
   always_comb begin
@@ -313,12 +313,10 @@ module ftr_interp
     if (fetch_valid_q) begin
       fetch_mask[fetch_lc_q] = 1'b0;
     end
-    if (fetch_accept_q) begin
-      fetch_mask[fetch_accept_lc_q] = 1'b0;
-    end
   end
 
   assign fetch_pick = rr_pick(fetch_want_q & fetch_mask & active, fetch_lc_q);
+  assign fetch_request = fetch_advance && fetch_pick[LC_W] && tag_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -326,11 +324,7 @@ module ftr_interp
       fetch_lc_q         <= '0;
       fetch_word_q       <= '0;
       fetch_generation_q <= 1'b0;
-      fetch_accept_q     <= 1'b0;
-      fetch_accept_lc_q  <= '0;
     end else begin
-      fetch_accept_q    <= fetch_accept;
-      fetch_accept_lc_q <= fetch_lc_q;
       if (fetch_advance) begin
         fetch_valid_q <= fetch_pick[LC_W] && tag_ready;
         if (fetch_pick[LC_W]) begin
@@ -382,6 +376,9 @@ module ftr_interp
   logic [LANE_CHANNELS-1:0] issue_mask;
   logic [LANE_CHANNELS-1:0] issue_request;
   logic [           LC_W:0] issue_pick;
+  logic [           LC_W:0] output_pick;
+  logic [           LC_W:0] start_pick;
+  logic [         LC_W-1:0] start_head_q;
   logic                     issue_take;
   logic                     issue_last;
   logic                     issue_output;
@@ -400,7 +397,13 @@ module ftr_interp
     end
   end
 
-  assign issue_pick = rr_pick(issue_request, issue_lc_q);
+  // Output symbols go first, because the symbol port is the narrowest point at
+  // full load. Start-pass symbols fill the gaps, one channel's pass at a time
+  // in turn, so that estimates land early and one by one instead of all at the
+  // end of every pass.
+  assign output_pick = rr_pick(issue_request & ~start_q, issue_lc_q);
+  assign start_pick = rr_pick(issue_request & start_q, start_head_q);
+  assign issue_pick = output_pick[LC_W] ? output_pick : start_pick;
   assign issue_take = issue_pick[LC_W];
   assign issue_last = next_last_q[issue_pick[LC_W-1:0]];
   assign issue_output = issue_take && !start_q[issue_pick[LC_W-1:0]];
@@ -494,6 +497,14 @@ module ftr_interp
   assign read_slope = (count[issue_lc_q] + LENGTH_W'(1)) < LENGTH_W'(pre_length[issue_lc_q]);
   assign read_missing = read_slope ? ((|read_bad[SPAN/2-1:0]) || (read_odd && read_bad[SPAN/2]))
       : ((|read_bad[3:1]) || (read_odd && read_bad[4]));
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_head_q <= '0;
+    end else if (issue_valid_q && read_pass_end) begin
+      start_head_q <= issue_lc_q;
+    end
+  end
+
   assign read_ref_index = pre_offset[issue_lc_q] + PRE_OFFSET_W'(count[issue_lc_q]);
 
   always_comb begin
@@ -715,8 +726,8 @@ module ftr_interp
       rcv_word[job_lc]   <= word_of(job_first_sample);
     end
 
-    if (fetch_accept && fetch_current && !(job_take && !job_skip && (job_lc == fetch_lc_q))) begin
-      req_word[fetch_lc_q] <= req_word[fetch_lc_q] + WORD_W'(1);
+    if (fetch_request) begin
+      req_word[fetch_pick[LC_W-1:0]] <= req_word[fetch_pick[LC_W-1:0]] + WORD_W'(1);
     end
 
     if (response_take) begin

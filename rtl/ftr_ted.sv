@@ -151,11 +151,11 @@ module ftr_ted
     start_burst.expected = start_job.expected;
     start_burst.found = start_job.det.found && !start_job.skip;
 
-    // With kp_pre off the loop holds t0 over the preamble and is loaded with
-    // the ranging estimate after it.
-    start_burst.hold = start_burst.found && (start_job.profile.kp_pre == GAIN_OFF)
-        && (start_job.profile.pre_length > PRE_LEN_W'(1));
+    // A found burst with a preamble of two symbols or more holds its start over
+    // the preamble and is loaded with the ranging estimate after it, whatever
+    // kp_pre says, so that its preamble symbols issue without the round trip.
     start_burst.ranged = start_burst.found && (start_job.profile.pre_length > PRE_LEN_W'(1));
+    start_burst.hold = start_burst.ranged;
     start_burst.detector = start_job.profile.detector;
     start_burst.modulation = start_job.profile.modulation;
     start_burst.kp_pre = start_job.profile.kp_pre;
@@ -833,8 +833,8 @@ module ftr_ted
       history[derot_lc]           <= (history[derot_lc] == '1) ? '1 : history[derot_lc] + 1'b1;
     end
 
-    // T4: integral
-    if (stage_valid[3]) begin
+    // T4: integral, frozen while the loop holds
+    if (stage_valid[3] && !stage_token[3].hold) begin
       integral[stage_token[3].lc] <= integral_next;
     end
 
