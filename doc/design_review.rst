@@ -149,3 +149,75 @@ reconfiguration, and low where it needs a rare edge case.
      - medium
      - A grant is late when its first position can no longer be completed by the correlator
      - grant_skip
+   * - DR-11
+     - A QPSK burst at 30 dB whose correlation peak lies half a sample off the grid. The carrier start
+       took phase and half-sum frequency from the correlation at the integer peak, where each preamble
+       term also carries its neighbours through the pulse at kT + r, so soft symbols landed up to 0.17
+       from their points. A 40-symbol grant waited 22 cycles per symbol after its window closed and
+       was reported 152 cycles past the 512-cycle limit
+     - high
+     - A start pass over the preamble interpolated at the refined start gives phase, frequency, gain
+       and a start timing offset. Symbols that need no loop write-back issue without the round trip
+     - ted_soft (known, 6 data-symbol misses of 1,536), ted_start_r25, ted_start_r50, ted_start_r100,
+       top_four
+   * - DR-12
+     - One channel alone issues free preamble symbols every third cycle. As planned, ted read the high
+       part of a 40-bit preamble sum in the cycle the previous symbol wrote it, losing a carry, and
+       the tracked symbol read the ranging sum in the cycle of the last write
+     - high
+     - The sums are read in cycle 17, the low parts written in cycle 18 and the high parts in cycle 19,
+       which is safe at a spacing of three. The tracked symbol waits six cycles. ftr_ted_chk asserts
+       that no read meets a pending write of its channel
+     - Assertions in every ted test. No test runs one channel alone in its lane
+   * - DR-13
+     - One channel alone. The tracked symbol read theta and the phasor from the carrier context, where
+       the last three free symbols' phase writes had not landed, so every loop symbol started 3f off
+     - high
+     - Every held symbol, the tracked one included, takes its phasor from the issue phase
+     - ftr_carrier_chk a_held_in_step in every ted test, ted_lock and ted_start (data symbols after
+       the preamble within the soft bound)
+   * - DR-14
+     - Start symbol h added to the previous job's S2, or to an unknown value after a clk reset, because
+       the sums were to be cleared only by the first start symbol
+     - medium
+     - The carrier clears every start sum when it takes the job
+     - ted_lock, ted_load (every channel starts from cleared sums). No test runs two start passes on one
+       channel
+   * - DR-15
+     - Deadline in the start pass of job A with job B queued on the channel. A's zero symbols would
+       issue before A's estimate, so B could start on A's estimate. A zero magnitude sum saturates the
+       divider and would overflow the phasor
+     - medium
+     - Output symbols, zero ones included, wait for the job's own start offset. A saturated quotient
+       gives a gain of 0
+     - Reviewed. ted_edge stops samples after the start pass, not during it
+   * - DR-16
+     - The plan's report latency formula assumed F = L' and a fixed n. With kp_pre on, a 16-symbol data
+       grant was stated as 365 cycles but takes 650
+     - medium
+     - The formula counts M start slots, max(F - 1, 0) free slots and 22 cycles per remaining symbol,
+       with n the channels demodulating during the job
+     - latency_one and latency_lane tests of the load set
+   * - DR-17
+     - A burst arriving late in its window is counted from the granted last sample, and at k = 3 the
+       plan gave only the sample term
+     - medium
+     - The latency counts from the burst's received last sample, and the k = 3 bound is 770 cycles
+     - Statement in doc/interface.rst. No k = 3 latency test
+   * - DR-18
+     - Overrun removes the first half of the start symbols, S1 = 0, and the frequency comes out as the
+       phase of S2 over h, spinning every data symbol
+     - low
+     - Each half records whether any symbol reached it. An absent half sets the frequency to 0 and the
+       other half gives the phase
+     - ted_edge (a hole of bad reads in the second half of a start pass)
+   * - DR-19
+     - Aligned full load with the reset profile (kp_pre on). After every channel's start pass the
+       preamble tracked through the loop at 22 cycles per symbol, and load_aligned reported 420
+       reports up to 380 cycles late. Holding every found preamble and issuing output symbols ahead of
+       start symbols left 406 reports up to 374 cycles late, because no output symbol leaves during
+       the start passes and each channel's loop symbols can only follow its own preamble
+     - high
+     - A found burst with a preamble of two symbols or more always holds it, which brought 40-symbol
+       grants inside the limit. The full-load case is not fixed
+     - load_aligned (fails, listed in doc/known_issues.rst), top_four

@@ -569,9 +569,39 @@ The offset is the arrival minus the expected position. With a the estimated samp
 preamble symbol's centre (32.13), offset = ((a - x) << (k - 1)) >>> 5 in 1/256 tick, saturated to signed
 24 bits, in which case out of window is set. cfo, power and mer are zero when found is clear.
 
-Each report leaves within 512 clk cycles of the last sample of its burst, unless the report port is
-backpressured. The last sample of a burst is the sample 8 after the instant of its last symbol, where
-the received pulse of that symbol ends within the matched filter's span.
+Report latency
+--------------
+
+The last sample of a burst is the received sample 8 after the instant of its last symbol, where the
+received pulse of that symbol ends within the matched filter's span. A burst that arrives late in its
+window is counted from its own last sample. Full load is the load of the requirements: all 32 channels
+at k = 1, grants of 64 symbols with 8-symbol guards, 32-symbol preambles and windows of plus or minus 4
+symbols. The bounds below hold with the symbol and report ports ready. A stall on either port adds its
+length.
+
+.. list-table:: Report latency
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Grant
+     - The report leaves within
+   * - Data or periodic ranging, at least PRE_LENGTH symbols, k = 1 or 2, at most one other grant in
+       progress on the channel's lane
+     - 512 cycles of the burst's last sample
+   * - The same at k >= 3
+     - 150 x 2^(k-1) + 170 cycles of the burst's last sample (770 at k = 3), because the last symbol
+       needs ring samples up to four samples past the burst's last sample
+   * - Initial ranging, a grant shorter than PRE_LENGTH, or more grants in progress on the lane
+     - the bound above, or the window's close plus T_close, whichever is later
+
+With n channels of the lane demodulating while the grant's burst is demodulated, all of its samples
+in the ring when its window closes, M = 2 min(floor(L' / 2), 16) and F = L' for a found burst with
+PRE_LENGTH >= 2 or a burst without a detection (F = 0 otherwise), where L' = min(PRE_LENGTH, length):
+
+    T_close = 80 + r (M + max(F - 1, 0)) + 22 (length - max(F - 1, 0)) + 170 cycles, r = max(3, 1.15 n)
+
+At full load this bound is not met: load_aligned measures reports up to 374 cycles past the 512-cycle
+limit (doc/known_issues.rst).
 
 Verification bounds
 -------------------

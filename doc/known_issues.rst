@@ -11,8 +11,8 @@ in every ``make test`` and its result is printed, but it does not fail the run.
 Failing tests
 =============
 
-Most top-level burst tests fail only on the soft-symbol bound (within 0.1 of the unit constellation
-point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests are listed below.
+Most top-level burst tests that fail do so only on the preamble MER against the model. Counts, order,
+tags, flags and offsets match in them. The tests are listed below.
 
 .. list-table:: Known failing tests
    :header-rows: 1
@@ -20,16 +20,17 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
    * - Test
      - Reason
    * - ted_soft
-     - Soft symbols exceed the 0.1 bound for peak offsets of about 0.19 to 0.81 sample, because the
-       carrier's start phase and frequency come from the correlator half sums at the integer peak and
-       the preamble timing is held at the refined position. The float model misses the bound on the
-       same bursts too
-   * - top_k6_link, top_ir_double, top_reset, top_rate_switch, top_wrap, model_one_k1,
-       model_one_k6, model_zero_offset, model_four_channels, model_backpressure, model_immediate,
-       model_wrap
-     - Soft symbols beyond the 0.1 bound, the cause given for ted_soft (3 to 25 symbols in each
-       hand-made case). In the model cases the preamble MER of some reports is also lower than the
-       model's by more than 1 dB (up to 5.1 dB in model_four_channels), while cfo and power agree
+     - 6 of 1,536 data symbols lie 0.104 to 0.154 from their points at 30 dB. Every preamble symbol is
+       within the bound. The six-point interpolant leaves up to about 0.04 at mu = 0.5 (roll-off 0.25)
+       and the data loop's timing wander adds to it, so noise of 2.5 to 3 times its RMS on one axis
+       crosses the bound
+   * - top_k6_link
+     - The timebase does not lock (ts_locked low at case cycle 350,000), so no burst is checked
+   * - model_one_k1, model_one_k6, model_zero_offset, model_four_channels, model_backpressure,
+       model_immediate, model_wrap
+     - The preamble MER of 1 to 6 reports per case is 2 to 3.5 dB above the model's. A found burst now
+       holds its preamble at the start offset of the start pass whatever KP_PRE says, and the model
+       still tracks it through the loop. Soft symbols, offsets, cfo and power agree
    * - model_rolloffs, model_rolloff_bias
      - Offsets are within 0.05 symbol at every roll-off and detector. Soft symbols miss the 0.1 bound
        (119 at roll-off 0.25, 49 at 0.5 and 8 at 1.0 in model_rolloffs), and the MER of 8 of its 30
@@ -38,17 +39,16 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
      - Offsets meet the ranging target (RMS 0.0213 symbol, float model 0.0211 symbol). The preamble MER
        of 417 of the 2,000 reports is more than 1 dB from the model's at Es/N0 = 10 dB. Power agrees
        within 0.05 dB
-   * - top_four, top_backpressure
-     - The same soft-symbol misses. In top_four a 40-symbol grant with a window of plus or minus 4
-       symbols is reported 152 cycles after its limit (see the missed targets). In both, the burst on
-       channel 2 (roll-off 1.0, MMD) reports a power 0.52 dB below a unit burst, over the 0.5 dB
-       bound. The case runs with the reset ranging constants (see Work not done)
+   * - top_backpressure
+     - The burst on channel 2 (roll-off 1.0, MMD) reports a power 0.53 dB below a unit burst, over the
+       0.5 dB bound
    * - load_aligned, load_staggered, load_backpressure, latency_one_48_w4, latency_one_64_w4,
        latency_one_64_w8, latency_one_256_w4, latency_one_256_w8, latency_lane_48_w4,
        latency_lane_64_w4, latency_lane_64_w8, latency_lane_256_w4, latency_lane_256_w8
-     - Preamble MER outside 1 dB of the model on most found reports (306 of 480 in load_aligned), in
-       both directions, because the carrier start still comes from the correlator at the integer
-       peak. Counts, order, tags, flags, offsets, symbol counts and report times match
+     - Preamble MER outside 1 dB of the model on most found reports (351 of 480 in load_aligned), the
+       cause given for the model cases. In load_aligned 406 of 480 reports also leave up to 374 cycles
+       after their limit (see the missed targets). Counts, order, tags, flags, offsets and symbol
+       counts match
    * - latency_one_33_w4, latency_one_33_w8, latency_one_40_w4, latency_one_40_w8, latency_one_48_w8
      - Reports leave 1,035, 1,522, 814, 1,339 and 802 cycles after the burst's last sample (make test),
        over the 512 allowed. The window closes near or after the last sample, and all the burst's
@@ -93,18 +93,17 @@ Missed targets
    * - Target
      - Reason
    * - Report within 512 cycles of the burst's last sample
-     - Met at full load (296 cycles to spare, load_aligned) and by 64- and 256-symbol grants at both
-       windows and 48-symbol grants at plus or minus 4 symbols (6 cycles to spare on one lane). Missed
-       by 33- and 40-symbol grants at both windows and 48-symbol grants at plus or minus 8, by up to
-       1,383 cycles (latency_lane_33_w8), all at k = 1 and measured by make test. Such a burst's window
-       closes near or after its last sample, so all its symbols are demodulated after the close at one
-       per 22-cycle loop round trip. Issuing held-loop preamble symbols without waiting for
-       write-back, or a rule on the shortest grant, is needed. For a 33-symbol grant at plus or minus 8
-       symbols the last window position needs raw samples up to about 13 past the burst's last sample
-       (about 490 cycles), so the bound as now stated can't be met for that shape at any issue rate
+     - Missed at full load: load_aligned (make test) reports up to 374 cycles past the limit. Every
+       burst runs its start pass after its window closes, no output symbol leaves during the first start
+       passes, and each channel's 32 loop symbols follow its own held preamble at one per 22-cycle
+       round trip. A schedule or a start pass that fits aligned full load is not found. The shorter
+       grants are listed with their tests above. At k >= 3 the last symbol needs ring samples up to four
+       samples past the burst's last sample, 600 cycles at k = 3, so the bound can't be met there at
+       any issue rate
    * - One 32-bit add per stage at 2,604 ps
-     - ftr_ted alone misses by 4.1 ps (make synth-units) on a 40-bit add into the per-channel drift sum.
-       The full block meets by 21.9 ps before layout (make synth)
+     - ftr_ted missed by 4.1 ps (make synth-units) on a 40-bit add into the per-channel drift sum. The
+       40-bit preamble sums now add 24 bits in one stage and 16 bits with the carry in the next, but
+       ftr_ted has not been synthesized again
    * - Soft symbols within 0.1 of the unit point at 30 dB
      - See ted_soft
 
@@ -136,12 +135,18 @@ Not built or not run
      - The model cases write PROF_GAINS and PROF_RANGING of every profile they program. The hand-made
        cases do not yet, so a case whose profile has another detector, coefficient set or preamble runs
        with the reset constants (ZCD at roll-off 0.25, reset preamble)
-   * - Pulse droop per profile
-     - The carrier start corrects the burst gain for the refinement offset with a table for roll-off
-       0.25 and the block's matched filter. Other roll-offs leave a gain error of the soft symbols
+   * - Carrier start at the refined start
+     - The start pass runs at t0, the correlator's refined start, which is up to 0.1 sample off the true
+       one. The start's phase and gain errors reach 0.026 rad and -1.4 percent at roll-off 0.25 and
+       -4.0 percent at 1.0 (ted_start, make test). A start pass at t0 + e0 would remove most of it, at
+       the cost of one more pass over the preamble
    * - Carrier
-     - Decision-directed phase tracking runs on QPSK data only, and a burst without a detection gets no
-       carrier estimate
+     - Decision-directed phase tracking runs on QPSK data only. A burst without a detection takes its
+       carrier estimate from a start pass at the expected position
+   * - Start offset for preambles over 33 symbols
+     - The start pass sums the derivative over at most 31 symbols, but the offset divides by the
+       profile's S for all L - 1 symbols, so for L > 33 it is too small by about 31 / (L - 1). The
+       ranging estimate after the preamble removes it, but the held preamble symbols keep the rest
    * - Full load with an 8-symbol guard after every grant
      - A minislot is 32 symbols at k = 1, so grants of one channel can't start 72 symbols apart. The
        full-load tests keep the rate of one grant per 72 symbols with guards of 0, 0, 0 and 32 symbols
@@ -152,6 +157,3 @@ Not built or not run
        preamble). It is not yet part of .ci/run
    * - Layout, equivalence and gate-level simulation (make pnr)
      - Not run. The SDC times the resets only after placement
-   * - Lint waivers
-     - The demodulator files carry inline Verilator waivers (unused bits, open helper outputs), most
-       without a written reason

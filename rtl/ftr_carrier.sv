@@ -574,6 +574,7 @@ module ftr_carrier
 
   logic                             rotate_valid;
   logic        [          LC_W-1:0] rotate_lc;
+  // Growth bits stay clear because the scale stays below 11,586.
   // verilator lint_off UNUSEDSIGNAL
   logic signed [       SCALE_W+1:0] rotate_i;
   logic signed [       SCALE_W+1:0] rotate_q;
@@ -582,6 +583,7 @@ module ftr_carrier
 
   assign rotate_angle = -u2_theta;
 
+  // A rotation has no angle to read back.
   // verilator lint_off PINCONNECTEMPTY
   ftr_cordic #(
       .VECTORING (1'b0),

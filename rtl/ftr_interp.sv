@@ -78,6 +78,7 @@ module ftr_interp
 
   localparam int TOKEN_W = $bits(token_t);
 
+  // A ring word holds two samples, so the low bit of a sample index is not needed.
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic [WORD_W-1:0] word_of(input logic [IDX_W-1:0] sample);
     return sample[IDX_W-1:1];

@@ -27,6 +27,7 @@ module ftr_sym_merge
   logic    [LANES-1:0] fifo_pop;
   symbol_t [LANES-1:0] fifo_data;
 
+  // The merge needs only valid and data, so the FIFO counts are not needed.
   // verilator lint_off PINCONNECTEMPTY
   ftr_fifo #(
       .WIDTH($bits(symbol_t)),

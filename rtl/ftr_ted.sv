@@ -128,6 +128,7 @@ module ftr_ted
 
   logic   [         LC_W-1:0]                start_lc;
   burst_t                                    start_burst;
+  // Only some fields of the job reach the detector's context.
   // verilator lint_off UNUSEDSIGNAL
   job_t                                      start_job;
 
@@ -186,6 +187,7 @@ module ftr_ted
   logic [INVERSE_W-1:0] inverse_value;
   logic [     LC_W-1:0] inverse_lc;
 
+  // The remainder is not needed, and a zero slope saturates the inverse.
   // verilator lint_off PINCONNECTEMPTY
   ftr_div #(
       .NUM_W (INVERSE_NUM_W),
@@ -212,6 +214,7 @@ module ftr_ted
   // ===========================================================================
 
   logic        [   LC_W-1:0] derot_lc;
+  // This stage reads only the burst fields of the detector and the loop.
   // verilator lint_off UNUSEDSIGNAL
   burst_t                    derot_burst;
   // verilator lint_on UNUSEDSIGNAL
@@ -646,6 +649,7 @@ module ftr_ted
     symbol_in.iq      <= derot.zero ? '0 : derot.soft_symbol;
   end
 
+  // Credits count the entries, so the FIFO's own count is not needed.
   // verilator lint_off PINCONNECTEMPTY
   ftr_fifo #(
       .WIDTH($bits(symbol_t)),
@@ -753,6 +757,7 @@ module ftr_ted
       .out_summary   (summary_data)
   );
 
+  // Credits count the entries, so the FIFO's own count is not needed.
   // verilator lint_off PINCONNECTEMPTY
   ftr_fifo #(
       .WIDTH($bits(summary_t)),

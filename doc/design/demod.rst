@@ -54,6 +54,15 @@ step back to interp together with the credits of ted's output FIFOs. The signals
      - zero, flags
      - Samples missing (the values are zero), TRUNCATED and DEADLINE so far
    * -
+     - start_pass, start_last
+     - A start-pass symbol, and the last one of its pass
+   * -
+     - held, free
+     - A held preamble symbol (phasor from the issue phase), and one whose step is taken at issue
+   * -
+     - held_valid, held_channel
+     - Held symbol picked, seven cycles ahead of its interpolants
+   * -
      - pre_symbol
      - cfg.preamble[pre_offset + n]
    * -
@@ -65,12 +74,9 @@ step back to interp together with the credits of ted's output FIFOs. The signals
    * -
      - start_valid, start_ready, start_job
      - Job start, accepted when start_ready is high
-   * -
-     - started_valid, started_channel
-     - Carrier context loaded, the first symbol may issue
    * - ftr_derot_if
-     - valid ... pre_symbol
-     - As in ftr_farrow_if, four cycles later
+     - valid ... pre_symbol, free
+     - As in ftr_farrow_if, four cycles later, for output symbols only
    * -
      - soft_symbol
      - Derotated and scaled like on_time, the value sent to the symbol port
@@ -84,9 +90,15 @@ step back to interp together with the credits of ted's output FIFOs. The signals
    * -
      - start_valid, start_job
      - The job, one cycle after the carrier took it
+   * -
+     - started_valid, started_channel, started_range
+     - Carrier estimate loaded, with the start pass ranging sum
    * - ftr_loop_if
-     - valid, channel, step
-     - Step to the next symbol in samples, unsigned Q8.24, within [1, 3)
+     - valid, channel, step, free
+     - Step to the next symbol in samples, unsigned Q8.24, within [1, 3), dropped when free is set
+   * -
+     - start_valid, start_channel, start_offset
+     - Start offset e0, signed Q8.24 sample. The output symbols may issue
    * -
      - symbol_credit, summary_credit
      - One entry left the symbol or summary FIFO
@@ -96,8 +108,9 @@ Jobs and the start point
 
 interp accepts a job when the channel has no active job and no other start is waiting for the carrier.
 A skip job, or a job of length 0, goes to the carrier and ted as a start with skip set. It produces a
-summary at once and no symbols. Any other job loads the channel context and starts the carrier
-estimate. Its symbols issue only after started_valid.
+summary at once and no symbols. Any other job loads the channel context and runs its start pass
+(section `Start pass and held preamble`_). Its output symbols issue only after ted has returned its
+start offset.
 
 The start point t0 = base + mu is in the ring's own index, which is the raw index of the filtered beat.
 With a detection, t0 = peak_index + refine / 8192. A negative refine lowers the base by one and its low
@@ -123,14 +136,16 @@ listed below.
    * - Request word w
      - Channel active and not in zero mode, 2w <= b + 8, 2w + 2 <= write_index
    * - Ring port
-     - One request per lane per cycle, round robin over channels, held while req_ready is low
+     - One request per lane per cycle, round robin over channels, held while req_ready is low. The
+       read word advances when the request is made, and a channel with a request pending is masked
    * - Responses
      - Matched to requests through an 8-entry tag FIFO, so any fixed latency below 7 cycles works. A
        response of an ended job is dropped by its generation bit
    * - Issue
-     - Channel active, started, no symbol in flight, every word up to sample b + 5 received for a
-       symbol that enters the ranging sums (index below pre_length - 1), up to sample b + 3 for any
-       other, a free symbol credit, and a free summary credit for the last symbol
+     - Channel active, in its start pass or started, no symbol in flight, not within its hold-off
+       after its previous pick, every word up to sample b + 5 received for a symbol that enters the
+       ranging sums (index below pre_length - 1), up to sample b + 3 for any other, a free symbol
+       credit for an output symbol, and a free summary credit for the last symbol
    * - Overwrite safety
      - Word w replaces word w - 8, which is below word (b - 3) / 2 of the next symbol
 
@@ -254,21 +269,10 @@ points of the float model that the delay variance and ranging figures are compar
 Carrier
 -------
 
-ftr_carrier_start takes the correlation c and the half sums c1 (symbols 0 to 15) and c2 (16 to 31) of
-the detection record. Three vectoring CORDICs (18 iterations, 24-bit angles) give phi = arg c, delta =
-arg c2 - arg c1 and K abs(c). The frequency is delta / 16 per symbol, and the phase of symbol 0 is phi -
-delta x 31 / 32, because phi belongs to the centre of the 32 symbols. The gain follows from the
-correlator's scale: a unit symbol of amplitude g gives abs(c) = 32 sqrt(2) g p(r) / 2^pdet_shift, where
-p(r) is the combined pulse normalized to p(0) = 1 and r the refine fraction, because the integer peak
-sits r off the pulse peak. The divider computes q = floor(N p(r) / (K abs(c) << z)) with
-N = 8192 / 0.75 x 32 sqrt(2) x 2^20 = 518,314,751,996 and z the leading zeros of K abs(c) in 26 bits.
-N p(r) comes from a 64-entry table indexed by abs(refine) in bins of 1/128 sample, each entry taken at
-the centre of its bin (p = 0.8987 in the last one). A negative refine is folded by its one's complement.
-The table holds for roll-off 0.25 with the block's 17-tap matched filter. Without the factor the
-symbols come out up to 11.5 percent large when the peak lies half a sample off the grid. A rotation
-CORDIC turns (q, 0) by minus the phase, and its gain K cancels the one in the magnitude. Every
-derotated value is then (y x P) >> (20 + pdet_shift - z), with P the stored phasor. A start takes
-about 50 cycles and one start can enter every cycle.
+The phase of symbol 0, the frequency and the gain of a burst come from its start pass (section
+`Start pass and held preamble`_). Every derotated value is (y x P) >> shift, with P the stored
+phasor, or for a held symbol the phasor turned for that symbol. One start can enter ftr_carrier_start
+every cycle, and it takes about 60 cycles.
 
 Each symbol is derotated in four stages: context read, sixteen 16 x 16 products, complex sums, and the
 shift with saturation to Q2.13. On QPSK data outside the preamble the phase error
@@ -343,9 +347,10 @@ preamble and kp_data and ki_data after it (the gear shift). ki = GAIN_OFF gives 
 I is held within +-0.5 sample and the correction (e >>> kp) + I within +-(1 - 2^-24) sample, so the
 step stays in (1, 3) and the base moves one to three samples.
 
-With kp_pre = GAIN_OFF, a detection and a preamble of two symbols or more, the loop holds t0 over the
-preamble (every step is 2) and the step after the last preamble symbol carries the ranging load
-defined below, so the data loop starts from the ranging estimate. This is the setting for ranging.
+With a detection and a preamble of two symbols or more, the loop holds its start t0 + e0 over the
+preamble (every step is 2 and the integral does not move), and the step after the last preamble symbol
+carries the ranging load defined below, so the data loop starts from the ranging estimate. kp_pre and
+ki_pre act only on a one-symbol preamble.
 
 Loop round trip
 ---------------
@@ -431,103 +436,104 @@ The bound checker asserts that every write-back comes within 21 cycles of its is
 which holds the round trip at 24 cycles or less. A lane issues at most one symbol per cycle, so 16 busy
 channels keep a lane issuing on 16 of every 22 cycles.
 
-Start pass and free issue
--------------------------
+Start pass and held preamble
+----------------------------
 
-A burst's carrier estimate comes from a start pass over its own preamble, interpolated at the refined
-start t0. The symbols that need no loop write-back, the start pass itself and the preamble while the
-loop is held, issue without waiting for the round trip. The notation below is used throughout: L is the
-profile's PRE_LENGTH, N the grant length in symbols, L' = min(L, N) the preamble symbols the burst
-holds, c[n] the known preamble symbol (+-1 +-j) and s[n] the soft value of symbol n (the six-point
-interpolant, 0.75 scale).
+A burst's carrier estimate and its starting timing come from a start pass over its own preamble,
+interpolated at the refined start t0. The symbols that need no loop write-back, the start pass and the
+preamble of a held loop, issue without waiting for the round trip. The notation below is used
+throughout: L is the profile's PRE_LENGTH, N the grant length in symbols, L' = min(L, N) the preamble
+symbols the burst holds, c[n] the known preamble symbol (+-1 +-j), s[n] the soft value of symbol n
+(the six-point interpolant, 0.75 scale) and d[n] its derivative.
 
 Start pass
 ~~~~~~~~~~
 
-Every job other than a skip job starts with a start pass. interp sets t0 = base + mu from the
-detection record as before (the refined peak, or x + 8 without a detection) and issues the first M
-preamble symbols at t0 + 2n, n = 0 to M - 1, with mu unchanged and no loop write-back. The pass length
-follows from the half length h = min(floor(L' / 2), 16), with M = 2h. A burst with L' = 1 takes
-M = 1 and h = 1, and symbol 0 is added to both halves.
+Every job other than a skip job starts with a start pass. interp sets t0 = base + mu from the detection
+record (the refined peak, or x + 8 without a detection) and issues the first M preamble symbols at
+t0 + 2n with mu unchanged. The half length is h = min(floor(L' / 2), 16) and M = 2h. A burst with
+L' = 1 takes M = 1 and h = 1, and symbol 0 is added to both halves. A job with L' = 0, which the grant
+path reports as invalid and which only the delay variance testbench uses, issues one start symbol that
+adds nothing and takes the detection record's half sums as S1 and S2.
 
-Start-pass symbols run through the Farrow like any other symbol, reach the carrier, and stop there.
-They are not derotated, never reach ted, produce no output symbol and use no credit. The carrier forms
-conj(c[n]) s[n] (sign changes and one add per axis) and sums it per channel into S1 over n < h and S2
-over h <= n < 2h, in 22-bit I and Q. With the sum of the last start symbol, S1 and S2 go to
-ftr_carrier_start, which computes the following:
+Start-pass symbols run through the Farrow, reach the carrier and stop there. They are not derotated,
+never reach ted, produce no output symbol and take no credit. A start symbol of the ranging set
+(n < L - 1) waits for samples up to b + 5 like an output symbol of that set, and the others for samples
+up to b + 3. The carrier forms conj(c[n]) s[n] and conj(c[n]) d[n] and adds them, in one read, add and
+write stage, to the channel's sums: S1 and B1 over n < h, S2 and B2 over h <= n < 2h, with B only over
+the ranging set. All sums are 22 bits per axis and are cleared when the carrier takes the job. A half
+into which only missing (zero) symbols fell is marked absent. With the last start symbol the sums go
+to ftr_carrier_start, which computes the following:
 
 1. Two vectoring CORDICs (18 iterations) give phi1 = arg S1, phi2 = arg S2 and K abs(S1), K abs(S2).
-2. delta = phi2 - phi1, wrapped to a half turn, and G = K (abs(S1) + abs(S2)).
+2. delta = phi2 - phi1 wrapped to a half turn, and G = K (abs(S1) + abs(S2)). If a half is absent the
+   other one gives the phase and delta is 0.
 3. The frequency f = delta / h per symbol, as delta times a 16-entry table of 2^16 / h.
 4. The phase of symbol 0, theta0 = phi1 - f (h - 1) / 2.
-5. The gain. The pipelined divider gives q = floor(NG[h] / (G << z)), with z the leading zeros of G in
-   24 bits and NG[h] = 8192 sqrt(2) x 2^23 x 2h / 2^e(h), e(h) = ceil(log2(2h)), from a 16-entry
-   table, so q lies between 2,896 and 11,585 and the phasor stays below 2^15. The derotation shift is
-   23 - e(h) - z, limited to 0 to 31. A unit symbol of amplitude g then gives
-   G = 0.75 sqrt(2) x 2h x g K and derotates to 8192 on the unit constellation, because the CORDIC
-   gains K of the magnitude and of the phasor cancel.
+5. The gain. The pipelined divider gives q = floor(NG[h] / (G << z)), with z the leading zeros of G
+   in 24 bits and NG[h] = 8192 sqrt(2) x 2^23 x 2h / 2^e(h), e(h) = ceil(log2(2h)). q lies between
+   2,896 and 11,585, so the phasor stays below 2^15. The derotation shift is 23 - e(h) - z, limited
+   to 0 to 31. A zero G, which only a pass without signal gives, saturates the divider, and q is then
+   0.
 6. A rotation CORDIC turns (q, 0) by -theta0 into the phasor P0.
+7. Two rotation CORDICs turn B1 by -phi1 and B2 by -phi2. The sum R of their real parts, times q and
+   shifted like a symbol, is the start pass ranging sum, the sum of Re(conj(c[n]) D[n]) over the
+   ranging set with D the derotated derivative.
 
-The results (theta0, f, q, shift and P0) load the carrier context as before, and started_valid lets
-the burst's output symbols issue. From the last start-pass pick to started_valid takes 64 cycles. The
-carrier takes one set of sums per cycle, so start passes of several channels can end in consecutive
-cycles.
+The carrier loads theta0, f, q, the shift and P0 into its context and passes the ranging sum to ted,
+which forms the start offset e0 = (C - E0) / S from it with the arithmetic of the ranging load
+(E0 = -(sum) x range gain / 16, C and S from the profile). ted returns e0 on ftr_loop_if, and interp
+moves the channel to t0 + e0 and lets its output symbols issue. e0 is 0 for a burst without a detection
+or with L < 2, and is limited to plus or minus one sample. ted starts drift at e0, so D0, and with it
+the ranging estimate, carries the offset. From the last start pick to the first output pick takes
+about 75 cycles.
 
-At t0 the interpolants sample the combined pulse at the symbol instants, where it is free of
-intersymbol interference, so conj(c[n]) s[n] has the mean 0.75 sqrt(2) g exp(j (theta0 + 2 pi f n))
-whatever the position of t0 on the sample grid and whatever the roll-off. Nothing in the estimate
-depends on the integer peak or on a pulse shape, and the p(r) table goes. The remaining error sources
-are the soft value's interpolation error, the offset of t0 from the true start (the correlator's
-refinement error), and noise. The gain uses abs(S1) + abs(S2) rather than abs(S1 + S2), which keeps
-the loss from a frequency offset at (pi f h)^2 / 6 instead of (2 pi f h)^2 / 6.
+At t0 the interpolants sample the combined pulse close to the symbol instants, so conj(c[n]) s[n] is
+free of the integer-peak bias of the correlator sums whatever the position of t0 on the sample grid.
+What remains is the refinement error of t0 (up to 0.1 sample), which leaves a small intersymbol
+interference term in the sums, and the interpolation error of the soft value. The start-pass phase and
+gain errors measured over mu are given under Verification. The gain uses abs(S1) + abs(S2), which keeps
+the loss from a frequency offset at (pi f h)^2 / 6 instead of (2 pi f h)^2 / 6. The detection record
+still gives the peak index, the refinement, the window energy and the flags. Its correlation and half
+sums are read only for L' = 0.
 
-The detection record still gives the peak index, the refinement, the window energy and the flags. Its
-correlation and half sums are no longer read by the demodulator.
-
-Free issue
-~~~~~~~~~~
+Held preamble and free issue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A channel's job goes through three phases. In START it issues its start-pass symbols. In WAIT it waits
-for started_valid while its prefetch restarts. In OUTPUT it issues its N symbols, first free ones and
-then loop symbols.
+for the start offset while its prefetch restarts. In OUTPUT it issues its N symbols.
 
-A free symbol issues without waiting for any write-back: interp adds 2 to the base at issue, keeps mu,
-and sets no in_flight. The output pass has F free symbols, with F = L' for a job whose loop is held
-over the preamble (found, kp_pre = GAIN_OFF and L >= 2, the ranging setting) or whose loop never runs
-(no detection), and F = 0 otherwise. Symbols 0 to F - 2 issue free. ted still returns a step for each,
-marked free, which is exactly 2 and which interp drops. Symbol F - 1 (the last preamble symbol, or the
-burst's last symbol when N <= L) is the tracked symbol: it issues once F - 1 free symbols have issued,
-sets in_flight, and takes its step at write-back. That step carries the ranging load, so the first loop
-symbol starts from the ranging estimate. All symbols from F on are loop symbols with one in flight, as
-before. With kp_pre on and a detection, F = 0: the start pass runs first and the whole preamble then
-tracks through the loop as before.
+A found burst with L >= 2 holds its loop over the preamble whatever KP_PRE says, and a burst without a
+detection never runs its loop. In both the first F = L' output symbols are held: they sit at
+t0 + e0 + 2n and take their phasor from the per-symbol formula below. Symbols 0 to F - 2 are free: interp
+adds 2 to the base at issue and sets no in_flight, and ted returns their step marked free, which is
+exactly 2 and which interp drops. Symbol F - 1 (the last preamble symbol, or the burst's last symbol
+when N <= L) is the tracked symbol: it sets in_flight and takes its step at write-back, which carries
+the ranging load. Symbols from F on are loop symbols with one in flight. The integral does not move on
+held symbols. KP_PRE and KI_PRE therefore act only on a burst whose preamble is one symbol long.
 
 Start-pass symbols are free in the same way. When the last one has issued, interp sets the base back to
-t0, clears the count, and restarts the prefetch at t0 - 4 (read and receive words reset, generation
-toggled so that responses still in flight for the pass are dropped).
+t0, clears the count and restarts the prefetch at t0 - 4, with the read and receive words reset and the
+generation toggled so that responses still in flight for the pass are dropped.
 
-The issue condition of a free symbol is the same as for a loop symbol without the in_flight term:
-channel active, samples present (up to b + 5 for a symbol that enters the ranging sums, up to b + 3
-otherwise), a symbol credit for an output symbol, and a summary credit for the burst's last symbol.
-Start-pass symbols need samples up to b + 3 and no credit. The round-robin scheduler picks one ready
-channel per cycle as before. Because count and base are updated in the cycle after the pick and the
-ready vector is registered from them, a channel is masked for the two cycles after its own pick. A
-channel therefore issues free symbols at most every third cycle, and a lane issues one per cycle when
-three or more of its channels have free symbols ready. The tracked symbol waits at least five cycles
-after the channel's previous free symbol (see the hazards below).
-
-The preamble symbols of a held loop are emitted from t0 and carry its error. The float model shows
-noise-free preamble soft symbols up to 0.136 from their points at roll-off 0.25 and 0.110 at 0.5,
-because the parabolic refinement is up to 0.1 sample off the true peak. The start pass removes the
-carrier part of the soft-symbol error, and this timing part stays until the refinement improves.
+A free or start symbol issues under the same conditions as a loop symbol without the in_flight term.
+Start symbols need no credit. Output symbols are picked first, round robin over the ready channels,
+because the symbol port is the narrowest point at full load. Start symbols fill the other cycles, one
+channel's pass at a time in round-robin turn, so that estimates land one by one. count and base are
+updated in the cycle after a pick and the ready vector is registered from them, so a channel is masked
+for the two cycles after its pick and issues free symbols at most every third cycle. The tracked symbol
+waits at least six cycles after the channel's previous free symbol, for the ranging sum (see below).
+Ring words are requested at the pick of the request rather than at its acceptance, so one channel can
+ask for a word every second cycle.
 
 Back-to-back hazards
 ~~~~~~~~~~~~~~~~~~~~
 
-Two free symbols of one channel are at least three cycles apart in every stage. Each piece of context
-that a symbol reads and a later symbol of the same channel needs is handled as follows.
+Each piece of context that a free symbol reads and a later symbol of the same channel needs is listed
+below, with its handling. Cycle numbers count from the pick as cycle 1, so ted's stages T1 to T6 are
+cycles 14 to 19.
 
-.. list-table:: Context hazards of free symbols
+.. list-table:: Context hazards of held symbols
    :header-rows: 1
    :widths: 24 76
 
@@ -536,75 +542,43 @@ that a symbol reads and a later symbol of the same channel needs is handled as f
    * - interp base, count
      - Updated at issue for free symbols, so the write-back of a free symbol changes nothing
    * - Carrier phasor
-     - Per-symbol formula. In the cycle after a free symbol's pick, interp signals its channel to the
-       carrier, which reads the channel's issue phase theta_i (loaded with theta0 with the estimate),
-       adds f to it in the same cycle, and starts a 12-iteration rotation CORDIC (two iterations per
-       stage) on (q, 0) by -theta_n. The phasor leaves the CORDIC in cycle 9, in step with the symbol's
-       interpolants, and replaces the context phasor in the first carrier stage. The residual angle of
-       12 iterations is below 2^-11 rad
+     - Per-symbol formula. In the cycle after a held symbol's pick (cycle 2) interp signals its
+       channel. The carrier reads the channel's issue phase theta_i (loaded with theta0), adds f to it
+       in the same cycle, and starts a 14-iteration rotation CORDIC on (q, 0) by -theta_n. The phasor
+       leaves the CORDIC in the cycle the symbol leaves the Farrow and replaces the context phasor in
+       the first carrier stage. Every held symbol, the tracked one included, takes this path
    * - Carrier theta
-     - theta_n travels with the symbol, and the phase update writes theta = theta_n + f from it (no phase
-       step on the preamble). Writes land in symbol order, so after the tracked symbol theta is
-       theta0 + L' f and the context phasor is its rotation, written 11 cycles after the symbol leaves
-       the carrier and at least 11 cycles before the first loop symbol reads it
-   * - Start sums S1, S2
-     - Read, added and written in one carrier stage, so any spacing is safe
+     - theta_n travels with the symbol, and the phase update writes theta = theta_n + f from it.
+       Writes land in symbol order, so after the tracked symbol theta is theta0 + F f and the context
+       phasor is its rotation, written 11 cycles after the symbol leaves the carrier and before the
+       first loop symbol reads it
+   * - Carrier start sums
+     - Read, added and written in one stage, so any spacing is safe
    * - ted detector history and integral
-     - Read and written in one stage, as before, so any spacing is safe
+     - Read and written in one stage, so any spacing is safe
    * - ted preamble sums (ranging, drift, power, miss and the counts)
-     - Read two stages before their write, which is safe at a spacing of two cycles or more. The 40-bit
-       sums are split into a 24-bit low part written in one stage and a 16-bit high part that takes the
-       carry one stage later, so no stage adds more than 24 bits. The high part is then read three
-       stages before its write, safe at a spacing of three
+     - Read in cycle 17. The 40-bit sums add their low 24 bits and write them in cycle 18, and add
+       their high 16 bits with the carry and write them in cycle 19, so no stage adds more than 24
+       bits. A symbol three cycles later reads in the cycle after the high write, which is safe. The
+       checker asserts that no read meets a pending write of its channel
    * - ted ranging load
-     - The tracked symbol reads the ranging sum in the second ted stage, and that sum must hold every
-       earlier counted symbol, whose high part is written five stages after its own second stage. The
-       tracked symbol therefore issues at least five cycles after the channel's previous free symbol,
-       which costs at most two cycles once per burst
+     - The tracked symbol reads the ranging sum in cycle 15. The high part of the symbol before it is
+       written in that symbol's cycle 19, so the tracked symbol must follow by five cycles or more. It
+       follows by six, and the checker asserts the order
    * - ted drift
-     - Every free symbol has a correction of 0, so drift[n] is 0 over the ranging sums and its late
-       write is never needed by a free symbol. The checker asserts that the step of every free symbol
-       is exactly 2
+     - drift starts at e0 and every free symbol adds a correction of 0, so drift[n] = e0 over the
+       ranging sums. The checker asserts that the step of every free symbol is exactly 2
    * - Ring prefetch
-     - A free symbol moves the base by exactly 2, one ring word. The prefetch reach (b + 8) stays four
-       samples ahead of the next symbol's last sample, and the eight-word buffer is never overrun
-       because a word is requested only when word w - 8 is below the next symbol's first word
+     - A free symbol moves the base by exactly 2, one ring word. The prefetch reach (b + 8) stays ahead
+       of the next symbol's last sample, and word w replaces word w - 8 only when that word is below the
+       next symbol's first word
 
-Loop round trip
-~~~~~~~~~~~~~~~
+Lane work at full load
+~~~~~~~~~~~~~~~~~~~~~~
 
-The round trip of a loop symbol stays 22 cycles. The changed stages are listed below, with cycle 1 the
-pick. The others are as in the stage list further down.
-
-.. list-table:: Changed stages of the loop round trip
-   :header-rows: 1
-   :widths: 10 16 74
-
-   * - Cycle
-     - Unit
-     - Work
-   * - 2
-     - interp, carrier
-     - Free notice. Issue phase read, add of f, and CORDIC input, beside the context read of interp
-   * - 3 to 9
-     - carrier
-     - Free phasor CORDIC (pre-rotation and six stages), beside the Farrow
-   * - 10
-     - carrier
-     - Context read, with the free phasor selected for a free symbol
-   * - 11, 12
-     - carrier
-     - Start-pass terms conj(c) s, then the in-stage start sums, beside the products and sums
-   * - 18, 19
-     - ted
-     - Low and high parts of the preamble sums (the high part one stage after the low part)
-
-Lane budget
-~~~~~~~~~~~
-
-The budget below is for one lane at full load: 16 channels at k = 1 with aligned 64-symbol grants,
-32-symbol preambles, 8-symbol guards and windows of plus or minus 4 symbols. Windows close about 2,925
-cycles into the burst, and the last sample arrives at 4,763. A grant period is 72 symbols, 5,400
+The table below gives one lane's work per grant period at full load (16 channels at k = 1, aligned
+64-symbol grants, 32-symbol preambles, 8-symbol guards and windows of plus or minus 4 symbols). Windows
+close about 2,925 cycles into the burst, the last sample arrives at 4,763, and a grant period is 5,400
 cycles.
 
 .. list-table:: Lane work per grant period at full load
@@ -616,7 +590,7 @@ cycles.
    * - Start passes, 16 x 32 symbols
      - 512
      - 560
-   * - Free preamble symbols, 16 x 32
+   * - Held preamble symbols, 16 x 32
      - 512
      - 576
    * - Loop symbols, 16 x 32
@@ -626,50 +600,28 @@ cycles.
      - 1,536 (28 percent of the period)
      - 1,648 (31 percent)
 
-The ring port delivers about 0.89 words per cycle to a lane, because bank writes (11 percent) take
-priority. The start passes take about 630 cycles after the close and the estimates 64 more. The free
-preambles take about 650 cycles, so every channel enters loop issue by cycle 4,270 with 25 symbols
-waiting. Loop issue runs at one symbol per 22 cycles per channel (16 / 22 of the lane), which catches
-up with the arriving symbols at 1/22 - 1/75 symbols per cycle. By the time the last symbol's samples
-are in the ring, at about 4,913 (three or four samples after the last sample), each channel has about
-2.5 symbols left, which take 55 cycles. The last symbol issues at about 4,970, and its report, behind
-up to 31 others, leaves under 170 cycles later, about 5,140, which is 377 cycles after the last sample,
-against 512. These figures are a budget. They are to be measured by the full-load throughput test.
+The average load is low, but all of it comes after the windows close, and no output symbol leaves
+during the first start passes. Each channel's 32 loop symbols are then a chain of 22-cycle round trips
+that can only start after its own tracked symbol. At the ring rate of the budget (0.89 words per cycle)
+the last report would leave 377 cycles after the last sample, but load_aligned (make test) measures
+reports up to 374 cycles past the 512-cycle limit, so the lane does not reach that rate
+(see doc/known_issues.rst).
 
 Report latency
 ~~~~~~~~~~~~~~
 
-The latency statement of doc/interface.rst is the following. Every case assumes that the report and
-symbol ports are ready, and backpressure on either port adds its stall time. Full load is the load of
-the requirements: all 32 channels at k = 1, grants of 64 symbols with 8-symbol guards, 32-symbol
-preambles and windows of plus or minus 4 symbols. Traffic within full load is any traffic with fewer
-channels, higher k, longer grants or guards, or narrower windows.
+The latency statement of doc/interface.rst follows from the job's phases. With n channels of the lane
+issuing while the job runs and every sample of the burst in the ring at its window's close, its report
+leaves by the close plus
 
-.. list-table:: Report latency
-   :header-rows: 1
-   :widths: 40 60
+    T_close = 80 + r (M + max(F - 1, 0)) + 22 (N - max(F - 1, 0)) + 170 cycles, r = max(3, 1.15 n)
 
-   * - Grant
-     - Report leaves within
-   * - Data or periodic ranging, N >= L, k = 1 or 2, traffic within full load
-     - 512 cycles of the burst's last sample
-   * - As above at k >= 3
-     - 150 x 2^(k-1) + 170 cycles of the burst's last sample, because the last symbol needs ring
-       samples up to four samples past the burst's last sample (600 cycles at k = 3)
-   * - Initial ranging, any grant with N < L, or traffic beyond full load
-     - the bound above, or the window's close plus T_close, whichever is later
-
-T_close covers a burst whose samples are all in the ring when its window closes, with n channels of
-the lane issuing at that time:
-
-    T_close = 80 + r (M + L' - 1) + 22 (N - L' + 1) + 170 cycles, with r = max(3, 1.15 n)
-
-The 80 cycles are the job accept, the first prefetch and the 64-cycle estimate, r is the spacing of the
-burst's free symbols under round robin and ring retries, 22 cycles is the loop round trip and 170 covers
-the datapath, the summary, the ranging arithmetic and up to 31 reports queued ahead. For one channel,
-M = L' = N = 32 gives 461 cycles. An initial-ranging burst of 32 preamble and 8 data symbols lying in
-the ring at the close gives 637 cycles, so its report can leave 125 cycles later than 512 cycles after the
-close.
+The 80 cycles are the job accept, the first prefetch and the estimate, r is the spacing of the job's
+free symbols under round robin and ring retries, 22 cycles is the loop round trip, and 170 covers the
+datapath, the summary, the ranging arithmetic and up to 31 reports queued ahead. For one channel and
+M = F = N = 32 this is 461 cycles. A burst still arriving is bounded by its last sample instead: the last
+symbol needs ring samples up to four samples past the burst's last received sample, which is 150 cycles
+at k = 1 and 150 x 2^(k-1) cycles at rate k, followed by the 170.
 
 Special cases
 ~~~~~~~~~~~~~
@@ -683,26 +635,27 @@ The cases below involve a start pass in progress.
    * - Case
      - Outcome
    * - Window closes while another channel of the lane is in its start pass
-     - The new job is accepted when its channel is free and the lane's start handshake is idle (one
-       cycle). Both start passes run interleaved by the scheduler, each to its own sums. Their sums
-       reach ftr_carrier_start in different cycles, because one symbol leaves the Farrow per cycle
+     - The new job is accepted when its channel is free and the lane's start handshake is idle. The
+       passes share the start slots in turn, each with its own sums, and reach ftr_carrier_start in
+       different cycles
    * - Ring words missing during the start pass (overrun)
-     - The start symbol issues with zero samples and adds nothing to S1 or S2. TRUNCATED is set. The
-       gain reads high by the missing share, and the output symbols of those words are zero as well
+     - The start symbol issues with zero samples and adds nothing. TRUNCATED is set. A half with no
+       symbol left is absent, so the frequency is taken as 0. The gain reads high by the missing share,
+       and the output symbols of those words are zero as well
    * - Deadline reached during the start pass
-     - The channel enters zero mode. The remaining start symbols issue at once with zero samples, the
-       estimate is formed from what was summed (a zero G saturates the divider), and every output symbol
-       issues at once as zero. TRUNCATED and DEADLINE are set and the burst gives exactly N symbols
+     - The channel enters zero mode. The remaining start symbols issue at once with zero samples. The
+       output symbols still wait for the job's own start offset, then issue at once as zero, so a
+       queued job of the same channel never meets this job's estimate. TRUNCATED and DEADLINE are set
+       and the burst gives exactly N symbols
    * - clk reset during the start pass or the estimate
      - Every valid bit of interp, the carrier, ftr_carrier_start, the CORDICs, the divider and ted is
-       reset, so no estimate lands after the reset. The job is cleared without a report, as every queued
-       grant is. Start sums are held in flops without reset and are overwritten by the first start
-       symbol of the next job
+       reset, so no estimate or offset lands after the reset. The job is cleared without a report, as
+       every queued grant is. The start sums have no reset and are cleared when the next job starts
    * - Skip job or length 0
-     - No start pass. The summary goes out at once with no symbols, as before
+     - No start pass. The summary goes out at once with no symbols
    * - No detection
-     - The start pass runs at x + 8. The loop never runs, so the whole preamble issues free. The
-       estimate is formed from whatever the ring holds there
+     - The start pass runs at x + 8, the loop never runs, the whole preamble is held, and e0 is 0
+
 
 Ranging estimator
 -----------------
@@ -815,15 +768,19 @@ The bound checkers assert the properties below.
    * - Checker
      - Property
    * - ftr_interp_chk
-     - A pick finds its channel active and idle, a write-back finds its channel in flight, the step
+     - A pick finds its channel active and idle, a write-back that is not free finds its channel in
+       flight, a free write-back steps exactly 2 samples, the step
        advance is 1 or 2 samples plus a fraction (mu stays in [0, 1)), a job ends with count equal to
        length, the write-back comes within 21 cycles of the issue, ring requests hold until accepted
        and are even, a response has a tag waiting, credits stay in range
    * - ftr_carrier_chk
-     - A symbol meets a loaded carrier context whose last phasor update has landed
+     - An output symbol meets a loaded carrier context, one that reads the context phasor finds its
+       last update landed, and a held symbol's phasor leaves its rotation in the cycle the symbol
+       leaves the Farrow
    * - ftr_ted_chk
      - No push into a full FIFO, symbol and summary streams hold until ready, no start or last symbol
-       while the channel's summary is pending
+       while the channel's summary is pending, no read of a channel's preamble sums or ranging sum
+       while a write of that channel is pending
 
 Verification
 ------------
@@ -833,14 +790,20 @@ the checkers bound, a ring model with random retries and a latency of 4 cycles, 
 on the symbol and summary streams. gen_ted_case.py writes the case from the float model: five QPSK
 bursts at roll-off 0.25 and Es/N0 = 30 dB, one per detector, each with a 32-symbol preamble, 64 data
 symbols, a random timing offset, phase and frequency offset, and the integer detection record. The
-expected estimate is the model's, run from the same start and the refine-corrected gain with the loop
-held over the preamble, and rebuilt with S = L - 1 and C = 0.
+generator computes its own start pass (six-point interpolant, halves of 16 symbols) and start offset
+on the float samples. The expected estimate is the model's, run from t0 plus that offset with the
+loop held over the preamble, and rebuilt with S = L - 1 and C = 0. start.txt gives each burst's true
+phase at symbol 0 and the filtered amplitude of a unit symbol, taken from the waveform's parameters
+and the matched filter's taps.
 
 With +soft_bound set, every soft symbol of a normal burst is compared with the unit constellation point
 of the symbol that was sent, and a symbol farther away than the bound is an error. The soft_r25 case
 holds 16 bursts at Es/N0 = 30 dB whose peaks sit 0 to 15/16 sample past the ring grid in steps of
 1/16, which covers mu in [0, 1) and refine from -0.37 to +0.47 sample. ted_soft runs it with the reset
-carrier gains (kc_phase 3, kc_freq 8). The results are given below.
+carrier gains (kc_phase 3, kc_freq 8). The start_r25, start_r50 and start_r100 cases hold the same 16
+peak positions without noise at roll-offs 0.25, 0.5 and 1.0, and the ted_start tests check the
+carrier start of every burst against start.txt. Their bounds, 0.05 rad and 5 percent, are half of
+the 0.1 soft-symbol bound each. The results are given below (make test).
 
 .. list-table:: Detector-loop results
    :header-rows: 1
@@ -860,16 +823,18 @@ carrier gains (kc_phase 3, kc_freq 8). The results are given below.
        the preamble and a BPSK profile tracks on the I axis. Every burst has its length in symbols
    * - ted_load
      - Sixteen bursts of 192 symbols at Es/N0 = 20 dB on all channels of the lane at once, every
-       detector, each estimate within 0.0003 sample of the expected one. The lane issues 0.706 symbols
-       per cycle, against 16 / 22 for 16 channels
+       detector, each estimate within 0.0003 sample of the expected one. The lane issues 0.724 output and
+       start-pass symbols per cycle
    * - ted_soft
-     - Fails. Every burst has its estimate within 0.0003 sample of the expected one and no wrong
-       decision, but 99 of 1,536 symbols lie more than 0.1 from their point. The worst distance is 0.075
-       at mu = 0 and 0.12 to 0.17 for mu from 0.19 to 0.81, with magnitude errors up to 0.14 and angle
-       errors up to 0.16 rad. The float model on the same streams, with the corrected gain and its
-       cubic interpolant, reaches 0.08 to 0.20. The carrier start from the half sums at the integer
-       peak and the preamble timing held at the refined peak (up to 0.09 sample off in this case)
-       remain as error sources
+     - Fails. Every burst has its estimate within 0.0002 sample of the expected one and no wrong
+       decision, and every preamble symbol is within the bound, but 6 of 1,536 data symbols lie between
+       0.104 and 0.154 from their point (the worst soft RMS error of a burst is 0.048 at mu = 0.5,
+       against 0.032 for the noise alone)
+   * - ted_start_r25, ted_start_r50, ted_start_r100
+     - Start phase error at most 0.026, 0.014 and 0.004 rad, start gain error at most -1.4, -1.9 and
+       -4.0 percent, over mu in [0, 1) in steps of 1/16 at roll-offs 0.25, 0.5 and 1.0. The errors
+       follow the refinement error of t0. Noise-free soft symbols within 0.098, 0.059 and 0.038 of
+       their points
    * - sym_merge
      - 4,000 symbols per lane with random gaps and 30 percent output backpressure arrive in lane order
        with their markers

@@ -543,7 +543,7 @@ module ftr_ted_tb;
       position[channel] = bursts[channel].start + real'($signed(loop.start_offset)) / STEP_ONE;
       steps[channel] = 0;
     end
-    if (loop.valid) begin
+    if (rst_n && loop.valid) begin
       int channel;
       channel = int'(loop.channel);
       if (!position.exists(channel)) begin
@@ -641,7 +641,7 @@ module ftr_ted_tb;
   end
 
   always @(posedge clk) begin
-    if (sym.valid && sym.ready) begin
+    if (rst_n && sym.valid && sym.ready) begin
       int    channel;
       int    n;
       qpsk_t decided;
@@ -700,7 +700,7 @@ module ftr_ted_tb;
       end
       symbol_count[channel] = n + 1;
     end
-    if (sum.valid && sum.ready) begin
+    if (rst_n && sum.valid && sum.ready) begin
       int channel;
       channel = int'(sum.summary.channel);
       if (summaries.exists(channel)) begin
