@@ -168,7 +168,8 @@ reconfiguration, and low where it needs a rare edge case.
      - The sums are read in cycle 17, the low parts written in cycle 18 and the high parts in cycle 19,
        which is safe at a spacing of three. The tracked symbol waits six cycles. ftr_ted_chk asserts
        that no read meets a pending write of its channel
-     - Assertions in every ted test. No test runs one channel alone in its lane
+     - ted_serial (each burst alone in its lane, free symbols three cycles apart) with the assertions
+       bound, and every other ted test
    * - DR-13
      - One channel alone. The tracked symbol read theta and the phasor from the carrier context, where
        the last three free symbols' phase writes had not landed, so every loop symbol started 3f off

@@ -585,13 +585,13 @@ length.
 
    * - Grant
      - The report leaves within
-   * - Data or periodic ranging, at least PRE_LENGTH symbols, k = 1 or 2, at most one other grant in
-       progress on the channel's lane
+   * - Data or periodic ranging of at least 40 symbols at k = 1 or 2, a window of plus or minus 4
+       symbols or less, no other channel of its lane demodulating
      - 512 cycles of the burst's last sample
    * - The same at k >= 3
      - 150 x 2^(k-1) + 170 cycles of the burst's last sample (770 at k = 3), because the last symbol
        needs ring samples up to four samples past the burst's last sample
-   * - Initial ranging, a grant shorter than PRE_LENGTH, or more grants in progress on the lane
+   * - Any other grant or load, initial ranging included
      - the bound above, or the window's close plus T_close, whichever is later
 
 With n channels of the lane demodulating while the grant's burst is demodulated, all of its samples
@@ -600,8 +600,8 @@ PRE_LENGTH >= 2 or a burst without a detection (F = 0 otherwise), where L' = min
 
     T_close = 80 + r (M + max(F - 1, 0)) + 22 (length - max(F - 1, 0)) + 170 cycles, r = max(3, 1.15 n)
 
-At full load this bound is not met: load_aligned measures reports up to 374 cycles past the 512-cycle
-limit (doc/known_issues.rst).
+The 512-cycle bound of the requirements is not met at full load or by grants of 48 symbols and less
+on a loaded lane. The measured cases are listed in doc/known_issues.rst.
 
 Verification bounds
 -------------------

@@ -39,9 +39,11 @@ tags, flags and offsets match in them. The tests are listed below.
      - Offsets meet the ranging target (RMS 0.0213 symbol, float model 0.0211 symbol). The preamble MER
        of 417 of the 2,000 reports is more than 1 dB from the model's at Es/N0 = 10 dB. Power agrees
        within 0.05 dB
-   * - top_backpressure
+   * - top_four, top_backpressure
      - The burst on channel 2 (roll-off 1.0, MMD) reports a power 0.53 dB below a unit burst, over the
-       0.5 dB bound
+       0.5 dB bound. The case runs with the reset ranging constants (see Work not done), so its start
+       offset, and with it the timing of the held preamble, is scaled for roll-off 0.25. Report times,
+       soft symbols and offsets are within their bounds
    * - load_aligned, load_staggered, load_backpressure, latency_one_48_w4, latency_one_64_w4,
        latency_one_64_w8, latency_one_256_w4, latency_one_256_w8, latency_lane_48_w4,
        latency_lane_64_w4, latency_lane_64_w8, latency_lane_256_w4, latency_lane_256_w8
@@ -58,8 +60,9 @@ tags, flags and offsets match in them. The tests are listed below.
      - The same shapes on 16 channels of one lane, 1,330, 1,895, 963, 1,513 and 1,135 cycles (make
        test), with the MER misses above
    * - top_mu_wrap
-     - One soft symbol misses the 0.1 bound (0.119), the cause given for ted_soft. Flags and offsets
-       match the model at both window edges
+     - One soft symbol misses the 0.1 bound (0.111 at Es/N0 = 40 dB), symbol 0 of the burst that starts
+       a sample before the first window position, whose refined start lies at the window edge. Flags
+       and offsets match the model at both window edges
    * - top_rate_guard
      - After a rate change from k = 5 to 6 (and, in a probe, from 3 to 4) the next burst is reported one
        sample late and three sync slips are counted. The change back, and the change after an

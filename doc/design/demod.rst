@@ -830,6 +830,10 @@ the 0.1 soft-symbol bound each. The results are given below (make test).
        decision, and every preamble symbol is within the bound, but 6 of 1,536 data symbols lie between
        0.104 and 0.154 from their point (the worst soft RMS error of a burst is 0.048 at mu = 0.5,
        against 0.032 for the noise alone)
+   * - ted_serial
+     - The ted_lock case with each burst sent only after the summary of the one before, so every burst
+       runs alone in its lane with its free symbols three cycles apart and its tracked symbol six
+       cycles behind. The results of ted_lock hold
    * - ted_start_r25, ted_start_r50, ted_start_r100
      - Start phase error at most 0.026, 0.014 and 0.004 rad, start gain error at most -1.4, -1.9 and
        -4.0 percent, over mu in [0, 1) in steps of 1/16 at roll-offs 0.25, 0.5 and 1.0. The errors

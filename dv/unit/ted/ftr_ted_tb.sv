@@ -45,6 +45,9 @@ module ftr_ted_tb;
   int     kc_phase;
   int     kc_freq;
   int     rolloff;
+  int     serial;
+  int     jobs_sent;
+  int     summary_total;
   int     start_check;
   real    start_phase_bound;
   real    start_gain_bound;
@@ -352,6 +355,7 @@ module ftr_ted_tb;
   // +soft_bound=<distance>: soft symbols of normal bursts within that distance of their point
   // +kc_phase=<shift>, +kc_freq=<shift>: carrier loop gains of every job, 6 and 12 by default
   // +rolloff=<25|50|100>: detector and ranging gains of that roll-off, 25 by default
+  // +serial: a job is sent only after the summary of the one before, so each burst runs alone
   // +start_phase_bound=<rad>, +start_gain_bound=<fraction>: carrier start of every burst against
   // the true phase and amplitude in start.txt
   int hole_channel = -1;
@@ -513,14 +517,16 @@ module ftr_ted_tb;
       job.valid <= 1'b0;
       job.desc  <= '0;
       job_gap   <= 4;
+      jobs_sent <= 0;
     end else begin
       if (job.valid && job.ready) begin
         void'(jobs.pop_front());
+        jobs_sent <= jobs_sent + 1;
         job.valid <= 1'b0;
         job_gap   <= $urandom % 4;
       end else if (!job.valid && job_gap > 0) begin
         job_gap <= job_gap - 1;
-      end else if (!job.valid && jobs.size() > 0) begin
+      end else if (!job.valid && jobs.size() > 0 && (!serial || summary_total == jobs_sent)) begin
         job.valid <= 1'b1;
         job.desc  <= jobs[0];
       end
@@ -708,6 +714,7 @@ module ftr_ted_tb;
         errors++;
       end
       summaries[channel] = sum.summary;
+      summary_total++;
       if (trace_channel >= 0) begin
         $display("trace summary %0d channel %0d", cycle, channel);
       end
@@ -920,6 +927,7 @@ module ftr_ted_tb;
     if (!$value$plusargs("kc_freq=%d", kc_freq)) kc_freq = 12;
     if (!$value$plusargs("trace=%d", trace_channel)) trace_channel = -1;
     if (!$value$plusargs("rolloff=%d", rolloff)) rolloff = 25;
+    serial = $test$plusargs("serial");
     start_check = $test$plusargs("start_phase_bound");
     if (!$value$plusargs("start_phase_bound=%f", start_phase_bound)) start_phase_bound = 0.0;
     if (!$value$plusargs("start_gain_bound=%f", start_gain_bound)) start_gain_bound = 0.0;
