@@ -584,19 +584,22 @@ length.
    :widths: 44 56
 
    * - Grant
-     - The report leaves within
+     - The report leaves within the later of the window's close plus T_close and
    * - Data or periodic ranging of at least 40 symbols at k = 1 or 2, a window of plus or minus 4
-       symbols or less, no other channel of its lane demodulating
+       symbols or less, no other channel of its lane with a grant in progress
      - 512 cycles of the burst's last sample
    * - The same at k >= 3
      - 150 x 2^(k-1) + 170 cycles of the burst's last sample (770 at k = 3), because the last symbol
        needs ring samples up to four samples past the burst's last sample
    * - Any other grant or load, initial ranging included
-     - the bound above, or the window's close plus T_close, whichever is later
+     - the burst's last sample (no further bound)
 
-With n channels of the lane demodulating while the grant's burst is demodulated, all of its samples
-in the ring when its window closes, M = 2 min(floor(L' / 2), 16) and F = L' for a found burst with
-PRE_LENGTH >= 2 or a burst without a detection (F = 0 otherwise), where L' = min(PRE_LENGTH, length):
+The window's close is the cycle in which raw sample ceil(x + post) + 8 - 1 + 62 is presented, the last
+sample that the last window position needs. A grant is in progress from its window's close until its
+report leaves. n is the number of channels of the grant's lane with a grant in progress at its window's
+close, the grant itself included, and 16 gives a bound for any load. With M = 2 min(floor(L' / 2), 16),
+F = L' for a burst with PRE_LENGTH >= 2 or without a detection (F = 0 otherwise), and
+L' = min(PRE_LENGTH, length):
 
     T_close = 80 + r (M + max(F - 1, 0)) + 22 (length - max(F - 1, 0)) + 170 cycles, r = max(3, 1.15 n)
 
