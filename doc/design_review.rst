@@ -220,5 +220,7 @@ reconfiguration, and low where it needs a rare edge case.
        the start passes and each channel's loop symbols can only follow its own preamble
      - high
      - A found burst with a preamble of two symbols or more always holds it, which brought 40-symbol
-       grants inside the limit. The full-load case is not fixed
+       grants on one channel inside the limit. The full-load case is not fixed: the preamble is read
+       from the ring twice, and reading it once, with the start pass's interpolants kept for the held
+       preamble, is still to be done
      - load_aligned (fails, listed in doc/known_issues.rst), top_four

@@ -99,10 +99,14 @@ Missed targets
    * - Target
      - Reason
    * - Report within 512 cycles of the burst's last sample
-     - Missed at full load: load_aligned (make test) reports up to 374 cycles past the limit. Every
-       burst runs its start pass after its window closes, no output symbol leaves during the first start
-       passes, and each channel's 32 loop symbols follow its own held preamble at one per 22-cycle
-       round trip. A schedule or a start pass that fits aligned full load is not found. The shorter
+     - Missed at full load: load_aligned (make test) reports 406 of 480 reports up to 374 cycles past
+       the limit. Every burst reads its preamble from the ring twice, in its start pass and for its held
+       preamble, which makes 1,648 ring words per lane and grant period instead of about 1,100, all of
+       them after the aligned windows close. No output symbol leaves during the first start passes,
+       and each channel's 32 loop symbols follow its own held preamble at one per 22-cycle round trip.
+       Neither issuing output symbols ahead of start-pass symbols nor a deeper prefetch changed the
+       result. Keeping the start pass's interpolants for the held preamble, so that the preamble is
+       read once, is the change still to be made. The shorter
        grants are listed with their tests above. At k >= 3 the last symbol needs ring samples up to four
        samples past the burst's last sample, 600 cycles at k = 3, so the bound can't be met there at
        any issue rate
