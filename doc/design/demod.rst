@@ -434,7 +434,9 @@ given below, with cycle 1 the pick.
 
 The bound checker asserts that every write-back comes within 21 cycles of its issue (19 by design),
 which holds the round trip at 24 cycles or less. A lane issues at most one symbol per cycle, so 16 busy
-channels keep a lane issuing on 16 of every 22 cycles.
+channels keep a lane issuing on 16 of every 22 cycles. The start-pass sums (cycles 11 and 12), the
+rotation of a held symbol's phasor (cycles 2 to 9) and the split preamble sums in ted (cycles 17 to 19)
+run beside these stages and add none to the round trip.
 
 Start pass and held preamble
 ----------------------------
@@ -675,9 +677,11 @@ derivative:
 
 The estimate less t0 is D0 + (C - E) / S, where S is the sum of the preamble's slope weights
 w[n] = sum over m of Re(conj(c[n]) c[m]) p''(2(n - m)) / p''(0) and C the sum of its pattern offsets
-with p' in place of p'', both over n < L - 1. With the loop held over the preamble D0 is 0, and
-(C - E) / S is the load of the step after the last preamble symbol. The block takes S = L - 1 and C = 0,
-computing 2^16 / (L - 1) with the divider when the job starts. (C - E) is taken in 2^-16 sample.
+with p' in place of p'', both over n < L - 1. With the loop held over the preamble D0 is the start
+offset e0 of the start pass, and (C - E) / S, measured at t0 + e0, is the load of the step after the
+last preamble symbol. The estimate is thus two steps of the same estimator, the first on the start
+pass at t0 and the second on the held preamble at t0 + e0. S and C come from the profile (see
+doc/registers.rst), and the divider computes 1 / S when the job starts.
 
 The summary correction is the estimate less t0 in 1/8192 sample, saturated to +-32,767. The burst's
 ranged position in the ring is peak_index + (refine + correction) / 8192 samples, and the arrival is
