@@ -569,9 +569,42 @@ The offset is the arrival minus the expected position. With a the estimated samp
 preamble symbol's centre (32.13), offset = ((a - x) << (k - 1)) >>> 5 in 1/256 tick, saturated to signed
 24 bits, in which case out of window is set. cfo, power and mer are zero when found is clear.
 
-Each report leaves within 512 clk cycles of the last sample of its burst, unless the report port is
-backpressured. The last sample of a burst is the sample 8 after the instant of its last symbol, where
-the received pulse of that symbol ends within the matched filter's span.
+Report latency
+--------------
+
+The last sample of a burst is the received sample 8 after the instant of its last symbol, where the
+received pulse of that symbol ends within the matched filter's span. A burst that arrives late in its
+window is counted from its own last sample. Full load is the load of the requirements: all 32 channels
+at k = 1, grants of 64 symbols with 8-symbol guards, 32-symbol preambles and windows of plus or minus 4
+symbols. The bounds below hold with the symbol and report ports ready. A stall on either port adds its
+length.
+
+.. list-table:: Report latency
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Grant
+     - The report leaves within the later of the window's close plus T_close and
+   * - Data or periodic ranging of at least 40 symbols at k = 1 or 2, a window of plus or minus 4
+       symbols or less, no other channel of its lane with a grant in progress
+     - 512 cycles of the burst's last sample
+   * - The same at k >= 3
+     - 150 x 2^(k-1) + 170 cycles of the burst's last sample (770 at k = 3), because the last symbol
+       needs ring samples up to four samples past the burst's last sample
+   * - Any other grant or load, initial ranging included
+     - the burst's last sample (no further bound)
+
+The window's close is the cycle in which raw sample ceil(x + post) + 8 - 1 + 62 is presented, the last
+sample that the last window position needs. A grant is in progress from its window's close until its
+report leaves. n is the number of channels of the grant's lane with a grant in progress at its window's
+close, the grant itself included, and 16 gives a bound for any load. With M = 2 min(floor(L' / 2), 16),
+F = L' for a burst with PRE_LENGTH >= 2 or without a detection (F = 0 otherwise), and
+L' = min(PRE_LENGTH, length):
+
+    T_close = 80 + r (M + max(F - 1, 0)) + 22 (length - max(F - 1, 0)) + 170 cycles, r = max(3, 1.15 n)
+
+The 512-cycle bound of the requirements is not met at full load or by grants of 48 symbols and less
+on a loaded lane. The measured cases are listed in doc/known_issues.rst.
 
 Verification bounds
 -------------------

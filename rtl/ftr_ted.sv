@@ -30,6 +30,8 @@ module ftr_ted
   localparam int LOOP_W = 32;
   localparam int LOOP_FRAC_W = 24;
   localparam int SUM_W = 40;
+  localparam int SUM_LOW_W = 24;
+  localparam int SUM_HIGH_W = SUM_W - SUM_LOW_W;
   localparam int SQUARE_W = 2 * SAMPLE_W;
   localparam int HISTORY_W = 2;
   localparam int SYMBOL_FIFO_DEPTH = 32;
@@ -87,6 +89,7 @@ module ftr_ted
     logic signed [REFINE_W-1:0]       refine;
     logic                             found;
     logic                             hold;
+    logic                             ranged;
     ted_e                             detector;
     modulation_e                      modulation;
     logic [GAIN_SHIFT_W-1:0]          kp_pre;
@@ -125,6 +128,7 @@ module ftr_ted
 
   logic   [         LC_W-1:0]                start_lc;
   burst_t                                    start_burst;
+  // Only some fields of the job reach the detector's context.
   // verilator lint_off UNUSEDSIGNAL
   job_t                                      start_job;
 
@@ -148,10 +152,11 @@ module ftr_ted
     start_burst.expected = start_job.expected;
     start_burst.found = start_job.det.found && !start_job.skip;
 
-    // With kp_pre off the loop holds t0 over the preamble and is loaded with
-    // the ranging estimate after it.
-    start_burst.hold = start_burst.found && (start_job.profile.kp_pre == GAIN_OFF)
-        && (start_job.profile.pre_length > PRE_LEN_W'(1));
+    // A found burst with a preamble of two symbols or more holds its start over
+    // the preamble and is loaded with the ranging estimate after it, whatever
+    // kp_pre says, so that its preamble symbols issue without the round trip.
+    start_burst.ranged = start_burst.found && (start_job.profile.pre_length > PRE_LEN_W'(1));
+    start_burst.hold = start_burst.ranged;
     start_burst.detector = start_job.profile.detector;
     start_burst.modulation = start_job.profile.modulation;
     start_burst.kp_pre = start_job.profile.kp_pre;
@@ -182,6 +187,7 @@ module ftr_ted
   logic [INVERSE_W-1:0] inverse_value;
   logic [     LC_W-1:0] inverse_lc;
 
+  // The remainder is not needed, and a zero slope saturates the inverse.
   // verilator lint_off PINCONNECTEMPTY
   ftr_div #(
       .NUM_W (INVERSE_NUM_W),
@@ -208,6 +214,7 @@ module ftr_ted
   // ===========================================================================
 
   logic        [   LC_W-1:0] derot_lc;
+  // This stage reads only the burst fields of the detector and the loop.
   // verilator lint_off UNUSEDSIGNAL
   burst_t                    derot_burst;
   // verilator lint_on UNUSEDSIGNAL
@@ -256,6 +263,7 @@ module ftr_ted
     logic                    pre_last;
     logic                    hold;
     logic                    zero;
+    logic                    free;
     logic [FLAGS_W-1:0]      flags;
     logic [CFO_W-1:0]        cfo;
     logic [GAIN_SHIFT_W-1:0] kp;
@@ -281,6 +289,7 @@ module ftr_ted
     stage_token[1].pre_last      <= derot.pre_last;
     stage_token[1].hold          <= derot_burst.hold && derot.preamble;
     stage_token[1].zero          <= derot.zero;
+    stage_token[1].free          <= derot.free;
     stage_token[1].flags         <= derot.flags;
     stage_token[1].cfo           <= derot.cfo;
     stage_token[1].kp            <= derot.preamble ? derot_burst.kp_pre : derot_burst.kp_data;
@@ -353,6 +362,7 @@ module ftr_ted
 
   always_ff @(posedge clk) begin
     loop.channel <= CHANNEL_W'({stage_token[5].lc, LANE[0]});
+    loop.free    <= stage_token[5].free;
     loop.step    <= NOMINAL_STEP + correction;
   end
 
@@ -466,9 +476,147 @@ module ftr_ted
     miss_d             <= miss_q;
   end
 
+  // T5 and T6: each 40-bit sum adds its low 24 bits in T5 and its high 16 bits
+  // with the carry in T6. A later symbol of the channel reads the sum in T4,
+  // which needs the symbols of one channel three cycles apart or more.
+  typedef struct packed {
+    logic [SUM_HIGH_W-1:0] base;
+    logic [SUM_HIGH_W-1:0] term;
+    logic                  carry;
+  } high_part_t;
+
+  typedef struct packed {
+    logic            enable;
+    logic            ranging;
+    logic [LC_W-1:0] lc;
+    high_part_t      late;
+    high_part_t      drift;
+    high_part_t      power;
+    high_part_t      error;
+  } high_t;
+
+  function automatic logic [SUM_HIGH_W-1:0] high_sum(input high_part_t part);
+    return part.base + part.term + SUM_HIGH_W'(part.carry);
+  endfunction
+
+  logic             sum_low_enable;
+  logic             sum_low_ranging;
+  logic [SUM_W-1:0] late_term_wide;
+  logic [SUM_W-1:0] drift_term_wide;
+  logic [SUM_W-1:0] power_term_wide;
+  logic [SUM_W-1:0] error_term_wide;
+  logic [SUM_LOW_W:0] late_low;
+  logic [SUM_LOW_W:0] drift_low;
+  logic [SUM_LOW_W:0] power_low;
+  logic [SUM_LOW_W:0] error_low;
+  high_t            high_q;
+
+  assign sum_low_enable = stage_valid[4] && stage_token[4].preamble && !stage_token[4].zero;
+  assign sum_low_ranging = !stage_token[4].pre_last;
+  assign late_term_wide = SUM_W'(late_term_d);
+  assign drift_term_wide = SUM_W'(drift_d);
+  assign power_term_wide = SUM_W'(power_d);
+  assign error_term_wide = SUM_W'(miss_d);
+  assign late_low = (SUM_LOW_W + 1)'(sums_q.late[SUM_LOW_W-1:0])
+      + (SUM_LOW_W + 1)'(late_term_wide[SUM_LOW_W-1:0]);
+  assign drift_low = (SUM_LOW_W + 1)'(sums_q.drift[SUM_LOW_W-1:0])
+      + (SUM_LOW_W + 1)'(drift_term_wide[SUM_LOW_W-1:0]);
+  assign power_low = (SUM_LOW_W + 1)'(sums_q.power[SUM_LOW_W-1:0])
+      + (SUM_LOW_W + 1)'(power_term_wide[SUM_LOW_W-1:0]);
+  assign error_low = (SUM_LOW_W + 1)'(sums_q.error[SUM_LOW_W-1:0])
+      + (SUM_LOW_W + 1)'(error_term_wide[SUM_LOW_W-1:0]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      high_q.enable <= 1'b0;
+    end else begin
+      high_q.enable <= sum_low_enable;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    high_q.ranging     <= sum_low_ranging;
+    high_q.lc          <= stage_token[4].lc;
+    high_q.late.base   <= sums_q.late[SUM_W-1:SUM_LOW_W];
+    high_q.late.term   <= late_term_wide[SUM_W-1:SUM_LOW_W];
+    high_q.late.carry  <= late_low[SUM_LOW_W];
+    high_q.drift.base  <= sums_q.drift[SUM_W-1:SUM_LOW_W];
+    high_q.drift.term  <= drift_term_wide[SUM_W-1:SUM_LOW_W];
+    high_q.drift.carry <= drift_low[SUM_LOW_W];
+    high_q.power.base  <= sums_q.power[SUM_W-1:SUM_LOW_W];
+    high_q.power.term  <= power_term_wide[SUM_W-1:SUM_LOW_W];
+    high_q.power.carry <= power_low[SUM_LOW_W];
+    high_q.error.base  <= sums_q.error[SUM_W-1:SUM_LOW_W];
+    high_q.error.term  <= error_term_wide[SUM_W-1:SUM_LOW_W];
+    high_q.error.carry <= error_low[SUM_LOW_W];
+  end
+
   // T4: load, the estimate less t0
   always_ff @(posedge clk) begin
     load_q <= clamp((LOOP_W + 1)'(scaled_gap_q >>> (INVERSE_FRAC_W - GAP_DROP)), CORRECTION_MAX);
+  end
+
+  // ===========================================================================
+  // Start offset from the start pass (O1 .. O4)
+  // ===========================================================================
+
+  // The load's arithmetic on the start pass sum gives the output pass its start,
+  // t0 plus the offset. drift begins at the offset, so D0 carries it into the
+  // estimate. A burst without a detection or a ranging preamble starts at t0.
+  localparam int RANGE_SUM_W = 26;
+
+  logic                                        o1_valid;
+  logic        [                   LC_W-1:0] o1_lc;
+  logic                                        o1_ranged;
+  logic signed [RANGE_SUM_W+RANGE_GAIN_W:0]    o1_product;
+  logic signed [         RANGE_OFFSET_W-1:0] o1_offset;
+  logic        [              INVERSE_W-1:0] o1_inverse;
+  logic                                        o2_valid;
+  logic        [                   LC_W-1:0] o2_lc;
+  logic                                        o2_ranged;
+  logic signed [                  GAP_W-1:0] o2_gap;
+  logic        [              INVERSE_W-1:0] o2_inverse;
+  logic                                        o3_valid;
+  logic        [                   LC_W-1:0] o3_lc;
+  logic                                        o3_ranged;
+  logic signed [          GAP_W+INVERSE_W:0] o3_scaled;
+  logic signed [                 LOOP_W-1:0] start_offset;
+  logic        [                   LC_W-1:0] started_lc;
+
+  assign started_lc = derot.started_channel[LC_W:1];
+  assign start_offset = o3_ranged
+      ? clamp((LOOP_W + 1)'(o3_scaled >>> (INVERSE_FRAC_W - GAP_DROP)), CORRECTION_MAX) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      o1_valid          <= 1'b0;
+      o2_valid          <= 1'b0;
+      o3_valid          <= 1'b0;
+      loop.start_valid  <= 1'b0;
+    end else begin
+      o1_valid          <= derot.started_valid;
+      o2_valid          <= o1_valid;
+      o3_valid          <= o2_valid;
+      loop.start_valid  <= o3_valid;
+    end
+  end
+
+  // C - E with E = -(sum of s) x range gain / 16, then times 1 / S
+  always_ff @(posedge clk) begin
+    o1_lc         <= started_lc;
+    o1_ranged     <= burst[started_lc].ranged;
+    o1_product    <= derot.started_range * $signed({1'b0, burst[started_lc].range_gain});
+    o1_offset     <= burst[started_lc].range_offset;
+    o1_inverse    <= inverse[started_lc];
+    o2_lc         <= o1_lc;
+    o2_ranged     <= o1_ranged;
+    o2_gap        <= GAP_W'(o1_offset) + GAP_W'(o1_product >>> (GAIN_FRAC_W + GAP_DROP));
+    o2_inverse    <= o1_inverse;
+    o3_lc         <= o2_lc;
+    o3_ranged     <= o2_ranged;
+    o3_scaled     <= o2_gap * $signed({1'b0, o2_inverse});
+    loop.start_channel <= CHANNEL_W'({o3_lc, LANE[0]});
+    loop.start_offset  <= start_offset;
   end
 
   // ===========================================================================
@@ -501,6 +649,7 @@ module ftr_ted
     symbol_in.iq      <= derot.zero ? '0 : derot.soft_symbol;
   end
 
+  // Credits count the entries, so the FIFO's own count is not needed.
   // verilator lint_off PINCONNECTEMPTY
   ftr_fifo #(
       .WIDTH($bits(symbol_t)),
@@ -608,6 +757,7 @@ module ftr_ted
       .out_summary   (summary_data)
   );
 
+  // Credits count the entries, so the FIFO's own count is not needed.
   // verilator lint_off PINCONNECTEMPTY
   ftr_fifo #(
       .WIDTH($bits(summary_t)),
@@ -688,26 +838,42 @@ module ftr_ted
       history[derot_lc]           <= (history[derot_lc] == '1) ? '1 : history[derot_lc] + 1'b1;
     end
 
-    // T4: integral
-    if (stage_valid[3]) begin
+    // T4: integral, frozen while the loop holds
+    if (stage_valid[3] && !stage_token[3].hold) begin
       integral[stage_token[3].lc] <= integral_next;
     end
 
-    // T5: preamble sums; the last preamble symbol is left out of the ranging sums
-    if (stage_valid[4] && stage_token[4].preamble && !stage_token[4].zero) begin
-      if (!stage_token[4].pre_last) begin
-        late_sum[stage_token[4].lc]    <= sums_q.late + SUM_W'(late_term_d);
-        drift_sum[stage_token[4].lc]   <= sums_q.drift + SUM_W'(drift_d);
-        drift_count[stage_token[4].lc] <= sums_q.drift_count + 1'b1;
+    // T5: low parts of the preamble sums; the last preamble symbol is left out of
+    // the ranging sums
+    if (sum_low_enable) begin
+      if (sum_low_ranging) begin
+        late_sum[stage_token[4].lc][SUM_LOW_W-1:0]  <= late_low[SUM_LOW_W-1:0];
+        drift_sum[stage_token[4].lc][SUM_LOW_W-1:0] <= drift_low[SUM_LOW_W-1:0];
+        drift_count[stage_token[4].lc]              <= sums_q.drift_count + 1'b1;
       end
-      power_sum[stage_token[4].lc] <= sums_q.power + SUM_W'(power_d);
-      error_sum[stage_token[4].lc] <= sums_q.error + SUM_W'(miss_d);
-      pre_count[stage_token[4].lc] <= sums_q.pre_count + 1'b1;
+      power_sum[stage_token[4].lc][SUM_LOW_W-1:0] <= power_low[SUM_LOW_W-1:0];
+      error_sum[stage_token[4].lc][SUM_LOW_W-1:0] <= error_low[SUM_LOW_W-1:0];
+      pre_count[stage_token[4].lc]                <= sums_q.pre_count + 1'b1;
+    end
+
+    // T6: high parts with the carries
+    if (high_q.enable) begin
+      if (high_q.ranging) begin
+        late_sum[high_q.lc][SUM_W-1:SUM_LOW_W]  <= high_sum(high_q.late);
+        drift_sum[high_q.lc][SUM_W-1:SUM_LOW_W] <= high_sum(high_q.drift);
+      end
+      power_sum[high_q.lc][SUM_W-1:SUM_LOW_W] <= high_sum(high_q.power);
+      error_sum[high_q.lc][SUM_W-1:SUM_LOW_W] <= high_sum(high_q.error);
     end
 
     // T5: ranging estimate less t0
     if (stage_valid[4] && stage_token[4].pre_last) begin
       load[stage_token[4].lc] <= load_q;
+    end
+
+    // O4: the output pass starts at the offset
+    if (o3_valid) begin
+      drift[o3_lc] <= start_offset;
     end
 
     // T6: position relative to nominal, flags and frequency of the last symbol

@@ -54,6 +54,15 @@ step back to interp together with the credits of ted's output FIFOs. The signals
      - zero, flags
      - Samples missing (the values are zero), TRUNCATED and DEADLINE so far
    * -
+     - start_pass, start_last
+     - A start-pass symbol, and the last one of its pass
+   * -
+     - held, free
+     - A held preamble symbol (phasor from the issue phase), and one whose step is taken at issue
+   * -
+     - held_valid, held_channel
+     - Held symbol picked, seven cycles ahead of its interpolants
+   * -
      - pre_symbol
      - cfg.preamble[pre_offset + n]
    * -
@@ -65,12 +74,9 @@ step back to interp together with the credits of ted's output FIFOs. The signals
    * -
      - start_valid, start_ready, start_job
      - Job start, accepted when start_ready is high
-   * -
-     - started_valid, started_channel
-     - Carrier context loaded, the first symbol may issue
    * - ftr_derot_if
-     - valid ... pre_symbol
-     - As in ftr_farrow_if, four cycles later
+     - valid ... pre_symbol, free
+     - As in ftr_farrow_if, four cycles later, for output symbols only
    * -
      - soft_symbol
      - Derotated and scaled like on_time, the value sent to the symbol port
@@ -84,9 +90,15 @@ step back to interp together with the credits of ted's output FIFOs. The signals
    * -
      - start_valid, start_job
      - The job, one cycle after the carrier took it
+   * -
+     - started_valid, started_channel, started_range
+     - Carrier estimate loaded, with the start pass ranging sum
    * - ftr_loop_if
-     - valid, channel, step
-     - Step to the next symbol in samples, unsigned Q8.24, within [1, 3)
+     - valid, channel, step, free
+     - Step to the next symbol in samples, unsigned Q8.24, within [1, 3), dropped when free is set
+   * -
+     - start_valid, start_channel, start_offset
+     - Start offset e0, signed Q8.24 sample. The output symbols may issue
    * -
      - symbol_credit, summary_credit
      - One entry left the symbol or summary FIFO
@@ -96,8 +108,9 @@ Jobs and the start point
 
 interp accepts a job when the channel has no active job and no other start is waiting for the carrier.
 A skip job, or a job of length 0, goes to the carrier and ted as a start with skip set. It produces a
-summary at once and no symbols. Any other job loads the channel context and starts the carrier
-estimate. Its symbols issue only after started_valid.
+summary at once and no symbols. Any other job loads the channel context and runs its start pass
+(section `Start pass and held preamble`_). Its output symbols issue only after ted has returned its
+start offset.
 
 The start point t0 = base + mu is in the ring's own index, which is the raw index of the filtered beat.
 With a detection, t0 = peak_index + refine / 8192. A negative refine lowers the base by one and its low
@@ -123,14 +136,16 @@ listed below.
    * - Request word w
      - Channel active and not in zero mode, 2w <= b + 8, 2w + 2 <= write_index
    * - Ring port
-     - One request per lane per cycle, round robin over channels, held while req_ready is low
+     - One request per lane per cycle, round robin over channels, held while req_ready is low. The
+       read word advances when the request is made, and a channel with a request pending is masked
    * - Responses
      - Matched to requests through an 8-entry tag FIFO, so any fixed latency below 7 cycles works. A
        response of an ended job is dropped by its generation bit
    * - Issue
-     - Channel active, started, no symbol in flight, every word up to sample b + 5 received for a
-       symbol that enters the ranging sums (index below pre_length - 1), up to sample b + 3 for any
-       other, a free symbol credit, and a free summary credit for the last symbol
+     - Channel active, in its start pass or started, no symbol in flight, not within its hold-off
+       after its previous pick, every word up to sample b + 5 received for a symbol that enters the
+       ranging sums (index below pre_length - 1), up to sample b + 3 for any other, a free symbol
+       credit for an output symbol, and a free summary credit for the last symbol
    * - Overwrite safety
      - Word w replaces word w - 8, which is below word (b - 3) / 2 of the next symbol
 
@@ -254,21 +269,10 @@ points of the float model that the delay variance and ranging figures are compar
 Carrier
 -------
 
-ftr_carrier_start takes the correlation c and the half sums c1 (symbols 0 to 15) and c2 (16 to 31) of
-the detection record. Three vectoring CORDICs (18 iterations, 24-bit angles) give phi = arg c, delta =
-arg c2 - arg c1 and K abs(c). The frequency is delta / 16 per symbol, and the phase of symbol 0 is phi -
-delta x 31 / 32, because phi belongs to the centre of the 32 symbols. The gain follows from the
-correlator's scale: a unit symbol of amplitude g gives abs(c) = 32 sqrt(2) g p(r) / 2^pdet_shift, where
-p(r) is the combined pulse normalized to p(0) = 1 and r the refine fraction, because the integer peak
-sits r off the pulse peak. The divider computes q = floor(N p(r) / (K abs(c) << z)) with
-N = 8192 / 0.75 x 32 sqrt(2) x 2^20 = 518,314,751,996 and z the leading zeros of K abs(c) in 26 bits.
-N p(r) comes from a 64-entry table indexed by abs(refine) in bins of 1/128 sample, each entry taken at
-the centre of its bin (p = 0.8987 in the last one). A negative refine is folded by its one's complement.
-The table holds for roll-off 0.25 with the block's 17-tap matched filter. Without the factor the
-symbols come out up to 11.5 percent large when the peak lies half a sample off the grid. A rotation
-CORDIC turns (q, 0) by minus the phase, and its gain K cancels the one in the magnitude. Every
-derotated value is then (y x P) >> (20 + pdet_shift - z), with P the stored phasor. A start takes
-about 50 cycles and one start can enter every cycle.
+The phase of symbol 0, the frequency and the gain of a burst come from its start pass (section
+`Start pass and held preamble`_). Every derotated value is (y x P) >> shift, with P the stored
+phasor, or for a held symbol the phasor turned for that symbol. One start can enter ftr_carrier_start
+every cycle, and it takes about 60 cycles.
 
 Each symbol is derotated in four stages: context read, sixteen 16 x 16 products, complex sums, and the
 shift with saturation to Q2.13. On QPSK data outside the preamble the phase error
@@ -343,9 +347,10 @@ preamble and kp_data and ki_data after it (the gear shift). ki = GAIN_OFF gives 
 I is held within +-0.5 sample and the correction (e >>> kp) + I within +-(1 - 2^-24) sample, so the
 step stays in (1, 3) and the base moves one to three samples.
 
-With kp_pre = GAIN_OFF, a detection and a preamble of two symbols or more, the loop holds t0 over the
-preamble (every step is 2) and the step after the last preamble symbol carries the ranging load
-defined below, so the data loop starts from the ranging estimate. This is the setting for ranging.
+With a detection and a preamble of two symbols or more, the loop holds its start t0 + e0 over the
+preamble (every step is 2 and the integral does not move), and the step after the last preamble symbol
+carries the ranging load defined below, so the data loop starts from the ranging estimate. kp_pre and
+ki_pre act only on a one-symbol preamble.
 
 Loop round trip
 ---------------
@@ -429,7 +434,230 @@ given below, with cycle 1 the pick.
 
 The bound checker asserts that every write-back comes within 21 cycles of its issue (19 by design),
 which holds the round trip at 24 cycles or less. A lane issues at most one symbol per cycle, so 16 busy
-channels keep a lane issuing on 16 of every 22 cycles.
+channels keep a lane issuing on 16 of every 22 cycles. The start-pass sums (cycles 11 and 12), the
+rotation of a held symbol's phasor (cycles 2 to 9) and the split preamble sums in ted (cycles 17 to 19)
+run beside these stages and add none to the round trip.
+
+Start pass and held preamble
+----------------------------
+
+A burst's carrier estimate and its starting timing come from a start pass over its own preamble,
+interpolated at the refined start t0. The symbols that need no loop write-back, the start pass and the
+preamble of a held loop, issue without waiting for the round trip. The notation below is used
+throughout: L is the profile's PRE_LENGTH, N the grant length in symbols, L' = min(L, N) the preamble
+symbols the burst holds, c[n] the known preamble symbol (+-1 +-j), s[n] the soft value of symbol n
+(the six-point interpolant, 0.75 scale) and d[n] its derivative.
+
+Start pass
+~~~~~~~~~~
+
+Every job other than a skip job starts with a start pass. interp sets t0 = base + mu from the detection
+record (the refined peak, or x + 8 without a detection) and issues the first M preamble symbols at
+t0 + 2n with mu unchanged. The half length is h = min(floor(L' / 2), 16) and M = 2h. A burst with
+L' = 1 takes M = 1 and h = 1, and symbol 0 is added to both halves. A job with L' = 0, which the grant
+path reports as invalid and which only the delay variance testbench uses, issues one start symbol that
+adds nothing and takes the detection record's half sums as S1 and S2.
+
+Start-pass symbols run through the Farrow, reach the carrier and stop there. They are not derotated,
+never reach ted, produce no output symbol and take no credit. A start symbol of the ranging set
+(n < L - 1) waits for samples up to b + 5 like an output symbol of that set, and the others for samples
+up to b + 3. The carrier forms conj(c[n]) s[n] and conj(c[n]) d[n] and adds them, in one read, add and
+write stage, to the channel's sums: S1 and B1 over n < h, S2 and B2 over h <= n < 2h, with B only over
+the ranging set. All sums are 22 bits per axis and are cleared when the carrier takes the job. A half
+into which only missing (zero) symbols fell is marked absent. With the last start symbol the sums go
+to ftr_carrier_start, which computes the following:
+
+1. Two vectoring CORDICs (18 iterations) give phi1 = arg S1, phi2 = arg S2 and K abs(S1), K abs(S2).
+2. delta = phi2 - phi1 wrapped to a half turn, and G = K (abs(S1) + abs(S2)). If a half is absent the
+   other one gives the phase and delta is 0.
+3. The frequency f = delta / h per symbol, as delta times a 16-entry table of 2^16 / h.
+4. The phase of symbol 0, theta0 = phi1 - f (h - 1) / 2.
+5. The gain. The pipelined divider gives q = floor(NG[h] / (G << z)), with z the leading zeros of G
+   in 24 bits and NG[h] = 8192 sqrt(2) x 2^23 x 2h / 2^e(h), e(h) = ceil(log2(2h)). q lies between
+   2,896 and 11,585, so the phasor stays below 2^15. The derotation shift is 23 - e(h) - z, limited
+   to 0 to 31. A zero G, which only a pass without signal gives, saturates the divider, and q is then
+   0.
+6. A rotation CORDIC turns (q, 0) by -theta0 into the phasor P0.
+7. Two rotation CORDICs turn B1 by -phi1 and B2 by -phi2. The sum R of their real parts, times q and
+   shifted like a symbol, is the start pass ranging sum, the sum of Re(conj(c[n]) D[n]) over the
+   ranging set with D the derotated derivative.
+
+The carrier loads theta0, f, q, the shift and P0 into its context and passes the ranging sum to ted,
+which forms the start offset e0 = (C - E0) / S from it with the arithmetic of the ranging load
+(E0 = -(sum) x range gain / 16, C and S from the profile). ted returns e0 on ftr_loop_if, and interp
+moves the channel to t0 + e0 and lets its output symbols issue. e0 is 0 for a burst without a detection
+or with L < 2, and is limited to plus or minus one sample. ted starts drift at e0, so D0, and with it
+the ranging estimate, carries the offset. From the last start pick to the first output pick takes
+about 75 cycles.
+
+At t0 the interpolants sample the combined pulse close to the symbol instants, so conj(c[n]) s[n] is
+free of the integer-peak bias of the correlator sums whatever the position of t0 on the sample grid.
+What remains is the refinement error of t0 (up to 0.1 sample), which leaves a small intersymbol
+interference term in the sums, and the interpolation error of the soft value. The start-pass phase and
+gain errors measured over mu are given under Verification. The gain uses abs(S1) + abs(S2), which keeps
+the loss from a frequency offset at (pi f h)^2 / 6 instead of (2 pi f h)^2 / 6. The detection record
+still gives the peak index, the refinement, the window energy and the flags. Its correlation and half
+sums are read only for L' = 0.
+
+Held preamble and free issue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A channel's job goes through three phases. In START it issues its start-pass symbols. In WAIT it waits
+for the start offset while its prefetch restarts. In OUTPUT it issues its N symbols.
+
+A found burst with L >= 2 holds its loop over the preamble whatever KP_PRE says, and a burst without a
+detection never runs its loop. In both the first F = L' output symbols are held: they sit at
+t0 + e0 + 2n and take their phasor from the per-symbol formula below. Symbols 0 to F - 2 are free: interp
+adds 2 to the base at issue and sets no in_flight, and ted returns their step marked free, which is
+exactly 2 and which interp drops. Symbol F - 1 (the last preamble symbol, or the burst's last symbol
+when N <= L) is the tracked symbol: it sets in_flight and takes its step at write-back, which carries
+the ranging load. Symbols from F on are loop symbols with one in flight. The integral does not move on
+held symbols. KP_PRE and KI_PRE therefore act only on a burst whose preamble is one symbol long.
+
+Start-pass symbols are free in the same way. When the last one has issued, interp sets the base back to
+t0, clears the count and restarts the prefetch at t0 - 4, with the read and receive words reset and the
+generation toggled so that responses still in flight for the pass are dropped.
+
+A free or start symbol issues under the same conditions as a loop symbol without the in_flight term.
+Start symbols need no credit. Output symbols are picked first, round robin over the ready channels,
+because the symbol port is the narrowest point at full load. Start symbols fill the other cycles, one
+channel's pass at a time in round-robin turn, so that estimates land one by one. count and base are
+updated in the cycle after a pick and the ready vector is registered from them, so a channel is masked
+for the two cycles after its pick and issues free symbols at most every third cycle. The tracked symbol
+waits at least six cycles after the channel's previous free symbol, for the ranging sum (see below).
+Ring words are requested at the pick of the request rather than at its acceptance, so one channel can
+ask for a word every second cycle.
+
+Back-to-back hazards
+~~~~~~~~~~~~~~~~~~~~
+
+Each piece of context that a free symbol reads and a later symbol of the same channel needs is listed
+below, with its handling. Cycle numbers count from the pick as cycle 1, so ted's stages T1 to T6 are
+cycles 14 to 19.
+
+.. list-table:: Context hazards of held symbols
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Context
+     - Handling
+   * - interp base, count
+     - Updated at issue for free symbols, so the write-back of a free symbol changes nothing
+   * - Carrier phasor
+     - Per-symbol formula. In the cycle after a held symbol's pick (cycle 2) interp signals its
+       channel. The carrier reads the channel's issue phase theta_i (loaded with theta0), adds f to it
+       in the same cycle, and starts a 14-iteration rotation CORDIC on (q, 0) by -theta_n. The phasor
+       leaves the CORDIC in the cycle the symbol leaves the Farrow and replaces the context phasor in
+       the first carrier stage. Every held symbol, the tracked one included, takes this path
+   * - Carrier theta
+     - theta_n travels with the symbol, and the phase update writes theta = theta_n + f from it.
+       Writes land in symbol order, so after the tracked symbol theta is theta0 + F f and the context
+       phasor is its rotation, written 11 cycles after the symbol leaves the carrier and before the
+       first loop symbol reads it
+   * - Carrier start sums
+     - Read, added and written in one stage, so any spacing is safe
+   * - ted detector history and integral
+     - Read and written in one stage, so any spacing is safe
+   * - ted preamble sums (ranging, drift, power, miss and the counts)
+     - Read in cycle 17. The 40-bit sums add their low 24 bits and write them in cycle 18, and add
+       their high 16 bits with the carry and write them in cycle 19, so no stage adds more than 24
+       bits. A symbol three cycles later reads in the cycle after the high write, which is safe. The
+       checker asserts that no read meets a pending write of its channel
+   * - ted ranging load
+     - The tracked symbol reads the ranging sum in cycle 15. The high part of the symbol before it is
+       written in that symbol's cycle 19, so the tracked symbol must follow by five cycles or more. It
+       follows by six, and the checker asserts the order
+   * - ted drift
+     - drift starts at e0 and every free symbol adds a correction of 0, so drift[n] = e0 over the
+       ranging sums. The checker asserts that the step of every free symbol is exactly 2
+   * - Ring prefetch
+     - A free symbol moves the base by exactly 2, one ring word. The prefetch reach (b + 8) stays ahead
+       of the next symbol's last sample, and word w replaces word w - 8 only when that word is below the
+       next symbol's first word
+
+Lane work at full load
+~~~~~~~~~~~~~~~~~~~~~~
+
+The table below gives one lane's work per grant period at full load (16 channels at k = 1, aligned
+64-symbol grants, 32-symbol preambles, 8-symbol guards and windows of plus or minus 4 symbols). Windows
+close about 2,925 cycles into the burst, the last sample arrives at 4,763, and a grant period is 5,400
+cycles.
+
+.. list-table:: Lane work per grant period at full load
+   :header-rows: 1
+
+   * - Item
+     - Issues
+     - Ring words
+   * - Start passes, 16 x 32 symbols
+     - 512
+     - 560
+   * - Held preamble symbols, 16 x 32
+     - 512
+     - 576
+   * - Loop symbols, 16 x 32
+     - 512
+     - 512
+   * - Total
+     - 1,536 (28 percent of the period)
+     - 1,648 (31 percent)
+
+The average load is low, but all of it comes after the windows close, and no output symbol leaves
+during the first start passes. Each channel's 32 loop symbols are then a chain of 22-cycle round trips
+that can only start after its own tracked symbol. At the ring rate of the budget (0.89 words per cycle)
+the last report would leave 377 cycles after the last sample, but load_aligned (make test) measures
+reports up to 374 cycles past the 512-cycle limit, so the lane does not reach that rate
+(see doc/known_issues.rst).
+
+Report latency
+~~~~~~~~~~~~~~
+
+The latency statement of doc/interface.rst follows from the job's phases. With n channels of the lane
+issuing while the job runs and every sample of the burst in the ring at its window's close, its report
+leaves by the close plus
+
+    T_close = 80 + r (M + max(F - 1, 0)) + 22 (N - max(F - 1, 0)) + 170 cycles, r = max(3, 1.15 n)
+
+The 80 cycles are the job accept, the first prefetch and the estimate, r is the spacing of the job's
+free symbols under round robin and ring retries, 22 cycles is the loop round trip, and 170 covers the
+datapath, the summary, the ranging arithmetic and up to 31 reports queued ahead. For one channel and
+M = F = N = 32 this is 461 cycles. A burst still arriving is bounded by its last sample instead: the last
+symbol needs ring samples up to four samples past the burst's last received sample, which is 150 cycles
+at k = 1 and 150 x 2^(k-1) cycles at rate k, followed by the 170.
+
+Special cases
+~~~~~~~~~~~~~
+
+The cases below involve a start pass in progress.
+
+.. list-table:: Start pass in special cases
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - Window closes while another channel of the lane is in its start pass
+     - The new job is accepted when its channel is free and the lane's start handshake is idle. The
+       passes share the start slots in turn, each with its own sums, and reach ftr_carrier_start in
+       different cycles
+   * - Ring words missing during the start pass (overrun)
+     - The start symbol issues with zero samples and adds nothing. TRUNCATED is set. A half with no
+       symbol left is absent, so the frequency is taken as 0. The gain reads high by the missing share,
+       and the output symbols of those words are zero as well
+   * - Deadline reached during the start pass
+     - The channel enters zero mode. The remaining start symbols issue at once with zero samples. The
+       output symbols still wait for the job's own start offset, then issue at once as zero, so a
+       queued job of the same channel never meets this job's estimate. TRUNCATED and DEADLINE are set
+       and the burst gives exactly N symbols
+   * - clk reset during the start pass or the estimate
+     - Every valid bit of interp, the carrier, ftr_carrier_start, the CORDICs, the divider and ted is
+       reset, so no estimate or offset lands after the reset. The job is cleared without a report, as
+       every queued grant is. The start sums have no reset and are cleared when the next job starts
+   * - Skip job or length 0
+     - No start pass. The summary goes out at once with no symbols
+   * - No detection
+     - The start pass runs at x + 8, the loop never runs, the whole preamble is held, and e0 is 0
+
 
 Ranging estimator
 -----------------
@@ -449,9 +677,11 @@ derivative:
 
 The estimate less t0 is D0 + (C - E) / S, where S is the sum of the preamble's slope weights
 w[n] = sum over m of Re(conj(c[n]) c[m]) p''(2(n - m)) / p''(0) and C the sum of its pattern offsets
-with p' in place of p'', both over n < L - 1. With the loop held over the preamble D0 is 0, and
-(C - E) / S is the load of the step after the last preamble symbol. The block takes S = L - 1 and C = 0,
-computing 2^16 / (L - 1) with the divider when the job starts. (C - E) is taken in 2^-16 sample.
+with p' in place of p'', both over n < L - 1. With the loop held over the preamble D0 is the start
+offset e0 of the start pass, and (C - E) / S, measured at t0 + e0, is the load of the step after the
+last preamble symbol. The estimate is thus two steps of the same estimator, the first on the start
+pass at t0 and the second on the held preamble at t0 + e0. S and C come from the profile (see
+doc/registers.rst), and the divider computes 1 / S when the job starts.
 
 The summary correction is the estimate less t0 in 1/8192 sample, saturated to +-32,767. The burst's
 ranged position in the ring is peak_index + (refine + correction) / 8192 samples, and the arrival is
@@ -542,15 +772,19 @@ The bound checkers assert the properties below.
    * - Checker
      - Property
    * - ftr_interp_chk
-     - A pick finds its channel active and idle, a write-back finds its channel in flight, the step
+     - A pick finds its channel active and idle, a write-back that is not free finds its channel in
+       flight, a free write-back steps exactly 2 samples, the step
        advance is 1 or 2 samples plus a fraction (mu stays in [0, 1)), a job ends with count equal to
        length, the write-back comes within 21 cycles of the issue, ring requests hold until accepted
        and are even, a response has a tag waiting, credits stay in range
    * - ftr_carrier_chk
-     - A symbol meets a loaded carrier context whose last phasor update has landed
+     - An output symbol meets a loaded carrier context, one that reads the context phasor finds its
+       last update landed, and a held symbol's phasor leaves its rotation in the cycle the symbol
+       leaves the Farrow
    * - ftr_ted_chk
      - No push into a full FIFO, symbol and summary streams hold until ready, no start or last symbol
-       while the channel's summary is pending
+       while the channel's summary is pending, no read of a channel's preamble sums or ranging sum
+       while a write of that channel is pending
 
 Verification
 ------------
@@ -560,14 +794,20 @@ the checkers bound, a ring model with random retries and a latency of 4 cycles, 
 on the symbol and summary streams. gen_ted_case.py writes the case from the float model: five QPSK
 bursts at roll-off 0.25 and Es/N0 = 30 dB, one per detector, each with a 32-symbol preamble, 64 data
 symbols, a random timing offset, phase and frequency offset, and the integer detection record. The
-expected estimate is the model's, run from the same start and the refine-corrected gain with the loop
-held over the preamble, and rebuilt with S = L - 1 and C = 0.
+generator computes its own start pass (six-point interpolant, halves of 16 symbols) and start offset
+on the float samples. The expected estimate is the model's, run from t0 plus that offset with the
+loop held over the preamble, and rebuilt with S = L - 1 and C = 0. start.txt gives each burst's true
+phase at symbol 0 and the filtered amplitude of a unit symbol, taken from the waveform's parameters
+and the matched filter's taps.
 
 With +soft_bound set, every soft symbol of a normal burst is compared with the unit constellation point
 of the symbol that was sent, and a symbol farther away than the bound is an error. The soft_r25 case
 holds 16 bursts at Es/N0 = 30 dB whose peaks sit 0 to 15/16 sample past the ring grid in steps of
 1/16, which covers mu in [0, 1) and refine from -0.37 to +0.47 sample. ted_soft runs it with the reset
-carrier gains (kc_phase 3, kc_freq 8). The results are given below.
+carrier gains (kc_phase 3, kc_freq 8). The start_r25, start_r50 and start_r100 cases hold the same 16
+peak positions without noise at roll-offs 0.25, 0.5 and 1.0, and the ted_start tests check the
+carrier start of every burst against start.txt. Their bounds, 0.05 rad and 5 percent, are half of
+the 0.1 soft-symbol bound each. The results are given below (make test).
 
 .. list-table:: Detector-loop results
    :header-rows: 1
@@ -587,16 +827,22 @@ carrier gains (kc_phase 3, kc_freq 8). The results are given below.
        the preamble and a BPSK profile tracks on the I axis. Every burst has its length in symbols
    * - ted_load
      - Sixteen bursts of 192 symbols at Es/N0 = 20 dB on all channels of the lane at once, every
-       detector, each estimate within 0.0003 sample of the expected one. The lane issues 0.706 symbols
-       per cycle, against 16 / 22 for 16 channels
+       detector, each estimate within 0.0003 sample of the expected one. The lane issues 0.724 output and
+       start-pass symbols per cycle
    * - ted_soft
-     - Fails. Every burst has its estimate within 0.0003 sample of the expected one and no wrong
-       decision, but 99 of 1,536 symbols lie more than 0.1 from their point. The worst distance is 0.075
-       at mu = 0 and 0.12 to 0.17 for mu from 0.19 to 0.81, with magnitude errors up to 0.14 and angle
-       errors up to 0.16 rad. The float model on the same streams, with the corrected gain and its
-       cubic interpolant, reaches 0.08 to 0.20. The carrier start from the half sums at the integer
-       peak and the preamble timing held at the refined peak (up to 0.09 sample off in this case)
-       remain as error sources
+     - Fails. Every burst has its estimate within 0.0002 sample of the expected one and no wrong
+       decision, and every preamble symbol is within the bound, but 6 of 1,536 data symbols lie between
+       0.104 and 0.154 from their point (the worst soft RMS error of a burst is 0.048 at mu = 0.5,
+       against 0.032 for the noise alone)
+   * - ted_serial
+     - The ted_lock case with each burst sent only after the summary of the one before, so every burst
+       runs alone in its lane with its free symbols three cycles apart and its tracked symbol six
+       cycles behind. The results of ted_lock hold
+   * - ted_start_r25, ted_start_r50, ted_start_r100
+     - Start phase error at most 0.026, 0.014 and 0.004 rad, start gain error at most -1.4, -1.9 and
+       -4.0 percent, over mu in [0, 1) in steps of 1/16 at roll-offs 0.25, 0.5 and 1.0. The errors
+       follow the refinement error of t0. Noise-free soft symbols within 0.098, 0.059 and 0.038 of
+       their points
    * - sym_merge
      - 4,000 symbols per lane with random gaps and 30 percent output backpressure arrive in lane order
        with their markers

@@ -24,27 +24,14 @@ module ftr_ted_tb;
   localparam real UNIT_ONE = 8192.0;
   localparam int SOFT_REPORTS = 8;
 
-  // Detector gains at roll-off 0.25 (ZCD, MZCD, ELD, MELD, MMD), zero for the unused codes
-  localparam logic [DETECTOR_GAIN_W-1:0] CASE_DETECTOR_GAIN[8] = '{
-      16'd19036,
-      16'd38072,
-      16'd19034,
-      16'd39361,
-      16'd24742,
-      16'd0,
-      16'd0,
-      16'd0
-  };
-
-  // Ranging constants that the case generator assumes: roll-off 0.25, S = L - 1 and C = 0
-  function automatic job_t with_case_constants(input job_t job, input int pre_length,
-                                               input int detector);
-    job.profile.detector_gain = CASE_DETECTOR_GAIN[detector%8];
-    job.profile.range_gain = RANGE_GAIN_RESET;
-    job.profile.range_slope = RANGE_SLOPE_W'((pre_length - 1) << RANGE_SLOPE_FRAC_W);
-    job.profile.range_offset = '0;
-    return job;
-  endfunction
+  // Detector gains (ZCD, MZCD, ELD, MELD, MMD) and ranging gains at roll-offs
+  // 0.25, 0.5 and 1.0, from doc/registers.rst
+  localparam logic [15:0] DETECTOR_GAIN_25[8] = '{19036, 38072, 19034, 39361, 24742, 0, 0, 0};
+  localparam logic [15:0] DETECTOR_GAIN_50[8] = '{18509, 37018, 18507, 38249, 29020, 0, 0, 0};
+  localparam logic [15:0] DETECTOR_GAIN_100[8] = '{17111, 34222, 17110, 35425, 55628, 0, 0, 0};
+  localparam logic [15:0] RANGE_GAIN_50 = 16'd19744;
+  localparam logic [15:0] RANGE_GAIN_100 = 16'd14376;
+  localparam real TURN = 6.283185307179586;
 
   string  name;
   string  case_dir;
@@ -57,6 +44,15 @@ module ftr_ted_tb;
   real    soft_bound;
   int     kc_phase;
   int     kc_freq;
+  int     rolloff;
+  int     serial;
+  int     jobs_sent;
+  int     summary_total;
+  int     start_check;
+  real    start_phase_bound;
+  real    start_gain_bound;
+  real    true_phase[int];
+  real    true_gain[int];
   int     errors;
   longint cycle;
 
@@ -248,6 +244,22 @@ module ftr_ted_tb;
       job_desc.profile.ki_data    = GAIN_SHIFT_W'(fields[8]);
       job_desc.profile.kc_phase   = GAIN_SHIFT_W'(kc_phase);
       job_desc.profile.kc_freq    = GAIN_SHIFT_W'(kc_freq);
+      case (rolloff)
+        50: begin
+          job_desc.profile.detector_gain = DETECTOR_GAIN_50[fields[4]];
+          job_desc.profile.range_gain = RANGE_GAIN_50;
+        end
+        100: begin
+          job_desc.profile.detector_gain = DETECTOR_GAIN_100[fields[4]];
+          job_desc.profile.range_gain = RANGE_GAIN_100;
+        end
+        default: begin
+          job_desc.profile.detector_gain = DETECTOR_GAIN_25[fields[4]];
+          job_desc.profile.range_gain = RANGE_GAIN_RESET;
+        end
+      endcase
+      job_desc.profile.range_slope = RANGE_SLOPE_W'((fields[3] - 1) << RANGE_SLOPE_FRAC_W);
+      job_desc.profile.range_offset = '0;
       job_desc.det.found          = fields[9][0];
       job_desc.det.peak_index     = IDX_W'(fields[10]);
       job_desc.det.refine         = REFINE_W'(fields[11]);
@@ -259,7 +271,7 @@ module ftr_ted_tb;
       job_desc.det.corr_second.q  = CORR_W'(fields[17]);
       job_desc.flags[FLAG_FOUND]  = fields[9][0];
       cfg.burst.pdet_shift        = 3'(fields[18]);
-      jobs.push_back(with_case_constants(job_desc, fields[3], fields[4]));
+      jobs.push_back(job_desc);
       bursts[fields[0]].channel = fields[0];
       bursts[fields[0]].length  = fields[2];
       bursts[fields[0]].start   = real'(fields[10]) + real'(fields[11]) / REFINE_ONE;
@@ -285,6 +297,21 @@ module ftr_ted_tb;
       bursts[channel].true_peak      = true_peak;
     end
     $fclose(handle);
+
+    if (start_check) begin
+      handle = open_case("start.txt");
+      while (next_line(
+          handle, line
+      )) begin
+        int  channel;
+        real phase;
+        real gain;
+        void'($sscanf(line, "%d %f %f", channel, phase, gain));
+        true_phase[channel] = phase;
+        true_gain[channel]  = gain;
+      end
+      $fclose(handle);
+    end
 
     handle = open_case("symbols.txt");
     while (next_line(
@@ -327,6 +354,10 @@ module ftr_ted_tb;
   // +bpsk=<channel>: BPSK profile, the data loop runs on the I axis
   // +soft_bound=<distance>: soft symbols of normal bursts within that distance of their point
   // +kc_phase=<shift>, +kc_freq=<shift>: carrier loop gains of every job, 6 and 12 by default
+  // +rolloff=<25|50|100>: detector and ranging gains of that roll-off, 25 by default
+  // +serial: a job is sent only after the summary of the one before, so each burst runs alone
+  // +start_phase_bound=<rad>, +start_gain_bound=<fraction>: carrier start of every burst against
+  // the true phase and amplitude in start.txt
   int hole_channel = -1;
   int hole_first;
   int hole_last;
@@ -486,14 +517,16 @@ module ftr_ted_tb;
       job.valid <= 1'b0;
       job.desc  <= '0;
       job_gap   <= 4;
+      jobs_sent <= 0;
     end else begin
       if (job.valid && job.ready) begin
         void'(jobs.pop_front());
+        jobs_sent <= jobs_sent + 1;
         job.valid <= 1'b0;
         job_gap   <= $urandom % 4;
       end else if (!job.valid && job_gap > 0) begin
         job_gap <= job_gap - 1;
-      end else if (!job.valid && jobs.size() > 0) begin
+      end else if (!job.valid && jobs.size() > 0 && (!serial || summary_total == jobs_sent)) begin
         job.valid <= 1'b1;
         job.desc  <= jobs[0];
       end
@@ -509,6 +542,13 @@ module ftr_ted_tb;
   int  moved   [int];
 
   always @(posedge clk) begin
+    // The output pass starts at t0 plus the start pass offset.
+    if (loop.start_valid) begin
+      int channel;
+      channel = int'(loop.start_channel);
+      position[channel] = bursts[channel].start + real'($signed(loop.start_offset)) / STEP_ONE;
+      steps[channel] = 0;
+    end
     if (rst_n && loop.valid) begin
       int channel;
       channel = int'(loop.channel);
@@ -535,9 +575,8 @@ module ftr_ted_tb;
         begin
       $display("trace start %0d", cycle);
     end
-    if (trace_channel >= 0 && farrow.started_valid && int'(farrow.started_channel) == trace_channel)
-        begin
-      $display("trace started %0d", cycle);
+    if (trace_channel >= 0 && loop.start_valid && int'(loop.start_channel) == trace_channel) begin
+      $display("trace started %0d offset %0.5f", cycle, real'($signed(loop.start_offset)) / STEP_ONE);
     end
     if (trace_channel >= 0 && derot.valid && int'(derot.channel) == trace_channel) begin
       $display("trace derot %0d raw %0d %0d on %0d %0d mid %0d %0d der %0d %0d", cycle,
@@ -675,6 +714,7 @@ module ftr_ted_tb;
         errors++;
       end
       summaries[channel] = sum.summary;
+      summary_total++;
       if (trace_channel >= 0) begin
         $display("trace summary %0d channel %0d", cycle, channel);
       end
@@ -684,6 +724,68 @@ module ftr_ted_tb;
   // ===========================================================================
   // Checks
   // ===========================================================================
+
+  // ===========================================================================
+  // Carrier start against the true phase and amplitude
+  // ===========================================================================
+
+  // The carrier's effective gain is 8192 x 2^shift / (0.75 abs(P0)): the sample
+  // amplitude of a unit symbol that it scales to 1.0.
+  real start_phase_error[int];
+  real start_gain_error[int];
+
+  always @(posedge clk) begin
+    if (start_check && u_carrier.estimate_valid) begin
+      int  channel;
+      real phase;
+      real magnitude;
+      real gain;
+      real error;
+      channel = int'(u_carrier.estimate_channel);
+      phase = real'($signed(u_carrier.estimate_phase)) / 4294967296.0 * TURN;
+      magnitude = $sqrt(real'($signed(u_carrier.estimate_phasor.i)) ** 2
+          + real'($signed(u_carrier.estimate_phasor.q)) ** 2);
+      gain = 8192.0 * real'(2 ** int'(u_carrier.estimate_shift)) / (0.75 * magnitude);
+      error = phase - true_phase[channel];
+      error = error - TURN * $floor(error / TURN + 0.5);
+      start_phase_error[channel] = error;
+      start_gain_error[channel] = gain / true_gain[channel] - 1.0;
+    end
+  end
+
+  task automatic check_start();
+    real worst_phase;
+    real worst_gain;
+    worst_phase = 0.0;
+    worst_gain  = 0.0;
+    foreach (true_phase[channel]) begin
+      if (!start_phase_error.exists(channel)) begin
+        $error("channel %0d has no carrier start", channel);
+        errors++;
+        continue;
+      end
+      $display("channel %0d mu %0.4f start phase error %0.5f rad gain error %0.3f percent", channel,
+               bursts[channel].true_peak - $floor(bursts[channel].true_peak),
+               start_phase_error[channel], 100.0 * start_gain_error[channel]);
+      if ($abs(start_phase_error[channel]) > $abs(worst_phase)) begin
+        worst_phase = start_phase_error[channel];
+      end
+      if ($abs(start_gain_error[channel]) > $abs(worst_gain)) begin
+        worst_gain = start_gain_error[channel];
+      end
+      if ($abs(start_phase_error[channel]) > start_phase_bound) begin
+        $error("channel %0d start phase %0.5f rad off", channel, start_phase_error[channel]);
+        errors++;
+      end
+      if ($abs(start_gain_error[channel]) > start_gain_bound) begin
+        $error("channel %0d start gain %0.3f percent off", channel,
+               100.0 * start_gain_error[channel]);
+        errors++;
+      end
+    end
+    $display("start worst phase error %0.5f rad, worst gain error %0.3f percent", worst_phase,
+             100.0 * worst_gain);
+  endtask
 
   task automatic check_results();
     foreach (bursts[channel]) begin
@@ -824,6 +926,11 @@ module ftr_ted_tb;
     if (!$value$plusargs("kc_phase=%d", kc_phase)) kc_phase = 6;
     if (!$value$plusargs("kc_freq=%d", kc_freq)) kc_freq = 12;
     if (!$value$plusargs("trace=%d", trace_channel)) trace_channel = -1;
+    if (!$value$plusargs("rolloff=%d", rolloff)) rolloff = 25;
+    serial = $test$plusargs("serial");
+    start_check = $test$plusargs("start_phase_bound");
+    if (!$value$plusargs("start_phase_bound=%f", start_phase_bound)) start_phase_bound = 0.0;
+    if (!$value$plusargs("start_gain_bound=%f", start_gain_bound)) start_gain_bound = 0.0;
     read_case();
     apply_modes();
     foreach (preamble_code[n]) begin
@@ -849,6 +956,9 @@ module ftr_ted_tb;
     disable fork;
 
     check_results();
+    if (start_check) begin
+      check_start();
+    end
     if (issued_symbols > 1) begin
       $display("lane issue rate %0.3f symbols per cycle over %0d symbols",
                real'(issued_symbols) / real'(last_issue - first_issue + 1), issued_symbols);
