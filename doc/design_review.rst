@@ -81,8 +81,8 @@ reconfiguration, and low where it needs a rare edge case.
      - medium
      - Reset-aware four-phase handshake: the clk side waits for request low after reset, the clk reset is
        stretched into pclk, the request rises only after the acknowledge is low
-     - rpt_clk_reset, rpt_pclk_reset and their fast-pclk variants, make formal (ftr_rpt_apb:safety and
-       progress). ftr_rpt_apb:reset_error fails, see doc/known_issues.rst
+     - rpt_clk_reset, rpt_clk_reset_late, rpt_pclk_reset and their fast-pclk variants, make formal
+       (ftr_rpt_apb:safety, progress and reset_error)
    * - DR-9
      - Ranging with the tracking detector: data-aided Mueller-Muller has a floor of 0.030 symbol RMS
        over 31 errors, over the 0.025 target

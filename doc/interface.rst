@@ -611,15 +611,46 @@ Resets of one domain
 ====================
 
 A clk reset clears every clk-domain state and every queued grant without reports. During it
-s_sample_tready and s_grant_tready are low, every output valid is low, link_tx_bit is held at 0, and an
-APB transfer completes with PSLVERR. After it the timestamp restarts at zero, every
-anchor is invalid, and the registers hold their reset values.
+s_sample_tready and s_grant_tready are low, every output valid is low and link_tx_bit is held at 0.
+After it the timestamp restarts at zero, every anchor is invalid, and the registers hold their reset
+values.
+
+An APB transfer that meets a clk reset has one of the outcomes below, and its answer tells software
+whether it took effect. The clk side sees the reset at the first clk edge with rst_n low.
+
+.. list-table:: APB transfer and clk reset
+   :header-rows: 1
+   :widths: 40 60
+
+   * - When the clk side sees the reset
+     - Outcome
+   * - Before the transfer has been passed to the clk domain
+     - The transfer waits for the reset to end and is then executed once and answered normally. If the
+       reset stays visible to the pclk side for 16 pclk cycles, it completes with PSLVERR and no
+       effect
+   * - After the transfer has been passed to the clk domain, before it is executed
+     - PSLVERR. The transfer is dropped
+   * - After the write was executed, at least three pclk cycles before the rising pclk edge at which
+       PREADY is sampled
+     - PSLVERR. The write is undone by the reset
+   * - After the write was executed, less than three pclk cycles before that edge
+     - Either as in the row above, or, when the reset reaches the pclk side only after the answer,
+       the transfer keeps its normal answer (OKAY for a valid address), its write is undone, and the
+       next transfer completes with PSLVERR and is not executed
+   * - Less than one pclk cycle after that edge
+     - The transfer keeps its answer. The next transfer may complete with PSLVERR and is then not
+       executed
+
+Every transfer answered with OKAY has therefore been executed exactly once, and no clk reset seen
+before its answer has undone its write unless the next transfer is answered with PSLVERR. A pclk reset between the two transfers cancels the
+refusal of the second. The three-cycle bound holds while pclk is slower than clk, and a synchronizer
+that resolves late can stretch it by one pclk cycle.
 
 A pclk reset alone aborts the APB transfer in progress. The clk side finishes or drops it without a
 partial write and never executes it twice. The clk domain is not affected otherwise.
 
 No port accepts a transfer while the logic behind it is in reset. An access in the first cycle after a
-reset ends is served normally.
+reset ends is served normally, except for the refusal that follows a late clk reset.
 
 Contention and ordering
 =======================

@@ -92,14 +92,6 @@ Missed targets
    * - Soft symbols within 0.1 of the unit point at 30 dB
      - See ted_soft
 
-Failing proofs
-==============
-
-The proof ``ftr_rpt_apb:reset_error`` fails and is listed in FORMAL_KNOWN in formal/formal.mk. A write
-executed in the clk domain, followed by a clk reset before its acknowledge reaches pclk, completes with
-OKAY instead of PSLVERR, although the register reset undoes the write. The window is about two pclk
-cycles, the acknowledge synchronizer delay.
-
 Surviving mutants
 =================
 

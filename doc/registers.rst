@@ -20,13 +20,16 @@ PSLVERR is returned in the following cases, and the transfer then has no effect:
 
 - the address is not in the map (this includes link 1 when LINKS is 1, channels from CHANNELS upwards,
   the reserved words of each block and coefficients 9 to 15 of a set);
-- a clk reset is asserted while the transfer is in progress;
-- the clk domain is in reset when the transfer starts and stays in reset for 16 more pclk cycles.
+- a clk reset meets the transfer after it has been passed to the clk domain;
+- the clk domain is in reset when the transfer starts and stays in reset for 16 more pclk cycles;
+- a clk reset came too late to be answered on the previous transfer.
 
-A transfer that starts while the clk domain is leaving reset waits for it and is served normally, so an
-access in the first pclk cycle after either reset ends completes without error. A pclk reset aborts the
-transfer in progress. The clk side then either completes it or drops it, and never writes part of it or
-executes it twice.
+The interface specification (section Resets of one domain) gives the outcome of each case where a
+transfer meets a clk reset, with its cycle bounds. A transfer that starts while the clk domain is
+leaving reset waits for it and is served normally, so an access in the first pclk cycle after either
+reset ends completes without error unless it follows a late clk reset. A pclk reset aborts the transfer
+in progress. The clk side then either completes it or drops it, and never writes part of it or executes
+it twice.
 
 A write to a read-only register is ignored and completes without error. A read of a write-only register
 returns zero.

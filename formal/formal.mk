@@ -19,14 +19,14 @@ FORMAL_PROOFS := \
   ftr_div:wide_quo \
   ftr_rpt_apb:safety \
   ftr_rpt_apb:progress \
+  ftr_rpt_apb:reset_error \
   ftr_grant:control \
   ftr_grant:reach \
   ftr_grant:order \
   ftr_sym_merge:prove
 
 # proofs that fail on the current design; they run and print but do not fail the target
-FORMAL_KNOWN := \
-  ftr_rpt_apb:reset_error
+FORMAL_KNOWN :=
 
 .PHONY: formal formal-one
 

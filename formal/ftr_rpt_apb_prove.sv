@@ -228,20 +228,40 @@ module ftr_rpt_apb_prove
   // clk resets asserted during a transfer
   // ===========================================================================
 
-  logic       rst_n_q = 1'b0;
-  logic [1:0] resets = '0;
-  logic [1:0] resets_at_begin = '0;
+  logic rst_n_q = 1'b0;
 
   always_ff @(posedge clk) begin
     rst_n_q <= rst_n;
-    if (rst_n_q && !rst_n) begin
-      resets <= resets + 1'b1;
+  end
+
+  // A clk reset after the current transfer was executed undoes its write. Seen three pclk edges
+  // back, the synchronizer and PREADY delay, it must turn the answer into PSLVERR. A later one can
+  // reach pclk only after the answer and is owed to the next transfer.
+  logic reset_after_execution = 1'b0;
+  logic reset_seen_1 = 1'b0;
+  logic reset_seen_2 = 1'b0;
+  logic reset_seen_3 = 1'b0;
+  logic owed = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (executes && op_is_current) begin
+      reset_after_execution <= 1'b0;
+    end else if (rst_n_q && !rst_n) begin
+      reset_after_execution <= 1'b1;
     end
   end
 
   always_ff @(posedge pclk) begin
-    if (begin_transfer) begin
-      resets_at_begin <= resets;
+    reset_seen_1 <= reset_after_execution;
+    reset_seen_2 <= reset_seen_1;
+    reset_seen_3 <= reset_seen_2;
+  end
+
+  always_ff @(posedge pclk) begin
+    if (!presetn) begin
+      owed <= 1'b0;
+    end else if (pready) begin
+      owed <= !pslverr && reset_after_execution;
     end
   end
 
@@ -276,8 +296,17 @@ module ftr_rpt_apb_prove
   // reset count as executed.
 
 `ifdef FTR_RESET_ERROR
+  a_okay_executed :
+  assert property (@(posedge pclk) !presetn || !pready || pslverr || current_done);
+
   a_error_after_clk_reset :
-  assert property (@(posedge pclk) !presetn || !pready || resets_at_begin == resets || pslverr);
+  assert property (@(posedge pclk) !presetn || !pready || pslverr || !reset_seen_3);
+
+  a_error_when_owed :
+  assert property (@(posedge pclk) !presetn || !pready || !owed || pslverr);
+
+  a_owed_not_executed :
+  assert property (@(posedge clk) !executes || !op_is_current || !owed);
 `elsif FTR_SAFETY
 `else
   a_done_in_time :
@@ -342,6 +371,18 @@ module ftr_rpt_apb_prove
 
   a_completes :
   assert property (@(posedge pclk) disable iff (!presetn) psel |-> waited < WAIT_W'(LIMIT));
+
+  a_okay_was_executed :
+  assert property (@(posedge pclk) disable iff (!presetn) pready && !pslverr |-> current_done);
+
+  a_reset_answered :
+  assert property (@(posedge pclk) disable iff (!presetn) pready && !pslverr |-> !reset_seen_3);
+
+  a_owed_answered :
+  assert property (@(posedge pclk) disable iff (!presetn) pready && owed |-> pslverr);
+
+  a_owed_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid && op_is_current |-> !owed);
 `endif
 
 endmodule

@@ -36,6 +36,12 @@ module ftr_rpt_apb
   localparam int RESET_WAIT = 16;
   localparam int WAIT_W = $clog2(RESET_WAIT + 1);
 
+  // A clk reset in the last cycles of a transfer reaches pclk only after PREADY. The flag is watched
+  // for two synchronizer stages, the registered PREADY and one cycle for a late synchronizer after
+  // each answer through ack, and a reset seen then refuses the next transfer.
+  localparam int WATCH_CYCLES = 4;
+  localparam int WATCH_W = $clog2(WATCH_CYCLES + 1);
+
   typedef enum logic [1:0] {
     P_IDLE = 2'd0,
     P_HOLD = 2'd1,
@@ -172,13 +178,17 @@ module ftr_rpt_apb
     idle_last <= idle_p;
   end
 
-  pclk_state_e              pclk_state;
-  logic        [WAIT_W-1:0] wait_count;
-  logic                     access;
-  logic                     clk_side_free;
+  pclk_state_e               pclk_state;
+  logic        [ WAIT_W-1:0] wait_count;
+  logic                      access;
+  logic                      clk_side_free;
+  logic        [WATCH_W-1:0] watch;
+  logic                      owed;
+  logic                      owed_now;
 
   assign access        = psel && penable && !pready;
   assign clk_side_free = (quiet_state == Q_DONE) && !busy_p && !ack_p && !seen;
+  assign owed_now      = owed || (watch != '0 && flag_p);
 
   always_ff @(posedge pclk) begin
     if (!presetn) begin
@@ -188,10 +198,18 @@ module ftr_rpt_apb
       pready     <= 1'b0;
       pslverr    <= 1'b0;
       wait_count <= '0;
+      watch      <= '0;
+      owed       <= 1'b0;
     end else begin
       pready  <= 1'b0;
       pslverr <= 1'b0;
       seen    <= flag_p;
+
+      // late clk reset watch
+      if (watch != '0) begin
+        watch <= watch - 1'b1;
+      end
+      owed <= owed_now;
 
       case (pclk_state)
         P_IDLE: begin
@@ -201,8 +219,15 @@ module ftr_rpt_apb
           end
         end
 
+        // An owed reset refuses this transfer without starting it.
         P_HOLD: begin
-          if (flag_p) begin
+          if (owed_now) begin
+            pready     <= 1'b1;
+            pslverr    <= 1'b1;
+            watch      <= '0;
+            owed       <= 1'b0;
+            pclk_state <= P_IDLE;
+          end else if (flag_p) begin
             if (wait_count == WAIT_W'(RESET_WAIT - 1)) begin
               pready     <= 1'b1;
               pslverr    <= 1'b1;
@@ -221,11 +246,14 @@ module ftr_rpt_apb
             req        <= 1'b0;
             pready     <= 1'b1;
             pslverr    <= 1'b1;
+            watch      <= '0;
+            owed       <= 1'b0;
             pclk_state <= P_IDLE;
           end else if (ack_p) begin
             req        <= 1'b0;
             pready     <= 1'b1;
             pslverr    <= resp_error;
+            watch      <= WATCH_W'(WATCH_CYCLES);
             pclk_state <= P_IDLE;
           end
         end

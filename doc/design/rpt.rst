@@ -82,6 +82,17 @@ transfer that starts while the flag is visible waits for it to clear, for up to 
 and is refused with PSLVERR only if the reset outlasts that. An access in the first pclk cycle after a
 clk reset therefore waits a few cycles and is served normally.
 
+A clk reset that comes after the clk side has executed a transfer but less than three pclk cycles before
+PREADY is sampled cannot reach pclk in time, because the flag needs two synchronizer stages and PREADY is
+registered. No bridge can answer such a transfer with PSLVERR, so the pclk side reports the reset on the
+next transfer instead. After every answer that came through ack it watches the flag for four pclk cycles
+(watch), which also covers a synchronizer that resolves a cycle late. A flag seen then sets owed, and
+the next transfer is answered with PSLVERR from the hold state without raising req, so it is never
+executed. An answer that the flag itself turns into PSLVERR clears watch and owed, and a pclk reset
+clears both, so one reset is never reported twice. A reset seen in the pclk cycle after PREADY can also
+be reported this way, which costs software one repeated access. The outcomes are listed in the interface
+specification (section Resets of one domain).
+
 A pclk reset drops req and the pclk state. The clk side may still hold the cut request in its
 synchronizer, for as long as the clock ratio makes it take, and then completes it from the unchanged
 transfer registers. After the reset the pclk side therefore raises no request until idle_gray has
@@ -227,17 +238,25 @@ state of ftr_rpt.
        model, STATS_CLEAR, carry into the high word
    * - rpt_clk_reset
      - Short clk resets (1, 2 and 4 cycles) at every clk cycle of a write, then a write in the first pclk
-       cycle after the reset, a refused transfer in a long reset, reset values after a reset
+       cycle after the reset, which must be refused after a late reset and only then, a refused
+       transfer in a long reset, reset values after a reset
+   * - rpt_clk_reset_late
+     - A register write with a 4-cycle clk reset at each of 64 clk cycles from its start. Each answer
+       is checked against the register value read after it: kept after OKAY, reset value after
+       PSLVERR, and after a late reset OKAY, a refused next access and the reset value. The late reset
+       must fall within three pclk cycles of PREADY
    * - rpt_pclk_reset
      - pclk resets at every pclk cycle of a command write and of a data write, then an access in the
        first cycle after, no write executed twice and none half written
-   * - rpt_clk_reset_fast, rpt_pclk_reset_fast
-     - The two reset tests with pclk at 555 MHz, faster than clk
+   * - rpt_clk_reset_fast, rpt_clk_reset_late_fast, rpt_pclk_reset_fast
+     - The reset tests with pclk at 555 MHz, faster than clk
    * - rpt_regs_reduced, rpt_range_reduced, rpt_stats_reduced
      - The same tests at CHANNELS = 4 and LINKS = 1 (testbench top ftr_rpt_tb_reduced)
 
 Every test above passes in the simulator from random initial state, and the same testbench also passes
-under Verilator with assertions on. The bounded formal check of the bridge gives the results below.
+under Verilator with assertions on. The bounded formal check of the bridge in dv/unit/rpt/formal gives
+the results below. The unbounded proofs of the bridge, including the late-reset outcome, are run by
+``make formal`` (ftr_rpt_apb safety, progress and reset_error).
 
 .. list-table:: Formal check of the APB bridge
    :header-rows: 1

@@ -1057,12 +1057,46 @@ module ftr_rpt_tb #(
   // Reset tests
   // ===========================================================================
 
+  // Times of the last clk reset, register operation and PREADY, for the late-reset rules. A reset
+  // counts from the first clk edge that sees rst_n low.
+  realtime reset_time = 0;
+  realtime operation_time = 0;
+  realtime ready_time = 0;
+  int operations = 0;
+  real clk_period = 2.0 * CLK_HALF_PS;
+  real pclk_period;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.op_valid && u_dut.op_write) begin
+      operations++;
+      operation_time = $realtime;
+    end
+  end
+
+  always @(posedge pclk) begin
+    if (presetn && pready) begin
+      ready_time = $realtime;
+    end
+  end
+
   task automatic clk_reset_pulse(input int delay, input int length);
     repeat (delay) @(posedge clk);
     rst_n <= 1'b0;
+    reset_time = $realtime + clk_period;
     repeat (length) @(posedge clk);
     rst_n <= 1'b1;
   endtask
+
+  // A reset seen by clk after the write was executed and before PREADY is sampled is late: the write
+  // is answered OKAY, undone by the reset, and the next transfer is refused. Only a late reset, or
+  // one seen within a pclk cycle after PREADY, may refuse the next transfer.
+  function automatic bit late_reset(input bit error, input int executed);
+    return !error && executed == 1 && operation_time < reset_time && reset_time < ready_time;
+  endfunction
+
+  function automatic bit refusal_allowed(input bit error);
+    return !error && reset_time < ready_time + pclk_period;
+  endfunction
 
   task automatic test_clk_reset();
     logic [31:0] data;
@@ -1071,54 +1105,74 @@ module ftr_rpt_tb #(
     int pulses;
     int served = 0;
     int refused = 0;
+    int late_count = 0;
     int lengths[3] = '{1, 2, 4};
 
     // short resets at every phase of a transfer, then an access in the first cycle after
     for (int length_index = 0; length_index < 3; length_index++) begin
       for (int delay = 0; delay < 56; delay++) begin
-        bit first_done = 1'b0;
-        int first_pulses;
+        int first_operations;
+        bit first_error;
+        bit late;
+        bit may_refuse;
         @(posedge pclk);
-        pulses = jump_pulses;
+        pulses = operations;
         fork
           begin
-            apb_transfer(1'b1, 16'h001C, 32'h1, 4'hF, data, error, aborted);
-            first_pulses = jump_pulses - pulses;
-            first_done   = 1'b1;
-            check(first_pulses <= 1, $sformatf(
+            apb_transfer(1'b1, 16'h001C, 32'h1, 4'hF, data, first_error, aborted);
+            first_operations = operations - pulses;
+            check(first_operations <= 1, $sformatf(
                   "write executed %0d times (delay %0d, length %0d)",
-                  first_pulses,
+                  first_operations,
                   delay,
                   lengths[length_index]
                   ));
-            check(error || first_pulses == 1, $sformatf(
+            check(first_error || first_operations == 1, $sformatf(
                   "write answered OKAY but not executed (delay %0d)", delay));
-            if (error) refused++;
-            else served++;
           end
           clk_reset_pulse(delay, lengths[length_index]);
         join
-        pulses = jump_pulses;
+        late = late_reset(first_error, first_operations);
+        may_refuse = refusal_allowed(first_error);
+        if (first_error) refused++;
+        else if (late) late_count++;
+        else served++;
+        check(!late || ready_time - reset_time < 3 * pclk_period, $sformatf(
+              "late reset %0.0f ps before PREADY (delay %0d)", ready_time - reset_time, delay));
+
+        // the next access, in the first pclk cycle after the transfer
+        pulses = operations;
         @(posedge pclk);
         apb_transfer(1'b1, 16'h001C, 32'h1, 4'hF, data, error, aborted);
-        check(!error, $sformatf("first access after reset refused (delay %0d)", delay));
         repeat (40) @(posedge clk);
-        check(jump_pulses - pulses == 1, $sformatf(
-              "first access after reset executed %0d times", jump_pulses - pulses));
+        check(!late || error, $sformatf("access after a late reset not refused (delay %0d)", delay
+              ));
+        check(!error || may_refuse, $sformatf("first access after reset refused (delay %0d)", delay
+              ));
+        check(operations - pulses == (error ? 0 : 1), $sformatf(
+              "first access after reset executed %0d times", operations - pulses));
+        if (error) begin
+          pulses = operations;
+          write_ok(16'h001C, 32'h1);
+          repeat (40) @(posedge clk);
+          check(operations - pulses == 1, "access after a refused one");
+        end
       end
     end
-    $display("clk reset sweep: %0d transfers served, %0d refused", served, refused);
+    $display("clk reset sweep: %0d transfers served, %0d refused, %0d late", served, refused,
+             late_count);
     check(served > 0 && refused > 0, "sweep must hit both outcomes");
 
-    // an access in the first pclk cycle after a reset that ended with no transfer in flight
+    // An access in the first pclk cycle after a reset that ended with no transfer in flight. The
+    // reset starts two pclk cycles after the last answer, past the window of a late reset.
     for (int n = 0; n < 8; n++) begin
+      repeat (2) @(posedge pclk);
       rst_n <= 1'b0;
       repeat (3 + n) @(posedge clk);
       rst_n <= 1'b1;
       @(posedge pclk);
       apb_read(16'h0000, data, error);
-      check(!error && data == 32'h4654_5231, $sformatf("ID after reset: 0x%08h %0b", data, error
-            ));
+      check(!error && data == 32'h4654_5231, $sformatf("ID after reset: 0x%08h %0b", data, error));
     end
 
     // a long reset refuses a transfer that starts inside it
@@ -1141,12 +1195,90 @@ module ftr_rpt_tb #(
 
     // the reset restores register values
     write_ok(16'h0104, 32'h1234_5678);
+    repeat (2) @(posedge pclk);
     rst_n <= 1'b0;
     repeat (2) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge pclk);
     read_ok(16'h0104, data);
     check(data == 32'h0000_029F, "LOCK_THRESHOLD after reset");
+  endtask
+
+  // A register write meeting a 4-cycle clk reset at every clk cycle of its transfer. The answers must
+  // tell software whether the write is in effect: OKAY with the value kept, PSLVERR with the reset
+  // value, or OKAY followed by a refused access when the reset came too late to be answered.
+  task automatic test_clk_reset_late();
+    localparam logic [15:0] ADDR = 16'h0104;
+    localparam logic [31:0] RESET_VALUE = 32'h0000_029F;
+    logic [31:0] value;
+    logic [31:0] next_data;
+    logic [31:0] data;
+    bit first_error;
+    bit next_error;
+    bit error;
+    bit aborted;
+    int start_count;
+    bit late;
+    bit may_refuse;
+    realtime first_ready_time;
+    int executed;
+    int kept = 0;
+    int refused = 0;
+    int late_count = 0;
+    int after = 0;
+
+    for (int delay = 0; delay < 64; delay++) begin
+      value = 32'h0001_0000 + 32'(delay);
+      @(posedge pclk);
+      start_count = operations;
+      fork
+        apb_transfer(1'b1, ADDR, value, 4'hF, data, first_error, aborted);
+        clk_reset_pulse(delay, 4);
+      join
+      executed = operations - start_count;
+      late = late_reset(first_error, executed);
+      may_refuse = refusal_allowed(first_error);
+      first_ready_time = ready_time;
+      @(posedge pclk);
+      apb_read(ADDR, next_data, next_error);
+      read_ok(ADDR, data);
+
+      if (reset_time >= first_ready_time) begin
+        // reset after the answer: a normal write, then a reset
+        check(!first_error && executed == 1, $sformatf("write before the reset (delay %0d)", delay
+              ));
+        check(!next_error || may_refuse, $sformatf(
+              "read after a reset past PREADY refused (delay %0d)", delay));
+        check(data == RESET_VALUE, $sformatf("value 0x%08h after the reset (delay %0d)", data, delay
+              ));
+        after++;
+      end else if (first_error) begin
+        check(executed <= 1 && !next_error, $sformatf("refused write (delay %0d)", delay));
+        check(data == RESET_VALUE, $sformatf("refused write left 0x%08h (delay %0d)", data, delay));
+        refused++;
+      end else if (late) begin
+        check(next_error, $sformatf("read after a late reset not refused (delay %0d)", delay));
+        check(first_ready_time - reset_time < 3 * pclk_period, $sformatf(
+              "late reset %0.0f ps before PREADY (delay %0d)", first_ready_time - reset_time, delay
+              ));
+        check(data == RESET_VALUE, $sformatf("late reset left 0x%08h (delay %0d)", data, delay));
+        late_count++;
+      end else begin
+        check(executed == 1 && !next_error && next_data == value && data == value, $sformatf(
+              "write served after the reset: read 0x%08h, %0d executions (delay %0d)",
+              next_data,
+              executed,
+              delay
+              ));
+        kept++;
+      end
+    end
+    $display("late clk reset: %0d kept, %0d refused, %0d late, %0d after", kept, refused,
+             late_count, after);
+    // With pclk faster than clk a request reaches clk before the first reset of the sweep, so no
+    // write waits for the reset there.
+    check((kept > 0 || pclk_period < clk_period) && refused > 0 && late_count > 0 && after > 0,
+          "sweep must hit every outcome");
   endtask
 
   task automatic test_pclk_reset();
@@ -1238,14 +1370,16 @@ module ftr_rpt_tb #(
     if (!$value$plusargs("name=%s", report_name)) begin
       report_name = test_name;
     end
+    pclk_period = 2.0 * pclk_half_ps;
 
     case (test_name)
-      "rpt_regs":       test_regs();
-      "rpt_range":      test_range();
-      "rpt_stats":      test_stats();
-      "rpt_clk_reset":  test_clk_reset();
-      "rpt_pclk_reset": test_pclk_reset();
-      default:          check(1'b0, $sformatf("unknown test %s", test_name));
+      "rpt_regs":           test_regs();
+      "rpt_range":          test_range();
+      "rpt_stats":          test_stats();
+      "rpt_clk_reset":      test_clk_reset();
+      "rpt_clk_reset_late": test_clk_reset_late();
+      "rpt_pclk_reset":     test_pclk_reset();
+      default:              check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
 
     repeat (20) @(posedge clk);
