@@ -561,7 +561,9 @@ The fields take the following values.
    * - COLLISION_THR
      - A second peak counts when its \|corr\|^2 x 256 exceeds COLLISION_THR x the main peak's \|corr\|^2
    * - Gains
-     - Value n gives 2^-n, and 15 turns the term off (an integral gain of 15 gives a first-order loop)
+     - Value n gives 2^-n, and 15 turns the term off (an integral gain of 15 gives a first-order loop).
+       KP_PRE and KI_PRE act only when PRE_LENGTH is 1. With a longer preamble a found burst holds its
+       loop over the preamble and loads the ranging estimate after it
    * - DETECTOR_GAIN, RANGE_GAIN, RANGE_SLOPE, RANGE_OFFSET
      - Constants of the pulse and the preamble, see the next section. The reset values hold for
        roll-off 0.25 with coefficient set 0, the ZCD detector and the reset preamble store with
@@ -606,12 +608,12 @@ estimator, so the sums over n end at L - 2.
      - round(1024 x C), where C is the same sum with p'(2(n - m)) in place of p''(2(n - m))
 
 At reset S is 25.90 and C is -0.533 sample. The nominal values S = L - 1 and C = 0 would move the
-estimate of a burst with the reset preamble by up to 0.022 sample. With the loop held over the
-preamble (KP_PRE = 15) the estimate is the start position from the correlator plus (C - E) / S,
-where E is the preamble sum of the per-symbol derivative errors over kappa. At the reset values,
-rounding RANGE_OFFSET moves the estimate by less than 2 x 10^-5 sample, and rounding each of the
-other fields scales the correction (C - E) / S by less than 3 x 10^-4 of itself. A DETECTOR_GAIN
-of zero holds the timing loop.
+estimate of a burst with the reset preamble by up to 0.022 sample. The loop is held over a preamble of
+two or more symbols, so the estimate is the loop's start position plus (C - E) / S, where E is the
+preamble sum of the per-symbol derivative errors over kappa. At the reset values, rounding
+RANGE_OFFSET moves the estimate by less than 2 x 10^-5 sample, and rounding each of the other fields
+scales the correction (C - E) / S by less than 3 x 10^-4 of itself. A DETECTOR_GAIN of zero holds
+the timing loop.
 
 Coefficients
 ============
