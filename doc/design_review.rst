@@ -85,10 +85,10 @@ reconfiguration, and low where it needs a rare edge case.
      - medium
      - Reset-aware four-phase handshake: the clk side waits for request low after reset, the clk reset is
        stretched into pclk, the request rises only after the acknowledge is low
-     - rpt_clk_reset, rpt_pclk_reset and their fast-pclk variants, make formal (ftr_rpt_apb:safety and
-       progress), top_pclk_reset (writes and JUMP_CMD cut by a pclk reset at every pclk edge, executed
-       at most once). ftr_rpt_apb:reset_error and top_apb_clk_reset (4-cycle clk resets swept over a
-       write) fail, see doc/known_issues.rst
+     - rpt_clk_reset, rpt_clk_reset_late, rpt_pclk_reset and their fast-pclk variants, make formal
+       (ftr_rpt_apb:safety, progress and reset_error), top_pclk_reset (writes and JUMP_CMD cut by a pclk
+       reset at every pclk edge, executed at most once), top_apb_clk_reset (4-cycle clk resets swept
+       over a write)
    * - DR-9
      - Ranging with the tracking detector: data-aided Mueller-Muller has a floor of 0.030 symbol RMS
        over 31 errors, over the 0.025 target
