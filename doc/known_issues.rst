@@ -28,8 +28,8 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
        model_one_k6, model_zero_offset, model_four_channels, model_backpressure, model_immediate,
        model_wrap
      - Soft symbols beyond the 0.1 bound, the cause given for ted_soft (3 to 25 symbols in each
-       hand-made case). In the model cases the preamble MER of some reports is also lower than the
-       model's by more than 1 dB (up to 5.1 dB in model_four_channels), while cfo and power agree
+       hand-made case). In the model cases the preamble MER of one to four reports per case is also 1.2
+       to 3.5 dB below the model's, while cfo and power agree
    * - model_rolloffs, model_rolloff_bias
      - Offsets are within 0.05 symbol at every roll-off and detector. Soft symbols miss the 0.1 bound
        (119 at roll-off 0.25, 49 at 0.5 and 8 at 1.0 in model_rolloffs), and the MER of 8 of its 30
