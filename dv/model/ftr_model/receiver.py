@@ -7,7 +7,7 @@ from collections import defaultdict
 
 import numpy as np
 
-from . import burst, ranging, regs
+from . import burst, ranging
 from .rrc import MF_HALF, mf_apply_float, mf_coefficients
 
 SEGMENT_LEAD = 16
@@ -70,10 +70,10 @@ def receive(case, config=None, fields=False):
 
         # A grant shorter than the preamble demodulates only its own symbols
         used = reference[: min(len(reference), count)]
-        # The profile's gains, with the loop held over the preamble when kp_pre is off
+        # A found burst holds its loop over a preamble of two symbols or more, whatever KP_PRE says
         shifts = (profile.kp_pre, profile.ki_pre, profile.kp_data, profile.ki_data)
         gains = ranging.LoopGains.from_shifts(*shifts)
-        held = ranging.RangingConfig(hold=profile.kp_pre == regs.GAIN_OFF)
+        held = ranging.RangingConfig(hold=profile.pre_length >= 2)
         result = ranging.demodulate(
             segments,
             start,
