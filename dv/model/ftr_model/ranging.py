@@ -108,10 +108,11 @@ def carrier_start(y, start, reference, length=None):
 
 
 def start_offset(y, start, reference, car, rolloff, length=None, derivative=None):
-    """Timing offset of the output pass from t0, in samples, from the start pass.
+    """Timing offset e0 of the output pass from t0, in samples, from the start pass.
 
-    The late errors of the symbols that enter the ranging sums, each half
-    turned back by its own angle, are averaged with S = L' - 1 and C = 0.
+    The late errors E0 of the start-pass symbols that enter the ranging sums,
+    each half turned back by its own angle, give e0 = (C - E0) / S with the
+    preamble's own S and C, limited to one sample.
     """
     y = np.atleast_2d(y)
     usable = len(reference) if length is None else min(len(reference), length)
@@ -128,7 +129,8 @@ def start_offset(y, start, reference, car, rolloff, length=None, derivative=None
         turn = np.exp(-1j * np.angle(car.first if n < half else car.second)) / car.gain
         der = derivative.at(prepared, start + SAMPLES_PER_SYMBOL * n) * turn
         late += np.real(np.conj(reference[n]) * der) / (abs(reference[n]) ** 2 * curvature)
-    return np.clip(-late / counted, -1.0, 1.0)
+    weights, offsets = preamble_constants(reference, rolloff, RANGING_SKIP)
+    return np.clip((offsets.sum() - late) / weights.sum(), -1.0, 1.0)
 
 
 def carrier(det, length, rolloff=None):
