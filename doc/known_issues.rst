@@ -43,10 +43,10 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
        symbols is reported 152 cycles after its limit (see the missed targets). In both, the burst on
        channel 2 (roll-off 1.0, MMD) reports a power 0.52 dB below a unit burst, over the 0.5 dB
        bound. The case runs with the reset ranging constants (see Work not done)
-   * - load_aligned, load_staggered, load_backpressure, latency_one_48_w4, latency_one_64_w4,
-       latency_one_64_w8, latency_one_256_w4, latency_one_256_w8, latency_lane_48_w4,
-       latency_lane_64_w4, latency_lane_64_w8, latency_lane_256_w4, latency_lane_256_w8
-     - Preamble MER outside 1 dB of the model on most found reports (306 of 480 in load_aligned), in
+   * - load_aligned, load_staggered, load_backpressure, latency_one_48_w4, latency_one_64_w8,
+       latency_one_256_w4, latency_lane_48_w4, latency_lane_64_w4, latency_lane_64_w8,
+       latency_lane_256_w4, latency_lane_256_w8
+     - Preamble MER outside 1 dB of the model on many found reports (243 of 480 in load_aligned), in
        both directions, because the carrier start still comes from the correlator at the integer
        peak. Counts, order, tags, flags, offsets, symbol counts and report times match
    * - latency_one_33_w4, latency_one_33_w8, latency_one_40_w4, latency_one_40_w8, latency_one_48_w8
