@@ -682,8 +682,8 @@ model checks s_sample_tready in every cycle.
 The report latency tests cover one grant shape each at k = 1. A shape is a grant length of 33, 40, 48,
 64 or 256 symbols and a window of plus or minus 4 or 8 symbols (WINDOW_PRE and WINDOW_POST). Each
 test has three grants per channel, spaced by their length plus 64 symbols and both windows, with
-arrival offsets drawn within 1.5 symbols of the window edges. It is run on channel 0 alone
-(latency_one_<length>_w<window>) and on the 16 even channels of lane 0 with the same minislots
+arrival offsets drawn uniformly over the window less 1.5 symbols at each edge. It is run on channel 0
+alone (latency_one_<length>_w<window>) and on the 16 even channels of lane 0 with the same minislots
 (latency_lane_<length>_w<window>), 20 tests in all.
 
 Cover points
