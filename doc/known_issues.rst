@@ -66,10 +66,9 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
        initial-ranging grant (k = 2 to 1), are right. Soft symbols also miss the 0.1 bound, the cause
        given for ted_soft
    * - top_apb_clk_reset
-     - A write that meets a 4-cycle clk reset ends with OKAY in two windows. A reset in the first 4 clk
-       cycles of the transfer is followed by the write being executed after the reset. A reset after the
-       clk side has executed the write, before the acknowledge reaches pclk, leaves the register at its
-       reset value (the failing proof ftr_rpt_apb:reset_error)
+     - A write that the clk side has executed, met by a clk reset less than 3 pclk cycles before its
+       answer, is answered OKAY, the reset undoes it, and the next transfer is served instead of being
+       refused (the failing proof ftr_rpt_apb:reset_error)
 
 The reference model's own tests that fail are marked as expected failures in dv/model/tests, so
 ``make model-test`` prints them as xfailed and still passes. They are listed below.

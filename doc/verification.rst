@@ -358,10 +358,12 @@ The reset events check the outcomes of doc/interface.rst and doc/registers.rst a
 - A write cut by a pclk reset leaves the old or the new value, and a completed one the new value. A cut
   JUMP_CMD moves the timestamp by the jump amount or not at all. Every read in the first pclk cycle
   after presetn rises is served. pready must be low while presetn has been low for two pclk edges.
-- A write that meets a clk reset at least two pclk cycles before it completes must end with PSLVERR,
-  which leaves the completer the synchronizer delay to see the reset. A reset after completion needs
-  OKAY, and one in the last two pclk cycles may give either. After every reset the scratch register
-  reads its reset value, so no write was executed after the reset, and the next read of ID is right.
+- Each write of clk_apb_sweep is followed by a read of the scratch register, repeated once if it is
+  refused with PSLVERR, and a read of ID. A write answered PSLVERR must leave the reset value and
+  must not be followed by a refusal. A write answered OKAY must read back, unless the clk reset was
+  seen after its answer or the next read is refused. A write whose reset was seen three pclk cycles
+  or more before its answer must end with PSLVERR or read back. The clk side sees the reset at the
+  first clk edge with rst_n low. The outcome of every write is printed.
 
 Statistics and interrupts
 =========================

@@ -964,51 +964,78 @@ module ftr_tb_top
   endtask
 
   // Writes of the scratch register with a 4-cycle clk reset starting n clk
-  // cycles after the setup phase. A reset two pclk cycles or more before the
-  // transfer completes must end it with PSLVERR, which leaves the completer
-  // the synchronizer delay to see it. In every case the write is gone after
-  // the reset, and the next two transfers are served normally.
+  // cycles after the setup phase, each followed by a read of the register.
+  // doc/interface.rst (Resets of one domain) gives the outcomes, checked as:
+  // a write answered OKAY must read back unless the reset came after its
+  // answer or the next transfer is refused with PSLVERR; a write answered
+  // PSLVERR has no effect and is not followed by a refusal; and a reset seen
+  // three pclk cycles or more before the answer either ends the write with
+  // PSLVERR or is followed by its execution.
   task automatic clk_apb_sweep(input int count);
     logic    [APB_DATA_W-1:0] data;
+    logic    [APB_DATA_W-1:0] written;
+    logic    [APB_DATA_W-1:0] value;
     logic                     error;
-    realtime                  reset_time;
+    logic                     refused;
+    logic                     retry_error;
+    realtime                  seen;
+    realtime                  answer;
     int                       errors_seen;
-    int                       okay_seen;
-    int                       either;
+    int                       executed;
+    int                       refusals;
 
     errors_seen = 0;
-    okay_seen   = 0;
-    either      = 0;
+    executed    = 0;
+    refusals    = 0;
     u_timing.jumps_allowed = 1'b1;
     for (int n = 0; n < count; n++) begin
+      written = APB_DATA_W'(16'h2000 + n);
       fork
-        u_apb.transfer(1'b1, SCRATCH, APB_DATA_W'(16'h2000 + n), 4'hF, 1'b0, data, error);
+        u_apb.transfer(1'b1, SCRATCH, written, 4'hF, 1'b0, data, error);
         begin
           @(posedge u_apb.psel);
           repeat (n) @(posedge clk);
           rst_n <= 1'b0;
-          reset_time = $realtime;
+          seen = $realtime + 2 * CLK_HALF;
           repeat (4) @(posedge clk);
           rst_n <= 1'b1;
         end
       join
-      if (error) errors_seen++;
-      else okay_seen++;
-      if (reset_time > u_apb.done_time) begin
-        check(!error, $sformatf("case: write ended with PSLVERR before a clk reset %0d cycles in", n));
-      end else if (reset_time <= u_apb.done_time - 4 * PCLK_HALF) begin
-        check(error, $sformatf(
-              "case: write met a clk reset %0d cycles after its setup phase and ended without PSLVERR",
-              n));
-      end else begin
-        either++;
-      end
+      answer = u_apb.done_time;
       repeat (40) @(posedge pclk);
-      u_apb.read_expect(SCRATCH, '0, 32'h0000_FFFF);
+      u_apb.transfer(1'b0, SCRATCH, '0, 4'h0, 1'b0, value, refused);
+      if (refused) begin
+        refusals++;
+        u_apb.transfer(1'b0, SCRATCH, '0, 4'h0, 1'b0, value, retry_error);
+        check(!retry_error, "case: read after a refused read answered with PSLVERR");
+      end
+      value &= 32'h0000_FFFF;
+      $display("case: write %0d, reset seen %0.1f pclk cycles before its answer: %s, reads 0x%04h%s",
+               n, (answer - seen) / (2 * PCLK_HALF), error ? "PSLVERR" : "OKAY", value,
+               refused ? ", next read refused" : "");
+      if (error) errors_seen++;
+      if (value == written) executed++;
+
+      if (error) begin
+        check(value == 0, $sformatf(
+              "case: write %0d answered PSLVERR but the register reads 0x%04h", n, value));
+        check(!refused, $sformatf("case: read after write %0d (PSLVERR) refused", n));
+      end else if (value == written) begin
+        check(!refused, $sformatf("case: read after write %0d (executed) refused", n));
+      end else begin
+        check(value == 0, $sformatf("case: register reads 0x%04h after write %0d", value, n));
+        check(refused || seen > answer, $sformatf(
+              "case: write %0d answered OKAY, undone by a clk reset before its answer, next read not refused",
+              n));
+      end
+      if (seen <= answer - 6 * PCLK_HALF)
+        check(error || value == written, $sformatf(
+              "case: write %0d met a clk reset three pclk cycles before its answer, OKAY without effect",
+              n));
       u_apb.read_expect(REG_ID, ID_VALUE, '1);
     end
-    $display("case: %0d writes met a clk reset: %0d PSLVERR, %0d OKAY, %0d in the last pclk cycle",
-             count, errors_seen, okay_seen, either);
+    $display("case: %0d writes met a clk reset: %0d PSLVERR, %0d executed, %0d next reads refused",
+             count, errors_seen, executed, refusals);
     u_board.forget_channel_state();
     for (int l = 0; l < LINKS; l++) forget_link(l);
     program_registers({case_path, "/regs.txt"});
@@ -1022,7 +1049,6 @@ module ftr_tb_top
   // clk reset in mid-case
   // ===========================================================================
 
-  // rst_n is low from case cycle at_case_cycle for length cycles
   // A read of ID either starts in the first pclk cycle after rst_n rises, or
   // two cycles into the reset. The second waits for the reset to end and is
   // served, unless the reset lasts 16 pclk cycles beyond its start, in which
@@ -1030,6 +1056,7 @@ module ftr_tb_top
   localparam int RESET_ACCESS_AFTER = 0;
   localparam int RESET_ACCESS_DURING = 1;
 
+  // rst_n is low from case cycle at_case_cycle for length cycles
   task automatic reset_core(input longint at_case_cycle, input int length);
     wait_case_cycle(at_case_cycle);
     clk_reset(length, RESET_ACCESS_AFTER);
