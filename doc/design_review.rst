@@ -38,8 +38,8 @@ reconfiguration, and low where it needs a rare edge case.
      - grant_rate (boundary placement, both directions, with the calibration in the midpoint), tbase_rate and front_rate (anchor from the
        boundary, four channels across the wrap), tbase_strobe_rate (symbol strobes switch at the boundary, every pair of rates), mf_switch
        (coefficients switch at the boundary index).
-       top_rate_switch (k = 1 to 2 and back, known: soft symbols) and top_rate_guard (k = 5 to 6 and
-       back with a set change, known: the k = 6 burst is one sample late)
+       top_rate_switch (k = 1 to 2 and back) and top_rate_guard (k = 5 to 6 and back with a set
+       change), both known on the soft-symbol bound only
    * - DR-3
      - An on-time burst with a nonzero channelizer latency reads an offset equal to that latency, because
        the latency was removed on both sides
@@ -54,7 +54,7 @@ reconfiguration, and low where it needs a rare edge case.
      - Jump epoch per t3 entry, straddling exchanges dropped, filters restarted, no step for 16 clean
        exchanges, J applied inside the anchor write path
      - servo_dr4 (jump with 7 frames in flight), servo_acquire, tbase_jump (jump in the cycle of a
-       sync beat), grant_jump (queued windows converted again after a jump)
+       sync beat), top_jump_queued (software jump with grants queued across it), grant_jump (queued windows converted again after a jump)
    * - DR-5
      - Random context RAMs after power-up or a clk reset keep a random correlator energy and random
        statistics forever

@@ -57,14 +57,9 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
        latency_lane_48_w8
      - The same shapes on 16 channels of one lane, 1,330, 1,895, 963, 1,513 and 1,135 cycles (make
        test), with the MER misses above
-   * - top_mu_wrap
-     - One soft symbol misses the 0.1 bound (0.119), the cause given for ted_soft. Flags and offsets
-       match the model at both window edges
-   * - top_rate_guard
-     - After a rate change from k = 5 to 6 (and, in a probe, from 3 to 4) the next burst is reported one
-       sample late and three sync slips are counted. The change back, and the change after an
-       initial-ranging grant (k = 2 to 1), are right. Soft symbols also miss the 0.1 bound, the cause
-       given for ted_soft
+   * - top_rate_guard, top_mu_wrap
+     - Soft symbols beyond the 0.1 bound, the cause given for ted_soft (20 and 1 symbols). Flags and
+       offsets match, also at the rate changes between k = 5 and 6 and at both window edges
    * - top_apb_clk_reset
      - A write that the clk side has executed, met by a clk reset less than 3 pclk cycles before its
        answer, is answered OKAY, the reset undoes it, and the next transfer is served instead of being

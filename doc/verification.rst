@@ -485,6 +485,9 @@ coefficient sets keep their reset values. SYNC_SHIFT is 5 in every case.
        Link 1 returns after 100 exchange periods, and from 200 periods later the RMS phase error against
        link 1's view must be within 500 ps (R2-4). The interrupts LOCK, FAILOVER, LINK_DOWN and HOLDOVER
        are read and cleared
+   * - jump_queued
+     - Channel 0 at k = 1. A software jump of +2,048 ticks at case cycle 20,000 with two grants queued
+       before it whose minislots are in the new time scale, and one grant accepted after it
    * - strobes
      - Channels 0 to 5 at k = 1 to 6 with M = 0 to 3, channel 6 changing from k = 5 to 6 and channel 7
        from k = 2 to 1 at the minimum guard. Grants of 40 symbols without bursts, reported with no
@@ -522,8 +525,8 @@ carrier offset, so cfo must be 0 within 2^-10 cycle per symbol (1,024). A unit s
 matched filter at 8192, so the power field of a burst of amplitude a must be 1,024 a^2 within 0.5 dB.
 The MER of a noise-free burst lies outside the range of its bound and is not checked.
 
-The cases failover, clk_reset and pclk_reset write no symbols.txt, because they check the timing and
-reset outcomes and leave soft-symbol values to the burst cases. Their symbol counts, tags, flags and
+The cases failover, jump_queued, clk_reset and pclk_reset write no symbols.txt, because they check the
+timing and reset outcomes and leave soft-symbol values to the burst cases. Their symbol counts, tags, flags and
 offsets are checked.
 
 The cases mu_wrap and contention are built by hand_cases.py through the reference model's case
@@ -591,6 +594,9 @@ The top-level tests are listed below. Their lines in dv/tests.list have the form
      - +case=dv/tests/cases/failover
      - Failover and holdover entry during ranging bursts without a step in the timestamp, return of a
        link after holdover without a kept bias, timing interrupts
+   * - top_jump_queued
+     - +case=dv/tests/cases/jump_queued
+     - Commanded jump at the top level with grants queued across it, strobes across the jump
    * - top_strobes
      - +case=dv/tests/cases/strobes
      - Symbol strobes at every k, minislot strobes, rate changes at the minimum guard
@@ -717,6 +723,8 @@ The cover points of the top-level plan are listed below with the test that reach
      - top_backpressure
    * - Software jump and lock over link 0
      - every case test, top_k6_link
+   * - Commanded jump with grants queued across it
+     - top_jump_queued
    * - Server frames with CRC errors, cable asymmetry, 20 ppm, stamp noise, link drop and holdover
      - top_link_stress
    * - Link 1, failover with a bias, holdover with both links down, return of a link after holdover

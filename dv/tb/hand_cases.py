@@ -16,6 +16,8 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from ftr_model import burst as model_burst  # noqa: E402
 from ftr_model import case as model_case  # noqa: E402
 from ftr_model import expect as model_expect  # noqa: E402
+from ftr_model import ranging as model_ranging  # noqa: E402
+from ftr_model import regs as model_regs  # noqa: E402
 from ftr_model import rrc as model_rrc  # noqa: E402
 
 # =============================================================================
@@ -368,11 +370,18 @@ def registers(case):
         for burst in channel.bursts:
             resolve_mode(channel, burst)
             profiles[burst.profile] = (burst.k, burst.coef_set, burst.detector)
+    detector_names = {code: name for name, code in model_regs.DETECTORS.items()}
+    reference = qpsk_points(reset_preamble())
     for profile, (k, coef_set, detector) in sorted(profiles.items()):
         mode = k | (1 << 4) | (detector << 8) | (coef_set << 12)
         lines.append((profile_register(profile, 0x00), mode))
         lines.append((profile_register(profile, 0x04), PREAMBLE_SYMBOLS << 16))
         lines.append((profile_register(profile, 0x08), case.window[0] | (case.window[1] << 8)))
+        constants = model_ranging.profile_constants(detector_names[detector],
+                                                    ROLLOFF_OF_SET[coef_set], reference)
+        gains, ranging = constants.words()
+        lines.append((profile_register(profile, 0x18), gains))
+        lines.append((profile_register(profile, 0x1C), ranging))
     return lines
 
 
@@ -707,6 +716,7 @@ def jump_queued():
     """
     case = Case("jump_queued", ts_start=0x0123_8000)
     case.strobes = True
+    case.symbol_values = False
     jump_cycle = 20000
     jump_ticks = 2048
     case.events.append((jump_cycle, "jump", jump_ticks * 65536))
