@@ -40,9 +40,7 @@ point at 30 dB). Counts, order, tags, flags and offsets match in them. The tests
        within 0.05 dB
    * - top_four, top_backpressure
      - The same soft-symbol misses. In top_four a 40-symbol grant with a window of plus or minus 4
-       symbols is reported 152 cycles after its limit (see the missed targets). In both, the burst on
-       channel 2 (roll-off 1.0, MMD) reports a power 0.52 dB below a unit burst, over the 0.5 dB
-       bound. The case runs with the reset ranging constants (see Work not done)
+       symbols is reported 152 cycles after its limit (see the missed targets)
    * - load_aligned, load_staggered, load_backpressure, latency_one_48_w4, latency_one_64_w4,
        latency_one_64_w8, latency_one_256_w4, latency_one_256_w8, latency_lane_48_w4,
        latency_lane_64_w4, latency_lane_64_w8, latency_lane_256_w4, latency_lane_256_w8
@@ -126,10 +124,6 @@ Not built or not run
 
    * - Item
      - Reason
-   * - Ranging constants in the hand-made cases
-     - The model cases write PROF_GAINS and PROF_RANGING of every profile they program. The hand-made
-       cases do not yet, so a case whose profile has another detector, coefficient set or preamble runs
-       with the reset constants (ZCD at roll-off 0.25, reset preamble)
    * - Pulse droop per profile
      - The carrier start corrects the burst gain for the refinement offset with a table for roll-off
        0.25 and the block's matched filter. Other roll-offs leave a gain error of the soft symbols

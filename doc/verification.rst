@@ -521,12 +521,14 @@ coefficient sets keep their reset values. SYNC_SHIFT is 5 in every case.
        Channel 1 has two bursts 3 symbols apart in a data window of plus or minus 4 symbols
 
 Every hand-made case writes fields.txt for its found bursts of one arrival. A hand-made burst has no
-carrier offset, so cfo must be 0 within 2^-10 cycle per symbol (1,024). A unit symbol leaves the
-matched filter at 8192, so the power field of a burst of amplitude a must be 1,024 a^2 within 0.5 dB.
-The MER of a noise-free burst lies outside the range of its bound and is not checked.
+carrier offset, so cfo must be 0 within 2^-10 cycle per symbol (1,024). The expected power is that
+of the reference model's float receiver over the case's own files, checked within 0.5 dB. The
+model's MER is written but not checked. Without noise it measures only the residual error of each
+receiver (about 28 dB in the model), where the two implementations differ by design, and the MER
+bound is checked by the model cases, which carry noise.
 
 The cases failover, jump_queued, clk_reset and pclk_reset write no symbols.txt, because they check the
-timing and reset outcomes and leave soft-symbol values to the burst cases. Their symbol counts, tags, flags and
+timing and reset outcomes and leave the soft symbols to the burst cases. Their symbol counts, tags, flags and
 offsets are checked.
 
 The cases mu_wrap and contention are built by hand_cases.py through the reference model's case

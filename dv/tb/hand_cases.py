@@ -17,8 +17,10 @@ from ftr_model import burst as model_burst  # noqa: E402
 from ftr_model import case as model_case  # noqa: E402
 from ftr_model import expect as model_expect  # noqa: E402
 from ftr_model import ranging as model_ranging  # noqa: E402
+from ftr_model import receiver as model_receiver  # noqa: E402
 from ftr_model import regs as model_regs  # noqa: E402
 from ftr_model import rrc as model_rrc  # noqa: E402
+import check_case  # noqa: E402
 
 # =============================================================================
 # Block constants
@@ -28,10 +30,8 @@ CYCLES_PER_TICK = 37.5
 SETTLE_CYCLE = 1500
 SYMBOL_TOLERANCE = 819
 
-# Report field bounds: cfo in 2^-20 cycle per symbol, power in 1/256 dB. A unit
-# symbol leaves the matched filter at 8192, so its power field reads 1024.
+# Report field bounds: cfo in 2^-20 cycle per symbol, power in 1/256 dB
 CFO_TOLERANCE = 1024
-UNIT_POWER = 1024
 POWER_TOLERANCE = 128
 PREAMBLE_SYMBOLS = 32
 DEADLINE_MARGIN = 256
@@ -465,19 +465,24 @@ def write_case(case, root):
             for line in strobe_windows(case, last_beat):
                 out.write(" ".join(str(v) for v in line) + "\n")
 
-    # Hand-made bursts have no carrier offset and no noise. The MER of a
-    # noise-free burst lies outside the range in which it is bounded.
+    # Hand-made bursts have no carrier offset. Power and MER are those of the
+    # model's float receiver over the files just written, which leaves out
+    # grants before a clk reset. Without noise the MER only measures each
+    # receiver's own residual error, so it is written but not checked.
+    measured = model_receiver.receive(check_case.load(folder)[0], fields=True)
     with open(os.path.join(folder, "fields.txt"), "w") as out:
         out.write(header)
-        out.write("# channel tag cfo tol power tol mer tol, power in 1/256 dB, -1 unchecked\n")
+        out.write("# channel tag cfo tol power tol mer tol, power and mer in 1/256 dB, "
+                  "-1 unchecked\n")
         for channel in case.channels:
             for burst in channel.bursts:
                 flags = expected_report(channel, burst)[0]
-                if flags != FOUND or burst.dropped or len(burst.arrivals) != 1:
+                if (flags != FOUND or burst.dropped or len(burst.arrivals) != 1
+                        or burst.tag not in measured):
                     continue
-                power = round(UNIT_POWER * burst.arrivals[0][1] ** 2)
-                out.write(f"{channel.number} {burst.tag} 0 {CFO_TOLERANCE} {power} "
-                          f"{POWER_TOLERANCE} 0 -1\n")
+                power, mer = measured[burst.tag][2:4]
+                out.write(f"{channel.number} {burst.tag} 0 {CFO_TOLERANCE} {round(power)} "
+                          f"{POWER_TOLERANCE} {round(mer * 256)} -1\n")
 
     with open(os.path.join(folder, "symbols.txt"), "w") as out:
         out.write(header)
