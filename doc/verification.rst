@@ -476,7 +476,7 @@ coefficient sets keep their reset values. SYNC_SHIFT is 5 in every case.
    * - link_stress
      - No bursts. Link 0 with 50 us of cable, 200 ns of asymmetry (programmed in LINK_ASYMMETRY), 2 ns RMS
        stamp noise, a 20 ppm server and 2% corrupted server frames. Lock by 512 exchange periods, RMS
-       error over the next 256, then a drop of 10 frame periods into holdover
+       error over the next 1,024 within 500 ps, then a drop of 10 frame periods into holdover
    * - failover
      - Links 0 and 1 locked by case cycle 1,000,000. Link 1 has 4 ns of asymmetry left out of its
        register, so its view of the server is 2 ns off. Link 0 drops with periodic-ranging grants at
@@ -783,6 +783,27 @@ once per exchange period against the server.
      - -1.8 ns, then -4.9 ns
    * - RMS phase error against link 1's view, 200 to 296 periods after link 1 returns
      - 13.3 ps
+
+The timebase targets of the requirements were also measured at the top level by ``make test`` (tests
+top_link_stress, seed 21, and top_link_stress_18, seed 18) under their stated conditions: 50 us of
+cable, a 20 ppm server, 2 ns RMS noise on the server's stamps, and 2% corrupted server frames besides.
+
+.. list-table:: Timebase figures of top_link_stress
+   :header-rows: 1
+   :widths: 44 18 19 19
+
+   * - Figure
+     - Target
+     - Seed 21
+     - Seed 18
+   * - Exchange periods to lock
+     - 512
+     - 264
+     - 270
+   * - RMS phase error over the 1,024 exchange periods after case cycle 512 x 6,144
+     - 500 ps
+     - 121.3 ps
+     - 123.5 ps
 
 Running
 =======

@@ -643,8 +643,8 @@ def link_stress():
     lock_cycle = 512 * 6144
     case.keys.update(time_source="link", lock_cycle=lock_cycle, cable_ns=50000,
                      cable_reverse_ns=49800, jitter_ps=2000, ppm_milli=20000,
-                     frame_error_percent=2, lock_tolerance_ps=2000, measure_exchanges=256,
-                     rms_limit_ps=500, link_down_cycle=lock_cycle + 257 * 6144,
+                     frame_error_percent=2, lock_tolerance_ps=2000, measure_exchanges=1024,
+                     rms_limit_ps=500, link_down_cycle=lock_cycle + 1025 * 6144,
                      link_down_cycles=10 * 6144)
     return case
 
