@@ -528,8 +528,8 @@ receiver (about 28 dB in the model), where the two implementations differ by des
 bound is checked by the model cases, which carry noise.
 
 The cases failover, jump_queued, clk_reset and pclk_reset write no symbols.txt, because they check the
-timing and reset outcomes and leave the soft symbols to the burst cases. Their symbol counts, tags, flags and
-offsets are checked.
+timing and reset outcomes and leave the soft symbols to the burst cases. Their symbol counts, tags,
+flags and offsets are checked.
 
 The cases mu_wrap and contention are built by hand_cases.py through the reference model's case
 builder, so their noise, expected flags and fields.txt come from the model and ``make model-test``
