@@ -62,20 +62,13 @@ tags, flags and offsets match in them. The tests are listed below.
        64-symbol grants at plus or minus 8 met the limit before the start pass and miss it now, and
        the others miss it by more than before, for the cause given for load_aligned in the missed
        targets. The MER misses above also occur
-   * - top_mu_wrap
-     - One soft symbol misses the 0.1 bound (0.111 at Es/N0 = 40 dB), symbol 0 of the burst that starts
-       a sample before the first window position, whose refined start lies at the window edge. Flags
-       and offsets match the model at both window edges
-   * - top_rate_guard
-     - After a rate change from k = 5 to 6 (and, in a probe, from 3 to 4) the next burst is reported one
-       sample late and three sync slips are counted. The change back, and the change after an
-       initial-ranging grant (k = 2 to 1), are right. Soft symbols also miss the 0.1 bound, the cause
-       given for ted_soft
+   * - top_rate_guard, top_mu_wrap
+     - Soft symbols beyond the 0.1 bound, the cause given for ted_soft (20 and 1 symbols). Flags and
+       offsets match, also at the rate changes between k = 5 and 6 and at both window edges
    * - top_apb_clk_reset
-     - A write that meets a 4-cycle clk reset ends with OKAY in two windows. A reset in the first 4 clk
-       cycles of the transfer is followed by the write being executed after the reset. A reset after the
-       clk side has executed the write, before the acknowledge reaches pclk, leaves the register at its
-       reset value (the failing proof ftr_rpt_apb:reset_error)
+     - A write that the clk side has executed, met by a clk reset less than 3 pclk cycles before its
+       answer, is answered OKAY, the reset undoes it, and the next transfer is served instead of being
+       refused (the failing proof ftr_rpt_apb:reset_error)
 
 The reference model's own tests that fail are marked as expected failures in dv/model/tests, so
 ``make model-test`` prints them as xfailed and still passes. They are listed below.
@@ -133,10 +126,6 @@ Not built or not run
 
    * - Item
      - Reason
-   * - Ranging constants in the hand-made cases
-     - The model cases write PROF_GAINS and PROF_RANGING of every profile they program. The hand-made
-       cases do not yet, so a case whose profile has another detector, coefficient set or preamble runs
-       with the reset constants (ZCD at roll-off 0.25, reset preamble)
    * - Carrier start at the refined start
      - The start pass runs at t0, the correlator's refined start, which is up to 0.1 sample off the true
        one. The start's phase and gain errors reach 0.026 rad and -1.4 percent at roll-off 0.25 and

@@ -358,10 +358,12 @@ The reset events check the outcomes of doc/interface.rst and doc/registers.rst a
 - A write cut by a pclk reset leaves the old or the new value, and a completed one the new value. A cut
   JUMP_CMD moves the timestamp by the jump amount or not at all. Every read in the first pclk cycle
   after presetn rises is served. pready must be low while presetn has been low for two pclk edges.
-- A write that meets a clk reset at least two pclk cycles before it completes must end with PSLVERR,
-  which leaves the completer the synchronizer delay to see the reset. A reset after completion needs
-  OKAY, and one in the last two pclk cycles may give either. After every reset the scratch register
-  reads its reset value, so no write was executed after the reset, and the next read of ID is right.
+- Each write of clk_apb_sweep is followed by a read of the scratch register, repeated once if it is
+  refused with PSLVERR, and a read of ID. A write answered PSLVERR must leave the reset value and
+  must not be followed by a refusal. A write answered OKAY must read back, unless the clk reset was
+  seen after its answer or the next read is refused. A write whose reset was seen three pclk cycles
+  or more before its answer must end with PSLVERR or read back. The clk side sees the reset at the
+  first clk edge with rst_n low. The outcome of every write is printed.
 
 Statistics and interrupts
 =========================
@@ -474,7 +476,7 @@ coefficient sets keep their reset values. SYNC_SHIFT is 5 in every case.
    * - link_stress
      - No bursts. Link 0 with 50 us of cable, 200 ns of asymmetry (programmed in LINK_ASYMMETRY), 2 ns RMS
        stamp noise, a 20 ppm server and 2% corrupted server frames. Lock by 512 exchange periods, RMS
-       error over the next 256, then a drop of 10 frame periods into holdover
+       error over the next 1,024 within 500 ps, then a drop of 10 frame periods into holdover
    * - failover
      - Links 0 and 1 locked by case cycle 1,000,000. Link 1 has 4 ns of asymmetry left out of its
        register, so its view of the server is 2 ns off. Link 0 drops with periodic-ranging grants at
@@ -483,6 +485,9 @@ coefficient sets keep their reset values. SYNC_SHIFT is 5 in every case.
        Link 1 returns after 100 exchange periods, and from 200 periods later the RMS phase error against
        link 1's view must be within 500 ps (R2-4). The interrupts LOCK, FAILOVER, LINK_DOWN and HOLDOVER
        are read and cleared
+   * - jump_queued
+     - Channel 0 at k = 1. A software jump of +2,048 ticks at case cycle 20,000 with two grants queued
+       before it whose minislots are in the new time scale, and one grant accepted after it
    * - strobes
      - Channels 0 to 5 at k = 1 to 6 with M = 0 to 3, channel 6 changing from k = 5 to 6 and channel 7
        from k = 2 to 1 at the minimum guard. Grants of 40 symbols without bursts, reported with no
@@ -516,13 +521,15 @@ coefficient sets keep their reset values. SYNC_SHIFT is 5 in every case.
        Channel 1 has two bursts 3 symbols apart in a data window of plus or minus 4 symbols
 
 Every hand-made case writes fields.txt for its found bursts of one arrival. A hand-made burst has no
-carrier offset, so cfo must be 0 within 2^-10 cycle per symbol (1,024). A unit symbol leaves the
-matched filter at 8192, so the power field of a burst of amplitude a must be 1,024 a^2 within 0.5 dB.
-The MER of a noise-free burst lies outside the range of its bound and is not checked.
+carrier offset, so cfo must be 0 within 2^-10 cycle per symbol (1,024). The expected power is that
+of the reference model's float receiver over the case's own files, checked within 0.5 dB. The
+model's MER is written but not checked. Without noise it measures only the residual error of each
+receiver (about 28 dB in the model), where the two implementations differ by design, and the MER
+bound is checked by the model cases, which carry noise.
 
-The cases failover, clk_reset and pclk_reset write no symbols.txt, because they check the timing and
-reset outcomes and leave soft-symbol values to the burst cases. Their symbol counts, tags, flags and
-offsets are checked.
+The cases failover, jump_queued, clk_reset and pclk_reset write no symbols.txt, because they check the
+timing and reset outcomes and leave the soft symbols to the burst cases. Their symbol counts, tags,
+flags and offsets are checked.
 
 The cases mu_wrap and contention are built by hand_cases.py through the reference model's case
 builder, so their noise, expected flags and fields.txt come from the model and ``make model-test``
@@ -589,6 +596,9 @@ The top-level tests are listed below. Their lines in dv/tests.list have the form
      - +case=dv/tests/cases/failover
      - Failover and holdover entry during ranging bursts without a step in the timestamp, return of a
        link after holdover without a kept bias, timing interrupts
+   * - top_jump_queued
+     - +case=dv/tests/cases/jump_queued
+     - Commanded jump at the top level with grants queued across it, strobes across the jump
    * - top_strobes
      - +case=dv/tests/cases/strobes
      - Symbol strobes at every k, minislot strobes, rate changes at the minimum guard
@@ -715,6 +725,8 @@ The cover points of the top-level plan are listed below with the test that reach
      - top_backpressure
    * - Software jump and lock over link 0
      - every case test, top_k6_link
+   * - Commanded jump with grants queued across it
+     - top_jump_queued
    * - Server frames with CRC errors, cable asymmetry, 20 ppm, stamp noise, link drop and holdover
      - top_link_stress
    * - Link 1, failover with a bias, holdover with both links down, return of a link after holdover
@@ -771,6 +783,27 @@ once per exchange period against the server.
      - -1.8 ns, then -4.9 ns
    * - RMS phase error against link 1's view, 200 to 296 periods after link 1 returns
      - 13.3 ps
+
+The timebase targets of the requirements were also measured at the top level by ``make test`` (tests
+top_link_stress, seed 21, and top_link_stress_18, seed 18) under their stated conditions: 50 us of
+cable, a 20 ppm server, 2 ns RMS noise on the server's stamps, and 2% corrupted server frames besides.
+
+.. list-table:: Timebase figures of top_link_stress
+   :header-rows: 1
+   :widths: 44 18 19 19
+
+   * - Figure
+     - Target
+     - Seed 21
+     - Seed 18
+   * - Exchange periods to lock
+     - 512
+     - 264
+     - 270
+   * - RMS phase error over the 1,024 exchange periods after case cycle 512 x 6,144
+     - 500 ps
+     - 121.3 ps
+     - 123.5 ps
 
 Running
 =======
