@@ -8,7 +8,9 @@ copy of the RTL, never to the product.
 
 draw UNIT COUNT TEST: draw COUNT new lines of UNIT's files with shuf, half of
 them in control logic, pick each one's fault from OPERATORS, append the rows.
-run [ID ...]: apply each row to a copy of the tree and run its test there.
+run [ID ...]: apply each row to a copy of the tree and run its test there. A
+survivor listed in equivalent.tsv is then proved equivalent to the original.
+prove [ID ...]: only the equivalence proofs of equivalent.tsv.
 """
 
 import concurrent.futures
@@ -130,6 +132,46 @@ def known_survivors():
     return rows
 
 
+def locate(lines, row):
+    """Index of the row's line: its own line number, or else the one line elsewhere in the file
+    with the same text, since edits above a line move it. None when the line is gone or its text
+    is no longer unique."""
+    number = int(row["line"]) - 1
+    if number < len(lines) and lines[number].strip() == row["old"]:
+        return number
+    same = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
+    return same[0] if len(same) == 1 else None
+
+
+def apply(path, row):
+    if not os.path.exists(path):
+        return False
+    lines = open(path).read().splitlines(keepends=True)
+    number = locate(lines, row)
+    if number is None:
+        return False
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    open(path, "w").writelines(lines)
+    return True
+
+
+def killed(log):
+    """A test kills a mutant only by failing at run time: its FAIL line, the cycle watchdog's
+    FAIL line, or a simulator error report stamped with a simulation time."""
+    lines = log.splitlines()
+    for number, line in enumerate(lines):
+        if line.startswith("FAIL "):
+            return True
+        if line.startswith("ERROR:") and number + 1 < len(lines) and "Time:" in lines[number + 1]:
+            return True
+    return False
+
+
+# Stimulus written by the model before the runs (make ted-ndv-gen), the same for every mutant
+GENERATED = [os.path.join("build", "model", "ted")]
+
+
 def trial(row):
     work = os.path.join(ROOT, "build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
@@ -140,14 +182,10 @@ def trial(row):
             shutil.copytree(source, target, ignore=shutil.ignore_patterns("__pycache__"))
         else:
             shutil.copy(source, target)
-    path = os.path.join(work, row["file"])
-    lines = open(path).read().splitlines(keepends=True)
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    if not apply(os.path.join(work, row["file"]), row):
         return "GONE"
-    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
-    lines[number] = indent + row["new"] + "\n"
-    open(path, "w").writelines(lines)
+    for folder in GENERATED:
+        shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder))
 
     names = row["test"].split("+")
     tests = [t for t in parse(os.path.join(work, "dv", "tests.list")) if t["name"] in names]
@@ -164,29 +202,131 @@ def trial(row):
             [sys.executable, "dv/run_tests.py", "--list", "dv/tests.list", "--build",
              "build/tests", "--only", name, "--timeout", "900", "--jobs", "1"],
             cwd=work, capture_output=True, text=True)
-        if result.returncode != 0 and "wall-clock" not in result.stdout:
+        if result.returncode == 0:
+            continue
+        if "wall-clock" in result.stdout:
+            return "TIMEOUT"
+        log = os.path.join(work, "build", "tests", name, "sim.log")
+        if os.path.exists(log) and killed(open(log, errors="replace").read()):
             return "KILLED"
+        return "ERROR"
     return "SURVIVED"
 
 
+# -----------------------------------------------------------------------------
+# Equivalence proofs
+# -----------------------------------------------------------------------------
+
+EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
+PROOF_TIMEOUT = int(os.environ.get("MUTANT_PROOF_TIMEOUT", "900"))
+
+
+def equivalent_rows():
+    if not os.path.exists(EQUIVALENT):
+        return {}
+    rows = {}
+    for line in open(EQUIVALENT):
+        words = line.split("#", 1)[0].split()
+        if not words:
+            continue
+        if len(words) < 4 or words[2] not in ("split", "merge"):
+            sys.exit(f"{EQUIVALENT}: needs id, top, split or merge, and parameter sets: "
+                     f"{line.strip()}")
+        rows[words[0]] = dict(top=words[1], partition=words[2], params=words[3:])
+    return rows
+
+
+def eqy_script(tree, top, params):
+    # Out-of-range selects of a mutant are read as undefined bits, as the simulator reads them.
+    overrides = " ".join(f"-G {p}" for p in params.split(",") if p != "-")
+    return (f"read_slang --allow-toplevel-iface-ports -Wno-range-oob -Wno-index-oob "
+            f"-F {os.path.join(tree, 'rtl', 'ftr_top.f')} --top {top} {overrides}\n"
+            f"prep -top {top}\n")
+
+
+def prove(row, spec):
+    """Proves the mutant equal to the original for every parameter set, or gives the reason."""
+    work = os.path.join(ROOT, "build", "mutants", row["id"] + "_eqy")
+    shutil.rmtree(work, ignore_errors=True)
+    gate = os.path.join(work, "gate")
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(gate, "rtl"))
+    if not apply(os.path.join(gate, row["file"]), row):
+        return False, "line gone"
+
+    for index, params in enumerate(spec["params"]):
+        name = f"set{index}"
+        with open(os.path.join(work, name + ".eqy"), "w") as out:
+            out.write("[gold]\n" + eqy_script(ROOT, spec["top"], params) + "\n")
+            out.write("[gate]\n" + eqy_script(gate, spec["top"], params) + "\n")
+            if spec["partition"] == "merge":
+                out.write("[partition *]\nmerge *\n\n")
+            out.write("[strategy sat]\nuse sat\ndepth 5\n\n")
+            out.write("[strategy sby]\nuse sby\ndepth 8\nengine smtbmc bitwuzla\n")
+        try:
+            result = subprocess.run(["eqy", "-f", "-j", "2", name + ".eqy"], cwd=work,
+                                    capture_output=True, text=True, timeout=PROOF_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            return False, f"{params}: no answer in {PROOF_TIMEOUT} s"
+        with open(os.path.join(work, name + ".log"), "w") as out:
+            out.write(result.stdout + result.stderr)
+        if result.returncode != 0 or "DONE (PASS" not in result.stdout:
+            return False, f"{params}: not proved (see {os.path.join(work, name + '.log')})"
+    return True, "proved equivalent for " + " ".join(spec["params"])
+
+
+JOBS = int(os.environ.get("MUTANT_JOBS", "4"))
+WAIVER_LIMIT = 2
+
+
+def judge(row):
+    verdict = trial(row)
+    note = ""
+    proofs = equivalent_rows()
+    if verdict == "SURVIVED" and row["id"] in proofs:
+        proved, note = prove(row, proofs[row["id"]])
+        verdict = "EQUIV" if proved else "UNPROVED"
+    return verdict, note
+
+
 def run(ids):
+    missing = [f for f in GENERATED if not os.path.isdir(os.path.join(ROOT, f))]
+    if missing:
+        print(f"mutants: generated stimulus missing ({', '.join(missing)}), run make ted-ndv-gen")
+        return 1
     rows = [r for r in load() if not ids or r["id"] in ids]
     known = known_survivors()
-    killed = failed = listed = 0
-    with concurrent.futures.ThreadPoolExecutor(4) as pool:
-        for row, verdict in zip(rows, pool.map(trial, rows)):
-            note = ""
+    killed = failed = listed = equal = 0
+    with concurrent.futures.ThreadPoolExecutor(JOBS) as pool:
+        for row, (verdict, note) in zip(rows, pool.map(judge, rows)):
             if verdict == "KILLED":
                 killed += 1
+            elif verdict == "EQUIV":
+                equal += 1
             elif verdict == "SURVIVED" and row["id"] in known:
                 listed += 1
-                note = "  (known: " + known[row["id"]] + ")"
+                note = "known: " + known[row["id"]]
             else:
                 failed += 1
-            print(f"{verdict:8s} {row['id']} {row['file']}:{row['line']} by {row['test']}{note}",
-                  flush=True)
-    print(f"mutants: {killed} killed, {listed} known survivors, {failed} not killed")
-    print(f"{killed + listed} passed, {failed} failed")
+            print(f"{verdict:8s} {row['id']} {row['file']}:{row['line']} by {row['test']}"
+                  f"{'  (' + note + ')' if note else ''}", flush=True)
+    if len(known) > WAIVER_LIMIT:
+        print(f"mutants: {len(known)} waived survivors listed, at most {WAIVER_LIMIT} allowed")
+        failed += 1
+    print(f"mutants: {killed} killed, {equal} proved equivalent, {listed} waived, "
+          f"{failed} not killed")
+    print(f"{killed + equal + listed} passed, {failed} failed")
+    return 1 if failed or not rows else 0
+
+
+def prove_only(ids):
+    proofs = equivalent_rows()
+    rows = [r for r in load() if r["id"] in proofs and (not ids or r["id"] in ids)]
+    failed = 0
+    for row in rows:
+        proved, note = prove(row, proofs[row["id"]])
+        failed += not proved
+        print(f"{'EQUIV' if proved else 'UNPROVED':8s} {row['id']} {row['file']}:{row['line']}"
+              f"  ({note})", flush=True)
     return 1 if failed or not rows else 0
 
 
@@ -195,5 +335,7 @@ if __name__ == "__main__":
         draw(sys.argv[2], int(sys.argv[3]), sys.argv[4])
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
         sys.exit(run(sys.argv[2:]))
+    elif len(sys.argv) >= 2 and sys.argv[1] == "prove":
+        sys.exit(prove_only(sys.argv[2:]))
     else:
         sys.exit(__doc__)
