@@ -106,7 +106,12 @@ model-cases:
 	$(PYTHON) dv/model/make_case.py ranging --out build/model/cases/ranging
 
 # detector delay variance of the RTL loop against the float model, same noise draws
-ted-ndv-gen:
+# The stimulus does not depend on the RTL, so it is written again only when the model changes.
+TED_NDV_STIMULUS := build/model/ted/float_ndv.txt
+
+ted-ndv-gen: $(TED_NDV_STIMULUS)
+
+$(TED_NDV_STIMULUS): dv/model/ted_ndv.py $(wildcard dv/model/ftr_model/*.py)
 	$(PYTHON) dv/model/ted_ndv.py gen > /dev/null
 
 ted-ndv: ted-ndv-gen

@@ -10,6 +10,11 @@ COV_THREADS ?= 2
 COV_MIN     ?= 90
 COV_ONLY    ?=
 
+# Tests not rebuilt under Verilator, with the reason in doc/coverage.rst. Their cover points count
+# from the simulator's logs of make test in COV_SIM_RESULTS, which must show a pass.
+COV_SKIP        ?= top_link_stress top_link_stress_18
+COV_SIM_RESULTS ?= $(BUILD_DIR)/tests
+
 VERILATOR_COV ?= verilator
 
 # The default -Os took 9 to 16 minutes to compile the top-level testbench. -O1 on the per-cycle
@@ -24,11 +29,12 @@ COV_REPORT = $(PYTHON) cov/cov_report.py --build $(COV_BUILD) --rtl $(RTL_FLIST)
              --exclusions cov/exclusions.txt --plan doc/verification.rst --list $(COV_LIST)
 
 # The report also runs after a failed test, and the target then exits with the runner's status.
-coverage:
+coverage: ted-ndv-gen
 	@mkdir -p $(COV_BUILD)
 	@$(PYTHON) cov/cov_run.py --list $(COV_LIST) --build $(COV_BUILD) \
 	  --jobs $(COV_JOBS) --threads $(COV_THREADS) --models "$(SIM_MODELS)" \
-	  --verilator "$(VERILATOR_COV) $(COV_FLAGS)" $(if $(COV_ONLY),--only $(COV_ONLY)); \
+	  --verilator "$(VERILATOR_COV) $(COV_FLAGS)" $(if $(COV_ONLY),--only $(COV_ONLY)) \
+	  --skip "$(COV_SKIP)" --sim-results $(COV_SIM_RESULTS); \
 	status=$$?; \
 	$(COV_REPORT) && exit $$status
 

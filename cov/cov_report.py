@@ -198,7 +198,8 @@ def main():
     problems = []
 
     results = json.load(open(os.path.join(options.build, "results.json")))["tests"]
-    data = [r["data"] for r in results if r["passed"] and os.path.exists(r["data"])]
+    data = [r["data"] for r in results if r["passed"] and not r.get("simulator_only")
+            and os.path.exists(r["data"])]
     if not data:
         sys.exit("coverage: no passing test left coverage data")
 
@@ -303,6 +304,10 @@ def main():
         if not rule["used"]:
             print(f"note: {rule['where']}: exclusion matches no point")
 
+    simulator_only = [r["name"] for r in results if r.get("simulator_only")]
+    if simulator_only:
+        print("note: not run under Verilator, so not counted in lines and branches, and taken as "
+              "reached from their simulator runs: " + ", ".join(simulator_only))
     failed = [r["name"] for r in results if not r["passed"] and r["status"] == "req"]
     known = [r["name"] for r in results if not r["passed"] and r["status"] == "known"]
     if known:

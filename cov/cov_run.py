@@ -135,6 +135,8 @@ def main():
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", default=None)
+    parser.add_argument("--skip", default="")
+    parser.add_argument("--sim-results", default=None)
     options = parser.parse_args()
     options.build = os.path.abspath(options.build)
 
@@ -143,6 +145,11 @@ def main():
         tests = [t for t in tests if t["name"] in options.only.split(",")]
         if not tests:
             sys.exit(f"no test named {options.only}")
+
+    # Tests left out of the coverage runs keep their place in the cover point check through their
+    # own run in the simulator, which must have passed.
+    skipped = [t for t in tests if t["name"] in options.skip.split()]
+    tests = [t for t in tests if t not in skipped]
 
     groups = {}
     for test in tests:
@@ -198,6 +205,15 @@ def main():
             concurrent.futures.wait(waiting)
         for future in pending:
             future.result()
+
+    for test in skipped:
+        log = os.path.join(options.sim_results or "", test["name"], "sim.log")
+        text = open(log, errors="replace").read() if options.sim_results and os.path.exists(log) else ""
+        passed = f"PASS {test['name']}" in text and "FAIL" not in text
+        reason = "not run under Verilator, " + ("passed in the simulator" if passed
+                                                 else f"no passing simulator log ({log})")
+        report(test, passed, reason, 0.0, log)
+        results[-1]["simulator_only"] = True
 
     results.sort(key=lambda r: r["name"])
     summary = dict(seconds=round(time.time() - start, 1), tests=results)
