@@ -73,7 +73,7 @@ sim-one:
 build-one:
 	$(SIM_ELAB) $(call SIM_FILES,$(abspath $(FLIST))) $(abspath $(SIM_MODELS)) $(call SIM_TOP,$(TOP))
 
-mutants: ted-ndv-gen
+mutants: ted-ndv-gen load-cases
 	$(PYTHON) dv/mutants/mutate.py run
 
 # full-load and report latency cases, too large to commit

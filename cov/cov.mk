@@ -15,6 +15,9 @@ COV_ONLY    ?=
 COV_SKIP        ?= top_link_stress top_link_stress_18
 COV_SIM_RESULTS ?= $(BUILD_DIR)/tests
 
+# Tests with the status known fail, so their runs are never merged and are left out.
+COV_KNOWN       ?= skip
+
 VERILATOR_COV ?= verilator
 
 # The default -Os took 9 to 16 minutes to compile the top-level testbench. -O1 on the per-cycle
@@ -29,12 +32,13 @@ COV_REPORT = $(PYTHON) cov/cov_report.py --build $(COV_BUILD) --rtl $(RTL_FLIST)
              --exclusions cov/exclusions.txt --plan doc/verification.rst --list $(COV_LIST)
 
 # The report also runs after a failed test, and the target then exits with the runner's status.
-coverage: ted-ndv-gen
+coverage: ted-ndv-gen load-cases
 	@mkdir -p $(COV_BUILD)
 	@$(PYTHON) cov/cov_run.py --list $(COV_LIST) --build $(COV_BUILD) \
 	  --jobs $(COV_JOBS) --threads $(COV_THREADS) --models "$(SIM_MODELS)" \
 	  --verilator "$(VERILATOR_COV) $(COV_FLAGS)" $(if $(COV_ONLY),--only $(COV_ONLY)) \
-	  --skip "$(COV_SKIP)" --sim-results $(COV_SIM_RESULTS); \
+	  --skip "$(COV_SKIP)" --sim-results $(COV_SIM_RESULTS) \
+	  $(if $(filter skip,$(COV_KNOWN)),--skip-known); \
 	status=$$?; \
 	$(COV_REPORT) && exit $$status
 

@@ -136,6 +136,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", default=None)
     parser.add_argument("--skip", default="")
+    parser.add_argument("--skip-known", action="store_true")
     parser.add_argument("--sim-results", default=None)
     options = parser.parse_args()
     options.build = os.path.abspath(options.build)
@@ -149,7 +150,8 @@ def main():
     # Tests left out of the coverage runs keep their place in the cover point check through their
     # own run in the simulator, which must have passed.
     skipped = [t for t in tests if t["name"] in options.skip.split()]
-    tests = [t for t in tests if t not in skipped]
+    known = [t for t in tests if options.skip_known and t["status"] == "known" and t not in skipped]
+    tests = [t for t in tests if t not in skipped and t not in known]
 
     groups = {}
     for test in tests:
@@ -214,6 +216,10 @@ def main():
                                                  else f"no passing simulator log ({log})")
         report(test, passed, reason, 0.0, log)
         results[-1]["simulator_only"] = True
+
+    # A known failing test is never merged, so it is not run at all.
+    for test in known:
+        report(test, False, "known failing, not run under Verilator", 0.0, "")
 
     results.sort(key=lambda r: r["name"])
     summary = dict(seconds=round(time.time() - start, 1), tests=results)
