@@ -15,6 +15,7 @@ prove [ID ...]: only the equivalence proofs of equivalent.tsv.
 
 import concurrent.futures
 import csv
+import difflib
 import os
 import re
 import shutil
@@ -132,13 +133,38 @@ def known_survivors():
     return rows
 
 
+def drawn_text(row):
+    """The row's file as it was when the row was drawn, from the first commit of the table that
+    holds the row, or None outside a clone."""
+    key = "\t".join([row["id"], row["unit"], row["file"], row["line"]]) + "\t"
+    try:
+        commits = subprocess.run(["git", "log", "--reverse", "--format=%H", "-S", key, "--",
+                                  os.path.relpath(TABLE, ROOT)], cwd=ROOT, capture_output=True,
+                                 text=True, check=True).stdout.split()
+        if not commits:
+            return None
+        return subprocess.run(["git", "show", f"{commits[0]}:{row['file']}"], cwd=ROOT,
+                              capture_output=True, text=True, check=True).stdout
+    except (OSError, subprocess.CalledProcessError):
+        return None
+
+
 def locate(lines, row):
-    """Index of the row's line: its own line number, or else the one line elsewhere in the file
-    with the same text, since edits above a line move it. None when the line is gone or its text
-    is no longer unique."""
+    """Index of the row's line: its own line number, or else where the drawn line went through
+    the edits since the draw, or else the one line with the same text. None when the line is gone
+    or cannot be told apart from others."""
     number = int(row["line"]) - 1
     if number < len(lines) and lines[number].strip() == row["old"]:
         return number
+    drawn = drawn_text(row)
+    if drawn is not None:
+        matcher = difflib.SequenceMatcher(None, drawn.splitlines(), [l.rstrip("\n") for l in lines],
+                                          autojunk=False)
+        for old_start, new_start, size in matcher.get_matching_blocks():
+            if old_start <= number < old_start + size:
+                moved = new_start + number - old_start
+                return moved if lines[moved].strip() == row["old"] else None
+        return None
     same = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
     return same[0] if len(same) == 1 else None
 
@@ -168,8 +194,8 @@ def killed(log):
     return False
 
 
-# Stimulus written by the model before the runs (make ted-ndv-gen), the same for every mutant
-GENERATED = [os.path.join("build", "model", "ted")]
+# Stimulus written before the runs (make ted-ndv-gen load-cases), the same for every mutant
+GENERATED = [os.path.join("build", "model", "ted"), os.path.join("build", "cases")]
 
 
 def trial(row):
@@ -291,7 +317,7 @@ def judge(row):
 def run(ids):
     missing = [f for f in GENERATED if not os.path.isdir(os.path.join(ROOT, f))]
     if missing:
-        print(f"mutants: generated stimulus missing ({', '.join(missing)}), run make ted-ndv-gen")
+        print(f"mutants: generated stimulus missing ({', '.join(missing)}), run make ted-ndv-gen load-cases")
         return 1
     rows = [r for r in load() if not ids or r["id"] in ids]
     known = known_survivors()
