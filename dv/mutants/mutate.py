@@ -6,8 +6,11 @@
 """Deliberate test bugs: each row of mutants.tsv is a one-line fault applied to a
 copy of the RTL, never to the product.
 
-draw UNIT COUNT TEST: draw COUNT new lines of UNIT's files with shuf, half of
-them in control logic, pick each one's fault from OPERATORS, append the rows.
+draw UNIT COUNT TEST [BASE]: draw COUNT new lines of UNIT's files with shuf,
+half of them in control logic, pick each one's fault from OPERATORS, append the
+rows. With BASE (a commit) only lines added since BASE are drawn.
+gain BASE: per unit, the candidate lines added since BASE and the rows that a
+later draw gives it, one per ROW_LINES added lines, rounded up.
 run [ID ...]: apply each row to a copy of the tree and run its test there. A
 survivor listed in equivalent.tsv is then proved equivalent to the original.
 prove [ID ...]: only the equivalence proofs of equivalent.tsv.
@@ -100,10 +103,42 @@ def save(rows):
         writer.writerows(rows)
 
 
-def draw(unit, count, test):
+# candidate lines per row of the first draw: 30 rows over 1,517 lines
+ROW_LINES = 50
+
+
+def added_lines(path, base):
+    """Line numbers of the current file that are not in its version at commit base."""
+    current = open(os.path.join(ROOT, path)).read().splitlines()
+    shown = subprocess.run(["git", "show", f"{base}:{path}"], cwd=ROOT, capture_output=True,
+                           text=True)
+    if shown.returncode != 0:
+        return set(range(1, len(current) + 1))
+    matcher = difflib.SequenceMatcher(None, shown.stdout.splitlines(), current, autojunk=False)
+    kept = set()
+    for _, start, size in matcher.get_matching_blocks():
+        kept.update(range(start + 1, start + size + 1))
+    return set(range(1, len(current) + 1)) - kept
+
+
+def new_candidates(unit, base):
+    added = {path: added_lines(path, base) for path in unit_files(unit)}
+    return [c for c in candidates(unit) if c[1] in added[c[0]]]
+
+
+def gain(base):
+    units = sorted({r["unit"] for r in load()})
+    print(f"{'unit':10s} {'lines':>6s} {'added':>6s} {'rows':>5s}")
+    for unit in units:
+        added = len(new_candidates(unit, base))
+        print(f"{unit:10s} {len(candidates(unit)):6d} {added:6d} {-(-added // ROW_LINES):5d}")
+
+
+def draw(unit, count, test, base=None):
     rows = load()
     taken = {(r["file"], r["line"]) for r in rows}
-    pool = [c for c in candidates(unit) if (c[0], str(c[1])) not in taken]
+    pool = new_candidates(unit, base) if base else candidates(unit)
+    pool = [c for c in pool if (c[0], str(c[1])) not in taken]
     picked = []
     for kind, share in (("control", (count + 1) // 2), ("data", count // 2)):
         keys = [f"{p}:{n}" for p, n, k in pool if k == kind]
@@ -317,7 +352,8 @@ def judge(row):
 def run(ids):
     missing = [f for f in GENERATED if not os.path.isdir(os.path.join(ROOT, f))]
     if missing:
-        print(f"mutants: generated stimulus missing ({', '.join(missing)}), run make ted-ndv-gen load-cases")
+        print(f"mutants: generated stimulus missing ({', '.join(missing)}), "
+              "run make ted-ndv-gen load-cases")
         return 1
     rows = [r for r in load() if not ids or r["id"] in ids]
     known = known_survivors()
@@ -357,8 +393,10 @@ def prove_only(ids):
 
 
 if __name__ == "__main__":
-    if len(sys.argv) >= 5 and sys.argv[1] == "draw":
-        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4])
+    if len(sys.argv) in (5, 6) and sys.argv[1] == "draw":
+        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], *sys.argv[5:])
+    elif len(sys.argv) == 3 and sys.argv[1] == "gain":
+        gain(sys.argv[2])
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
         sys.exit(run(sys.argv[2:]))
     elif len(sys.argv) >= 2 and sys.argv[1] == "prove":
