@@ -6,13 +6,19 @@
 """Deliberate test bugs: each row of mutants.tsv is a one-line fault applied to a
 copy of the RTL, never to the product.
 
-draw UNIT COUNT TEST: draw COUNT new lines of UNIT's files with shuf, half of
-them in control logic, pick each one's fault from OPERATORS, append the rows.
-run [ID ...]: apply each row to a copy of the tree and run its test there.
+draw UNIT COUNT TEST [BASE]: draw COUNT new lines of UNIT's files with shuf,
+half of them in control logic, pick each one's fault from OPERATORS, append the
+rows. With BASE (a commit) only lines added since BASE are drawn.
+gain BASE: per unit, the candidate lines added since BASE and the rows that a
+later draw gives it, one per ROW_LINES added lines, rounded up.
+run [ID ...]: apply each row to a copy of the tree and run its test there. A
+survivor listed in equivalent.tsv is then proved equivalent to the original.
+prove [ID ...]: only the equivalence proofs of equivalent.tsv.
 """
 
 import concurrent.futures
 import csv
+import difflib
 import os
 import re
 import shutil
@@ -97,10 +103,42 @@ def save(rows):
         writer.writerows(rows)
 
 
-def draw(unit, count, test):
+# candidate lines per row of the first draw: 30 rows over 1,517 lines
+ROW_LINES = 50
+
+
+def added_lines(path, base):
+    """Line numbers of the current file that are not in its version at commit base."""
+    current = open(os.path.join(ROOT, path)).read().splitlines()
+    shown = subprocess.run(["git", "show", f"{base}:{path}"], cwd=ROOT, capture_output=True,
+                           text=True)
+    if shown.returncode != 0:
+        return set(range(1, len(current) + 1))
+    matcher = difflib.SequenceMatcher(None, shown.stdout.splitlines(), current, autojunk=False)
+    kept = set()
+    for _, start, size in matcher.get_matching_blocks():
+        kept.update(range(start + 1, start + size + 1))
+    return set(range(1, len(current) + 1)) - kept
+
+
+def new_candidates(unit, base):
+    added = {path: added_lines(path, base) for path in unit_files(unit)}
+    return [c for c in candidates(unit) if c[1] in added[c[0]]]
+
+
+def gain(base):
+    units = sorted({r["unit"] for r in load()})
+    print(f"{'unit':10s} {'lines':>6s} {'added':>6s} {'rows':>5s}")
+    for unit in units:
+        added = len(new_candidates(unit, base))
+        print(f"{unit:10s} {len(candidates(unit)):6d} {added:6d} {-(-added // ROW_LINES):5d}")
+
+
+def draw(unit, count, test, base=None):
     rows = load()
     taken = {(r["file"], r["line"]) for r in rows}
-    pool = [c for c in candidates(unit) if (c[0], str(c[1])) not in taken]
+    pool = new_candidates(unit, base) if base else candidates(unit)
+    pool = [c for c in pool if (c[0], str(c[1])) not in taken]
     picked = []
     for kind, share in (("control", (count + 1) // 2), ("data", count // 2)):
         keys = [f"{p}:{n}" for p, n, k in pool if k == kind]
@@ -130,6 +168,71 @@ def known_survivors():
     return rows
 
 
+def drawn_text(row):
+    """The row's file as it was when the row was drawn, from the first commit of the table that
+    holds the row, or None outside a clone."""
+    key = "\t".join([row["id"], row["unit"], row["file"], row["line"]]) + "\t"
+    try:
+        commits = subprocess.run(["git", "log", "--reverse", "--format=%H", "-S", key, "--",
+                                  os.path.relpath(TABLE, ROOT)], cwd=ROOT, capture_output=True,
+                                 text=True, check=True).stdout.split()
+        if not commits:
+            return None
+        return subprocess.run(["git", "show", f"{commits[0]}:{row['file']}"], cwd=ROOT,
+                              capture_output=True, text=True, check=True).stdout
+    except (OSError, subprocess.CalledProcessError):
+        return None
+
+
+def locate(lines, row):
+    """Index of the row's line: its own line number, or else where the drawn line went through
+    the edits since the draw, or else the one line with the same text. None when the line is gone
+    or cannot be told apart from others."""
+    number = int(row["line"]) - 1
+    if number < len(lines) and lines[number].strip() == row["old"]:
+        return number
+    drawn = drawn_text(row)
+    if drawn is not None:
+        matcher = difflib.SequenceMatcher(None, drawn.splitlines(), [l.rstrip("\n") for l in lines],
+                                          autojunk=False)
+        for old_start, new_start, size in matcher.get_matching_blocks():
+            if old_start <= number < old_start + size:
+                moved = new_start + number - old_start
+                return moved if lines[moved].strip() == row["old"] else None
+        return None
+    same = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
+    return same[0] if len(same) == 1 else None
+
+
+def apply(path, row):
+    if not os.path.exists(path):
+        return False
+    lines = open(path).read().splitlines(keepends=True)
+    number = locate(lines, row)
+    if number is None:
+        return False
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    open(path, "w").writelines(lines)
+    return True
+
+
+def killed(log):
+    """A test kills a mutant only by failing at run time: its FAIL line, the cycle watchdog's
+    FAIL line, or a simulator error report stamped with a simulation time."""
+    lines = log.splitlines()
+    for number, line in enumerate(lines):
+        if line.startswith("FAIL "):
+            return True
+        if line.startswith("ERROR:") and number + 1 < len(lines) and "Time:" in lines[number + 1]:
+            return True
+    return False
+
+
+# Stimulus written before the runs (make ted-ndv-gen load-cases), the same for every mutant
+GENERATED = [os.path.join("build", "model", "ted"), os.path.join("build", "cases")]
+
+
 def trial(row):
     work = os.path.join(ROOT, "build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
@@ -140,14 +243,10 @@ def trial(row):
             shutil.copytree(source, target, ignore=shutil.ignore_patterns("__pycache__"))
         else:
             shutil.copy(source, target)
-    path = os.path.join(work, row["file"])
-    lines = open(path).read().splitlines(keepends=True)
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    if not apply(os.path.join(work, row["file"]), row):
         return "GONE"
-    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
-    lines[number] = indent + row["new"] + "\n"
-    open(path, "w").writelines(lines)
+    for folder in GENERATED:
+        shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder))
 
     names = row["test"].split("+")
     tests = [t for t in parse(os.path.join(work, "dv", "tests.list")) if t["name"] in names]
@@ -164,36 +263,143 @@ def trial(row):
             [sys.executable, "dv/run_tests.py", "--list", "dv/tests.list", "--build",
              "build/tests", "--only", name, "--timeout", "900", "--jobs", "1"],
             cwd=work, capture_output=True, text=True)
-        if result.returncode != 0 and "wall-clock" not in result.stdout:
+        if result.returncode == 0:
+            continue
+        if "wall-clock" in result.stdout:
+            return "TIMEOUT"
+        log = os.path.join(work, "build", "tests", name, "sim.log")
+        if os.path.exists(log) and killed(open(log, errors="replace").read()):
             return "KILLED"
+        return "ERROR"
     return "SURVIVED"
 
 
+# -----------------------------------------------------------------------------
+# Equivalence proofs
+# -----------------------------------------------------------------------------
+
+EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
+PROOF_TIMEOUT = int(os.environ.get("MUTANT_PROOF_TIMEOUT", "900"))
+
+
+def equivalent_rows():
+    if not os.path.exists(EQUIVALENT):
+        return {}
+    rows = {}
+    for line in open(EQUIVALENT):
+        words = line.split("#", 1)[0].split()
+        if not words:
+            continue
+        if len(words) < 4 or words[2] not in ("split", "merge"):
+            sys.exit(f"{EQUIVALENT}: needs id, top, split or merge, and parameter sets: "
+                     f"{line.strip()}")
+        rows[words[0]] = dict(top=words[1], partition=words[2], params=words[3:])
+    return rows
+
+
+def eqy_script(tree, top, params):
+    # Out-of-range selects of a mutant are read as undefined bits, as the simulator reads them.
+    overrides = " ".join(f"-G {p}" for p in params.split(",") if p != "-")
+    return (f"read_slang --allow-toplevel-iface-ports -Wno-range-oob -Wno-index-oob "
+            f"-F {os.path.join(tree, 'rtl', 'ftr_top.f')} --top {top} {overrides}\n"
+            f"prep -top {top}\n")
+
+
+def prove(row, spec):
+    """Proves the mutant equal to the original for every parameter set, or gives the reason."""
+    work = os.path.join(ROOT, "build", "mutants", row["id"] + "_eqy")
+    shutil.rmtree(work, ignore_errors=True)
+    gate = os.path.join(work, "gate")
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(gate, "rtl"))
+    if not apply(os.path.join(gate, row["file"]), row):
+        return False, "line gone"
+
+    for index, params in enumerate(spec["params"]):
+        name = f"set{index}"
+        with open(os.path.join(work, name + ".eqy"), "w") as out:
+            out.write("[gold]\n" + eqy_script(ROOT, spec["top"], params) + "\n")
+            out.write("[gate]\n" + eqy_script(gate, spec["top"], params) + "\n")
+            if spec["partition"] == "merge":
+                out.write("[partition *]\nmerge *\n\n")
+            out.write("[strategy sat]\nuse sat\ndepth 5\n\n")
+            out.write("[strategy sby]\nuse sby\ndepth 8\nengine smtbmc bitwuzla\n")
+        try:
+            result = subprocess.run(["eqy", "-f", "-j", "2", name + ".eqy"], cwd=work,
+                                    capture_output=True, text=True, timeout=PROOF_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            return False, f"{params}: no answer in {PROOF_TIMEOUT} s"
+        with open(os.path.join(work, name + ".log"), "w") as out:
+            out.write(result.stdout + result.stderr)
+        if result.returncode != 0 or "DONE (PASS" not in result.stdout:
+            return False, f"{params}: not proved (see {os.path.join(work, name + '.log')})"
+    return True, "proved equivalent for " + " ".join(spec["params"])
+
+
+JOBS = int(os.environ.get("MUTANT_JOBS", "4"))
+WAIVER_LIMIT = 2
+
+
+def judge(row):
+    verdict = trial(row)
+    note = ""
+    proofs = equivalent_rows()
+    if verdict == "SURVIVED" and row["id"] in proofs:
+        proved, note = prove(row, proofs[row["id"]])
+        verdict = "EQUIV" if proved else "UNPROVED"
+    return verdict, note
+
+
 def run(ids):
+    missing = [f for f in GENERATED if not os.path.isdir(os.path.join(ROOT, f))]
+    if missing:
+        print(f"mutants: generated stimulus missing ({', '.join(missing)}), "
+              "run make ted-ndv-gen load-cases")
+        return 1
     rows = [r for r in load() if not ids or r["id"] in ids]
     known = known_survivors()
-    killed = failed = listed = 0
-    with concurrent.futures.ThreadPoolExecutor(4) as pool:
-        for row, verdict in zip(rows, pool.map(trial, rows)):
-            note = ""
+    killed = failed = listed = equal = 0
+    with concurrent.futures.ThreadPoolExecutor(JOBS) as pool:
+        for row, (verdict, note) in zip(rows, pool.map(judge, rows)):
             if verdict == "KILLED":
                 killed += 1
+            elif verdict == "EQUIV":
+                equal += 1
             elif verdict == "SURVIVED" and row["id"] in known:
                 listed += 1
-                note = "  (known: " + known[row["id"]] + ")"
+                note = "known: " + known[row["id"]]
             else:
                 failed += 1
-            print(f"{verdict:8s} {row['id']} {row['file']}:{row['line']} by {row['test']}{note}",
-                  flush=True)
-    print(f"mutants: {killed} killed, {listed} known survivors, {failed} not killed")
-    print(f"{killed + listed} passed, {failed} failed")
+            print(f"{verdict:8s} {row['id']} {row['file']}:{row['line']} by {row['test']}"
+                  f"{'  (' + note + ')' if note else ''}", flush=True)
+    if len(known) > WAIVER_LIMIT:
+        print(f"mutants: {len(known)} waived survivors listed, at most {WAIVER_LIMIT} allowed")
+        failed += 1
+    print(f"mutants: {killed} killed, {equal} proved equivalent, {listed} waived, "
+          f"{failed} not killed")
+    print(f"{killed + equal + listed} passed, {failed} failed")
+    return 1 if failed or not rows else 0
+
+
+def prove_only(ids):
+    proofs = equivalent_rows()
+    rows = [r for r in load() if r["id"] in proofs and (not ids or r["id"] in ids)]
+    failed = 0
+    for row in rows:
+        proved, note = prove(row, proofs[row["id"]])
+        failed += not proved
+        print(f"{'EQUIV' if proved else 'UNPROVED':8s} {row['id']} {row['file']}:{row['line']}"
+              f"  ({note})", flush=True)
     return 1 if failed or not rows else 0
 
 
 if __name__ == "__main__":
-    if len(sys.argv) >= 5 and sys.argv[1] == "draw":
-        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4])
+    if len(sys.argv) in (5, 6) and sys.argv[1] == "draw":
+        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], *sys.argv[5:])
+    elif len(sys.argv) == 3 and sys.argv[1] == "gain":
+        gain(sys.argv[2])
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
         sys.exit(run(sys.argv[2:]))
+    elif len(sys.argv) >= 2 and sys.argv[1] == "prove":
+        sys.exit(prove_only(sys.argv[2:]))
     else:
         sys.exit(__doc__)
