@@ -44,6 +44,11 @@ module ftr_interp
   // The others wait for the soft value nodes alone, up to sample n+3, which
   // keeps the last symbol of a burst from waiting for two more samples.
   localparam int VALUE_AFTER = 3;
+
+  // The start offset can move the base back by a sample, so the prefetch of a
+  // job begins a word before the span of its first symbol. The buffer then
+  // holds exactly the eight words from b - 6 to b + 8.
+  localparam int OFFSET_REACH = 2;
   localparam int FETCH_AHEAD = 8;
 
   // Start pass of at most 32 symbols, two halves of h
@@ -156,14 +161,12 @@ module ftr_interp
   always_comb begin
     if (job.desc.det.found) begin
       job_base = job.desc.det.peak_index + {IDX_W{job.desc.det.refine[REFINE_W-1]}};
-      job_first_sample = job.desc.det.peak_index
-          - (job.desc.det.refine[REFINE_W-1] ? IDX_W'(SPAN_BEFORE + 1) : IDX_W'(SPAN_BEFORE));
       job_mu = {job.desc.det.refine[IDX_FRAC_W-1:0], {(POS_FRAC_W - IDX_FRAC_W) {1'b0}}};
     end else begin
       job_base = job.desc.expected[IDX_FIX_W-1:IDX_FRAC_W] + IDX_W'(MF_DELAY);
-      job_first_sample = job.desc.expected[IDX_FIX_W-1:IDX_FRAC_W] + IDX_W'(MF_DELAY - SPAN_BEFORE);
       job_mu = {job.desc.expected[IDX_FRAC_W-1:0], {(POS_FRAC_W - IDX_FRAC_W) {1'b0}}};
     end
+    job_first_sample = job_base - IDX_W'(SPAN_BEFORE + OFFSET_REACH);
   end
 
   // Start pass over 2h preamble symbols, h = min(L' / 2, 16), L' = min(L, N),
@@ -748,8 +751,8 @@ module ftr_interp
     if (issue_valid_q && read_pass_end) begin
       count[issue_lc_q]    <= '0;
       base[issue_lc_q]     <= start_base[issue_lc_q];
-      req_word[issue_lc_q] <= word_of(start_base[issue_lc_q] - IDX_W'(SPAN_BEFORE));
-      rcv_word[issue_lc_q] <= word_of(start_base[issue_lc_q] - IDX_W'(SPAN_BEFORE));
+      req_word[issue_lc_q] <= word_of(start_base[issue_lc_q] - IDX_W'(SPAN_BEFORE + OFFSET_REACH));
+      rcv_word[issue_lc_q] <= word_of(start_base[issue_lc_q] - IDX_W'(SPAN_BEFORE + OFFSET_REACH));
     end
 
     if (offset_valid_q) begin
