@@ -146,8 +146,12 @@ listed below.
        after its previous pick, every word up to sample b + 5 received for a symbol that enters the
        ranging sums (index below pre_length - 1), up to sample b + 3 for any other, a free symbol
        credit for an output symbol, and a free summary credit for the last symbol
+   * - First word
+     - At job start and after the start pass, the word of sample b - 6, one word before the first
+       symbol's span, because the start offset can move the base back by a sample
    * - Overwrite safety
-     - Word w replaces word w - 8, which is below word (b - 3) / 2 of the next symbol
+     - Word w replaces word w - 8, which ends at sample b - 7 or below, under every span still to be
+       read
 
 Words are taken whole, so the last symbol of a burst needs ring samples up to b + 3 for an even base and
 up to b + 4 for an odd one. With the MF delay this is 11 or 12 raw samples after the last symbol's
@@ -515,7 +519,7 @@ the ranging load. Symbols from F on are loop symbols with one in flight. The int
 held symbols. KP_PRE and KI_PRE therefore act only on a burst whose preamble is one symbol long.
 
 Start-pass symbols are free in the same way. When the last one has issued, interp sets the base back to
-t0, clears the count and restarts the prefetch at t0 - 4, with the read and receive words reset and the
+t0, clears the count and restarts the prefetch at t0 - 6, with the read and receive words reset and the
 generation toggled so that responses still in flight for the pass are dropped.
 
 A free or start symbol issues under the same conditions as a loop symbol without the in_flight term.
