@@ -62,9 +62,9 @@ module ftr_interp
   localparam int FREE_HOLD_OFF = 2;
   localparam int TRACKED_HOLD_OFF = 5;
 
-  localparam int SYMBOL_CREDITS = 32;
+  localparam int SYMBOL_CREDITS = 512;
   localparam int SUMMARY_CREDITS = 4;
-  localparam int CREDIT_W = 6;
+  localparam int CREDIT_W = 10;
 
   typedef struct packed {
     logic [CHANNEL_W-1:0] channel;

@@ -34,7 +34,7 @@ module ftr_ted
   localparam int SUM_HIGH_W = SUM_W - SUM_LOW_W;
   localparam int SQUARE_W = 2 * SAMPLE_W;
   localparam int HISTORY_W = 2;
-  localparam int SYMBOL_FIFO_DEPTH = 32;
+  localparam int SYMBOL_FIFO_DEPTH = 512;
   localparam int SUMMARY_FIFO_DEPTH = 4;
   localparam int SAMPLE_MAX = 2 ** (SAMPLE_W - 1) - 1;
   localparam int INVERSE_W = 17;
@@ -649,9 +649,9 @@ module ftr_ted
     symbol_in.iq      <= derot.zero ? '0 : derot.soft_symbol;
   end
 
-  // Credits count the entries, so the FIFO's own count is not needed.
-  // verilator lint_off PINCONNECTEMPTY
-  ftr_fifo #(
+  // The symbol port is the narrowest point at full load, so the FIFO is deep
+  // enough to let the lane finish its bursts while the port drains them.
+  ftr_ted_fifo #(
       .WIDTH($bits(symbol_t)),
       .DEPTH(SYMBOL_FIFO_DEPTH)
   ) u_symbols (
@@ -662,10 +662,8 @@ module ftr_ted
       .in_data  (symbol_in),
       .out_valid(symbol_fifo_valid),
       .out_ready(sym.ready),
-      .out_data (symbol_fifo_data),
-      .count    ()
+      .out_data (symbol_fifo_data)
   );
-  // verilator lint_on PINCONNECTEMPTY
 
   assign sym.valid  = symbol_fifo_valid;
   assign sym.symbol = symbol_fifo_data;

@@ -31,8 +31,8 @@ module ftr_interp_chk
     input logic [         LC_W-1:0]               back_lc_q,
     input logic [LANE_CHANNELS-1:0][LENGTH_W-1:0] count,
     input logic [LANE_CHANNELS-1:0][LENGTH_W-1:0] length,
-    input logic [              5:0]               symbol_credits,
-    input logic [              5:0]               summary_credits
+    input logic [              9:0]               symbol_credits,
+    input logic [              9:0]               summary_credits
 );
 
   // The round trip adds three cycles to issue-to-write-back (two context
@@ -105,7 +105,7 @@ module ftr_interp_chk
 
   a_credits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (symbol_credits <= 6'd32) && (summary_credits <= 6'd4));
+      (symbol_credits <= 10'd512) && (summary_credits <= 10'd4));
 
 endmodule
 

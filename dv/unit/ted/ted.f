@@ -1,11 +1,13 @@
 -F ../../../rtl/ftr_if.f
 ../../../rtl/common/ftr_fifo.sv
+../../../rtl/common/ftr_ram_2p.sv
 ../../../rtl/common/ftr_div.sv
 ../../../rtl/ftr_cordic.sv
 ../../../rtl/ftr_interp.sv
 ../../../rtl/ftr_interp_farrow.sv
 ../../../rtl/ftr_carrier.sv
 ../../../rtl/ftr_carrier_start.sv
+../../../rtl/ftr_ted_fifo.sv
 ../../../rtl/ftr_ted.sv
 ../../../rtl/ftr_ted_error.sv
 ../../../rtl/ftr_ted_summary.sv
