@@ -215,12 +215,11 @@ reconfiguration, and low where it needs a rare edge case.
    * - DR-19
      - Aligned full load with the reset profile (kp_pre on). After every channel's start pass the
        preamble tracked through the loop at 22 cycles per symbol, and load_aligned reported 420
-       reports up to 380 cycles late. Holding every found preamble and issuing output symbols ahead of
-       start symbols left 406 reports up to 374 cycles late, because no output symbol leaves during
-       the start passes and each channel's loop symbols can only follow its own preamble
+       reports up to 380 cycles late. The plan's budget had left out the symbol port, one symbol per
+       cycle for both lanes, which must carry all 2,048 symbols after the windows close and is idle
+       during the first start passes, and the refill of the prefetch buffers after every pass
      - high
-     - A found burst with a preamble of two symbols or more always holds it, which brought 40-symbol
-       grants on one channel inside the limit. The full-load case is not fixed: the preamble is read
-       from the ring twice, and reading it once, with the start pass's interpolants kept for the held
-       preamble, is still to be done
-     - load_aligned (fails, listed in doc/known_issues.rst), top_four
+     - A found burst with a preamble of two symbols or more always holds it, and the symbol FIFO of
+       each lane holds 512 symbols in RAM, so the lanes finish their bursts while the port drains
+       them. load_aligned reports every burst within 352 cycles of its last sample
+     - load_aligned, top_four (a 40-symbol grant 283 cycles inside the limit)

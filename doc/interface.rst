@@ -603,8 +603,10 @@ L' = min(PRE_LENGTH, length):
 
     T_close = 80 + r (M + max(F - 1, 0)) + 22 (length - max(F - 1, 0)) + 170 cycles, r = max(3, 1.15 n)
 
-The 512-cycle bound of the requirements is not met at full load or by grants of 48 symbols and less
-on a loaded lane. The measured cases are listed in doc/known_issues.rst.
+At full load the report leaves within 352 cycles of the burst's last sample (load_aligned, make
+test). The 512-cycle bound is not met by grants of 48 symbols or less on a loaded lane, nor on one
+channel by 33-symbol grants or by 40-symbol grants with windows of plus or minus 8 symbols. The
+measured cases are listed in doc/known_issues.rst.
 
 Verification bounds
 -------------------

@@ -46,22 +46,23 @@ tags, flags and offsets match in them. The tests are listed below.
        latency_one_48_w8, latency_one_64_w4, latency_one_64_w8, latency_one_256_w4,
        latency_one_256_w8, latency_lane_64_w4, latency_lane_256_w4, latency_lane_256_w8
      - Preamble MER outside 1 dB of the model on most found reports (351 of 480 in load_aligned), the
-       cause given for the model cases. In load_aligned 406 of 480 reports also leave up to 374 cycles
-       after their limit (see the missed targets). Counts, order, tags, flags, offsets and symbol
-       counts match
+       cause given for the model cases. Counts, order, tags, flags, offsets, symbol counts and report
+       times match
    * - latency_one_33_w4, latency_one_33_w8, latency_one_40_w8
-     - Reports leave 702, 1,087 and 1,006 cycles after the burst's last sample (make test), over the
+     - Reports leave 703, 1,089 and 1,007 cycles after the burst's last sample (make test), over the
        512 allowed (1,035, 1,522 and 1,339 before the start pass). The window closes near or after the
        last sample, so the start pass, the held preamble and the data symbols all follow the close.
-       The MER misses above also occur. latency_one_40_w4 and latency_one_48_w8 now leave 481 and 367
+       The MER misses above also occur. latency_one_40_w4 and latency_one_48_w8 now leave 482 and 369
        cycles after the last sample and fail only on MER
    * - latency_lane_33_w4, latency_lane_33_w8, latency_lane_40_w4, latency_lane_40_w8,
        latency_lane_48_w4, latency_lane_48_w8, latency_lane_64_w8
-     - The same shapes on 16 channels of one lane leave 1,691, 2,264, 1,356, 1,893, 932, 1,516 and 665
+     - The same shapes on 16 channels of one lane leave 1,724, 2,296, 1,389, 1,929, 970, 1,551 and 687
        cycles after the last sample (make test). 48-symbol grants at plus or minus 4 symbols and
        64-symbol grants at plus or minus 8 met the limit before the start pass and miss it now, and
-       the others miss it by more than before, for the cause given for load_aligned in the missed
-       targets. The MER misses above also occur
+       the others miss it by more than before. Every burst reads its preamble from the ring twice, in
+       its start pass and for its held preamble, and with the window closing 8 to 12 symbols before
+       the burst's end a loaded lane's ring port can't deliver both reads in time. The MER misses
+       above also occur
    * - top_rate_guard, top_mu_wrap
      - Soft symbols beyond the 0.1 bound, the cause given for ted_soft (20 and 1 symbols). Flags and
        offsets match, also at the rate changes between k = 5 and 6 and at both window edges
@@ -92,14 +93,12 @@ Missed targets
    * - Target
      - Reason
    * - Report within 512 cycles of the burst's last sample
-     - Missed at full load: load_aligned (make test) reports 406 of 480 reports up to 374 cycles past
-       the limit. Every burst reads its preamble from the ring twice, in its start pass and for its held
-       preamble, which makes 1,648 ring words per lane and grant period instead of about 1,100, all of
-       them after the aligned windows close. No output symbol leaves during the first start passes,
-       and each channel's 32 loop symbols follow its own held preamble at one per 22-cycle round trip.
-       Neither issuing output symbols ahead of start-pass symbols nor a deeper prefetch changed the
-       result. Keeping the start pass's interpolants for the held preamble, so that the preamble is
-       read once, is the change still to be made. The shorter
+     - Met at full load: load_aligned (make test) reports every burst within 352 cycles of its last
+       sample (296 cycles to spare before the start pass, 160 now). Missed by grants of 48 symbols or
+       less on a loaded lane, and on one channel by 33-symbol grants and by 40-symbol grants at plus or
+       minus 8 (listed with their tests above). Every burst reads its preamble from the ring twice, in its start pass
+       and for its held preamble. Keeping the start pass's interpolants for the held preamble, so that
+       the preamble is read once, is the change still to be made. The shorter
        grants are listed with their tests above. At k >= 3 the last symbol needs ring samples up to four
        samples past the burst's last sample, 600 cycles at k = 3, so the bound can't be met there at
        any issue rate

@@ -159,7 +159,11 @@ instant. A symbol whose needed words include a response with resp_ok low is issu
 zero set, and the job's TRUNCATED flag is set. A channel that waits for samples after its deadline tick
 enters zero mode: every remaining symbol issues at once with zero set, and TRUNCATED and DEADLINE are
 set. Either way the burst gives exactly its length in symbols. The symbol and summary FIFOs in ted hold
-32 and 4 entries, and interp issues against those credits, so ted never stalls. Backpressure on the
+512 and 4 entries, and interp issues against those credits, so ted never stalls. The symbol FIFO
+(ftr_ted_fifo) keeps its body in a one-read one-write RAM behind the project's wrapper and its head
+in four flops. It is this deep because the symbol port, one symbol per cycle for both lanes, is the
+narrowest point at full load: with it the lanes finish their bursts, and send their reports, while
+the port drains the symbols. Backpressure on the
 symbol or report port therefore stops issue and never drops a symbol.
 
 Farrow
@@ -606,12 +610,13 @@ cycles.
      - 1,536 (28 percent of the period)
      - 1,648 (31 percent)
 
-The average load is low, but all of it comes after the windows close, and no output symbol leaves
-during the first start passes. Each channel's 32 loop symbols are then a chain of 22-cycle round trips
-that can only start after its own tracked symbol. At the ring rate of the budget (0.89 words per cycle)
-the last report would leave 377 cycles after the last sample, but load_aligned (make test) measures
-reports up to 374 cycles past the 512-cycle limit, so the lane does not reach that rate
-(see doc/known_issues.rst).
+The average load is low, but all of it comes after the windows close, and the symbol port, one
+symbol per cycle for both lanes, has to carry all 2,048 symbols of a grant period from then on. No
+output symbol leaves during the first start passes, and each lane also refills its prefetch buffers
+after every pass (128 words). With a 32-entry symbol FIFO the lanes waited on the port, and
+load_aligned reported 406 of 480 reports up to 374 cycles late. With the 512-entry FIFO the lanes run
+ahead of the port, and load_aligned (make test) reports every burst within 352 cycles of its last
+sample, 160 cycles inside the limit (against 296 before the start pass).
 
 Report latency
 ~~~~~~~~~~~~~~
