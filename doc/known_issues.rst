@@ -11,7 +11,7 @@ in every ``make test`` and its result is printed, but it does not fail the run.
 Failing tests
 =============
 
-Most top-level burst tests that fail do so only on the preamble MER against the model. Counts, order,
+The top-level burst tests that fail do so on report latency or on single soft symbols. Counts, order,
 tags, flags and offsets match in them. The tests are listed below.
 
 .. list-table:: Known failing tests
@@ -24,36 +24,14 @@ tags, flags and offsets match in them. The tests are listed below.
        within the bound. The six-point interpolant leaves up to about 0.04 at mu = 0.5 (roll-off 0.25)
        and the data loop's timing wander adds to it, so noise of 2.5 to 3 times its RMS on one axis
        crosses the bound
-   * - model_one_k1, model_one_k6, model_zero_offset, model_four_channels, model_backpressure,
-       model_immediate, model_wrap
-     - The preamble MER of 1 to 6 reports per case is 2 to 3.5 dB above the model's. A found burst now
-       holds its preamble at the start offset of the start pass whatever KP_PRE says, and the model
-       still tracks it through the loop. Soft symbols, offsets, cfo and power agree
-   * - model_rolloffs, model_rolloff_bias
-     - Offsets are within 0.05 symbol at every roll-off and detector. Soft symbols miss the 0.1 bound
-       (119 at roll-off 0.25, 49 at 0.5 and 8 at 1.0 in model_rolloffs), and the MER of 8 of its 30
-       reports is more than 1 dB from the model's
-   * - model_ranging
-     - Offsets meet the ranging target (RMS 0.0213 symbol, float model 0.0211 symbol). The preamble MER
-       of 417 of the 2,000 reports is more than 1 dB from the model's at Es/N0 = 10 dB. Power agrees
-       within 0.05 dB
-   * - top_four, top_backpressure
-     - The burst on channel 2 (roll-off 1.0, MMD) reports a power 0.53 dB below a unit burst, over the
-       0.5 dB bound. The case runs with the reset ranging constants (see Work not done), so its start
-       offset, and with it the timing of the held preamble, is scaled for roll-off 0.25. Report times,
-       soft symbols and offsets are within their bounds
-   * - load_aligned, load_staggered, load_backpressure, latency_one_40_w4, latency_one_48_w4,
-       latency_one_48_w8, latency_one_64_w4, latency_one_64_w8, latency_one_256_w4,
-       latency_one_256_w8, latency_lane_64_w4, latency_lane_256_w4, latency_lane_256_w8
-     - Preamble MER outside 1 dB of the model on most found reports (351 of 480 in load_aligned), the
-       cause given for the model cases. Counts, order, tags, flags, offsets, symbol counts and report
-       times match
+   * - model_rolloffs
+     - 4 data symbols miss the 0.1 bound at Es/N0 = 30 dB, the same 4 that the float model misses on
+       the same samples (see test_data_soft_symbols_at_30db below). Offsets, MER and power agree
    * - latency_one_33_w4, latency_one_33_w8, latency_one_40_w8
      - Reports leave 703, 1,089 and 1,007 cycles after the burst's last sample (make test), over the
        512 allowed (1,035, 1,522 and 1,339 before the start pass). The window closes near or after the
        last sample, so the start pass, the held preamble and the data symbols all follow the close.
-       The MER misses above also occur. latency_one_40_w4 and latency_one_48_w8 now leave 482 and 369
-       cycles after the last sample and fail only on MER
+       latency_one_40_w4 and latency_one_48_w8 now pass, at 482 and 369 cycles
    * - latency_lane_33_w4, latency_lane_33_w8, latency_lane_40_w4, latency_lane_40_w8,
        latency_lane_48_w4, latency_lane_48_w8, latency_lane_64_w8
      - The same shapes on 16 channels of one lane leave 1,724, 2,296, 1,389, 1,929, 970, 1,551 and 687
@@ -61,11 +39,11 @@ tags, flags and offsets match in them. The tests are listed below.
        64-symbol grants at plus or minus 8 met the limit before the start pass and miss it now, and
        the others miss it by more than before. Every burst reads its preamble from the ring twice, in
        its start pass and for its held preamble, and with the window closing 8 to 12 symbols before
-       the burst's end a loaded lane's ring port can't deliver both reads in time. The MER misses
-       above also occur
+       the burst's end a loaded lane's ring port can't deliver both reads in time
    * - top_rate_guard, top_mu_wrap
      - Soft symbols beyond the 0.1 bound, the cause given for ted_soft (20 and 1 symbols). Flags and
-       offsets match, also at the rate changes between k = 5 and 6 and at both window edges
+       offsets match, also at the rate changes between k = 5 and 6 and at both window edges. In
+       top_mu_wrap the preamble MER of 4 reports is more than 1 dB above the float model's
    * - top_apb_clk_reset
      - A write that the clk side has executed, met by a clk reset less than 3 pclk cycles before its
        answer, is answered OKAY, the reset undoes it, and the next transfer is served instead of being
