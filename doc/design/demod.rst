@@ -495,8 +495,8 @@ which forms the start offset e0 = (C - E0) / S from it with the arithmetic of th
 (E0 = -(sum) x range gain / 16, C and S from the profile). ted returns e0 on ftr_loop_if, and interp
 moves the channel to t0 + e0 and lets its output symbols issue. e0 is 0 for a burst without a detection
 or with L < 2, and is limited to plus or minus one sample. ted starts drift at e0, so D0, and with it
-the ranging estimate, carries the offset. From the last start pick to the first output pick takes
-about 75 cycles.
+the ranging estimate, carries the offset. By the stage count, the first output pick can follow the
+last start pick by about 75 cycles.
 
 At t0 the interpolants sample the combined pulse close to the symbol instants, so conj(c[n]) s[n] is
 free of the integer-peak bias of the correlator sums whatever the position of t0 on the sample grid.
