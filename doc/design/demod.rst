@@ -146,8 +146,12 @@ listed below.
        after its previous pick, every word up to sample b + 5 received for a symbol that enters the
        ranging sums (index below pre_length - 1), up to sample b + 3 for any other, a free symbol
        credit for an output symbol, and a free summary credit for the last symbol
+   * - First word
+     - At job start and after the start pass, the word of sample b - 6, one word before the first
+       symbol's span, because the start offset can move the base back by a sample
    * - Overwrite safety
-     - Word w replaces word w - 8, which is below word (b - 3) / 2 of the next symbol
+     - Word w replaces word w - 8, which ends at sample b - 7 or below, under every span still to be
+       read
 
 Words are taken whole, so the last symbol of a burst needs ring samples up to b + 3 for an even base and
 up to b + 4 for an odd one. With the MF delay this is 11 or 12 raw samples after the last symbol's
@@ -155,7 +159,11 @@ instant. A symbol whose needed words include a response with resp_ok low is issu
 zero set, and the job's TRUNCATED flag is set. A channel that waits for samples after its deadline tick
 enters zero mode: every remaining symbol issues at once with zero set, and TRUNCATED and DEADLINE are
 set. Either way the burst gives exactly its length in symbols. The symbol and summary FIFOs in ted hold
-32 and 4 entries, and interp issues against those credits, so ted never stalls. Backpressure on the
+512 and 4 entries, and interp issues against those credits, so ted never stalls. The symbol FIFO
+(ftr_ted_fifo) keeps its body in a one-read one-write RAM behind the project's wrapper and its head
+in four flops. It is this deep because the symbol port, one symbol per cycle for both lanes, is the
+narrowest point at full load: with it the lanes finish their bursts, and send their reports, while
+the port drains the symbols. Backpressure on the
 symbol or report port therefore stops issue and never drops a symbol.
 
 Farrow
@@ -487,8 +495,8 @@ which forms the start offset e0 = (C - E0) / S from it with the arithmetic of th
 (E0 = -(sum) x range gain / 16, C and S from the profile). ted returns e0 on ftr_loop_if, and interp
 moves the channel to t0 + e0 and lets its output symbols issue. e0 is 0 for a burst without a detection
 or with L < 2, and is limited to plus or minus one sample. ted starts drift at e0, so D0, and with it
-the ranging estimate, carries the offset. From the last start pick to the first output pick takes
-about 75 cycles.
+the ranging estimate, carries the offset. By the stage count, the first output pick can follow the
+last start pick by about 75 cycles.
 
 At t0 the interpolants sample the combined pulse close to the symbol instants, so conj(c[n]) s[n] is
 free of the integer-peak bias of the correlator sums whatever the position of t0 on the sample grid.
@@ -515,7 +523,7 @@ the ranging load. Symbols from F on are loop symbols with one in flight. The int
 held symbols. KP_PRE and KI_PRE therefore act only on a burst whose preamble is one symbol long.
 
 Start-pass symbols are free in the same way. When the last one has issued, interp sets the base back to
-t0, clears the count and restarts the prefetch at t0 - 4, with the read and receive words reset and the
+t0, clears the count and restarts the prefetch at t0 - 6, with the read and receive words reset and the
 generation toggled so that responses still in flight for the pass are dropped.
 
 A free or start symbol issues under the same conditions as a loop symbol without the in_flight term.
@@ -602,12 +610,13 @@ cycles.
      - 1,536 (28 percent of the period)
      - 1,648 (31 percent)
 
-The average load is low, but all of it comes after the windows close, and no output symbol leaves
-during the first start passes. Each channel's 32 loop symbols are then a chain of 22-cycle round trips
-that can only start after its own tracked symbol. At the ring rate of the budget (0.89 words per cycle)
-the last report would leave 377 cycles after the last sample, but load_aligned (make test) measures
-reports up to 374 cycles past the 512-cycle limit, so the lane does not reach that rate
-(see doc/known_issues.rst).
+The average load is low, but all of it comes after the windows close, and the symbol port, one
+symbol per cycle for both lanes, has to carry all 2,048 symbols of a grant period from then on. No
+output symbol leaves during the first start passes, and each lane also refills its prefetch buffers
+after every pass (128 words). With a 32-entry symbol FIFO the lanes waited on the port, and
+load_aligned reported 406 of 480 reports up to 374 cycles late. With the 512-entry FIFO the lanes run
+ahead of the port, and load_aligned (make test) reports every burst within 352 cycles of its last
+sample, 160 cycles inside the limit (against 296 before the start pass).
 
 Report latency
 ~~~~~~~~~~~~~~
