@@ -265,6 +265,7 @@ the results below. The unbounded proofs of the bridge, including the late-reset 
    * - Task
      - Result
    * - bmc, 52 steps
-     - No counterexample (about 25 minutes on one core)
+     - No counterexample (about 40 minutes on one core, run with the late-reset report)
    * - cover, 48 steps
-     - A refused transfer is reached at step 31 and an OKAY transfer at step 43
+     - A refused transfer is reached at step 31 and an OKAY transfer at step 43 (run before the
+       late-reset report was added)
