@@ -96,8 +96,8 @@ reconfiguration, and low where it needs a rare edge case.
      - A fixed data-aided maximum-likelihood ranging estimator, independent of the tracking detector,
        with an error budget shown by the float model first
      - make model-budget (0.0204 symbol in the float model), ted_lock with every detector, and
-       model_ranging (2,000 bursts through ftr_top, 400 per tracking detector, RTL 0.0213 symbol
-       against the float model's 0.0211 on the same bursts)
+       model_ranging in make test (2,000 bursts through ftr_top, 400 per tracking detector, RTL
+       0.0210 symbol against the float model's 0.0209 on the same bursts)
    * - DR-10
      - Initial ranging at k = 6 with a peak at +511.5 symbols overflows the signed 24-bit offset
      - low

@@ -24,19 +24,11 @@ tags, flags and offsets match in them. The tests are listed below.
        within the bound. The six-point interpolant leaves up to about 0.04 at mu = 0.5 (roll-off 0.25)
        and the data loop's timing wander adds to it, so noise of 2.5 to 3 times its RMS on one axis
        crosses the bound
-   * - model_one_k1, model_one_k6, model_zero_offset, model_four_channels, model_backpressure,
-       model_immediate, model_wrap
-     - The preamble MER of 1 to 6 reports per case is 2 to 3.5 dB above the model's. A found burst now
-       holds its preamble at the start offset of the start pass whatever KP_PRE says, and the model
-       still tracks it through the loop. Soft symbols, offsets, cfo and power agree
-   * - model_rolloffs, model_rolloff_bias
-     - Offsets are within 0.05 symbol at every roll-off and detector. Soft symbols miss the 0.1 bound
-       (119 at roll-off 0.25, 49 at 0.5 and 8 at 1.0 in model_rolloffs), and the MER of 8 of its 30
-       reports is more than 1 dB from the model's
-   * - model_ranging
-     - Offsets meet the ranging target (RMS 0.0213 symbol, float model 0.0211 symbol). The preamble MER
-       of 417 of the 2,000 reports is more than 1 dB from the model's at Es/N0 = 10 dB. Power agrees
-       within 0.05 dB
+   * - model_rolloffs
+     - 4 of 1,920 data symbols at Es/N0 = 30 dB lie 0.104 to 0.112 from their points. The float model
+       misses the bound on exactly these 4 symbols of the same samples, because noise of about 2.5
+       times its RMS on one axis crosses the bound (see test_data_soft_symbols_at_30db). Offsets, cfo,
+       power and MER agree at every roll-off and detector
    * - top_four, top_backpressure
      - The burst on channel 2 (roll-off 1.0, MMD) reports a power 0.53 dB below a unit burst, over the
        0.5 dB bound. The case runs with the reset ranging constants (see Work not done), so its start

@@ -697,8 +697,8 @@ Measured ranging bias over mu
 
 The noise-free ranging bias was measured through ftr_top by ``make ranging-bias``, which runs the
 model case model_rolloff_bias and compares each report with the true offset. The case holds 16 bursts
-per roll-off at k = 4, whose peaks lie n/16 sample past the grid (n = 0 to 15), with the loop held
-over the preamble and the ranging preamble. The float model's figures come from its receiver on the
+per roll-off at k = 4, whose peaks lie n/16 sample past the grid (n = 0 to 15), with the ranging
+preamble. The preamble runs at t0 + e0 with the loop held, and the estimate follows from it. The float model's figures come from its receiver on the
 same samples. Every profile carries its own detector gain, ranging gain, S and C, written by the
 model. The table below gives the mean and the largest error in symbols.
 
@@ -711,20 +711,20 @@ model. The table below gives the mean and the largest error in symbols.
      - Model mean
      - Model largest
    * - 0.25
-     - 0.0008
-     - 0.0049
+     - 0.0004
+     - 0.0071
      - 0.0006
-     - 0.0044
+     - 0.0076
    * - 0.5
-     - -0.0005
-     - 0.0049
-     - -0.0004
-     - 0.0049
-   * - 1.0
      - -0.0002
-     - 0.0100
-     - -0.0001
-     - 0.0107
+     - 0.0034
+     - 0.0000
+     - 0.0037
+   * - 1.0
+     - 0.0001
+     - 0.0029
+     - 0.0002
+     - 0.0032
 
 Summary fields
 --------------

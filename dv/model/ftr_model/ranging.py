@@ -133,22 +133,6 @@ def start_offset(y, start, reference, car, rolloff, length=None, derivative=None
     return np.clip((offsets.sum() - late) / weights.sum(), -1.0, 1.0)
 
 
-def carrier(det, length, rolloff=None):
-    """Phase of symbol 0, frequency and amplitude from the correlator record alone.
-
-    This is the estimate at the integer peak, off the sample grid by the
-    refinement, which the carrier start pass replaced.  With a roll-off the
-    amplitude is corrected for the refinement fraction.
-    """
-    half = length // 2
-    freq = np.angle(det.second * np.conj(det.first)) / half
-    phase = np.angle(det.corr) - freq * (length - 1) / 2
-    gain = np.abs(det.corr) / length
-    if rolloff is not None:
-        gain = gain / (combined_pulse(det.refine, rolloff) / combined_pulse(np.zeros(1), rolloff))
-    return phase, freq, gain
-
-
 # ----------------------------------------------------------------------------
 # Demodulator loop
 # ----------------------------------------------------------------------------
