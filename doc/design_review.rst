@@ -39,7 +39,7 @@ reconfiguration, and low where it needs a rare edge case.
        boundary, four channels across the wrap), tbase_strobe_rate (symbol strobes switch at the boundary, every pair of rates), mf_switch
        (coefficients switch at the boundary index).
        top_rate_switch (k = 1 to 2 and back) and top_rate_guard (k = 5 to 6 and back with a set
-       change), both known on the soft-symbol bound only
+       change, strobes across both) at the top level
    * - DR-3
      - An on-time burst with a nonzero channelizer latency reads an offset equal to that latency, because
        the latency was removed on both sides

@@ -37,11 +37,6 @@ tags, flags and offsets match in them. The tests are listed below.
      - Offsets meet the ranging target (RMS 0.0213 symbol, float model 0.0211 symbol). The preamble MER
        of 417 of the 2,000 reports is more than 1 dB from the model's at Es/N0 = 10 dB. Power agrees
        within 0.05 dB
-   * - top_four, top_backpressure
-     - The burst on channel 2 (roll-off 1.0, MMD) reports a power 0.53 dB below a unit burst, over the
-       0.5 dB bound. The case runs with the reset ranging constants (see Work not done), so its start
-       offset, and with it the timing of the held preamble, is scaled for roll-off 0.25. Report times,
-       soft symbols and offsets are within their bounds
    * - load_aligned, load_staggered, load_backpressure, latency_one_40_w4, latency_one_48_w4,
        latency_one_48_w8, latency_one_64_w4, latency_one_64_w8, latency_one_256_w4,
        latency_one_256_w8, latency_lane_64_w4, latency_lane_256_w4, latency_lane_256_w8
@@ -62,13 +57,10 @@ tags, flags and offsets match in them. The tests are listed below.
        64-symbol grants at plus or minus 8 met the limit before the start pass and miss it now, and
        the others miss it by more than before, for the cause given for load_aligned in the missed
        targets. The MER misses above also occur
-   * - top_rate_guard, top_mu_wrap
-     - Soft symbols beyond the 0.1 bound, the cause given for ted_soft (20 and 1 symbols). Flags and
-       offsets match, also at the rate changes between k = 5 and 6 and at both window edges
-   * - top_apb_clk_reset
-     - A write that the clk side has executed, met by a clk reset less than 3 pclk cycles before its
-       answer, is answered OKAY, the reset undoes it, and the next transfer is served instead of being
-       refused (the failing proof ftr_rpt_apb:reset_error)
+   * - top_mu_wrap
+     - The first symbol of the burst that starts 0.97 sample after the first window position at k = 1
+       lies 0.120 from its point, over the 0.1 bound. Flags, offsets and the other 511 symbols are
+       within their bounds at both window edges
 
 The reference model's own tests that fail are marked as expected failures in dv/model/tests, so
 ``make model-test`` prints them as xfailed and still passes. They are listed below.

@@ -524,8 +524,8 @@ Every hand-made case writes fields.txt for its found bursts of one arrival. A ha
 carrier offset, so cfo must be 0 within 2^-10 cycle per symbol (1,024). The expected power is that
 of the reference model's float receiver over the case's own files, checked within 0.5 dB. The
 model's MER is written but not checked. Without noise it measures only the residual error of each
-receiver (about 28 dB in the model), where the two implementations differ by design, and the MER
-bound is checked by the model cases, which carry noise.
+receiver, where the two implementations differ by design, and the MER bound is checked by the model
+cases, which carry noise.
 
 The cases failover, jump_queued, clk_reset and pclk_reset write no symbols.txt, because they check the
 timing and reset outcomes and leave the soft symbols to the burst cases. Their symbol counts, tags,
