@@ -824,4 +824,5 @@ The error limit keeps a run going after the first $error, so that it reaches its
 
 ftr_tb_top has the parameters CHANNELS and LINKS of ftr_top and passes them down. A reduced build is
 simulated by adding ``-GCHANNELS=4 -GLINKS=1`` to a test's arguments. The hand-made cases use
-channels 0 to 3 only, so they run on the reduced build as well.
+channels 0 to 3 and link 0 only, so they run on the reduced build as well, except strobes (channels 0
+to 7) and failover (two links).
