@@ -40,14 +40,10 @@ tags, flags and offsets match in them. The tests are listed below.
        the others miss it by more than before. Every burst reads its preamble from the ring twice, in
        its start pass and for its held preamble, and with the window closing 8 to 12 symbols before
        the burst's end a loaded lane's ring port can't deliver both reads in time
-   * - top_rate_guard, top_mu_wrap
-     - Soft symbols beyond the 0.1 bound, the cause given for ted_soft (20 and 1 symbols). Flags and
-       offsets match, also at the rate changes between k = 5 and 6 and at both window edges. In
-       top_mu_wrap the preamble MER of 4 reports is more than 1 dB above the float model's
-   * - top_apb_clk_reset
-     - A write that the clk side has executed, met by a clk reset less than 3 pclk cycles before its
-       answer, is answered OKAY, the reset undoes it, and the next transfer is served instead of being
-       refused (the failing proof ftr_rpt_apb:reset_error)
+   * - top_mu_wrap
+     - The first symbol of the burst that starts 0.97 sample after the first window position at k = 1
+       lies 0.120 from its point, over the 0.1 bound. Flags, offsets and the other 511 symbols are
+       within their bounds at both window edges
 
 The reference model's own tests that fail are marked as expected failures in dv/model/tests, so
 ``make model-test`` prints them as xfailed and still passes. They are listed below.
