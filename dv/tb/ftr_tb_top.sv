@@ -675,9 +675,12 @@ module ftr_tb_top
     forever begin
       if ($fgets(line, file) == 0) break;
       if (skip_line(line)) continue;
+      // Under Verilator $sscanf returns -1 when the line has fewer fields than the format, so the
+      // values are read from the line padded with zeros.
       record.values = '{default: 0};
-      fields = $sscanf(line, "%d %s %d %d %d", record.at, record.name, record.values[0],
-                       record.values[1], record.values[2]);
+      fields = $sscanf(line, "%d %s", record.at, record.name);
+      void'($sscanf({line, " 0 0 0"}, "%d %s %d %d %d", record.at, record.name, record.values[0],
+                    record.values[1], record.values[2]));
       if (fields < 2 || (events.size() > 0 && record.at < events[$].at)) begin
         $error("case: bad line in %s: %s", path, line);
         errors++;
