@@ -106,7 +106,7 @@ def run(test, binary, folder, options):
     text = open(log, errors="replace").read().splitlines()[1:]
     if code:
         reason = f"exit {code}"
-    elif not any(line.strip() == f"PASS {test['name']}" for line in text):
+    elif not any(f"{line.strip()} ".startswith(f"PASS {test['name']} ") for line in text):
         reason = "no PASS line"
     elif any("FAIL" in line or "%Error" in line for line in text):
         reason = "FAIL or %Error in log"
