@@ -580,6 +580,45 @@ module tb_servo;
     end
   endtask
 
+  // software jumps of +-200 ns, each placed a growing number of cycles after a server frame ends,
+  // so that one meets every step of link 0's exchange sequence
+  localparam int SWEEP_CYCLES = 24;
+
+  task automatic run_jump_sweep();
+    int  taken;
+    real rms;
+    real mean;
+    real peak;
+    real change;
+
+    configure();
+    set_line(0, 1'b1);
+    start(1000.0);
+    check_lock(taken);
+    if (taken < 0) return;
+    wait_exchanges(16);
+
+    // Echoes of client frames sent before a jump no longer match, so each jump waits for the
+    // exchanges to resume.
+    for (int delay = 0; delay < SWEEP_CYCLES; delay++) begin
+      @(posedge clk iff xchg[0].valid);
+      @(posedge clk iff g_link[0].frame.rx_frame);
+      repeat (delay) @(posedge clk);
+      jump_valid  <= 1'b1;
+      jump_amount <= ts_t'(48'(longint'(((delay % 2) ? -200.0 : 200.0) * NS_UNITS)));
+      @(posedge clk);
+      jump_valid <= 1'b0;
+    end
+
+    wait_lock(LOCK_LIMIT, taken);
+    if (taken < 0) fail("no lock after the jumps");
+    wait_exchanges(SETTLE_EXCHANGES);
+    measure(256, rms, mean, peak, change);
+    $display("servo_jump_sweep relock %0d exchanges, rms %0.3f ns, mean %0.3f ns", taken, rms,
+             mean);
+    if (rms > RMS_LIMIT_NS) fail($sformatf("RMS phase error %0.3f ns after the jumps", rms));
+  endtask
+
   task automatic run_resume();
     int  taken;
     int  unlocks_before;
@@ -654,6 +693,7 @@ module tb_servo;
       "holdover":       run_holdover();
       "resume":         run_resume();
       "holdover_drift": run_holdover_drift();
+      "jump_sweep":     run_jump_sweep();
       default:          fail($sformatf("unknown scenario %s", scenario));
     endcase
     if (errors == 0) $display("PASS %s", test_name);
