@@ -113,10 +113,15 @@ Missed targets
 Surviving mutants
 =================
 
-Ten of the 30 drawn mutants survive their tests. Each is listed with its reason in
-dv/mutants/survivors.txt (``make mutants``). Five look equivalent (M01, M02, M17, M23, M30) but none is
-proved so, and five show test weaknesses (M04, M05, M07, M26, M27) that need new tests. This is more
-than the two waivers the requirements allow.
+Two of the 30 drawn mutants survive their tests and are waived in dv/mutants/survivors.txt
+(``make mutants``), which is the most the requirements allow. Both are argued equivalent, not proved.
+
+- M23 changes the reset value of the interpolator's fetch generation bit. The bit is read only while
+  fetch_valid_q is set, and fetch_valid_q is reset and rises only in a cycle that loads the bit. The
+  equivalence proof cuts the design at every register and cannot use the reset.
+- M30 adds a generate pass for profile PROFILES, one past the profile array, whose assignments the
+  simulator drops. The proof of the register file cut it into over 14,000 parts and gave no answer
+  within 15 minutes.
 
 Not built or not run
 ====================

@@ -805,6 +805,82 @@ cable, a 20 ppm server, 2 ns RMS noise on the server's stamps, and 2% corrupted 
      - 121.3 ps
      - 123.5 ps
 
+Mutants
+=======
+
+A mutant is a one-line fault in the RTL that a test must catch. dv/mutants/mutants.tsv holds one row
+per mutant with the file and line, the kind (control or data), the old and the new text, and the tests
+that run against it. dv/mutants/mutate.py draws new rows with shuf from the lines of one unit, half of
+them in control logic, and takes each fault from a fixed list of operators (comparisons, logic and
+arithmetic operators, one-bit constants and shifts). Later draws only add rows. A row leaves the table
+only when its line is gone from the RTL or the mutant does not build.
+
+``make mutants`` applies every row to a copy of the tree under build/mutants/<id>/ and runs its tests
+there in the simulator, four mutants at a time (``MUTANT_JOBS``). The line is found by its number, or
+by its text when edits above it have moved it, as long as the text occurs once in the file. The
+stimulus of make ted-ndv-gen is copied into each tree. The verdicts are listed below. Only KILLED,
+EQUIV and a waived SURVIVED pass.
+
+.. list-table:: Mutant verdicts
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Verdict
+     - Meaning
+   * - KILLED
+     - A test failed while it ran: its FAIL line, the FAIL line of the cycle watchdog, or an error
+       report of the simulator with a simulation time
+   * - EQUIV
+     - Every test passed, and the mutant was proved equal to the original RTL (section `Equivalence
+       proofs`_)
+   * - SURVIVED
+     - Every test passed. It passes only when the row is waived in dv/mutants/survivors.txt, which
+       may list at most two rows, each with its reason
+   * - ERROR, TIMEOUT
+     - A test did not build, crashed or gave no result within 900 s of wall-clock time. This is a
+       failure, not a kill
+   * - GONE, NOBUILD, NOTEST, UNPROVED
+     - The line is gone, the copy does not build, the row names no test of dv/tests.list, or the
+       equivalence proof failed or gave no answer
+
+Equivalence proofs
+------------------
+
+A surviving row listed in dv/mutants/equivalent.tsv is proved equal to the original RTL with eqy. Both
+the original and the mutated copy are read with read_slang, with the mutated module as the top and
+each parameter set of the shipped builds that the row lists. Out-of-range selects and indices, which
+some faults create, are read as undefined bits, as the simulator reads them. eqy cuts both designs
+at every matched signal and first tries temporal induction with SAT on each part, up to 5 steps, and
+then a SymbiYosys k-induction proof of depth 8. Every parameter set must pass within 900 s
+(``MUTANT_PROOF_TIMEOUT``), or the row fails.
+
+Tests written for mutants
+-------------------------
+
+The survivors of the first run showed gaps in the unit tests. The tests below were added to close
+them, and each names the rows it kills.
+
+.. list-table:: Tests added for mutants
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Test
+     - Check
+     - Rows
+   * - servo_holdover_fast, servo_holdover_slow
+     - Lock at +20 or -20 ppm, drop the only link, and require the phase to move at most 5 ns over 80
+       exchange periods of holdover. A correction off by the slew limit drifts about 74 ns in 64
+     - M07
+   * - servo_restart
+     - The DR-4 jump with bound assertions that a receive stamp follows its delimiter by two cycles
+       and that xchg.restart follows every jump by one cycle
+     - M04, M05
+   * - ted_meld
+     - Delay variance of the MELD loop at every roll-off and Es/N0 point of the detector target,
+       within 10% of the float model. The lock tests cannot see the coincidence gate, which changes
+       only the self-noise
+     - M26
+
 Running
 =======
 

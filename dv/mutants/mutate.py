@@ -290,10 +290,9 @@ def equivalent_rows():
         words = line.split("#", 1)[0].split()
         if not words:
             continue
-        if len(words) < 4 or words[2] not in ("split", "merge"):
-            sys.exit(f"{EQUIVALENT}: needs id, top, split or merge, and parameter sets: "
-                     f"{line.strip()}")
-        rows[words[0]] = dict(top=words[1], partition=words[2], params=words[3:])
+        if len(words) < 3:
+            sys.exit(f"{EQUIVALENT}: needs id, top and parameter sets: {line.strip()}")
+        rows[words[0]] = dict(top=words[1], params=words[2:])
     return rows
 
 
@@ -319,8 +318,6 @@ def prove(row, spec):
         with open(os.path.join(work, name + ".eqy"), "w") as out:
             out.write("[gold]\n" + eqy_script(ROOT, spec["top"], params) + "\n")
             out.write("[gate]\n" + eqy_script(gate, spec["top"], params) + "\n")
-            if spec["partition"] == "merge":
-                out.write("[partition *]\nmerge *\n\n")
             out.write("[strategy sat]\nuse sat\ndepth 5\n\n")
             out.write("[strategy sby]\nuse sby\ndepth 8\nengine smtbmc bitwuzla\n")
         try:
