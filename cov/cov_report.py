@@ -290,15 +290,29 @@ def main():
         points = read_cover_points(options.plan, names)
         if not points:
             problems.append(f"{options.plan}: no cover point table found")
+        # A point whose missing tests all have the status known is listed with them in
+        # doc/known_issues.rst, so it is printed but fails the target no more than they do.
+        status = {r["name"]: r["status"] for r in results}
+        known_points = 0
         print(f"\n{'test plan cover point':64s} reached")
         for text, tests in points:
             short = [t for t in tests if t not in passed]
             reached = bool(tests) and not short
-            note = "yes" if reached else ("no test in the list" if not tests
-                                          else "no: " + ", ".join(short))
+            known = bool(short) and all(status.get(t) == "known" for t in short)
+            if reached:
+                note = "yes"
+            elif not tests:
+                note = "no test in the list"
+            else:
+                note = ("known: " if known else "no: ") + ", ".join(short)
             print(f"{text[:64]:64s} {note}")
-            if not reached:
+            if known:
+                known_points += 1
+            elif not reached:
                 problems.append(f"cover point not reached: {text}")
+        if known_points:
+            print(f"note: {known_points} of {len(points)} cover points are reached only by known "
+                  f"failing tests")
 
     for rule in rules:
         if not rule["used"]:
