@@ -12,7 +12,7 @@ COV_ONLY    ?=
 
 # Tests not rebuilt under Verilator, with the reason in doc/coverage.rst. Their cover points count
 # from the simulator's logs of make test in COV_SIM_RESULTS, which must show a pass.
-COV_SKIP        ?= top_link_stress top_link_stress_18 top_failover
+COV_SKIP        ?= top_link_stress top_link_stress_18 top_failover model_ranging
 COV_SIM_RESULTS ?= $(BUILD_DIR)/tests
 
 # Tests with the status known fail, so their runs are never merged and are left out.

@@ -62,11 +62,33 @@ run folder is as deep as the simulator's, so relative case paths resolve the sam
      - As in the simulator runs
 
 At most three builds or runs are active at a time, and each build compiles with two threads. The
-limits are set by ``COV_JOBS`` and ``COV_THREADS``. ``COV_ONLY=<test>[,<test>]`` runs a subset.
+limits are set by ``COV_JOBS`` and ``COV_THREADS``, and .ci/run sets ``COV_JOBS=6``.
+``COV_ONLY=<test>[,<test>]`` runs a subset. The target first writes the generated stimulus of
+make ted-ndv-gen and make load-cases.
 
 A run passes when it exits with 0, prints ``PASS <test>``, and prints no line containing ``FAIL`` or
-``%Error``. Only passing runs are merged. A test whose status is ``known`` is run and printed but does
-not fail the target.
+``%Error``. Only passing runs are merged. Two groups of tests are not run under Verilator:
+
+- Tests whose status is ``known`` (``COV_KNOWN=skip``). They fail, so their coverage could never be
+  merged. They are listed in the report and do not fail the target.
+- The tests of ``COV_SKIP``, listed below with their reasons. Their lines and branches are not
+  counted. For the cover point check they count as passing only when the simulator log of
+  ``make test`` (build/tests/<test>/sim.log) shows their PASS line.
+
+.. list-table:: Tests left out of the Verilator runs
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - top_link_stress, top_link_stress_18
+     - 5.5 million cycles each, about 7.5 minutes under Verilator. The link, exchange and servo files
+       are covered by their unit tests
+   * - top_failover
+     - 5 million cycles, 12 minutes under Verilator on the shared machine, the longest run of the
+       target. Link 1 and failover are covered by the servo unit tests
+   * - model_ranging
+     - 2,000 bursts from a 9 MB case written at test time, which would far outlast the other runs
 
 Counting
 --------
