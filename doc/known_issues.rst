@@ -104,9 +104,10 @@ Missed targets
        samples past the burst's last sample, 600 cycles at k = 3, so the bound can't be met there at
        any issue rate
    * - One 32-bit add per stage at 2,604 ps
-     - ftr_ted missed by 4.1 ps (make synth-units) on a 40-bit add into the per-channel drift sum. The
-       40-bit preamble sums now add 24 bits in one stage and 16 bits with the carry in the next, but
-       ftr_ted has not been synthesized again
+     - Not every stage keeps to 32 bits. ftr_tdelay and ftr_servo compute their sequential arithmetic
+       one 48-bit add per cycle (52 bits in the servo's multiplier). ftr_ted now adds its 40-bit preamble
+       sums in two stages. Every unit meets the clock alone (make synth-units), and the full block meets
+       by 50.6 ps before layout (make synth), both on commit 5acc880, before that ftr_ted change
    * - Soft symbols within 0.1 of the unit point at 30 dB
      - See ted_soft
 

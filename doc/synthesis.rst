@@ -121,9 +121,8 @@ listed below.
    * - netlist.v, synth.log
      - the gate netlist and the run's messages
 
-The unit figures below were measured by ``make synth-units`` on commit 0b7ab14, with the files of
-ftr_rpt taken from the working tree because they were not yet committed there. Areas are in um^2 and
-times in ps.
+The unit figures below were measured by ``make synth-units`` on commit 5acc880. Areas are in um^2
+and times in ps.
 
 .. list-table:: Units alone (make synth-units)
    :header-rows: 1
@@ -137,105 +136,123 @@ times in ps.
      - Slack
      - Speed
    * - ftr_tlink
-     - 2,458
+     - 2,456
      - 718
      - 0
      - 359
-     - 796.7
+     - 799.3
      - 873
    * - ftr_tdelay
-     - 8,320
+     - 8,303
      - 2,570
      - 0
-     - 1,372
-     - 33.1
+     - 1,371
+     - 9.0
      - 975
    * - ftr_servo
-     - 8,005
+     - 8,072
      - 1,607
      - 0
-     - 1,138
-     - 12.8
+     - 1,141
+     - 11.4
      - 888
    * - ftr_tbase
-     - 39,793
-     - 9,488
+     - 42,955
+     - 9,644
      - 0
-     - 6,141
-     - 6.7
-     - 1,048
+     - 6,592
+     - 4.9
+     - 1,340
    * - ftr_ingest
-     - 23,056
+     - 23,038
      - 4,163
      - 144
      - 102,376
-     - 16.9
+     - 5.1
      - 827
    * - ftr_mf
-     - 14,974
+     - 14,960
      - 2,662
      - 8
-     - 4,478
-     - 0.5
+     - 4,477
+     - 2.0
      - 1,162
    * - ftr_pdet
-     - 49,194
+     - 49,190
      - 14,462
      - 15
-     - 11,556
-     - 21.7
+     - 11,558
+     - 80.9
      - 1,419
    * - ftr_grant
-     - 56,067
-     - 12,704
-     - 24
-     - 22,753
-     - 6.8
-     - 707
+     - 63,531
+     - 14,720
+     - 28
+     - 26,625
+     - 34.4
+     - 705
    * - ftr_interp
-     - 88,843
-     - 19,141
+     - 88,810
+     - 19,205
      - 0
-     - 13,420
-     - 52.5
-     - 788
+     - 13,417
+     - 11.7
+     - 789
    * - ftr_carrier
-     - 44,937
-     - 11,850
+     - 44,984
+     - 11,914
      - 0
-     - 7,156
-     - 20.1
+     - 7,176
+     - 3.7
      - 1,404
    * - ftr_ted
-     - 60,075
-     - 18,465
+     - 64,169
+     - 19,583
      - 0
-     - 9,216
-     - -4.1
-     - none
+     - 9,831
+     - 9.9
+     - 1,071
    * - ftr_rpt
-     - 99,270
-     - 26,995
+     - 99,790
+     - 27,967
      - 0
-     - 14,337
-     - 40.7
+     - 14,756
+     - 218.5
      - 927
 
-One unit misses the clock, on a sum wider than 32 bits in one stage. A unit that misses the clock
-has no speed figure. The failing path is listed below.
+Every unit meets the clock alone.
 
-.. list-table:: Failing paths of the units
+The timebase keeps one 32-bit carry chain per stage. ftr_tdelay and ftr_servo compute their exchange
+and loop arithmetic one add per cycle on 48-bit values, and the servo's shift-and-add multiplier
+accumulates 52 bits per cycle. These single adds are wider than the 32 bits of the stage budget. Both
+units meet the clock alone, with 975 and 888 ps to spare in a build for speed.
+
+Full block
+==========
+
+The full block was synthesized by ``make synth`` on commit 5acc880, at CHANNELS = 32 and LINKS = 2 with
+syn/ftr_top.sdc. The tree holds every unit as merged on that commit. Its figures are listed below.
+
+.. list-table:: Full block (make synth)
    :header-rows: 1
-   :widths: 12 10 30 48
+   :widths: 30 70
 
-   * - Unit
-     - Slack
-     - Path
-     - Logic
-   * - ftr_ted
-     - -4.1
-     - drift_d to drift_sum
-     - 40-bit accumulation of the preamble drift term and the write into the per-channel sum
+   * - Item
+     - Value
+   * - Cells
+     - 720,418
+   * - Flip-flops
+     - 182,083
+   * - RAM macros
+     - 195
+   * - Area
+     - 231,944 um^2
+   * - Slack before layout
+     - +50.6 ps
+   * - Slack in a build for speed
+     - 715 ps
+   * - Worst path
+     - u_grant.u_decide.s2_channel[0] to u_grant.u_rate.s3_gap[31]
 
-No figure of the full block is given. Its constraints (syn/ftr_top.sdc) state the periods in ns,
-while the ASAP7 libraries count in ps, so ``make synth`` times the block against a clock of 3 ps.
+The slack is that of the estimate before layout. The block has not been placed and routed, so no
+figure after layout is given.
