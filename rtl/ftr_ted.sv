@@ -293,7 +293,8 @@ module ftr_ted
     stage_token[1].flags         <= derot.flags;
     stage_token[1].cfo           <= derot.cfo;
     stage_token[1].kp            <= derot.preamble ? derot_burst.kp_pre : derot_burst.kp_data;
-    stage_token[1].ki            <= derot.preamble ? derot_burst.ki_pre : derot_burst.ki_data;
+    stage_token[1].ki            <= (derot_burst.hold && derot.preamble) ? GAIN_OFF
+        : (derot.preamble ? derot_burst.ki_pre : derot_burst.ki_data);
     stage_token[1].detector_gain <= derot_burst.detector_gain;
     for (int stage = 2; stage <= 6; stage++) begin
       stage_token[stage] <= stage_token[stage-1];
@@ -557,7 +558,7 @@ module ftr_ted
   end
 
   // ===========================================================================
-  // Start offset from the start pass (O1 .. O4)
+  // Start offset from the start pass (O0 .. O4)
   // ===========================================================================
 
   // The load's arithmetic on the start pass sum gives the output pass its start,
@@ -565,6 +566,12 @@ module ftr_ted
   // estimate. A burst without a detection or a ranging preamble starts at t0.
   localparam int RANGE_SUM_W = 26;
 
+  logic                                        o0_valid;
+  logic        [                   LC_W-1:0] o0_lc;
+  logic                                        o0_ranged;
+  logic signed [            RANGE_SUM_W-1:0] o0_range;
+  logic        [           RANGE_GAIN_W-1:0] o0_gain;
+  logic signed [         RANGE_OFFSET_W-1:0] o0_offset;
   logic                                        o1_valid;
   logic        [                   LC_W-1:0] o1_lc;
   logic                                        o1_ranged;
@@ -589,12 +596,14 @@ module ftr_ted
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      o0_valid          <= 1'b0;
       o1_valid          <= 1'b0;
       o2_valid          <= 1'b0;
       o3_valid          <= 1'b0;
       loop.start_valid  <= 1'b0;
     end else begin
-      o1_valid          <= derot.started_valid;
+      o0_valid          <= derot.started_valid;
+      o1_valid          <= o0_valid;
       o2_valid          <= o1_valid;
       o3_valid          <= o2_valid;
       loop.start_valid  <= o3_valid;
@@ -603,11 +612,16 @@ module ftr_ted
 
   // C - E with E = -(sum of s) x range gain / 16, then times 1 / S
   always_ff @(posedge clk) begin
-    o1_lc         <= started_lc;
-    o1_ranged     <= burst[started_lc].ranged;
-    o1_product    <= derot.started_range * $signed({1'b0, burst[started_lc].range_gain});
-    o1_offset     <= burst[started_lc].range_offset;
-    o1_inverse    <= inverse[started_lc];
+    o0_lc         <= started_lc;
+    o0_ranged     <= burst[started_lc].ranged;
+    o0_range      <= derot.started_range;
+    o0_gain       <= burst[started_lc].range_gain;
+    o0_offset     <= burst[started_lc].range_offset;
+    o1_lc         <= o0_lc;
+    o1_ranged     <= o0_ranged;
+    o1_product    <= o0_range * $signed({1'b0, o0_gain});
+    o1_offset     <= o0_offset;
+    o1_inverse    <= inverse[o0_lc];
     o2_lc         <= o1_lc;
     o2_ranged     <= o1_ranged;
     o2_gap        <= GAP_W'(o1_offset) + GAP_W'(o1_product >>> (GAIN_FRAC_W + GAP_DROP));
@@ -836,8 +850,8 @@ module ftr_ted
       history[derot_lc]           <= (history[derot_lc] == '1) ? '1 : history[derot_lc] + 1'b1;
     end
 
-    // T4: integral, frozen while the loop holds
-    if (stage_valid[3] && !stage_token[3].hold) begin
+    // T4: integral, which a held symbol leaves unchanged through its ki
+    if (stage_valid[3]) begin
       integral[stage_token[3].lc] <= integral_next;
     end
 

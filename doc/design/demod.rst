@@ -856,10 +856,37 @@ the 0.1 soft-symbol bound each. The results are given below (make test).
      - 4,000 symbols per lane with random gaps and 30 percent output backpressure arrive in lane order
        with their markers
 
-Synthesis of both lanes and the merge at the slow corner (RVT cells) estimated 312,600 cells, 93,600 of
-them flops, and the 2.604 ns clock met with 4 ps to spare. The latest paths are single multiplies of
-about 16 x 16 bits. That run was made before the soft value path and the gain table were added, and it
-has not been repeated. Layout was not run.
+Each lane unit was synthesized alone at the slow corner against the 2.604 ns clock with the start
+pass, the held preamble and the RAM symbol FIFO in place (make synth-unit-ftr_interp,
+make synth-unit-ftr_carrier, make synth-unit-ftr_ted). The results are listed below.
+
+.. list-table:: Lane units alone at the slow corner
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - RAM macros
+     - Slack (ps)
+   * - ftr_interp
+     - 96,030
+     - 20,146
+     - 0
+     - 1.7
+   * - ftr_carrier
+     - 70,905
+     - 19,074
+     - 0
+     - 2.1
+   * - ftr_ted
+     - 61,614
+     - 18,406
+     - 4
+     - 7.2
+
+The latest paths are the start offset into mu and base in ftr_interp, a micro-rotation of the start
+pass's derivative CORDIC in ftr_carrier, and a detector term in ftr_ted. The full block has not been
+synthesized with these units, and layout was not run.
 
 The delay variance runs use ftr_ted_ndv_tb, with one lane per roll-off (0.25, 0.5, 1.0) and
 DETECTOR_GAIN set for a first-order loop at B_L T = 0.01 (K = 0.04 / 1.02 over each detector's slope).
