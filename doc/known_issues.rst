@@ -80,7 +80,10 @@ Missed targets
      - Not every stage keeps to 32 bits. ftr_tdelay and ftr_servo compute their sequential arithmetic
        one 48-bit add per cycle (52 bits in the servo's multiplier). ftr_ted now adds its 40-bit preamble
        sums in two stages. Every unit meets the clock alone (make synth-units), and the full block meets
-       by 50.6 ps before layout (make synth), both on commit 5acc880, before that ftr_ted change
+       by 50.6 ps before layout (make synth), both on commit 5acc880, before that ftr_ted change. With
+       the start pass and the RAM symbol FIFO, ftr_interp, ftr_carrier and ftr_ted meet alone by 1.7,
+       2.1 and 7.2 ps (make synth-unit-ftr_interp, -ftr_carrier, -ftr_ted). The full block has not been
+       synthesized again
    * - Soft symbols within 0.1 of the unit point at 30 dB
      - See ted_soft
 
