@@ -20,10 +20,13 @@ tags, flags and offsets match in them. The tests are listed below.
    * - Test
      - Reason
    * - ted_soft
-     - 6 of 1,536 data symbols lie 0.104 to 0.154 from their points at 30 dB. Every preamble symbol is
-       within the bound. The six-point interpolant leaves up to about 0.04 at mu = 0.5 (roll-off 0.25)
-       and the data loop's timing wander adds to it, so noise of 2.5 to 3 times its RMS on one axis
-       crosses the bound
+     - 6 of 1,536 data symbols lie 0.104 to 0.154 from their points at 30 dB, mostly by angle (0.13 rad
+       for the worst). Every preamble symbol is within the bound. The same case with slower carrier
+       loops (kc_phase 6, kc_freq 12, run by make sim-one) misses 35, so the misses come from the
+       carrier frequency left by the start pass, which the decision-directed loop takes out only
+       slowly. The start pass sits at t0, up to 0.1 sample from the true start, and the intersymbol
+       terms there need not be equal in the two halves. A second carrier step on the held preamble at
+       t0 + e0 is the likely remedy and is not built
    * - model_rolloffs
      - 4 data symbols miss the 0.1 bound at Es/N0 = 30 dB, the same 4 that the float model misses on
        the same samples (see test_data_soft_symbols_at_30db below). Offsets, MER and power agree
