@@ -574,39 +574,44 @@ Report latency
 
 The last sample of a burst is the received sample 8 after the instant of its last symbol, where the
 received pulse of that symbol ends within the matched filter's span. A burst that arrives late in its
-window is counted from its own last sample. Full load is the load of the requirements: all 32 channels
-at k = 1, grants of 64 symbols with 8-symbol guards, 32-symbol preambles and windows of plus or minus 4
-symbols. The bounds below hold with the symbol and report ports ready. A stall on either port adds its
-length.
+window is counted from its own last sample. The window's close is the cycle in which raw sample
+ceil(x + post) + 8 - 1 + 62 is presented, the last sample that the last window position needs. The
+bounds below hold with the symbol and report ports ready. A stall on either port adds its length.
+
+The latency of each grant shape is listed below. Full load is the shape of the requirements.
 
 .. list-table:: Report latency
    :header-rows: 1
    :widths: 44 56
 
    * - Grant
-     - The report leaves within the later of the window's close plus T_close and
-   * - Data or periodic ranging of at least 40 symbols at k = 1 or 2, a window of plus or minus 4
-       symbols or less, no other channel of its lane with a grant in progress
+     - The report leaves within
+   * - Full load: all 32 channels at k = 1, 64-symbol data grants with 8-symbol guards, windows of
+       plus or minus 4 symbols, 32-symbol preambles
      - 512 cycles of the burst's last sample
-   * - The same at k >= 3
-     - 150 x 2^(k-1) + 170 cycles of the burst's last sample (770 at k = 3), because the last symbol
-       needs ring samples up to four samples past the burst's last sample
-   * - Any other grant or load, initial ranging included
-     - the burst's last sample (no further bound)
+   * - Data or periodic ranging of at least PRE_LENGTH symbols, k = 1 or 2, any other load
+     - the later of the window's close plus T_close and 512 cycles after the burst's last sample
+   * - Data or periodic ranging of at least PRE_LENGTH symbols, k >= 3
+     - the later of the window's close plus T_close and 150 x 2^(k-1) + 170 cycles after the burst's
+       last sample, because the last symbol needs ring samples up to four samples past it
+   * - Initial ranging, and any grant shorter than PRE_LENGTH
+     - the later of the window's close plus T_close and the bound of the two rows above for its k
 
-The window's close is the cycle in which raw sample ceil(x + post) + 8 - 1 + 62 is presented, the last
-sample that the last window position needs. A grant is in progress from its window's close until its
-report leaves. n is the number of channels of the grant's lane with a grant in progress at its window's
-close, the grant itself included, and 16 gives a bound for any load. With M = 2 min(floor(L' / 2), 16),
-F = L' for a burst with PRE_LENGTH >= 2 or without a detection (F = 0 otherwise), and
-L' = min(PRE_LENGTH, length):
+T_close is computed from the grant and its lane as follows:
 
-    T_close = 80 + r (M + max(F - 1, 0)) + 22 (length - max(F - 1, 0)) + 170 cycles, r = max(3, 1.15 n)
+    T_close = 120 + r (M + max(F - 1, 0)) + 22 (length - max(F - 1, 0)) + 170 cycles, r = max(3, 1.15 n)
 
-At full load the report leaves within 352 cycles of the burst's last sample (load_aligned, make
-test). The 512-cycle bound is not met by grants of 48 symbols or less on a loaded lane, nor on one
-channel by 33-symbol grants or by 40-symbol grants with windows of plus or minus 8 symbols. The
-measured cases are listed in doc/known_issues.rst.
+with L' = min(PRE_LENGTH, length), M = 2 min(floor(L' / 2), 16), and F = L' for a burst found with
+PRE_LENGTH >= 2 or not found at all (F = 0 otherwise). n is the number of channels of the grant's lane
+with a grant in progress at its window's close, the grant itself included, where a grant is in
+progress from its window's close until its report leaves. n = 16 gives a bound for any load. The 120
+cycles are the job accept with the first prefetch, the estimate with the start offset, and the
+prefetch after the start pass. 22 cycles is the loop round trip, and 170 covers the datapath, the
+summary, the ranging arithmetic and up to 31 reports queued ahead.
+
+At full load the report leaves within 352 cycles of the burst's last sample (load_aligned, make test).
+The measured latency of the other shapes is listed in doc/known_issues.rst where it misses 512 cycles
+after the last sample.
 
 Verification bounds
 -------------------

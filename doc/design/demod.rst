@@ -622,17 +622,19 @@ Report latency
 ~~~~~~~~~~~~~~
 
 The latency statement of doc/interface.rst follows from the job's phases. With n channels of the lane
-issuing while the job runs and every sample of the burst in the ring at its window's close, its report
-leaves by the close plus
+in progress and every sample of the burst in the ring at its window's close, its report leaves by the
+close plus
 
-    T_close = 80 + r (M + max(F - 1, 0)) + 22 (N - max(F - 1, 0)) + 170 cycles, r = max(3, 1.15 n)
+    T_close = 120 + r (M + max(F - 1, 0)) + 22 (N - max(F - 1, 0)) + 170 cycles, r = max(3, 1.15 n)
 
-The 80 cycles are the job accept, the first prefetch and the estimate, r is the spacing of the job's
-free symbols under round robin and ring retries, 22 cycles is the loop round trip, and 170 covers the
-datapath, the summary, the ranging arithmetic and up to 31 reports queued ahead. For one channel and
-M = F = N = 32 this is 461 cycles. A burst still arriving is bounded by its last sample instead: the last
-symbol needs ring samples up to four samples past the burst's last received sample, which is 150 cycles
-at k = 1 and 150 x 2^(k-1) cycles at rate k, followed by the 170.
+The 120 cycles are the job accept with the first prefetch (about 16), the estimate with the start
+offset (about 75) and the prefetch after the start pass (about 12), with room for ring retries. The
+first budget took 80 cycles, and the one-channel latency tests of 33- and 40-symbol grants (make test)
+came out 31 cycles over it. r is the spacing of the job's free symbols under round robin and ring
+retries, 22 cycles is the loop round trip, and 170 covers the datapath, the summary, the ranging
+arithmetic and up to 31 reports queued ahead. A burst still arriving is bounded by its last sample
+instead: the last symbol needs ring samples up to four samples past the burst's last received sample,
+which is 150 cycles at k = 1 and 150 x 2^(k-1) cycles at rate k, followed by the 170.
 
 Special cases
 ~~~~~~~~~~~~~
