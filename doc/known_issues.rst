@@ -46,7 +46,10 @@ tags, flags and offsets match in them. The tests are listed below.
    * - top_mu_wrap
      - The first symbol of the burst that starts 0.97 sample after the first window position at k = 1
        lies 0.120 from its point, over the 0.1 bound. Flags, offsets and the other 511 symbols are
-       within their bounds at both window edges
+       within their bounds at both window edges. Its grant follows the grant before it with no guard,
+       and that burst arrives a sample early, so its last symbol lies 1.5 symbols before this burst's
+       first one. The combined pulse is about -0.19 there at roll-off 0.25, which is interference in
+       the received signal rather than a demodulator error
 
 The reference model's own tests that fail are marked as expected failures in dv/model/tests, so
 ``make model-test`` prints them as xfailed and still passes. They are listed below.
