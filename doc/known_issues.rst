@@ -20,10 +20,13 @@ tags, flags and offsets match in them. The tests are listed below.
    * - Test
      - Reason
    * - ted_soft
-     - 6 of 1,536 data symbols lie 0.104 to 0.154 from their points at 30 dB. Every preamble symbol is
-       within the bound. The six-point interpolant leaves up to about 0.04 at mu = 0.5 (roll-off 0.25)
-       and the data loop's timing wander adds to it, so noise of 2.5 to 3 times its RMS on one axis
-       crosses the bound
+     - 6 of 1,536 data symbols lie 0.104 to 0.154 from their points at 30 dB, mostly by angle (0.13 rad
+       for the worst). Every preamble symbol is within the bound. The same case with slower carrier
+       loops (kc_phase 6, kc_freq 12, run by make sim-one) misses 35, so the misses come from the
+       carrier frequency left by the start pass, which the decision-directed loop takes out only
+       slowly. The start pass sits at t0, up to 0.1 sample from the true start, and the intersymbol
+       terms there need not be equal in the two halves. A second carrier step on the held preamble at
+       t0 + e0 is the likely remedy and is not built
    * - model_rolloffs
      - 4 data symbols miss the 0.1 bound at Es/N0 = 30 dB, the same 4 that the float model misses on
        the same samples (see test_data_soft_symbols_at_30db below). Offsets, MER and power agree
@@ -43,7 +46,10 @@ tags, flags and offsets match in them. The tests are listed below.
    * - top_mu_wrap
      - The first symbol of the burst that starts 0.97 sample after the first window position at k = 1
        lies 0.120 from its point, over the 0.1 bound. Flags, offsets and the other 511 symbols are
-       within their bounds at both window edges
+       within their bounds at both window edges. Its grant follows the grant before it with no guard,
+       and that burst arrives a sample early, so its last symbol lies 1.5 symbols before this burst's
+       first one. The combined pulse is about -0.19 there at roll-off 0.25, which is interference in
+       the received signal rather than a demodulator error
 
 The reference model's own tests that fail are marked as expected failures in dv/model/tests, so
 ``make model-test`` prints them as xfailed and still passes. They are listed below.
@@ -80,7 +86,10 @@ Missed targets
      - Not every stage keeps to 32 bits. ftr_tdelay and ftr_servo compute their sequential arithmetic
        one 48-bit add per cycle (52 bits in the servo's multiplier). ftr_ted now adds its 40-bit preamble
        sums in two stages. Every unit meets the clock alone (make synth-units), and the full block meets
-       by 50.6 ps before layout (make synth), both on commit 5acc880, before that ftr_ted change
+       by 50.6 ps before layout (make synth), both on commit 5acc880, before that ftr_ted change. With
+       the start pass and the RAM symbol FIFO, ftr_interp, ftr_carrier and ftr_ted meet alone by 1.7,
+       2.1 and 7.2 ps (make synth-unit-ftr_interp, -ftr_carrier, -ftr_ted). The full block has not been
+       synthesized again
    * - Soft symbols within 0.1 of the unit point at 30 dB
      - See ted_soft
 
