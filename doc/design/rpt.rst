@@ -267,5 +267,5 @@ the results below. The unbounded proofs of the bridge, including the late-reset 
    * - bmc, 52 steps
      - No counterexample (about 40 minutes on one core, run with the late-reset report)
    * - cover, 48 steps
-     - A refused transfer is reached at step 31 and an OKAY transfer at step 43 (run before the
-       late-reset report was added)
+     - A refused transfer is reached at step 31 and an OKAY transfer at step 43 (about 80 seconds,
+       run with the late-reset report)
