@@ -657,8 +657,15 @@ compared with the model's fields.txt.
 
 Every found burst carries a report-by cycle and a last-sample cycle. The last sample is the raw sample
 8 after the true instant of the burst's last symbol, rounded up to the sample grid, as the
-specification defines it. The report-by cycle is 512 cycles after the cycle in which that sample is
-presented.
+specification defines it. In the full-load cases the report-by cycle is 512 cycles after the cycle in
+which that sample is presented, the figure of the requirements.
+
+In the report latency cases it is the later of the window's close plus T_close and 512 cycles after
+the last sample, from the report latency table of the specification. The window's close is the cycle
+in which raw sample ceil(x + post) + 69 is presented. n is 1 on one channel and 16 on the lane, the
+table's bound for any load, because n at a grant's close depends on when the lane's other reports
+leave. The table's third row ends at the burst's last sample itself, which a grant longer than its
+window can't meet, so the 512 cycles are taken there as well (see doc/known_issues.rst).
 
 At k = 1 a minislot is 32 symbols, so grants of one channel can't start 72 symbols apart. The full-load
 cases space a channel's grants by 64, 64, 64 and 96 symbols in turn (guards of 0, 0, 0 and 32
