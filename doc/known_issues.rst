@@ -46,14 +46,9 @@ tags, flags and offsets match in them. The tests are listed below.
      - 406 of 480 reports leave later than 512 cycles after the burst's last sample, the latest 886
        cycles after it (make test). See the missed targets
    * - latency_one_33_w4, latency_one_33_w8, latency_one_40_w8
-     - Reports leave 702, 1,087 and 1,006 cycles after the burst's last sample (make test), over the
-       512 allowed. The window closes near or after the last sample, so the start pass, the held
-       preamble and the data symbols all follow the close
-   * - latency_lane_33_w4, latency_lane_33_w8, latency_lane_40_w4, latency_lane_40_w8,
-       latency_lane_48_w4, latency_lane_48_w8, latency_lane_64_w8
-     - The same shapes on 16 channels of one lane leave 1,691, 2,264, 1,356, 1,893, 932, 1,516 and 665
-       cycles after the last sample (make test), for the cause given for load_aligned in the missed
-       targets
+     - Reports leave up to 31 cycles after the bound of the report latency table, the window's close
+       plus T_close with n = 1 (make test). They leave 702, 1,087 and 1,006 cycles after the burst's
+       last sample, because the window closes near or after it
    * - top_rate_guard, top_mu_wrap
      - Soft symbols beyond the 0.1 bound, the cause given for ted_soft (20 and 1 symbols). Flags and
        offsets match, also at the rate changes between k = 5 and 6 and at both window edges
@@ -130,6 +125,12 @@ Not built or not run
      - The start pass sums the derivative over at most 31 symbols, but the offset divides by the
        profile's S for all L - 1 symbols, so for L > 33 it is too small by about 31 / (L - 1). The
        ranging estimate after the preamble removes it, but the held preamble symbols keep the rest
+   * - Report latency of long grants in the third row of the report latency table
+     - The row ends at the burst's last sample itself when the window's close plus T_close comes
+       earlier, which no report can meet (64- and 256-symbol grants at plus or minus 8 symbols on one
+       channel, and every 64- and 256-symbol grant on a loaded lane). The report latency tests take 512
+       cycles after the last sample there, the first row's figure, until the specification states a
+       bound
    * - Full load with an 8-symbol guard after every grant
      - A minislot is 32 symbols at k = 1, so grants of one channel can't start 72 symbols apart. The
        full-load tests keep the rate of one grant per 72 symbols with guards of 0, 0, 0 and 32 symbols
