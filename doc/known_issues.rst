@@ -31,18 +31,9 @@ tags, flags and offsets match in them. The tests are listed below.
      - 4 data symbols miss the 0.1 bound at Es/N0 = 30 dB, the same 4 that the float model misses on
        the same samples (see test_data_soft_symbols_at_30db below). Offsets, MER and power agree
    * - latency_one_33_w4, latency_one_33_w8, latency_one_40_w8
-     - Reports leave 703, 1,089 and 1,007 cycles after the burst's last sample (make test), over the
-       512 allowed (1,035, 1,522 and 1,339 before the start pass). The window closes near or after the
-       last sample, so the start pass, the held preamble and the data symbols all follow the close.
-       latency_one_40_w4 and latency_one_48_w8 now pass, at 482 and 369 cycles
-   * - latency_lane_33_w4, latency_lane_33_w8, latency_lane_40_w4, latency_lane_40_w8,
-       latency_lane_48_w4, latency_lane_48_w8, latency_lane_64_w8
-     - The same shapes on 16 channels of one lane leave 1,724, 2,296, 1,389, 1,929, 970, 1,551 and 687
-       cycles after the last sample (make test). 48-symbol grants at plus or minus 4 symbols and
-       64-symbol grants at plus or minus 8 met the limit before the start pass and miss it now, and
-       the others miss it by more than before. Every burst reads its preamble from the ring twice, in
-       its start pass and for its held preamble, and with the window closing 8 to 12 symbols before
-       the burst's end a loaded lane's ring port can't deliver both reads in time
+     - Reports leave up to 31 cycles after the bound of the report latency table, the window's close
+       plus T_close with n = 1 (make test). They leave 702, 1,087 and 1,006 cycles after the burst's
+       last sample, because the window closes near or after it
    * - top_mu_wrap
      - The first symbol of the burst that starts 0.97 sample after the first window position at k = 1
        lies 0.120 from its point, over the 0.1 bound. Flags, offsets and the other 511 symbols are
@@ -126,6 +117,12 @@ Not built or not run
      - The start pass sums the derivative over at most 31 symbols, but the offset divides by the
        profile's S for all L - 1 symbols, so for L > 33 it is too small by about 31 / (L - 1). The
        ranging estimate after the preamble removes it, but the held preamble symbols keep the rest
+   * - Report latency of long grants in the third row of the report latency table
+     - The row ends at the burst's last sample itself when the window's close plus T_close comes
+       earlier, which no report can meet (64- and 256-symbol grants at plus or minus 8 symbols on one
+       channel, and every 64- and 256-symbol grant on a loaded lane). The report latency tests take 512
+       cycles after the last sample there, the first row's figure, until the specification states a
+       bound
    * - Full load with an 8-symbol guard after every grant
      - A minislot is 32 symbols at k = 1, so grants of one channel can't start 72 symbols apart. The
        full-load tests keep the rate of one grant per 72 symbols with guards of 0, 0, 0 and 32 symbols
