@@ -753,6 +753,11 @@ module ftr_ted_tb;
     end
   end
 
+  // $abs is not known to Verilator, which measures the coverage
+  function automatic real distance_from_zero(input real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
   task automatic check_start();
     real worst_phase;
     real worst_gain;
@@ -767,17 +772,17 @@ module ftr_ted_tb;
       $display("channel %0d mu %0.4f start phase error %0.5f rad gain error %0.3f percent", channel,
                bursts[channel].true_peak - $floor(bursts[channel].true_peak),
                start_phase_error[channel], 100.0 * start_gain_error[channel]);
-      if ($abs(start_phase_error[channel]) > $abs(worst_phase)) begin
+      if (distance_from_zero(start_phase_error[channel]) > distance_from_zero(worst_phase)) begin
         worst_phase = start_phase_error[channel];
       end
-      if ($abs(start_gain_error[channel]) > $abs(worst_gain)) begin
+      if (distance_from_zero(start_gain_error[channel]) > distance_from_zero(worst_gain)) begin
         worst_gain = start_gain_error[channel];
       end
-      if ($abs(start_phase_error[channel]) > start_phase_bound) begin
+      if (distance_from_zero(start_phase_error[channel]) > start_phase_bound) begin
         $error("channel %0d start phase %0.5f rad off", channel, start_phase_error[channel]);
         errors++;
       end
-      if ($abs(start_gain_error[channel]) > start_gain_bound) begin
+      if (distance_from_zero(start_gain_error[channel]) > start_gain_bound) begin
         $error("channel %0d start gain %0.3f percent off", channel,
                100.0 * start_gain_error[channel]);
         errors++;
