@@ -186,8 +186,8 @@ def drawn_text(row):
 
 def locate(lines, row):
     """Index of the row's line: its own line number, or else where the drawn line went through
-    the edits since the draw, or else the one line with the same text. None when the line is gone
-    or cannot be told apart from others."""
+    the edits since the draw, or else, outside a clone, the one line with the same text. None
+    when the line is gone or cannot be told apart."""
     number = int(row["line"]) - 1
     if number < len(lines) and lines[number].strip() == row["old"]:
         return number
@@ -195,8 +195,13 @@ def locate(lines, row):
     if drawn is not None:
         matcher = difflib.SequenceMatcher(None, drawn.splitlines(), [l.rstrip("\n") for l in lines],
                                           autojunk=False)
+        # A line whose text occurs elsewhere too must have kept the lines on both sides of it,
+        # or it now sits in other code.
+        unique = sum(1 for text in lines if text.strip() == row["old"]) == 1
         for old_start, new_start, size in matcher.get_matching_blocks():
-            if old_start <= number < old_start + size:
+            inside = old_start <= number < old_start + size
+            kept = old_start < number < old_start + size - 1
+            if inside and (kept or unique):
                 moved = new_start + number - old_start
                 return moved if lines[moved].strip() == row["old"] else None
         return None
