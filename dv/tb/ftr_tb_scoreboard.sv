@@ -76,6 +76,9 @@ module ftr_tb_scoreboard
   longint      worst_latency = -1;
   int          worst_channel;
   int          worst_tag;
+  longint      worst_allowed;
+  longint      tightest_latency;
+  longint      tightest_allowed;
 
   // Per-channel burst in progress
   bit          active                        [CHANNELS];
@@ -336,10 +339,14 @@ module ftr_tb_scoreboard
              due.tag, report_cycle, due.report_by);
       errors++;
     end
-    if (due.report_by >= 0 && due.report_by - report_cycle < latency_margin)
-      latency_margin = due.report_by - report_cycle;
+    if (due.report_by >= 0 && due.report_by - report_cycle < latency_margin) begin
+      latency_margin   = due.report_by - report_cycle;
+      tightest_latency = report_cycle - due.last_sample;
+      tightest_allowed = due.report_by - due.last_sample;
+    end
     if (due.last_sample >= 0 && report_cycle - due.last_sample > worst_latency) begin
       worst_latency = report_cycle - due.last_sample;
+      worst_allowed = due.report_by - due.last_sample;
       worst_channel = channel;
       worst_tag     = due.tag;
     end
@@ -491,13 +498,12 @@ module ftr_tb_scoreboard
     end
     if (latency_margin < (1 << 40))
       $display("scoreboard: smallest report margin %0d cycles", latency_margin);
-    if (worst_latency >= 0)
-      $display(
-          "scoreboard: worst report latency %0d cycles (channel %0d tag %0d)",
-          worst_latency,
-          worst_channel,
-          worst_tag
-      );
+    if (worst_latency >= 0) begin
+      $display("scoreboard: worst report latency %0d cycles of %0d allowed (channel %0d tag %0d)",
+               worst_latency, worst_allowed, worst_channel, worst_tag);
+      $display("scoreboard: tightest report latency %0d cycles of %0d allowed", tightest_latency,
+               tightest_allowed);
+    end
     foreach (reports_due[n]) begin
       $error("scoreboard: missing report channel %0d tag %0d", reports_due[n].channel,
              reports_due[n].tag);
