@@ -412,8 +412,9 @@ Every report and every symbol taken by a sink is checked at once.
   within its tolerance of the listed point, as a distance in the I/Q plane. A symbol without an open burst is an error.
 - Report time. Where expect.txt gives a report-by cycle, a later report is an error. The check is
   off when the report sink is throttled, and the run prints the smallest margin seen. Where it also
-  gives the last-sample cycle, the run prints the worst report latency, the report cycle less the
-  last-sample cycle.
+  gives the last-sample cycle, the run prints the worst report latency (the report cycle less the
+  last-sample cycle) and the latency of the report with the smallest margin, each with the latency
+  that its report-by cycle allows.
 - End. Reports, bursts and open bursts still outstanding at the end are errors.
 
 Order between channels is not checked, because the specification leaves it free. The offset errors of
@@ -661,11 +662,10 @@ specification defines it. In the full-load cases the report-by cycle is 512 cycl
 which that sample is presented, the figure of the requirements.
 
 In the report latency cases it is the later of the window's close plus T_close and 512 cycles after
-the last sample, from the report latency table of the specification. The window's close is the cycle
-in which raw sample ceil(x + post) + 69 is presented. n is 1 on one channel and 16 on the lane, the
-table's bound for any load, because n at a grant's close depends on when the lane's other reports
-leave. The table's third row ends at the burst's last sample itself, which a grant longer than its
-window can't meet, so the 512 cycles are taken there as well (see doc/known_issues.rst).
+the last sample, the bound of the specification's report latency table for a data grant of at least
+PRE_LENGTH symbols at k = 1. The window's close is the cycle in which raw sample ceil(x + post) + 69 is
+presented. n is 1 on one channel and 16 on the lane, the table's bound for any load, because n at a
+grant's close depends on when the lane's other reports leave.
 
 At k = 1 a minislot is 32 symbols, so grants of one channel can't start 72 symbols apart. The full-load
 cases space a channel's grants by 64, 64, 64 and 96 symbols in turn (guards of 0, 0, 0 and 32

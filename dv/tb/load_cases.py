@@ -73,7 +73,7 @@ def first_minislot(case, channel):
 
 # The last window position and the 62 filtered samples that it spans
 WINDOW_TAIL_SAMPLES = 8 - 1 + 62
-CLOSE_FIXED_CYCLES = 80 + 170
+CLOSE_FIXED_CYCLES = 120 + 170
 ROUND_TRIP_CYCLES = 22
 LANE_CHANNELS_MAX = 16
 
