@@ -159,7 +159,8 @@ reconfiguration, and low where it needs a rare edge case.
      - A start pass over the preamble interpolated at the refined start gives phase, frequency, gain
        and a start timing offset. Symbols that need no loop write-back issue without the round trip
      - ted_soft (known, 6 data-symbol misses of 1,536), ted_start_r25, ted_start_r50, ted_start_r100,
-       top_four
+       top_four, and latency_one_* and latency_lane_* (report time of 33- to 256-symbol grants on one
+       channel and on 16 aligned channels of one lane)
    * - DR-12
      - One channel alone issues free preamble symbols every third cycle. As planned, ted read the high
        part of a 40-bit preamble sum in the cycle the previous symbol wrote it, losing a carry, and

@@ -30,10 +30,6 @@ tags, flags and offsets match in them. The tests are listed below.
    * - model_rolloffs
      - 4 data symbols miss the 0.1 bound at Es/N0 = 30 dB, the same 4 that the float model misses on
        the same samples (see test_data_soft_symbols_at_30db below). Offsets, MER and power agree
-   * - latency_one_33_w4, latency_one_33_w8, latency_one_40_w8
-     - Reports leave up to 31 cycles after the bound of the report latency table, the window's close
-       plus T_close with n = 1 (make test). They leave 702, 1,087 and 1,006 cycles after the burst's
-       last sample, because the window closes near or after it
    * - top_mu_wrap
      - The first symbol of the burst that starts 0.97 sample after the first window position at k = 1
        lies 0.120 from its point, over the 0.1 bound. Flags, offsets and the other 511 symbols are
@@ -65,14 +61,15 @@ Missed targets
      - Reason
    * - Report within 512 cycles of the burst's last sample
      - Met at full load: load_aligned (make test) reports every burst within 352 cycles of its last
-       sample (296 cycles to spare before the start pass, 160 now). Missed by grants of 48 symbols or
-       less on a loaded lane, and on one channel by 33-symbol grants and by 40-symbol grants at plus or
-       minus 8 (listed with their tests above). Every burst reads its preamble from the ring twice, in its start pass
-       and for its held preamble. Keeping the start pass's interpolants for the held preamble, so that
-       the preamble is read once, is the change still to be made. The shorter
-       grants are listed with their tests above. At k >= 3 the last symbol needs ring samples up to four
-       samples past the burst's last sample, 600 cycles at k = 3, so the bound can't be met there at
-       any issue rate
+       sample (296 cycles to spare before the start pass, 160 now). Counted as 512 cycles after the last
+       sample it is missed by grants of 48 symbols or less on a loaded lane (up to 2,296 cycles,
+       latency_lane_33_w8) and on one channel by 33-symbol grants and by 40-symbol grants at plus or
+       minus 8 (up to 1,089 cycles). These shapes meet the report latency table of the specification,
+       which allows for the window's close. Every burst reads its preamble from the ring twice, in its
+       start pass and for its held preamble. Keeping the start pass's interpolants for the held
+       preamble, so that the preamble is read once, is the change still to be made. At k >= 3 the last
+       symbol needs ring samples up to four samples past the burst's last sample, 600 cycles at k = 3,
+       so the bound can't be met there at any issue rate
    * - One 32-bit add per stage at 2,604 ps
      - Not every stage keeps to 32 bits. ftr_tdelay and ftr_servo compute their sequential arithmetic
        one 48-bit add per cycle (52 bits in the servo's multiplier). ftr_ted now adds its 40-bit preamble
@@ -117,12 +114,6 @@ Not built or not run
      - The start pass sums the derivative over at most 31 symbols, but the offset divides by the
        profile's S for all L - 1 symbols, so for L > 33 it is too small by about 31 / (L - 1). The
        ranging estimate after the preamble removes it, but the held preamble symbols keep the rest
-   * - Report latency of long grants in the third row of the report latency table
-     - The row ends at the burst's last sample itself when the window's close plus T_close comes
-       earlier, which no report can meet (64- and 256-symbol grants at plus or minus 8 symbols on one
-       channel, and every 64- and 256-symbol grant on a loaded lane). The report latency tests take 512
-       cycles after the last sample there, the first row's figure, until the specification states a
-       bound
    * - Full load with an 8-symbol guard after every grant
      - A minislot is 32 symbols at k = 1, so grants of one channel can't start 72 symbols apart. The
        full-load tests keep the rate of one grant per 72 symbols with guards of 0, 0, 0 and 32 symbols
