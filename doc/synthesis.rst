@@ -121,8 +121,8 @@ listed below.
    * - netlist.v, synth.log
      - the gate netlist and the run's messages
 
-The unit figures below were measured by ``make synth-units`` on commit 5acc880. Areas are in um^2
-and times in ps.
+The unit figures below were measured by ``make synth-units`` on the RTL of commit fd1cde9. Areas are
+in um^2 and times in ps.
 
 .. list-table:: Units alone (make synth-units)
    :header-rows: 1
@@ -192,32 +192,32 @@ and times in ps.
      - 34.4
      - 705
    * - ftr_interp
-     - 88,810
-     - 19,205
+     - 96,283
+     - 20,138
      - 0
-     - 13,417
-     - 11.7
-     - 789
+     - 14,380
+     - 32.9
+     - 725
    * - ftr_carrier
-     - 44,984
-     - 11,914
+     - 70,905
+     - 19,074
      - 0
-     - 7,176
-     - 3.7
-     - 1,404
+     - 11,189
+     - 2.1
+     - 1,091
    * - ftr_ted
-     - 64,169
-     - 19,583
+     - 66,717
+     - 19,860
      - 0
-     - 9,831
-     - 9.9
-     - 1,071
+     - 10,196
+     - 17.2
+     - 904
    * - ftr_rpt
-     - 99,790
-     - 27,967
+     - 99,846
+     - 27,971
      - 0
-     - 14,756
-     - 218.5
+     - 14,770
+     - 134.5
      - 927
 
 Every unit meets the clock alone.
@@ -230,8 +230,9 @@ units meet the clock alone, with 975 and 888 ps to spare in a build for speed.
 Full block
 ==========
 
-The full block was synthesized by ``make synth`` on commit 5acc880, at CHANNELS = 32 and LINKS = 2 with
-syn/ftr_top.sdc. The tree holds every unit as merged on that commit. Its figures are listed below.
+The full block was synthesized by ``make synth`` on the RTL of commit fd1cde9, at CHANNELS = 32 and
+LINKS = 2 with syn/ftr_top.sdc. That tree includes the demodulator's carrier start pass and the report
+unit's split ranging difference. Its figures are listed below.
 
 .. list-table:: Full block (make synth)
    :header-rows: 1
@@ -240,19 +241,19 @@ syn/ftr_top.sdc. The tree holds every unit as merged on that commit. Its figures
    * - Item
      - Value
    * - Cells
-     - 720,418
+     - 792,201
    * - Flip-flops
-     - 182,083
+     - 198,783
    * - RAM macros
      - 195
    * - Area
-     - 231,944 um^2
+     - 242,478 um^2
    * - Slack before layout
-     - +50.6 ps
+     - +27.4 ps
    * - Slack in a build for speed
-     - 715 ps
+     - 710 ps
    * - Worst path
-     - u_grant.u_decide.s2_channel[0] to u_grant.u_rate.s3_gap[31]
+     - g_lane[1].u_carrier.c1_phasor[1] to g_lane[1].u_carrier.g_point[3].qi_q[30]
 
 The slack is that of the estimate before layout. The block has not been placed and routed, so no
 figure after layout is given.
