@@ -657,12 +657,14 @@ module ftr_tb_top
   } event_rec_t;
 
   event_rec_t events[$];
+  int         timing_events = 0;
 
   // Phase error that the watch expects, where a link's asymmetry is
   // deliberately left out of its register
   real        phase_reference_ps = 0.0;
 
-  // Lines: <case cycle> <event> [up to three decimal values]
+  // Lines: <case cycle> <event> [up to three decimal values], or
+  // <case cycle> write <address hex> <data hex>
   task automatic load_events(input string path, output int count);
     int         file;
     int         fields;
@@ -681,11 +683,16 @@ module ftr_tb_top
       fields = $sscanf(line, "%d %s", record.at, record.name);
       void'($sscanf({line, " 0 0 0"}, "%d %s %d %d %d", record.at, record.name, record.values[0],
                     record.values[1], record.values[2]));
+      if (fields == 2 && record.name == "write" &&
+          $sscanf(line, "%d %s %h %h", record.at, record.name, record.values[0],
+                  record.values[1]) != 4)
+        fields = 0;
       if (fields < 2 || (events.size() > 0 && record.at < events[$].at)) begin
         $error("case: bad line in %s: %s", path, line);
         errors++;
         continue;
       end
+      if (record.name != "write") timing_events++;
       events.push_back(record);
       count++;
     end
@@ -723,6 +730,11 @@ module ftr_tb_top
       "pclk_jump_sweep": pclk_jump_sweep(int'(record.values[0]), record.values[1]);
       "clk_apb_sweep": clk_apb_sweep(int'(record.values[0]));
       "link_check": check_link(int'(record.values[0]));
+      "write": begin
+        text = $sformatf("case: cycle %0d, write 0x%08h to 0x%04h", record.at,
+                         APB_DATA_W'(record.values[1]), APB_ADDR_W'(record.values[0]));
+        u_apb.write(APB_ADDR_W'(record.values[0]), APB_DATA_W'(record.values[1]));
+      end
       default: begin
         $error("case: unknown event %s", record.name);
         errors++;
@@ -1247,7 +1259,7 @@ module ftr_tb_top
     $display("case: %0d statistics counters read and compared", compared);
   endtask
 
-  // JUMP is set by the software jump of a case without a link. OVERFLOW and
+  // JUMP is set by the software jump of a case without a link or timing events. OVERFLOW and
   // SYNC_SLIP stay clear as the statistics do. The link events are checked by
   // the case's own irq events.
   task automatic check_end_interrupts();
@@ -1260,7 +1272,7 @@ module ftr_tb_top
     mask = APB_DATA_W'(1 << IRQ_SYNC_SLIP);
     if (!truncated) mask[IRQ_OVERFLOW] = 1'b1;
     expected = '0;
-    if (!link_time && events.size() == 0) begin
+    if (!link_time && timing_events == 0) begin
       mask[IRQ_JUMP:0] = '1;
       expected[IRQ_JUMP] = 1'b1;
     end
