@@ -78,7 +78,8 @@ reconfiguration, and low where it needs a rare edge case.
        A's last symbols with B's coefficients. A profile rewrite during a burst gave neither outcome
      - medium
      - Profile snapshot at the window pointer, coefficient set switched at the rate boundary
-     - grant_profile (snapshot kept across a rewrite), mf_switch. The top-level test is not yet written
+     - grant_profile (snapshot kept across a rewrite), mf_switch, top_profile_snapshot (sets 0 and 1
+       back to back at k = 1, profiles rewritten during an open window and during demodulation)
    * - DR-8
      - An APB write in flight meets a 4-cycle clk reset, is executed twice, and the next transfer completes
        on a stale acknowledge

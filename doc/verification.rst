@@ -344,6 +344,9 @@ The events of events.txt run in their case cycle, one after another. The events 
    * - clk_apb_sweep n
      - n writes of the scratch register, write i meeting a 4-cycle clk reset i clk cycles after its
        setup phase, then regs.txt and the jump onto the timeline again
+   * - write a d
+     - APB write of d to address a, both in hex, which must be answered without PSLVERR. Writes of
+       one cycle run in file order
 
 The scratch register is CHAN_CALIBRATION of the last channel, which the hand-made cases do not use.
 The reset events check the outcomes of doc/interface.rst and doc/registers.rst as follows.
@@ -421,7 +424,7 @@ all found reports are summed, and the run prints their mean and RMS in 1/256 tic
 rms_limit_symbol, the run also prints the RMS in symbols beside model_rms_symbol and the limit, and an
 RMS above the limit is an error.
 
-The hand-made cases give a report-by cycle and the last-sample cycle for found bursts at k = 1 only. It is 512 cycles after the
+The hand-made cases give a report-by cycle and the last-sample cycle for found data bursts at k = 1 only. It is 512 cycles after the
 presentation of the burst's last sample, the first sample at or after 8 samples past the centre of
 its last symbol. At lower rates those 8 samples alone last longer than 512 cycles, so no bound is
 given there.
@@ -440,7 +443,8 @@ The hand-made cases are written by dv/tb/hand_cases.py (``python3 dv/tb/hand_cas
 a QPSK burst without noise: the 32-symbol reset preamble, then random QPSK data, shaped with the
 root-raised-cosine pulse of the profile's coefficient set at 2 samples per symbol. A unit symbol leaves
 the matched filter at 8192, so the input RMS is 4096 per component. The preamble store and the
-coefficient sets keep their reset values. SYNC_SHIFT is 5 in every case.
+coefficient sets keep their reset values. In profile_snapshot the preambles of two bursts start at
+store symbols 32 and 64, and one burst carries BPSK data. SYNC_SHIFT is 5 in every case.
 
 .. list-table:: Hand-made cases
    :header-rows: 1
@@ -511,6 +515,14 @@ coefficient sets keep their reset values. SYNC_SHIFT is 5 in every case.
        symbols. Channel 1 has an initial-ranging grant at k = 2 (window of 16 symbols, modem 10 symbols
        late), then a data grant at k = 1 whose window starts 8 symbols after the latest end of the first
        burst (R2-2)
+   * - profile_snapshot
+     - Channel 0 at k = 1 with grant 0xD1 (coefficient set 0) followed at the minimum guard of 8 symbols
+       by 0xD2 (set 1). Profile 2 is rewritten 50 samples after the expected start of initial-ranging
+       grant 0xD3 (window of 16 symbols, modem 10 symbols late), while its window is open and 40
+       samples before its peak position is complete. Channel 1 has a BPSK burst 0xE1 of 96 symbols,
+       and profile 3 is rewritten at its window close (preamble, loop and ranging constants) and 1,200
+       cycles later (mode). Grants 0xD4 and 0xE2 of the two profiles are offered 600 cycles after the
+       writes (DR-7)
    * - mu_wrap
      - Channel 0 at k = 1 and channel 1 at k = 3, Es/N0 40 dB. For a data window [s, e) of preamble
        start positions, bursts start at s - 1 + 0.97, s + 0.97, e - 3 + 0.97 and e - 2 + 0.97 samples,
@@ -526,6 +538,16 @@ of the reference model's float receiver over the case's own files, checked withi
 model's MER is written but not checked. Without noise it measures only the residual error of each
 receiver, where the two implementations differ by design, and the MER bound is checked by the model
 cases, which carry noise.
+
+In profile_snapshot each burst is sent with the profile values that its grant must take by the
+snapshot rule of doc/interface.rst (Registers). Grants 0xD3 and 0xE1 take the values of regs.txt,
+and 0xD4 and 0xE2 those of the timed writes. The writes move the preamble offset from 0 to 32 on
+profile 2 and to 64 on profile 3, change the detector, the loop gains and the ranging constants that
+go with the new preamble and detector, and change profile 3 from BPSK to QPSK. A grant that correlates
+with the wrong preamble is not found, and a BPSK burst demodulated as QPSK leaves the symbol bound
+within a few data symbols. The power of 0xD4 and 0xE2 is computed by the reference model with their
+new values under a spare profile number, so fields.txt does not depend on how the model treats a
+write during a case.
 
 The cases failover, jump_queued, clk_reset and pclk_reset write no symbols.txt, because they check the
 timing and reset outcomes and leave the soft symbols to the burst cases. Their symbol counts, tags,
@@ -620,6 +642,10 @@ The top-level tests are listed below. Their lines in dv/tests.list have the form
      - +case=dv/tests/cases/rate_guard
      - Rate and coefficient set change at the minimum guard between k = 5 and 6, initial ranging
        followed by another rate, strobes across both
+   * - top_profile_snapshot
+     - +case=dv/tests/cases/profile_snapshot
+     - Coefficient set change at the same rate, profiles rewritten while a grant is open or
+       demodulated, checked against the old snapshot, and grants accepted after the writes
    * - top_mu_wrap
      - +case=dv/tests/cases/mu_wrap
      - mu wrap at the first and last window position, k = 1 and 3
@@ -713,6 +739,9 @@ The cover points of the top-level plan are listed below with the test that reach
      - top_rate_switch
    * - Rate change k = 5 to 6 and 6 to 5 with a coefficient set change, initial ranging then k = 1
      - top_rate_guard
+   * - Coefficient set change at the same rate, profile rewrite during an open window and during
+       demodulation, BPSK data
+     - top_profile_snapshot
    * - Window across the 2^32 tick wrap
      - top_wrap
    * - Coefficient sets 0, 1 and 2, detectors ZCD, MZCD, ELD and MMD

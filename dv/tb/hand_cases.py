@@ -5,6 +5,7 @@
 # =============================================================================
 
 import argparse
+import copy
 import math
 import os
 import sys
@@ -64,6 +65,11 @@ LINK_STRIDE = 0x20
 REG_CHANNEL = 0x0400
 REG_PROFILE = 0x0800
 PDET_SHIFT = 6
+
+PROF_MODE, PROF_PREAMBLE, PROF_WINDOW, PROF_LOOP, PROF_GAINS, PROF_RANGING = (
+    0x00, 0x04, 0x08, 0x10, 0x18, 0x1C)
+LOOP_RESET = 0x9573
+MODULATION_BPSK, MODULATION_QPSK = 0, 1
 
 
 def channel_register(channel, offset):
@@ -142,12 +148,18 @@ class Burst:
     burst's last granted symbol. start_cycle places its window at or after a
     case cycle. jump_ticks gives its minislot in the time scale after a
     commanded jump of that many ticks, while it arrives on the case timeline.
+    fields gives profile fields other than the mode's (pre_offset, bpsk,
+    detector and loop), which the burst is sent with. rewritten marks a burst
+    whose profile takes them from timed writes before its grant is offered.
     """
 
     def __init__(self, tag, length, arrivals, grant_class=CLASS_DATA, window=0,
                  lead_symbols=60, flags=None, mask=ALL_FLAGS, grant_cycle=None, mode=None,
-                 guard_symbols=None, jump_ticks=0, start_cycle=None):
+                 guard_symbols=None, jump_ticks=0, start_cycle=None, fields=None,
+                 rewritten=False):
         self.tag = tag
+        self.fields = fields or {}
+        self.rewritten = rewritten
         self.jump_ticks = jump_ticks
         self.start_cycle = start_cycle
         self.mode = mode
@@ -276,9 +288,14 @@ def plan_channel(case, channel):
 
 def waveform(channel, instants, rates, rng):
     signal = np.zeros(len(instants), dtype=complex)
-    preamble = qpsk_points(reset_preamble())
     for burst in channel.bursts:
-        data = qpsk_points(rng.integers(0, 4, max(burst.length - PREAMBLE_SYMBOLS, 0)))
+        offset = burst.fields.get("pre_offset", 0)
+        preamble = qpsk_points(reset_preamble(offset + PREAMBLE_SYMBOLS)[offset:])
+        count = max(burst.length - PREAMBLE_SYMBOLS, 0)
+        if burst.fields.get("bpsk"):
+            data = 1.0 - 2.0 * rng.integers(0, 2, count)
+        else:
+            data = qpsk_points(rng.integers(0, 4, count))
         burst.symbols = np.concatenate([preamble, data])[:burst.length]
         rolloff = ROLLOFF_OF_SET[burst.coef_set]
         own_rate = rates == burst.k
@@ -369,20 +386,41 @@ def registers(case):
         lines.append((channel_register(channel.number, 0x8), channel.calibration & 0xFFFF))
         for burst in channel.bursts:
             resolve_mode(channel, burst)
-            profiles[burst.profile] = (burst.k, burst.coef_set, burst.detector)
-    detector_names = {code: name for name, code in model_regs.DETECTORS.items()}
-    reference = qpsk_points(reset_preamble())
-    for profile, (k, coef_set, detector) in sorted(profiles.items()):
-        mode = k | (1 << 4) | (detector << 8) | (coef_set << 12)
-        lines.append((profile_register(profile, 0x00), mode))
-        lines.append((profile_register(profile, 0x04), PREAMBLE_SYMBOLS << 16))
-        lines.append((profile_register(profile, 0x08), case.window[0] | (case.window[1] << 8)))
-        constants = model_ranging.profile_constants(detector_names[detector],
-                                                    ROLLOFF_OF_SET[coef_set], reference)
-        gains, ranging = constants.words()
-        lines.append((profile_register(profile, 0x18), gains))
-        lines.append((profile_register(profile, 0x1C), ranging))
+            if not burst.rewritten:
+                profiles[burst.profile] = burst
+    for profile, burst in sorted(profiles.items()):
+        words = profile_words(case, burst)
+        lines += [(profile_register(profile, offset), words[offset])
+                  for offset in (PROF_MODE, PROF_PREAMBLE, PROF_WINDOW, PROF_GAINS, PROF_RANGING)]
     return lines
+
+
+def profile_words(case, burst):
+    """Register words of the profile a burst takes, by offset, with its ranging constants."""
+    detector = burst.fields.get("detector", burst.detector)
+    pre_offset = burst.fields.get("pre_offset", 0)
+    detector_names = {code: name for name, code in model_regs.DETECTORS.items()}
+    reference = qpsk_points(reset_preamble(pre_offset + PREAMBLE_SYMBOLS)[pre_offset:])
+    constants = model_ranging.profile_constants(detector_names[detector],
+                                                ROLLOFF_OF_SET[burst.coef_set], reference)
+    gains, ranging = constants.words()
+    modulation = MODULATION_BPSK if burst.fields.get("bpsk") else MODULATION_QPSK
+    return {
+        PROF_MODE: burst.k | (modulation << 4) | (detector << 8) | (burst.coef_set << 12),
+        PROF_PREAMBLE: pre_offset | (PREAMBLE_SYMBOLS << 16),
+        PROF_WINDOW: case.window[0] | (case.window[1] << 8),
+        PROF_LOOP: burst.fields.get("loop", LOOP_RESET),
+        PROF_GAINS: gains,
+        PROF_RANGING: ranging,
+    }
+
+
+def rewrite_events(case, cycle, burst, offsets):
+    """Timed writes that give a burst's profile the fields the burst is sent with."""
+    words = profile_words(case, burst)
+    for offset in offsets:
+        case.events.append((cycle, "write", f"{profile_register(burst.profile, offset):04x}",
+                            f"{words[offset]:08x}"))
 
 
 def write_case(case, root):
@@ -445,7 +483,7 @@ def write_case(case, root):
                 flags, mask, offset, tolerance, symbols = expected_report(channel, burst)
                 line = (f"{channel.number} {burst.tag} {flags:04x} {mask:04x} {offset} "
                         f"{tolerance} {symbols}")
-                if flags & FOUND and burst.k == 1:
+                if flags & FOUND and burst.k == 1 and burst.grant_class != CLASS_INITIAL:
                     last = last_sample_cycle(case, channel, burst)
                     line += f" {last + REPORT_LATENCY} {last}"
                 out.write(line + "\n")
@@ -469,7 +507,24 @@ def write_case(case, root):
     # model's float receiver over the files just written, which leaves out
     # grants before a clk reset. Without noise the MER only measures each
     # receiver's own residual error, so it is written but not checked.
-    measured = model_receiver.receive(check_case.load(folder)[0], fields=True)
+    loaded = check_case.load(folder)[0]
+
+    # A grant offered after timed profile writes runs on a spare profile number
+    # that holds its snapshot, because regs.txt gives only the values before them.
+    snapshots = {burst.tag: burst for channel in case.channels for burst in channel.bursts
+                 if burst.rewritten}
+    for number, slot in enumerate(s for s in loaded.slots if s.grant.tag in snapshots):
+        burst = snapshots[slot.grant.tag]
+        profile = copy.copy(loaded.regs.profiles[slot.grant.profile])
+        profile.pre_offset = burst.fields.get("pre_offset", 0)
+        detector = burst.fields.get("detector", burst.detector)
+        profile.detector = {v: k for k, v in model_regs.DETECTORS.items()}[detector]
+        loop = burst.fields.get("loop", LOOP_RESET)
+        profile.kp_pre, profile.ki_pre = loop & 0xF, (loop >> 4) & 0xF
+        profile.kp_data, profile.ki_data = (loop >> 8) & 0xF, (loop >> 12) & 0xF
+        loaded.regs.profiles[16 + number] = profile
+        slot.grant.profile = 16 + number
+    measured = model_receiver.receive(loaded, fields=True)
     with open(os.path.join(folder, "fields.txt"), "w") as out:
         out.write(header)
         out.write("# channel tag cfo tol power tol mer tol, power and mer in 1/256 dB, "
@@ -861,6 +916,60 @@ def apb_clk_reset():
     return case
 
 
+def profile_snapshot():
+    """Coefficient set change at the same rate, and profiles rewritten in use (DR-7).
+
+    On channel 0, grant 0xD1 (coefficient set 0) is followed at the minimum
+    guard by 0xD2 (set 1) at k = 1. Profile 2 is then rewritten while the
+    initial-ranging window of 0xD3 is open, 20 samples before its peak is
+    complete, and 0xD4 is offered after the writes. On channel 1, profile 3
+    is rewritten while 0xE1 is demodulated: preamble, loop and constants at
+    the window close, mode in the middle of the data. 0xE2 follows. Each
+    burst is sent with the fields its grant must take.
+    """
+    case = Case("profile_snapshot", ts_start=0x0560_0000)
+    channel = Channel(0, k=1, profile=0, latency=3.0, calibration=70)
+    channel.bursts.append(Burst(tag=0xD1, length=56, arrivals=[(0.4, 1.0)]))
+    channel.bursts.append(Burst(tag=0xD2, length=64, arrivals=[(-0.6, 1.0)], guard_symbols=8,
+                                mode=(1, 1, 1, 2)))
+    open_grant = Burst(tag=0xD3, length=64, arrivals=[(10.0, 1.0)], grant_class=CLASS_INITIAL,
+                       window=16, mode=(1, 2, 1, 0))
+    channel.bursts.append(open_grant)
+    case.channels.append(channel)
+    plan_channel(case, channel)
+
+    # Window positions from x - 32 samples, peak at x + 20 needing raw samples to x + 90
+    write_cycle = case.cycle_of(open_grant.t_start + channel.calibration / 256.0 + 50
+                                + channel.latency)
+    after = Burst(tag=0xD4, length=64, arrivals=[(-1.2, 1.0)], mode=(1, 2, 1, 0),
+                  grant_cycle=write_cycle + 600,
+                  fields=dict(pre_offset=32, detector=4, loop=0xF463), rewritten=True)
+    channel.bursts.append(after)
+    plan_channel(case, channel)
+    rewrite_events(case, write_cycle, after,
+                   (PROF_PREAMBLE, PROF_RANGING, PROF_MODE, PROF_GAINS, PROF_LOOP))
+
+    channel = Channel(1, k=1, profile=3, latency=2.5, calibration=-50)
+    demodulated = Burst(tag=0xE1, length=96, arrivals=[(-0.9, 1.0)], fields=dict(bpsk=True))
+    channel.bursts.append(demodulated)
+    case.channels.append(channel)
+    plan_channel(case, channel)
+
+    # Window close at raw sample ceil(x) + 8 + 8 - 1 + 62, data samples for 2,500 cycles after
+    first = math.ceil(demodulated.t_start + channel.calibration / 256.0)
+    close_cycle = case.cycle_of(first + 77 + channel.latency)
+    mode_cycle = close_cycle + 1200
+    after = Burst(tag=0xE2, length=64, arrivals=[(0.7, 1.0)], grant_cycle=mode_cycle + 600,
+                  fields=dict(pre_offset=64, detector=2, loop=0x8563), rewritten=True)
+    channel.bursts.append(after)
+    plan_channel(case, channel)
+    rewrite_events(case, close_cycle, after,
+                   (PROF_PREAMBLE, PROF_RANGING, PROF_GAINS, PROF_LOOP))
+    rewrite_events(case, mode_cycle, after, (PROF_MODE,))
+    case.events.sort(key=lambda event: event[0])
+    return case
+
+
 # =============================================================================
 # Cases built with the reference model
 # =============================================================================
@@ -1006,6 +1115,7 @@ CASES = {
     "pclk_reset": pclk_reset,
     "apb_clk_reset": apb_clk_reset,
     "link_reset": link_reset,
+    "profile_snapshot": profile_snapshot,
 }
 
 
