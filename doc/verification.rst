@@ -443,8 +443,9 @@ The hand-made cases are written by dv/tb/hand_cases.py (``python3 dv/tb/hand_cas
 a QPSK burst without noise: the 32-symbol reset preamble, then random QPSK data, shaped with the
 root-raised-cosine pulse of the profile's coefficient set at 2 samples per symbol. A unit symbol leaves
 the matched filter at 8192, so the input RMS is 4096 per component. The preamble store and the
-coefficient sets keep their reset values. In profile_snapshot the preambles of two bursts start at
-store symbols 32 and 64, and one burst carries BPSK data. SYNC_SHIFT is 5 in every case.
+coefficient sets keep their reset values. In profile_snapshot coefficient set 1 is written at half
+its reset values, the preambles of two bursts start at store symbols 32 and 64, and one burst carries
+BPSK data. SYNC_SHIFT is 5 in every case.
 
 .. list-table:: Hand-made cases
    :header-rows: 1
@@ -517,7 +518,8 @@ store symbols 32 and 64, and one burst carries BPSK data. SYNC_SHIFT is 5 in eve
        burst (R2-2)
    * - profile_snapshot
      - Channel 0 at k = 1 with grant 0xD1 (coefficient set 0) followed at the minimum guard of 8 symbols
-       by 0xD2 (set 1). Profile 2 is rewritten 50 samples after the expected start of initial-ranging
+       by 0xD2 (set 1 at half gain, so a symbol filtered with the wrong set misses the symbol bound by
+       far). Profile 2 is rewritten 50 samples after the expected start of initial-ranging
        grant 0xD3 (window of 16 symbols, modem 10 symbols late), while its window is open and 40
        samples before its peak position is complete. Channel 1 has a BPSK burst 0xE1 of 96 symbols,
        and profile 3 is rewritten at its window close (preamble, loop and ranging constants) and 1,200
@@ -547,7 +549,7 @@ go with the new preamble and detector, and change profile 3 from BPSK to QPSK. A
 with the wrong preamble is not found, and a BPSK burst demodulated as QPSK leaves the symbol bound
 within a few data symbols. The power of 0xD4 and 0xE2 is computed by the reference model with their
 new values under a spare profile number, so fields.txt does not depend on how the model treats a
-write during a case.
+write during a case. The power of a burst filtered with set 1 is scaled by 1/4.
 
 The cases failover, jump_queued, clk_reset and pclk_reset write no symbols.txt, because they check the
 timing and reset outcomes and leave the soft symbols to the burst cases. Their symbol counts, tags,

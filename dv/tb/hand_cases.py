@@ -64,6 +64,7 @@ REG_LINK_ASYMMETRY = 0x0204
 LINK_STRIDE = 0x20
 REG_CHANNEL = 0x0400
 REG_PROFILE = 0x0800
+REG_COEFFICIENTS = 0x0C00
 PDET_SHIFT = 6
 
 PROF_MODE, PROF_PREAMBLE, PROF_WINDOW, PROF_LOOP, PROF_GAINS, PROF_RANGING = (
@@ -193,6 +194,7 @@ class Case:
         self.strobes = False
         self.boundaries = {}
         self.symbol_values = True
+        self.coefficient_gains = {}
 
     def cycle_of(self, ticks):
         return math.ceil((ticks - self.ts_start) * CYCLES_PER_TICK)
@@ -388,6 +390,10 @@ def registers(case):
             resolve_mode(channel, burst)
             if not burst.rewritten:
                 profiles[burst.profile] = burst
+    for coef_set, gain in sorted(case.coefficient_gains.items()):
+        values = model_rrc.mf_coefficients(ROLLOFF_OF_SET[coef_set])
+        lines += [(REG_COEFFICIENTS + 0x40 * coef_set + 4 * n, round(value * gain) & 0xFFFF)
+                  for n, value in enumerate(values)]
     for profile, burst in sorted(profiles.items()):
         words = profile_words(case, burst)
         lines += [(profile_register(profile, offset), words[offset])
@@ -511,6 +517,9 @@ def write_case(case, root):
 
     # A grant offered after timed profile writes runs on a spare profile number
     # that holds its snapshot, because regs.txt gives only the values before them.
+    # A scaled coefficient set is read back by its roll-off, and its gain squared
+    # is applied to the power below.
+    loaded.regs.coefficient_sets.update({s: ROLLOFF_OF_SET[s] for s in case.coefficient_gains})
     snapshots = {burst.tag: burst for channel in case.channels for burst in channel.bursts
                  if burst.rewritten}
     for number, slot in enumerate(s for s in loaded.slots if s.grant.tag in snapshots):
@@ -536,6 +545,7 @@ def write_case(case, root):
                         or burst.tag not in measured):
                     continue
                 power, mer = measured[burst.tag][2:4]
+                power *= case.coefficient_gains.get(burst.coef_set, 1.0) ** 2
                 out.write(f"{channel.number} {burst.tag} 0 {CFO_TOLERANCE} {round(power)} "
                           f"{POWER_TOLERANCE} {round(mer * 256)} -1\n")
 
@@ -920,7 +930,7 @@ def profile_snapshot():
     """Coefficient set change at the same rate, and profiles rewritten in use (DR-7).
 
     On channel 0, grant 0xD1 (coefficient set 0) is followed at the minimum
-    guard by 0xD2 (set 1) at k = 1. Profile 2 is then rewritten while the
+    guard by 0xD2 (set 1, written at half gain) at k = 1. Profile 2 is then rewritten while the
     initial-ranging window of 0xD3 is open, 20 samples before its peak is
     complete, and 0xD4 is offered after the writes. On channel 1, profile 3
     is rewritten while 0xE1 is demodulated: preamble, loop and constants at
@@ -928,6 +938,9 @@ def profile_snapshot():
     burst is sent with the fields its grant must take.
     """
     case = Case("profile_snapshot", ts_start=0x0560_0000)
+
+    # Set 1 at half gain, so a symbol of 0xD1 filtered with it lands half way to zero
+    case.coefficient_gains = {1: 0.5}
     channel = Channel(0, k=1, profile=0, latency=3.0, calibration=70)
     channel.bursts.append(Burst(tag=0xD1, length=56, arrivals=[(0.4, 1.0)]))
     channel.bursts.append(Burst(tag=0xD2, length=64, arrivals=[(-0.6, 1.0)], guard_symbols=8,
