@@ -520,8 +520,8 @@ BPSK data. SYNC_SHIFT is 5 in every case.
      - Channel 0 at k = 1 with grant 0xD1 (coefficient set 0) followed at the minimum guard of 8 symbols
        by 0xD2 (set 1 at half gain, so a symbol filtered with the wrong set misses the symbol bound by
        far). Profile 2 is rewritten 50 samples after the expected start of initial-ranging
-       grant 0xD3 (window of 16 symbols, modem 10 symbols late), while its window is open and 40
-       samples before its peak position is complete. Channel 1 has a BPSK burst 0xE1 of 96 symbols,
+       grant 0xD3 (window of 16 symbols, modem 10 symbols late at -9 dB), while its window is open
+       and 40 samples before its peak position is complete. Channel 1 has a BPSK burst 0xE1 of 96 symbols,
        and profile 3 is rewritten at its window close (preamble, loop and ranging constants) and 1,200
        cycles later (mode). Grants 0xD4 and 0xE2 of the two profiles are offered 600 cycles after the
        writes (DR-7)
@@ -545,7 +545,11 @@ In profile_snapshot each burst is sent with the profile values that its grant mu
 snapshot rule of doc/interface.rst (Registers). Grants 0xD3 and 0xE1 take the values of regs.txt,
 and 0xD4 and 0xE2 those of the timed writes. The writes move the preamble offset from 0 to 32 on
 profile 2 and to 64 on profile 3, change the detector, the loop gains and the ranging constants that
-go with the new preamble and detector, and change profile 3 from BPSK to QPSK. A grant that correlates
+go with the new preamble and detector, and change profile 3 from BPSK to QPSK. On profile 2 they
+also raise ENERGY_THR from 256 to 40,000, between the window energies of 0xD3 (15,567) and 0xD4
+(129,606). hand_cases.py computes these energies from doc/interface.rst as it does the collision
+ratio of the contention case, sums I^2 + Q^2 of the 32 correlator samples at the best position, and refuses
+a threshold within a factor of 1.5 of either. A grant that correlates
 with the wrong preamble is not found, and a BPSK burst demodulated as QPSK leaves the symbol bound
 within a few data symbols. The power of 0xD4 and 0xE2 is computed by the reference model with their
 new values under a spare profile number, so fields.txt does not depend on how the model treats a

@@ -67,9 +67,11 @@ REG_PROFILE = 0x0800
 REG_COEFFICIENTS = 0x0C00
 PDET_SHIFT = 6
 
-PROF_MODE, PROF_PREAMBLE, PROF_WINDOW, PROF_LOOP, PROF_GAINS, PROF_RANGING = (
-    0x00, 0x04, 0x08, 0x10, 0x18, 0x1C)
+PROF_MODE, PROF_PREAMBLE, PROF_WINDOW, PROF_DETECT, PROF_LOOP, PROF_GAINS, PROF_RANGING = (
+    0x00, 0x04, 0x08, 0x0C, 0x10, 0x18, 0x1C)
 LOOP_RESET = 0x9573
+ENERGY_THR_RESET = 0x0100
+PEAK_THR_RESET = COLLISION_THR_RESET = 0x80
 MODULATION_BPSK, MODULATION_QPSK = 0, 1
 
 
@@ -195,6 +197,7 @@ class Case:
         self.boundaries = {}
         self.symbol_values = True
         self.coefficient_gains = {}
+        self.verify = None
 
     def cycle_of(self, ticks):
         return math.ceil((ticks - self.ts_start) * CYCLES_PER_TICK)
@@ -415,6 +418,8 @@ def profile_words(case, burst):
         PROF_MODE: burst.k | (modulation << 4) | (detector << 8) | (burst.coef_set << 12),
         PROF_PREAMBLE: pre_offset | (PREAMBLE_SYMBOLS << 16),
         PROF_WINDOW: case.window[0] | (case.window[1] << 8),
+        PROF_DETECT: (burst.fields.get("energy_thr", ENERGY_THR_RESET) | (PEAK_THR_RESET << 16)
+                      | (COLLISION_THR_RESET << 24)),
         PROF_LOOP: burst.fields.get("loop", LOOP_RESET),
         PROF_GAINS: gains,
         PROF_RANGING: ranging,
@@ -531,8 +536,10 @@ def write_case(case, root):
         loop = burst.fields.get("loop", LOOP_RESET)
         profile.kp_pre, profile.ki_pre = loop & 0xF, (loop >> 4) & 0xF
         profile.kp_data, profile.ki_data = (loop >> 8) & 0xF, (loop >> 12) & 0xF
+        profile.energy_thr = burst.fields.get("energy_thr", ENERGY_THR_RESET)
         loaded.regs.profiles[16 + number] = profile
         slot.grant.profile = 16 + number
+    case.loaded = loaded
     measured = model_receiver.receive(loaded, fields=True)
     with open(os.path.join(folder, "fields.txt"), "w") as out:
         out.write(header)
@@ -926,16 +933,56 @@ def apb_clk_reset():
     return case
 
 
+ENERGY_THR = 40000
+ENERGY_MARGIN = 1.5
+
+
+def check_energy_threshold(case):
+    """Refuses a case whose rewritten ENERGY_THR lies near either window energy."""
+    below, above = window_energy(case, 0xD3), window_energy(case, 0xD4)
+    print(f"profile_snapshot: window energy {below:.0f} and {above:.0f}, ENERGY_THR {ENERGY_THR}")
+    if below * ENERGY_MARGIN > ENERGY_THR or above < ENERGY_THR * ENERGY_MARGIN:
+        raise ValueError("profile_snapshot: ENERGY_THR too close to a window energy")
+
+
+def window_energy(case, tag):
+    """Window energy of a grant's best position, computed from doc/interface.rst.
+
+    The channel's beats pass the matched filter by its formula with the
+    coefficients as written, are narrowed to 8 bits by PDET_SHIFT with
+    saturation, and are correlated with the grant's 32 reference symbols. The
+    energy is the sum of I^2 + Q^2 over the 32 samples of the best position.
+    """
+    loaded = case.loaded
+    slot = next(s for s in loaded.slots if s.grant.tag == tag)
+    burst = next(b for c in case.channels for b in c.bursts if b.tag == tag)
+    stream = np.array([complex(b[2], b[3]) for b in loaded.beats if b[1] == slot.grant.channel])
+    coefficients = np.round(model_rrc.mf_coefficients(ROLLOFF_OF_SET[burst.coef_set])
+                            * case.coefficient_gains.get(burst.coef_set, 1.0))
+    filtered = model_rrc.mf_apply_int(stream, coefficients)
+    narrow = [np.clip(np.floor(part / 2 ** PDET_SHIFT), -128, 127)
+              for part in (filtered.real, filtered.imag)]
+    narrow = narrow[0] + 1j * narrow[1]
+    offset = burst.fields.get("pre_offset", 0)
+    reference = qpsk_points(reset_preamble(offset + PREAMBLE_SYMBOLS)[offset:]) * math.sqrt(2.0)
+    positions = np.arange(slot.span[0] + 8, slot.span[1] + 8)
+    power = [abs(np.sum(np.conj(reference) * narrow[p:p + 64:2])) ** 2 for p in positions]
+    best = positions[int(np.argmax(power))]
+    return float(np.sum(np.abs(narrow[best:best + 64:2]) ** 2))
+
+
 def profile_snapshot():
     """Coefficient set change at the same rate, and profiles rewritten in use (DR-7).
 
     On channel 0, grant 0xD1 (coefficient set 0) is followed at the minimum
-    guard by 0xD2 (set 1, written at half gain) at k = 1. Profile 2 is then rewritten while the
-    initial-ranging window of 0xD3 is open, 20 samples before its peak is
-    complete, and 0xD4 is offered after the writes. On channel 1, profile 3
-    is rewritten while 0xE1 is demodulated: preamble, loop and constants at
-    the window close, mode in the middle of the data. 0xE2 follows. Each
-    burst is sent with the fields its grant must take.
+    guard by 0xD2 (set 1, written at half gain) at k = 1. Profile 2 is then
+    rewritten while the initial-ranging window of 0xD3 is open, 40 samples
+    before its peak is complete, and 0xD4 is offered after the writes. The
+    new ENERGY_THR lies above the window energy of 0xD3 and below that of
+    0xD4. On channel 1, profile 3 is rewritten while 0xE1 is demodulated:
+    preamble, loop and constants at the window close, mode (BPSK to QPSK) in
+    the middle of the data. 0xE2 follows. Each burst is sent with the fields
+    its grant must take.
     """
     case = Case("profile_snapshot", ts_start=0x0560_0000)
 
@@ -945,7 +992,7 @@ def profile_snapshot():
     channel.bursts.append(Burst(tag=0xD1, length=56, arrivals=[(0.4, 1.0)]))
     channel.bursts.append(Burst(tag=0xD2, length=64, arrivals=[(-0.6, 1.0)], guard_symbols=8,
                                 mode=(1, 1, 1, 2)))
-    open_grant = Burst(tag=0xD3, length=64, arrivals=[(10.0, 1.0)], grant_class=CLASS_INITIAL,
+    open_grant = Burst(tag=0xD3, length=64, arrivals=[(10.0, 0.35)], grant_class=CLASS_INITIAL,
                        window=16, mode=(1, 2, 1, 0))
     channel.bursts.append(open_grant)
     case.channels.append(channel)
@@ -956,11 +1003,12 @@ def profile_snapshot():
                                 + channel.latency)
     after = Burst(tag=0xD4, length=64, arrivals=[(-1.2, 1.0)], mode=(1, 2, 1, 0),
                   grant_cycle=write_cycle + 600,
-                  fields=dict(pre_offset=32, detector=4, loop=0xF463), rewritten=True)
+                  fields=dict(pre_offset=32, detector=4, loop=0xF463, energy_thr=ENERGY_THR),
+                  rewritten=True)
     channel.bursts.append(after)
     plan_channel(case, channel)
     rewrite_events(case, write_cycle, after,
-                   (PROF_PREAMBLE, PROF_RANGING, PROF_MODE, PROF_GAINS, PROF_LOOP))
+                   (PROF_PREAMBLE, PROF_DETECT, PROF_RANGING, PROF_MODE, PROF_GAINS, PROF_LOOP))
 
     channel = Channel(1, k=1, profile=3, latency=2.5, calibration=-50)
     demodulated = Burst(tag=0xE1, length=96, arrivals=[(-0.9, 1.0)], fields=dict(bpsk=True))
@@ -980,6 +1028,7 @@ def profile_snapshot():
                    (PROF_PREAMBLE, PROF_RANGING, PROF_GAINS, PROF_LOOP))
     rewrite_events(case, mode_cycle, after, (PROF_MODE,))
     case.events.sort(key=lambda event: event[0])
+    case.verify = check_energy_threshold
     return case
 
 
@@ -1143,7 +1192,10 @@ def main():
         if name in MODEL_CASES:
             MODEL_CASES[name]().write(os.path.join(options.out, name))
         else:
-            write_case(CASES[name](), options.out)
+            case = CASES[name]()
+            write_case(case, options.out)
+            if case.verify:
+                case.verify(case)
         print(f"wrote {os.path.join(options.out, name)}")
 
 
