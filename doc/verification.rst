@@ -544,16 +544,19 @@ cases, which carry noise.
 In profile_snapshot each burst is sent with the profile values that its grant must take by the
 snapshot rule of doc/interface.rst (Registers). Grants 0xD3 and 0xE1 take the values of regs.txt,
 and 0xD4 and 0xE2 those of the timed writes. The writes move the preamble offset from 0 to 32 on
-profile 2 and to 64 on profile 3, change the detector, the loop gains and the ranging constants that
-go with the new preamble and detector, and change profile 3 from BPSK to QPSK. On profile 2 they
-also raise ENERGY_THR from 256 to 40,000, between the window energies of 0xD3 (15,567) and 0xD4
-(129,606). hand_cases.py computes these energies from doc/interface.rst as it does the collision
-ratio of the contention case, sums I^2 + Q^2 of the 32 correlator samples at the best position, and refuses
-a threshold within a factor of 1.5 of either. A grant that correlates
-with the wrong preamble is not found, and a BPSK burst demodulated as QPSK leaves the symbol bound
-within a few data symbols. The power of 0xD4 and 0xE2 is computed by the reference model with their
-new values under a spare profile number, so fields.txt does not depend on how the model treats a
-write during a case. The power of a burst filtered with set 1 is scaled by 1/4.
+profile 2 and to 64 on profile 3, and change the detector, the loop gains and the ranging constants
+that go with the new preamble and detector. They also change profile 3 from BPSK to QPSK, and raise
+ENERGY_THR of profile 2 from 256 to 40,000. A grant that correlates with the wrong preamble is not
+found, a BPSK burst demodulated as QPSK leaves the symbol bound within a few data symbols, and 0xD3
+with the new ENERGY_THR is flagged no energy.
+
+The new ENERGY_THR lies between the window energies of 0xD3 (15,567) and 0xD4 (129,606).
+hand_cases.py computes them from doc/interface.rst in the same way as the collision ratio of the
+contention case, as the sum of I^2 + Q^2 over the 32 correlator samples of the best position, and
+refuses a threshold within a factor of 1.5 of either. The power of 0xD4 and 0xE2 is computed by the
+reference model with their new values under a spare profile number, so fields.txt does not depend on
+how the model treats a write during a case. The power of a burst filtered with set 1 is scaled by
+1/4.
 
 The cases failover, jump_queued, clk_reset and pclk_reset write no symbols.txt, because they check the
 timing and reset outcomes and leave the soft symbols to the burst cases. Their symbol counts, tags,
