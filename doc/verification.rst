@@ -522,9 +522,11 @@ BPSK data. SYNC_SHIFT is 5 in every case.
        far). Profile 2 is rewritten 50 samples after the expected start of initial-ranging
        grant 0xD3 (window of 16 symbols, modem 10 symbols late at -9 dB), while its window is open
        and 40 samples before its peak position is complete. Channel 1 has a BPSK burst 0xE1 of 96 symbols,
-       and profile 3 is rewritten at its window close (preamble, loop and ranging constants) and 1,200
-       cycles later (mode). Grants 0xD4 and 0xE2 of the two profiles are offered 600 cycles after the
-       writes (DR-7)
+       and profile 3 is rewritten at its window close (preamble, window, loop and ranging constants)
+       and 1,200 cycles later (mode). Grant 0xE4 of profile 3 is accepted before the writes and queued
+       behind 0xE3 (profile 4), so it reaches the head after them. Its burst is 3 symbols late,
+       inside the window of 4 symbols that it keeps and outside the new window of 2. Grants 0xD4 and
+       0xE2 are offered 600 cycles after the writes (DR-7)
    * - mu_wrap
      - Channel 0 at k = 1 and channel 1 at k = 3, Es/N0 40 dB. For a data window [s, e) of preamble
        start positions, bursts start at s - 1 + 0.97, s + 0.97, e - 3 + 0.97 and e - 2 + 0.97 samples,
@@ -543,12 +545,13 @@ cases, which carry noise.
 
 In profile_snapshot each burst is sent with the profile values that its grant must take by the
 snapshot rule of doc/interface.rst (Registers). Grants 0xD3 and 0xE1 take the values of regs.txt,
-and 0xD4 and 0xE2 those of the timed writes. The writes move the preamble offset from 0 to 32 on
-profile 2 and to 64 on profile 3, and change the detector, the loop gains and the ranging constants
-that go with the new preamble and detector. They also change profile 3 from BPSK to QPSK, and raise
+0xD4 and 0xE2 those of the timed writes, and 0xE4 the window of regs.txt with every other field of
+the writes. The writes move the preamble offset from 0 to 32 on profile 2 and to 64 on profile 3,
+and change the detector, the loop gains and the ranging constants that go with the new preamble and
+detector. They also change profile 3 from BPSK to QPSK and its window from 4 to 2 symbols, and raise
 ENERGY_THR of profile 2 from 256 to 40,000. A grant that correlates with the wrong preamble is not
-found, a BPSK burst demodulated as QPSK leaves the symbol bound within a few data symbols, and 0xD3
-with the new ENERGY_THR is flagged no energy.
+found, a BPSK burst demodulated as QPSK leaves the symbol bound within a few data symbols, 0xD3 with
+the new ENERGY_THR is flagged no energy, and 0xE4 with the new window is not found.
 
 The new ENERGY_THR lies between the window energies of 0xD3 (15,567) and 0xD4 (129,606).
 hand_cases.py computes them from doc/interface.rst in the same way as the collision ratio of the

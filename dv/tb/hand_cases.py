@@ -222,7 +222,8 @@ def resolve_mode(channel, burst):
 def window_ticks(case, burst):
     if burst.grant_class == CLASS_INITIAL:
         return burst.window * burst.symbol_ticks, burst.window * burst.symbol_ticks
-    return case.window[0] * burst.symbol_ticks, case.window[1] * burst.symbol_ticks
+    pre, post = burst.fields.get("window", case.window)
+    return pre * burst.symbol_ticks, post * burst.symbol_ticks
 
 
 def plan_channel(case, channel):
@@ -414,10 +415,11 @@ def profile_words(case, burst):
                                                 ROLLOFF_OF_SET[burst.coef_set], reference)
     gains, ranging = constants.words()
     modulation = MODULATION_BPSK if burst.fields.get("bpsk") else MODULATION_QPSK
+    window = burst.fields.get("window", case.window)
     return {
         PROF_MODE: burst.k | (modulation << 4) | (detector << 8) | (burst.coef_set << 12),
         PROF_PREAMBLE: pre_offset | (PREAMBLE_SYMBOLS << 16),
-        PROF_WINDOW: case.window[0] | (case.window[1] << 8),
+        PROF_WINDOW: window[0] | (window[1] << 8),
         PROF_DETECT: (burst.fields.get("energy_thr", ENERGY_THR_RESET) | (PEAK_THR_RESET << 16)
                       | (COLLISION_THR_RESET << 24)),
         PROF_LOOP: burst.fields.get("loop", LOOP_RESET),
@@ -537,6 +539,9 @@ def write_case(case, root):
         profile.kp_pre, profile.ki_pre = loop & 0xF, (loop >> 4) & 0xF
         profile.kp_data, profile.ki_data = (loop >> 8) & 0xF, (loop >> 12) & 0xF
         profile.energy_thr = burst.fields.get("energy_thr", ENERGY_THR_RESET)
+        if "window" in burst.fields:
+            profile.window_pre, profile.window_post = burst.fields["window"]
+            slot.span = model_expect.window(slot.grant, profile, slot.x)
         loaded.regs.profiles[16 + number] = profile
         slot.grant.profile = 16 + number
     case.loaded = loaded
@@ -980,9 +985,11 @@ def profile_snapshot():
     before its peak is complete, and 0xD4 is offered after the writes. The
     new ENERGY_THR lies above the window energy of 0xD3 and below that of
     0xD4. On channel 1, profile 3 is rewritten while 0xE1 is demodulated:
-    preamble, loop and constants at the window close, mode (BPSK to QPSK) in
-    the middle of the data. 0xE2 follows. Each burst is sent with the fields
-    its grant must take.
+    preamble, loop, constants and window at the window close, mode (BPSK to
+    QPSK) in the middle of the data. 0xE4, accepted before the writes and
+    reaching the head after them, keeps its window of 4 symbols with its burst
+    3 symbols late, and 0xE2 follows with the new window of 2. Each burst is
+    sent with the fields its grant must take.
     """
     case = Case("profile_snapshot", ts_start=0x0560_0000)
 
@@ -1012,7 +1019,14 @@ def profile_snapshot():
 
     channel = Channel(1, k=1, profile=3, latency=2.5, calibration=-50)
     demodulated = Burst(tag=0xE1, length=96, arrivals=[(-0.9, 1.0)], fields=dict(bpsk=True))
-    channel.bursts.append(demodulated)
+    new_fields = dict(pre_offset=64, detector=2, loop=0x8563)
+
+    # 0xE4 is queued behind 0xE3 (profile 4), so it reaches the head after the
+    # writes. It keeps the window it was accepted with and takes the rest anew.
+    channel.bursts += [demodulated,
+                       Burst(tag=0xE3, length=64, arrivals=[(0.3, 1.0)], mode=(1, 4, 0, 0)),
+                       Burst(tag=0xE4, length=64, arrivals=[(3.0, 1.0)], fields=new_fields,
+                             rewritten=True)]
     case.channels.append(channel)
     plan_channel(case, channel)
 
@@ -1021,11 +1035,11 @@ def profile_snapshot():
     close_cycle = case.cycle_of(first + 77 + channel.latency)
     mode_cycle = close_cycle + 1200
     after = Burst(tag=0xE2, length=64, arrivals=[(0.7, 1.0)], grant_cycle=mode_cycle + 600,
-                  fields=dict(pre_offset=64, detector=2, loop=0x8563), rewritten=True)
+                  fields=dict(new_fields, window=(2, 2)), rewritten=True)
     channel.bursts.append(after)
     plan_channel(case, channel)
     rewrite_events(case, close_cycle, after,
-                   (PROF_PREAMBLE, PROF_RANGING, PROF_GAINS, PROF_LOOP))
+                   (PROF_PREAMBLE, PROF_RANGING, PROF_GAINS, PROF_LOOP, PROF_WINDOW))
     rewrite_events(case, mode_cycle, after, (PROF_MODE,))
     case.events.sort(key=lambda event: event[0])
     case.verify = check_energy_threshold
