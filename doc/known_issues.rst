@@ -125,5 +125,13 @@ Not built or not run
        files are below 90%, 11 of 12 cover points are in known tests, and ted_edge and pdet_collision
        fail under Verilator (ted_edge from a random initial state, pdet_collision on a seed-dependent
        preamble). It is not yet part of .ci/run
+   * - Data-phase profile fields in top_profile_snapshot
+     - The rewrite during demodulation changes the detector, DETECTOR_GAIN and the data loop gains,
+       but the bursts are noise-free and keep their symbol rate, so the loop error stays near zero
+       and a grant that took these fields too early would still meet every bound. Of that rewrite
+       only the modulation, window and preamble are seen at the ports, each shown by moving its write
+       ahead of the grant's acceptance. The preamble write is issued at the window close, and the
+       ports do not show whether it lands before the start pass reads the preamble. KC_PHASE,
+       KC_FREQ, PEAK_THR and COLLISION_THR are not rewritten
    * - Layout, equivalence and gate-level simulation (make pnr)
      - Not run. The SDC times the resets only after placement
