@@ -40,6 +40,11 @@ tags, flags and offsets match in them. The tests are listed below.
        the others miss it by more than before. Every burst reads its preamble from the ring twice, in
        its start pass and for its held preamble, and with the window closing 8 to 12 symbols before
        the burst's end a loaded lane's ring port can't deliver both reads in time
+   * - top_store_snapshot
+     - Preamble store words 0 and 1 are rewritten while the window of 0xD3 is open. Its flags and
+       offset are right, so the correlator kept the old reference, but its cfo reads -9,418 and all
+       64 soft symbols lie far from their points, as if the start pass and the preamble took the
+       rewritten store symbols. top_profile_snapshot, the same case without the store writes, passes
    * - top_mu_wrap
      - The first symbol of the burst that starts 0.97 sample after the first window position at k = 1
        lies 0.120 from its point, over the 0.1 bound. Flags, offsets and the other 511 symbols are

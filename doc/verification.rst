@@ -527,6 +527,10 @@ BPSK data. SYNC_SHIFT is 5 in every case.
        behind 0xE3 (profile 4), so it reaches the head after them. Its burst is 3 symbols late,
        inside the window of 4 symbols that it keeps and outside the new window of 2. Grants 0xD4 and
        0xE2 are offered 600 cycles after the writes (DR-7)
+   * - store_snapshot
+     - As profile_snapshot, with preamble store words 0 and 1 rewritten together with profile 2 while
+       the window of 0xD3 is open. The reference of 0xD3 (store symbols 0 to 31) becomes store
+       symbols 96 to 127, which no later grant uses
    * - mu_wrap
      - Channel 0 at k = 1 and channel 1 at k = 3, Es/N0 40 dB. For a data window [s, e) of preamble
        start positions, bursts start at s - 1 + 0.97, s + 0.97, e - 3 + 0.97 and e - 2 + 0.97 samples,
@@ -658,6 +662,9 @@ The top-level tests are listed below. Their lines in dv/tests.list have the form
      - +case=dv/tests/cases/profile_snapshot
      - Coefficient set change at the same rate, profiles rewritten while a grant is open or
        demodulated, checked against the old snapshot, and grants accepted after the writes
+   * - top_store_snapshot
+     - +case=dv/tests/cases/store_snapshot
+     - Preamble store rewritten while a grant that uses it is open, checked against the old reference
    * - top_mu_wrap
      - +case=dv/tests/cases/mu_wrap
      - mu wrap at the first and last window position, k = 1 and 3
@@ -754,6 +761,8 @@ The cover points of the top-level plan are listed below with the test that reach
    * - Coefficient set change at the same rate, profile rewrite during an open window and during
        demodulation, BPSK data
      - top_profile_snapshot
+   * - Preamble store rewrite during an open window
+     - top_store_snapshot
    * - Window across the 2^32 tick wrap
      - top_wrap
    * - Coefficient sets 0, 1 and 2, detectors ZCD, MZCD, ELD and MMD

@@ -65,6 +65,7 @@ LINK_STRIDE = 0x20
 REG_CHANNEL = 0x0400
 REG_PROFILE = 0x0800
 REG_COEFFICIENTS = 0x0C00
+REG_PREAMBLE_STORE = 0x1000
 PDET_SHIFT = 6
 
 PROF_MODE, PROF_PREAMBLE, PROF_WINDOW, PROF_DETECT, PROF_LOOP, PROF_GAINS, PROF_RANGING = (
@@ -426,6 +427,11 @@ def profile_words(case, burst):
         PROF_GAINS: gains,
         PROF_RANGING: ranging,
     }
+
+
+def store_word(codes):
+    """Preamble store word of 16 QPSK codes, symbol j in bits 2j + 1 and 2j."""
+    return sum(int(code) << (2 * j) for j, code in enumerate(codes))
 
 
 def rewrite_events(case, cycle, burst, offsets):
@@ -945,9 +951,9 @@ ENERGY_MARGIN = 1.5
 def check_energy_threshold(case):
     """Refuses a case whose rewritten ENERGY_THR lies near either window energy."""
     below, above = window_energy(case, 0xD3), window_energy(case, 0xD4)
-    print(f"profile_snapshot: window energy {below:.0f} and {above:.0f}, ENERGY_THR {ENERGY_THR}")
+    print(f"{case.name}: window energy {below:.0f} and {above:.0f}, ENERGY_THR {ENERGY_THR}")
     if below * ENERGY_MARGIN > ENERGY_THR or above < ENERGY_THR * ENERGY_MARGIN:
-        raise ValueError("profile_snapshot: ENERGY_THR too close to a window energy")
+        raise ValueError(f"{case.name}: ENERGY_THR too close to a window energy")
 
 
 def window_energy(case, tag):
@@ -976,13 +982,14 @@ def window_energy(case, tag):
     return float(np.sum(np.abs(narrow[best:best + 64:2]) ** 2))
 
 
-def profile_snapshot():
+def profile_snapshot(name="profile_snapshot", store=False):
     """Coefficient set change at the same rate, and profiles rewritten in use (DR-7).
 
     On channel 0, grant 0xD1 (coefficient set 0) is followed at the minimum
     guard by 0xD2 (set 1, written at half gain) at k = 1. Profile 2 is then
     rewritten while the initial-ranging window of 0xD3 is open, 40 samples
-    before its peak is complete, and 0xD4 is offered after the writes. The
+    before its peak is complete, and 0xD4 is offered after the writes. With
+    store, the store symbols of the old preamble are rewritten with it. The
     new ENERGY_THR lies above the window energy of 0xD3 and below that of
     0xD4. On channel 1, profile 3 is rewritten while 0xE1 is demodulated:
     preamble, loop, constants and window at the window close, mode (BPSK to
@@ -991,7 +998,7 @@ def profile_snapshot():
     3 symbols late, and 0xE2 follows with the new window of 2. Each burst is
     sent with the fields its grant must take.
     """
-    case = Case("profile_snapshot", ts_start=0x0560_0000)
+    case = Case(name, ts_start=0x0560_0000)
 
     # Set 1 at half gain, so a symbol of 0xD1 filtered with it lands half way to zero
     case.coefficient_gains = {1: 0.5}
@@ -1014,6 +1021,13 @@ def profile_snapshot():
                   rewritten=True)
     channel.bursts.append(after)
     plan_channel(case, channel)
+
+    # Store symbols 0 to 31 become symbols 96 to 127. No later grant uses them.
+    if store:
+        later = reset_preamble(128)[96:]
+        for word in range(2):
+            case.events.append((write_cycle, "write", f"{REG_PREAMBLE_STORE + 4 * word:04x}",
+                                f"{store_word(later[16 * word:16 * word + 16]):08x}"))
     rewrite_events(case, write_cycle, after,
                    (PROF_PREAMBLE, PROF_DETECT, PROF_RANGING, PROF_MODE, PROF_GAINS, PROF_LOOP))
 
@@ -1192,6 +1206,7 @@ CASES = {
     "apb_clk_reset": apb_clk_reset,
     "link_reset": link_reset,
     "profile_snapshot": profile_snapshot,
+    "store_snapshot": lambda: profile_snapshot("store_snapshot", store=True),
 }
 
 
