@@ -153,7 +153,7 @@ class Burst:
     case cycle. jump_ticks gives its minislot in the time scale after a
     commanded jump of that many ticks, while it arrives on the case timeline.
     fields gives profile fields other than the mode's (pre_offset, bpsk,
-    detector and loop), which the burst is sent with. rewritten marks a burst
+    detector, loop, energy_thr and window), which the burst is sent with. rewritten marks a burst
     whose profile takes them from timed writes before its grant is offered.
     """
 
@@ -968,8 +968,9 @@ def window_energy(case, tag):
     slot = next(s for s in loaded.slots if s.grant.tag == tag)
     burst = next(b for c in case.channels for b in c.bursts if b.tag == tag)
     stream = np.array([complex(b[2], b[3]) for b in loaded.beats if b[1] == slot.grant.channel])
-    coefficients = np.round(model_rrc.mf_coefficients(ROLLOFF_OF_SET[burst.coef_set])
-                            * case.coefficient_gains.get(burst.coef_set, 1.0))
+    gain = case.coefficient_gains.get(burst.coef_set, 1.0)
+    coefficients = np.array([round(value * gain) for value in
+                             model_rrc.mf_coefficients(ROLLOFF_OF_SET[burst.coef_set])])
     filtered = model_rrc.mf_apply_int(stream, coefficients)
     narrow = [np.clip(np.floor(part / 2 ** PDET_SHIFT), -128, 127)
               for part in (filtered.real, filtered.imag)]
