@@ -43,7 +43,7 @@ tags, flags and offsets match in them. The tests are listed below.
    * - top_store_snapshot
      - Preamble store words 0 and 1 are rewritten while the window of 0xD3 is open. Its flags and
        offset are right, so the correlator kept the old reference, but its cfo reads -9,418 and all
-       64 soft symbols lie far from their points, as if the start pass and the preamble took the
+       64 soft symbols lie far from their points (make test), as if the start pass and the preamble took the
        rewritten store symbols. top_profile_snapshot, the same case without the store writes, passes
    * - top_mu_wrap
      - The first symbol of the burst that starts 0.97 sample after the first window position at k = 1

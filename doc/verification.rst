@@ -517,13 +517,13 @@ BPSK data. SYNC_SHIFT is 5 in every case.
        late), then a data grant at k = 1 whose window starts 8 symbols after the latest end of the first
        burst (R2-2)
    * - profile_snapshot
-     - Channel 0 at k = 1 with grant 0xD1 (coefficient set 0) followed at the minimum guard of 8 symbols
-       by 0xD2 (set 1 at half gain, so a symbol filtered with the wrong set misses the symbol bound by
-       far). Profile 2 is rewritten 50 samples after the expected start of initial-ranging
-       grant 0xD3 (window of 16 symbols, modem 10 symbols late at -9 dB), while its window is open
-       and 40 samples before its peak position is complete. Channel 1 has a BPSK burst 0xE1 of 96 symbols,
-       and profile 3 is rewritten at its window close (preamble, window, loop and ranging constants)
-       and 1,200 cycles later (mode). Grant 0xE4 of profile 3 is accepted before the writes and queued
+     - Channel 0 at k = 1 with grant 0xD1 (coefficient set 0) followed at the minimum guard of 8
+       symbols by 0xD2 (set 1 at half gain, so a symbol filtered with the wrong set misses the symbol
+       bound by far). Profile 2 is rewritten 50 samples after the expected start of initial-ranging
+       grant 0xD3 (window of 16 symbols, modem 10 symbols late at -9 dB), while its window is open and
+       40 samples before its peak position is complete. Channel 1 has a BPSK burst 0xE1 of 96
+       symbols, and profile 3 is rewritten at its window close (preamble, window, loop and ranging
+       constants) and 1,200 cycles later (mode). Grant 0xE4 of profile 3 is accepted before the writes and queued
        behind 0xE3 (profile 4), so it reaches the head after them. Its burst is 3 symbols late,
        inside the window of 4 symbols that it keeps and outside the new window of 2. Grants 0xD4 and
        0xE2 are offered 600 cycles after the writes (DR-7)
@@ -557,8 +557,8 @@ ENERGY_THR of profile 2 from 256 to 40,000. A grant that correlates with the wro
 found, a BPSK burst demodulated as QPSK leaves the symbol bound within a few data symbols, 0xD3 with
 the new ENERGY_THR is flagged no energy, and 0xE4 with the new window is not found.
 
-The new ENERGY_THR lies between the window energies of 0xD3 (15,567) and 0xD4 (129,606).
-hand_cases.py computes them from doc/interface.rst in the same way as the collision ratio of the
+The new ENERGY_THR lies between the window energies of 0xD3 (15,567) and 0xD4 (129,606), as printed
+by ``python3 dv/tb/hand_cases.py profile_snapshot``. The script computes them from doc/interface.rst in the same way as the collision ratio of the
 contention case, as the sum of I^2 + Q^2 over the 32 correlator samples of the best position, and
 refuses a threshold within a factor of 1.5 of either. The power of 0xD4 and 0xE2 is computed by the
 reference model with their new values under a spare profile number, so fields.txt does not depend on
