@@ -11,8 +11,9 @@ in every ``make test`` and its result is printed, but it does not fail the run.
 Failing tests
 =============
 
-The top-level burst tests that fail do so on report latency or on single soft symbols. Counts, order,
-tags, flags and offsets match in them. The tests are listed below.
+The top-level burst tests that fail do so on report latency, on single soft symbols, or (in
+top_store_snapshot) on the cfo and soft symbols of one burst. Counts, order, tags, flags and offsets
+match in them. The tests are listed below.
 
 .. list-table:: Known failing tests
    :header-rows: 1
@@ -45,10 +46,6 @@ tags, flags and offsets match in them. The tests are listed below.
        offset are right, so the correlator kept the old reference, but its cfo reads -9,418 and all
        64 soft symbols lie far from their points (make test), as if the start pass and the preamble took the
        rewritten store symbols. top_profile_snapshot, the same case without the store writes, passes
-   * - top_mu_wrap
-     - The first symbol of the burst that starts 0.97 sample after the first window position at k = 1
-       lies 0.120 from its point, over the 0.1 bound. Flags, offsets and the other 511 symbols are
-       within their bounds at both window edges
 
 The reference model's own tests that fail are marked as expected failures in dv/model/tests, so
 ``make model-test`` prints them as xfailed and still passes. They are listed below.

@@ -532,7 +532,8 @@ BPSK data. SYNC_SHIFT is 5 in every case.
        the window of 0xD3 is open. The reference of 0xD3 (store symbols 0 to 31) becomes store
        symbols 96 to 127, which no later grant uses
    * - mu_wrap
-     - Channel 0 at k = 1 and channel 1 at k = 3, Es/N0 40 dB. For a data window [s, e) of preamble
+     - Channel 0 at k = 1 and channel 1 at k = 3, Es/N0 40 dB, grants 400 samples apart, which leaves
+       a guard of at least 32 symbols at k = 1. For a data window [s, e) of preamble
        start positions, bursts start at s - 1 + 0.97, s + 0.97, e - 3 + 0.97 and e - 2 + 0.97 samples,
        so mu is just below 1 at both window edges. The peaks at s and e - 1 are flagged out of window
    * - contention

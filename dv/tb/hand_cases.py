@@ -1090,7 +1090,7 @@ def mu_wrap():
     slots = []
     for channel, profile in ((0, 0), (1, 2)):
         for n in range(4):
-            slots.append((built.grant(channel, 0x900 + 16 * channel + n, 200 + 180 * n, 64,
+            slots.append((built.grant(channel, 0x900 + 16 * channel + n, 200 + 400 * n, 64,
                                       model_expect.CLASS_DATA, profile), n))
     built.place()
     for slot, n in slots:
