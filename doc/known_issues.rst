@@ -11,8 +11,9 @@ in every ``make test`` and its result is printed, but it does not fail the run.
 Failing tests
 =============
 
-The top-level burst tests that fail do so on report latency or on single soft symbols. Counts, order,
-tags, flags and offsets match in them. The tests are listed below.
+The top-level burst tests that fail do so on report latency, on single soft symbols, or (in
+top_store_snapshot) on the cfo and soft symbols of one burst. Counts, order, tags, flags and offsets
+match in them. The tests are listed below.
 
 .. list-table:: Known failing tests
    :header-rows: 1
@@ -30,13 +31,11 @@ tags, flags and offsets match in them. The tests are listed below.
    * - model_rolloffs
      - 4 data symbols miss the 0.1 bound at Es/N0 = 30 dB, the same 4 that the float model misses on
        the same samples (see test_data_soft_symbols_at_30db below). Offsets, MER and power agree
-   * - top_mu_wrap
-     - The first symbol of the burst that starts 0.97 sample after the first window position at k = 1
-       lies 0.120 from its point, over the 0.1 bound. Flags, offsets and the other 511 symbols are
-       within their bounds at both window edges. Its grant follows the grant before it with no guard,
-       and that burst arrives a sample early, so its last symbol lies 1.5 symbols before this burst's
-       first one. The combined pulse is about -0.19 there at roll-off 0.25, which is interference in
-       the received signal rather than a demodulator error
+   * - top_store_snapshot
+     - Preamble store words 0 and 1 are rewritten while the window of 0xD3 is open. Its flags and
+       offset are right, so the correlator kept the old reference, but its cfo reads -9,418 and all
+       64 soft symbols lie far from their points (make test), as if the start pass and the preamble took the
+       rewritten store symbols. top_profile_snapshot, the same case without the store writes, passes
 
 The reference model's own tests that fail are marked as expected failures in dv/model/tests, so
 ``make model-test`` prints them as xfailed and still passes. They are listed below.
@@ -119,5 +118,13 @@ Not built or not run
        files are below 90%, 11 of 12 cover points are in known tests, and ted_edge and pdet_collision
        fail under Verilator (ted_edge from a random initial state, pdet_collision on a seed-dependent
        preamble). It is not yet part of .ci/run
+   * - Data-phase profile fields in top_profile_snapshot
+     - The rewrite during demodulation changes the detector, DETECTOR_GAIN and the data loop gains,
+       but the bursts are noise-free and keep their symbol rate, so the loop error stays near zero
+       and a grant that took these fields too early would still meet every bound. Of that rewrite
+       only the modulation, window and preamble are seen at the ports, each shown by moving its write
+       ahead of the grant's acceptance. The preamble write is issued at the window close, and the
+       ports do not show whether it lands before the start pass reads the preamble. KC_PHASE,
+       KC_FREQ, PEAK_THR and COLLISION_THR are not rewritten
    * - Layout, equivalence and gate-level simulation (make pnr)
      - Not run. The SDC times the resets only after placement

@@ -5,6 +5,7 @@
 # =============================================================================
 
 import argparse
+import copy
 import math
 import os
 import sys
@@ -63,7 +64,16 @@ REG_LINK_ASYMMETRY = 0x0204
 LINK_STRIDE = 0x20
 REG_CHANNEL = 0x0400
 REG_PROFILE = 0x0800
+REG_COEFFICIENTS = 0x0C00
+REG_PREAMBLE_STORE = 0x1000
 PDET_SHIFT = 6
+
+PROF_MODE, PROF_PREAMBLE, PROF_WINDOW, PROF_DETECT, PROF_LOOP, PROF_GAINS, PROF_RANGING = (
+    0x00, 0x04, 0x08, 0x0C, 0x10, 0x18, 0x1C)
+LOOP_RESET = 0x9573
+ENERGY_THR_RESET = 0x0100
+PEAK_THR_RESET = COLLISION_THR_RESET = 0x80
+MODULATION_BPSK, MODULATION_QPSK = 0, 1
 
 
 def channel_register(channel, offset):
@@ -142,12 +152,18 @@ class Burst:
     burst's last granted symbol. start_cycle places its window at or after a
     case cycle. jump_ticks gives its minislot in the time scale after a
     commanded jump of that many ticks, while it arrives on the case timeline.
+    fields gives profile fields other than the mode's (pre_offset, bpsk,
+    detector, loop, energy_thr and window), which the burst is sent with. rewritten marks a burst
+    whose profile takes them from timed writes before its grant is offered.
     """
 
     def __init__(self, tag, length, arrivals, grant_class=CLASS_DATA, window=0,
                  lead_symbols=60, flags=None, mask=ALL_FLAGS, grant_cycle=None, mode=None,
-                 guard_symbols=None, jump_ticks=0, start_cycle=None):
+                 guard_symbols=None, jump_ticks=0, start_cycle=None, fields=None,
+                 rewritten=False):
         self.tag = tag
+        self.fields = fields or {}
+        self.rewritten = rewritten
         self.jump_ticks = jump_ticks
         self.start_cycle = start_cycle
         self.mode = mode
@@ -181,6 +197,8 @@ class Case:
         self.strobes = False
         self.boundaries = {}
         self.symbol_values = True
+        self.coefficient_gains = {}
+        self.verify = None
 
     def cycle_of(self, ticks):
         return math.ceil((ticks - self.ts_start) * CYCLES_PER_TICK)
@@ -205,7 +223,8 @@ def resolve_mode(channel, burst):
 def window_ticks(case, burst):
     if burst.grant_class == CLASS_INITIAL:
         return burst.window * burst.symbol_ticks, burst.window * burst.symbol_ticks
-    return case.window[0] * burst.symbol_ticks, case.window[1] * burst.symbol_ticks
+    pre, post = burst.fields.get("window", case.window)
+    return pre * burst.symbol_ticks, post * burst.symbol_ticks
 
 
 def plan_channel(case, channel):
@@ -276,9 +295,14 @@ def plan_channel(case, channel):
 
 def waveform(channel, instants, rates, rng):
     signal = np.zeros(len(instants), dtype=complex)
-    preamble = qpsk_points(reset_preamble())
     for burst in channel.bursts:
-        data = qpsk_points(rng.integers(0, 4, max(burst.length - PREAMBLE_SYMBOLS, 0)))
+        offset = burst.fields.get("pre_offset", 0)
+        preamble = qpsk_points(reset_preamble(offset + PREAMBLE_SYMBOLS)[offset:])
+        count = max(burst.length - PREAMBLE_SYMBOLS, 0)
+        if burst.fields.get("bpsk"):
+            data = 1.0 - 2.0 * rng.integers(0, 2, count)
+        else:
+            data = qpsk_points(rng.integers(0, 4, count))
         burst.symbols = np.concatenate([preamble, data])[:burst.length]
         rolloff = ROLLOFF_OF_SET[burst.coef_set]
         own_rate = rates == burst.k
@@ -369,20 +393,53 @@ def registers(case):
         lines.append((channel_register(channel.number, 0x8), channel.calibration & 0xFFFF))
         for burst in channel.bursts:
             resolve_mode(channel, burst)
-            profiles[burst.profile] = (burst.k, burst.coef_set, burst.detector)
-    detector_names = {code: name for name, code in model_regs.DETECTORS.items()}
-    reference = qpsk_points(reset_preamble())
-    for profile, (k, coef_set, detector) in sorted(profiles.items()):
-        mode = k | (1 << 4) | (detector << 8) | (coef_set << 12)
-        lines.append((profile_register(profile, 0x00), mode))
-        lines.append((profile_register(profile, 0x04), PREAMBLE_SYMBOLS << 16))
-        lines.append((profile_register(profile, 0x08), case.window[0] | (case.window[1] << 8)))
-        constants = model_ranging.profile_constants(detector_names[detector],
-                                                    ROLLOFF_OF_SET[coef_set], reference)
-        gains, ranging = constants.words()
-        lines.append((profile_register(profile, 0x18), gains))
-        lines.append((profile_register(profile, 0x1C), ranging))
+            if not burst.rewritten:
+                profiles[burst.profile] = burst
+    for coef_set, gain in sorted(case.coefficient_gains.items()):
+        values = model_rrc.mf_coefficients(ROLLOFF_OF_SET[coef_set])
+        lines += [(REG_COEFFICIENTS + 0x40 * coef_set + 4 * n, round(value * gain) & 0xFFFF)
+                  for n, value in enumerate(values)]
+    for profile, burst in sorted(profiles.items()):
+        words = profile_words(case, burst)
+        lines += [(profile_register(profile, offset), words[offset])
+                  for offset in (PROF_MODE, PROF_PREAMBLE, PROF_WINDOW, PROF_GAINS, PROF_RANGING)]
     return lines
+
+
+def profile_words(case, burst):
+    """Register words of the profile a burst takes, by offset, with its ranging constants."""
+    detector = burst.fields.get("detector", burst.detector)
+    pre_offset = burst.fields.get("pre_offset", 0)
+    detector_names = {code: name for name, code in model_regs.DETECTORS.items()}
+    reference = qpsk_points(reset_preamble(pre_offset + PREAMBLE_SYMBOLS)[pre_offset:])
+    constants = model_ranging.profile_constants(detector_names[detector],
+                                                ROLLOFF_OF_SET[burst.coef_set], reference)
+    gains, ranging = constants.words()
+    modulation = MODULATION_BPSK if burst.fields.get("bpsk") else MODULATION_QPSK
+    window = burst.fields.get("window", case.window)
+    return {
+        PROF_MODE: burst.k | (modulation << 4) | (detector << 8) | (burst.coef_set << 12),
+        PROF_PREAMBLE: pre_offset | (PREAMBLE_SYMBOLS << 16),
+        PROF_WINDOW: window[0] | (window[1] << 8),
+        PROF_DETECT: (burst.fields.get("energy_thr", ENERGY_THR_RESET) | (PEAK_THR_RESET << 16)
+                      | (COLLISION_THR_RESET << 24)),
+        PROF_LOOP: burst.fields.get("loop", LOOP_RESET),
+        PROF_GAINS: gains,
+        PROF_RANGING: ranging,
+    }
+
+
+def store_word(codes):
+    """Preamble store word of 16 QPSK codes, symbol j in bits 2j + 1 and 2j."""
+    return sum(int(code) << (2 * j) for j, code in enumerate(codes))
+
+
+def rewrite_events(case, cycle, burst, offsets):
+    """Timed writes that give a burst's profile the fields the burst is sent with."""
+    words = profile_words(case, burst)
+    for offset in offsets:
+        case.events.append((cycle, "write", f"{profile_register(burst.profile, offset):04x}",
+                            f"{words[offset]:08x}"))
 
 
 def write_case(case, root):
@@ -445,7 +502,7 @@ def write_case(case, root):
                 flags, mask, offset, tolerance, symbols = expected_report(channel, burst)
                 line = (f"{channel.number} {burst.tag} {flags:04x} {mask:04x} {offset} "
                         f"{tolerance} {symbols}")
-                if flags & FOUND and burst.k == 1:
+                if flags & FOUND and burst.k == 1 and burst.grant_class != CLASS_INITIAL:
                     last = last_sample_cycle(case, channel, burst)
                     line += f" {last + REPORT_LATENCY} {last}"
                 out.write(line + "\n")
@@ -469,7 +526,32 @@ def write_case(case, root):
     # model's float receiver over the files just written, which leaves out
     # grants before a clk reset. Without noise the MER only measures each
     # receiver's own residual error, so it is written but not checked.
-    measured = model_receiver.receive(check_case.load(folder)[0], fields=True)
+    loaded = check_case.load(folder)[0]
+
+    # A grant offered after timed profile writes runs on a spare profile number
+    # that holds its snapshot, because regs.txt gives only the values before them.
+    # A scaled coefficient set is read back by its roll-off, and its gain squared
+    # is applied to the power below.
+    loaded.regs.coefficient_sets.update({s: ROLLOFF_OF_SET[s] for s in case.coefficient_gains})
+    snapshots = {burst.tag: burst for channel in case.channels for burst in channel.bursts
+                 if burst.rewritten}
+    for number, slot in enumerate(s for s in loaded.slots if s.grant.tag in snapshots):
+        burst = snapshots[slot.grant.tag]
+        profile = copy.copy(loaded.regs.profiles[slot.grant.profile])
+        profile.pre_offset = burst.fields.get("pre_offset", 0)
+        detector = burst.fields.get("detector", burst.detector)
+        profile.detector = {v: k for k, v in model_regs.DETECTORS.items()}[detector]
+        loop = burst.fields.get("loop", LOOP_RESET)
+        profile.kp_pre, profile.ki_pre = loop & 0xF, (loop >> 4) & 0xF
+        profile.kp_data, profile.ki_data = (loop >> 8) & 0xF, (loop >> 12) & 0xF
+        profile.energy_thr = burst.fields.get("energy_thr", ENERGY_THR_RESET)
+        if "window" in burst.fields:
+            profile.window_pre, profile.window_post = burst.fields["window"]
+            slot.span = model_expect.window(slot.grant, profile, slot.x)
+        loaded.regs.profiles[16 + number] = profile
+        slot.grant.profile = 16 + number
+    case.loaded = loaded
+    measured = model_receiver.receive(loaded, fields=True)
     with open(os.path.join(folder, "fields.txt"), "w") as out:
         out.write(header)
         out.write("# channel tag cfo tol power tol mer tol, power and mer in 1/256 dB, "
@@ -481,6 +563,7 @@ def write_case(case, root):
                         or burst.tag not in measured):
                     continue
                 power, mer = measured[burst.tag][2:4]
+                power *= case.coefficient_gains.get(burst.coef_set, 1.0) ** 2
                 out.write(f"{channel.number} {burst.tag} 0 {CFO_TOLERANCE} {round(power)} "
                           f"{POWER_TOLERANCE} {round(mer * 256)} -1\n")
 
@@ -861,6 +944,123 @@ def apb_clk_reset():
     return case
 
 
+ENERGY_THR = 40000
+ENERGY_MARGIN = 1.5
+
+
+def check_energy_threshold(case):
+    """Refuses a case whose rewritten ENERGY_THR lies near either window energy."""
+    below, above = window_energy(case, 0xD3), window_energy(case, 0xD4)
+    print(f"{case.name}: window energy {below:.0f} and {above:.0f}, ENERGY_THR {ENERGY_THR}")
+    if below * ENERGY_MARGIN > ENERGY_THR or above < ENERGY_THR * ENERGY_MARGIN:
+        raise ValueError(f"{case.name}: ENERGY_THR too close to a window energy")
+
+
+def window_energy(case, tag):
+    """Window energy of a grant's best position, computed from doc/interface.rst.
+
+    The channel's beats pass the matched filter by its formula with the
+    coefficients as written, are narrowed to 8 bits by PDET_SHIFT with
+    saturation, and are correlated with the grant's 32 reference symbols. The
+    energy is the sum of I^2 + Q^2 over the 32 samples of the best position.
+    """
+    loaded = case.loaded
+    slot = next(s for s in loaded.slots if s.grant.tag == tag)
+    burst = next(b for c in case.channels for b in c.bursts if b.tag == tag)
+    stream = np.array([complex(b[2], b[3]) for b in loaded.beats if b[1] == slot.grant.channel])
+    gain = case.coefficient_gains.get(burst.coef_set, 1.0)
+    coefficients = np.array([round(value * gain) for value in
+                             model_rrc.mf_coefficients(ROLLOFF_OF_SET[burst.coef_set])])
+    filtered = model_rrc.mf_apply_int(stream, coefficients)
+    narrow = [np.clip(np.floor(part / 2 ** PDET_SHIFT), -128, 127)
+              for part in (filtered.real, filtered.imag)]
+    narrow = narrow[0] + 1j * narrow[1]
+    offset = burst.fields.get("pre_offset", 0)
+    reference = qpsk_points(reset_preamble(offset + PREAMBLE_SYMBOLS)[offset:]) * math.sqrt(2.0)
+    positions = np.arange(slot.span[0] + 8, slot.span[1] + 8)
+    power = [abs(np.sum(np.conj(reference) * narrow[p:p + 64:2])) ** 2 for p in positions]
+    best = positions[int(np.argmax(power))]
+    return float(np.sum(np.abs(narrow[best:best + 64:2]) ** 2))
+
+
+def profile_snapshot(name="profile_snapshot", store=False):
+    """Coefficient set change at the same rate, and profiles rewritten in use (DR-7).
+
+    On channel 0, grant 0xD1 (coefficient set 0) is followed at the minimum
+    guard by 0xD2 (set 1, written at half gain) at k = 1. Profile 2 is then
+    rewritten while the initial-ranging window of 0xD3 is open, 40 samples
+    before its peak is complete, and 0xD4 is offered after the writes. With
+    store, the store symbols of the old preamble are rewritten with it. The
+    new ENERGY_THR lies above the window energy of 0xD3 and below that of
+    0xD4. On channel 1, profile 3 is rewritten while 0xE1 is demodulated:
+    preamble, loop, constants and window at the window close, mode (BPSK to
+    QPSK) in the middle of the data. 0xE4, accepted before the writes and
+    reaching the head after them, keeps its window of 4 symbols with its burst
+    3 symbols late, and 0xE2 follows with the new window of 2. Each burst is
+    sent with the fields its grant must take.
+    """
+    case = Case(name, ts_start=0x0560_0000)
+
+    # Set 1 at half gain, so a symbol of 0xD1 filtered with it lands half way to zero
+    case.coefficient_gains = {1: 0.5}
+    channel = Channel(0, k=1, profile=0, latency=3.0, calibration=70)
+    channel.bursts.append(Burst(tag=0xD1, length=56, arrivals=[(0.4, 1.0)]))
+    channel.bursts.append(Burst(tag=0xD2, length=64, arrivals=[(-0.6, 1.0)], guard_symbols=8,
+                                mode=(1, 1, 1, 2)))
+    open_grant = Burst(tag=0xD3, length=64, arrivals=[(10.0, 0.35)], grant_class=CLASS_INITIAL,
+                       window=16, mode=(1, 2, 1, 0))
+    channel.bursts.append(open_grant)
+    case.channels.append(channel)
+    plan_channel(case, channel)
+
+    # Window positions from x - 32 samples, peak at x + 20 needing raw samples to x + 90
+    write_cycle = case.cycle_of(open_grant.t_start + channel.calibration / 256.0 + 50
+                                + channel.latency)
+    after = Burst(tag=0xD4, length=64, arrivals=[(-1.2, 1.0)], mode=(1, 2, 1, 0),
+                  grant_cycle=write_cycle + 600,
+                  fields=dict(pre_offset=32, detector=4, loop=0xF463, energy_thr=ENERGY_THR),
+                  rewritten=True)
+    channel.bursts.append(after)
+    plan_channel(case, channel)
+
+    # Store symbols 0 to 31 become symbols 96 to 127. No later grant uses them.
+    if store:
+        later = reset_preamble(128)[96:]
+        for word in range(2):
+            case.events.append((write_cycle, "write", f"{REG_PREAMBLE_STORE + 4 * word:04x}",
+                                f"{store_word(later[16 * word:16 * word + 16]):08x}"))
+    rewrite_events(case, write_cycle, after,
+                   (PROF_PREAMBLE, PROF_DETECT, PROF_RANGING, PROF_MODE, PROF_GAINS, PROF_LOOP))
+
+    channel = Channel(1, k=1, profile=3, latency=2.5, calibration=-50)
+    demodulated = Burst(tag=0xE1, length=96, arrivals=[(-0.9, 1.0)], fields=dict(bpsk=True))
+    new_fields = dict(pre_offset=64, detector=2, loop=0x8563)
+
+    # 0xE4 is queued behind 0xE3 (profile 4), so it reaches the head after the
+    # writes. It keeps the window it was accepted with and takes the rest anew.
+    channel.bursts += [demodulated,
+                       Burst(tag=0xE3, length=64, arrivals=[(0.3, 1.0)], mode=(1, 4, 0, 0)),
+                       Burst(tag=0xE4, length=64, arrivals=[(3.0, 1.0)], fields=new_fields,
+                             rewritten=True)]
+    case.channels.append(channel)
+    plan_channel(case, channel)
+
+    # Window close at raw sample ceil(x) + 8 + 8 - 1 + 62, data samples for 2,500 cycles after
+    first = math.ceil(demodulated.t_start + channel.calibration / 256.0)
+    close_cycle = case.cycle_of(first + 77 + channel.latency)
+    mode_cycle = close_cycle + 1200
+    after = Burst(tag=0xE2, length=64, arrivals=[(0.7, 1.0)], grant_cycle=mode_cycle + 600,
+                  fields=dict(new_fields, window=(2, 2)), rewritten=True)
+    channel.bursts.append(after)
+    plan_channel(case, channel)
+    rewrite_events(case, close_cycle, after,
+                   (PROF_PREAMBLE, PROF_RANGING, PROF_GAINS, PROF_LOOP, PROF_WINDOW))
+    rewrite_events(case, mode_cycle, after, (PROF_MODE,))
+    case.events.sort(key=lambda event: event[0])
+    case.verify = check_energy_threshold
+    return case
+
+
 # =============================================================================
 # Cases built with the reference model
 # =============================================================================
@@ -890,7 +1090,7 @@ def mu_wrap():
     slots = []
     for channel, profile in ((0, 0), (1, 2)):
         for n in range(4):
-            slots.append((built.grant(channel, 0x900 + 16 * channel + n, 200 + 180 * n, 64,
+            slots.append((built.grant(channel, 0x900 + 16 * channel + n, 200 + 400 * n, 64,
                                       model_expect.CLASS_DATA, profile), n))
     built.place()
     for slot, n in slots:
@@ -1006,6 +1206,8 @@ CASES = {
     "pclk_reset": pclk_reset,
     "apb_clk_reset": apb_clk_reset,
     "link_reset": link_reset,
+    "profile_snapshot": profile_snapshot,
+    "store_snapshot": lambda: profile_snapshot("store_snapshot", store=True),
 }
 
 
@@ -1020,7 +1222,10 @@ def main():
         if name in MODEL_CASES:
             MODEL_CASES[name]().write(os.path.join(options.out, name))
         else:
-            write_case(CASES[name](), options.out)
+            case = CASES[name]()
+            write_case(case, options.out)
+            if case.verify:
+                case.verify(case)
         print(f"wrote {os.path.join(options.out, name)}")
 
 
