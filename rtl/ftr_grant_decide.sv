@@ -337,10 +337,11 @@ module ftr_grant_decide
   entry_t decided;
 
   always_comb begin
-    decided          = s5_entry;
-    decided.deadline = s5_deadline + TICK_W'(deadline_margin);
-    decided.skip     = |flags;
-    decided.flags    = flags;
+    decided               = s5_entry;
+    decided.deadline      = s5_deadline + TICK_W'(deadline_margin);
+    decided.skip          = |flags;
+    decided.flags         = flags;
+    decided.pre_reference = s5_reference;
   end
 
   always_ff @(posedge clk) begin

@@ -115,16 +115,17 @@ module ftr_grant_lane
   // ===========================================================================
 
   always_comb begin
-    job.desc          = '0;
-    job.desc.channel  = CHANNEL_W'(channel);
-    job.desc.tag      = entry.grant.tag;
-    job.desc.length   = entry.grant.length;
-    job.desc.skip     = entry.skip;
-    job.desc.flags    = entry.flags;
-    job.desc.expected = entry.expected;
-    job.desc.deadline = entry.deadline;
-    job.desc.profile  = entry.profile;
-    job.desc.det      = entry.skip ? '0 : det;
+    job.desc               = '0;
+    job.desc.channel       = CHANNEL_W'(channel);
+    job.desc.tag           = entry.grant.tag;
+    job.desc.length        = entry.grant.length;
+    job.desc.skip          = entry.skip;
+    job.desc.flags         = entry.flags;
+    job.desc.expected      = entry.expected;
+    job.desc.deadline      = entry.deadline;
+    job.desc.profile       = entry.profile;
+    job.desc.det           = entry.skip ? '0 : det;
+    job.desc.pre_reference = entry.pre_reference;
   end
 
   assign job.valid      = (state == LANE_VALID);

@@ -54,12 +54,13 @@ package ftr_grant_pkg;
 
   // rewritten whole when the window pointer passes the entry
   typedef struct packed {
-    queued_t            grant;
-    profile_t           profile;
-    idx_fix_t           expected;
-    logic [TICK_W-1:0]  deadline;
-    logic               skip;
-    logic [FLAGS_W-1:0] flags;
+    queued_t               grant;
+    profile_t              profile;
+    idx_fix_t              expected;
+    logic [TICK_W-1:0]     deadline;
+    logic                  skip;
+    logic [FLAGS_W-1:0]    flags;
+    qpsk_t [PDET_SYMS-1:0] pre_reference;
   } entry_t;
 
   localparam int ENTRY_W = $bits(entry_t);

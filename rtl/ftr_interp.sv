@@ -53,6 +53,7 @@ module ftr_interp
 
   // Start pass of at most 32 symbols, two halves of h
   localparam int HALF_MAX = 16;
+  localparam int REF_INDEX_W = $clog2(PDET_SYMS);
   localparam int PASS_W = 6;
 
   // After a free pick the channel waits two cycles for its count and base. The
@@ -124,6 +125,7 @@ module ftr_interp
   logic [LANE_CHANNELS-1:0][    LENGTH_W-1:0]                       length;
   logic [LANE_CHANNELS-1:0][   PRE_LEN_W-1:0]                       pre_length;
   logic [LANE_CHANNELS-1:0][PRE_OFFSET_W-1:0]                       pre_offset;
+  logic [LANE_CHANNELS-1:0][   PDET_SYMS-1:0][1:0]                  pre_reference;
   logic [LANE_CHANNELS-1:0][      TICK_W-1:0]                       deadline;
   logic [LANE_CHANNELS-1:0][      WORD_W-1:0]                       req_word;
   logic [LANE_CHANNELS-1:0][      WORD_W-1:0]                       rcv_word;
@@ -470,6 +472,8 @@ module ftr_interp
   logic                                                        read_free;
   logic                                                        read_pass_end;
   logic   [PRE_OFFSET_W-1:0]                                   read_ref_index;
+  logic                                                        read_ref_held;
+  qpsk_t                                                       read_ref_symbol;
   iq_t    [        SPAN-1:0]                                   align_samples;
   token_t                                                      read_token;
 
@@ -509,7 +513,13 @@ module ftr_interp
     end
   end
 
-  assign read_ref_index = pre_offset[issue_lc_q] + PRE_OFFSET_W'(count[issue_lc_q]);
+  // Preamble symbols 0 to 31 come from the copy taken at the window head, so a
+  // store write after that point does not reach them. Later symbols read the store.
+  assign read_ref_index  = pre_offset[issue_lc_q] + PRE_OFFSET_W'(count[issue_lc_q]);
+  assign read_ref_held   = (count[issue_lc_q] < LENGTH_W'(PDET_SYMS));
+  assign read_ref_symbol = read_ref_held
+      ? pre_reference[issue_lc_q][count[issue_lc_q][REF_INDEX_W-1:0]]
+      : cfg.preamble[read_ref_index];
 
   always_comb begin
     read_token.channel = global_channel(issue_lc_q);
@@ -525,7 +535,7 @@ module ftr_interp
     read_token.start_pass = read_pass;
     read_token.start_last = read_pass_end;
     read_token.zero = zero_mode[issue_lc_q] || read_missing;
-    read_token.pre_symbol = cfg.preamble[read_ref_index];
+    read_token.pre_symbol = read_ref_symbol;
     read_token.flags = '0;
     read_token.flags[FLAG_TRUNCATED] = truncated[issue_lc_q] || read_token.zero;
     read_token.flags[FLAG_DEADLINE] = deadline_hit[issue_lc_q];
@@ -725,6 +735,7 @@ module ftr_interp
       start_base[job_lc] <= job_base;
       pre_length[job_lc] <= job.desc.profile.pre_length;
       pre_offset[job_lc] <= job.desc.profile.pre_offset;
+      pre_reference[job_lc] <= job.desc.pre_reference;
       deadline[job_lc]   <= job.desc.deadline;
       req_word[job_lc]   <= word_of(job_first_sample);
       rcv_word[job_lc]   <= word_of(job_first_sample);

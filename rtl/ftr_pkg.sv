@@ -278,15 +278,16 @@ package ftr_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic [CHANNEL_W-1:0] channel;
-    logic [TAG_W-1:0]     tag;
-    logic [LENGTH_W-1:0]  length;
-    logic                 skip;
-    logic [FLAGS_W-1:0]   flags;
-    idx_fix_t             expected;
-    logic [TICK_W-1:0]    deadline;
-    profile_t             profile;
-    det_t                 det;
+    logic [CHANNEL_W-1:0]  channel;
+    logic [TAG_W-1:0]      tag;
+    logic [LENGTH_W-1:0]   length;
+    logic                  skip;
+    logic [FLAGS_W-1:0]    flags;
+    idx_fix_t              expected;
+    logic [TICK_W-1:0]     deadline;
+    profile_t              profile;
+    det_t                  det;
+    qpsk_t [PDET_SYMS-1:0] pre_reference;
   } job_t;
 
   typedef struct packed {

@@ -884,6 +884,14 @@ module ftr_grant_tb
     if (j.profile != snapshot) begin
       fail($sformatf("channel %0d tag %0d profile snapshot", c, g.tag));
     end
+    if (g.outcome == EXPECT_NORMAL) begin
+      for (int i = 0; i < PDET_SYMS; i++) begin
+        if (j.pre_reference[i] != preamble[(int'(snapshot.pre_offset)+i)%PRE_STORE_SYMS]) begin
+          fail($sformatf("channel %0d tag %0d job reference symbol %0d", c, g.tag, i));
+          break;
+        end
+      end
+    end
     if (g.outcome == EXPECT_UNANCHORED) begin
       x = '0;
     end else if (g.outcome == EXPECT_NORMAL && opened_x[c].size() != 0) begin

@@ -270,6 +270,9 @@ module ftr_ted_tb;
       job_desc.det.corr_second.i  = CORR_W'(fields[16]);
       job_desc.det.corr_second.q  = CORR_W'(fields[17]);
       job_desc.flags[FLAG_FOUND]  = fields[9][0];
+      for (int j = 0; j < PDET_SYMS; j++) begin
+        job_desc.pre_reference[j] = preamble_code[j];
+      end
       cfg.burst.pdet_shift        = 3'(fields[18]);
       jobs.push_back(job_desc);
       bursts[fields[0]].channel = fields[0];
