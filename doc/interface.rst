@@ -643,9 +643,13 @@ Registers
 The register map is in the register document (doc/registers.rst), which is part of this specification.
 Registers that configure profiles, coefficients and preambles may be written at any time. A grant takes
 the rate, coefficient set, WINDOW_PRE and WINDOW_POST of its profile when it is accepted, because its
-rate boundary is planned while it is queued. It takes every other profile field and its preamble when
-it reaches the head of the window queue. A write therefore affects only grants accepted, or reaching the
-head, afterwards.
+rate boundary is planned while it is queued. It takes every other profile field and the first 32
+symbols of its preamble when it reaches the head of the window queue. A write therefore affects only
+grants accepted, or reaching the head, afterwards.
+
+Preamble symbols 32 and up of a longer preamble are read from the store when they are demodulated. The
+store words that hold them must not be rewritten while a grant of that profile is between the head of
+the window queue and its report, or those symbols of that grant take the new values.
 
 Resets of one domain
 ====================
@@ -716,8 +720,8 @@ Where requests can meet on one resource the outcome is fixed as follows.
      - The software jump is applied and the servo step is dropped. The servo judges the offset again
        after the 16-exchange hold-off that follows every jump
    * - Profile, coefficient or preamble write while a grant using it is queued or in flight
-     - Grants past the head of the window queue keep their snapshot. The coefficient set of a channel
-       changes only at a rate boundary
+     - Grants past the head of the window queue keep their snapshot, which holds the first 32 preamble
+       symbols (section `Registers`_). The coefficient set of a channel changes only at a rate boundary
    * - APB write and hardware update of one status or statistics register
      - The hardware update is applied after the write, so no event is lost. A write-1-to-clear clears only
        the bits written

@@ -11,9 +11,8 @@ in every ``make test`` and its result is printed, but it does not fail the run.
 Failing tests
 =============
 
-The top-level burst tests that fail do so on report latency, on single soft symbols, or (in
-top_store_snapshot) on the cfo and soft symbols of one burst. Counts, order, tags, flags and offsets
-match in them. The tests are listed below.
+The top-level burst tests that fail do so on report latency or on single soft symbols. Counts, order,
+tags, flags and offsets match in them. The tests are listed below.
 
 .. list-table:: Known failing tests
    :header-rows: 1
@@ -31,11 +30,6 @@ match in them. The tests are listed below.
    * - model_rolloffs
      - 4 data symbols miss the 0.1 bound at Es/N0 = 30 dB, the same 4 that the float model misses on
        the same samples (see test_data_soft_symbols_at_30db below). Offsets, MER and power agree
-   * - top_store_snapshot
-     - Preamble store words 0 and 1 are rewritten while the window of 0xD3 is open. Its flags and
-       offset are right, so the correlator kept the old reference, but its cfo reads -9,418 and all
-       64 soft symbols lie far from their points (make test), as if the start pass and the preamble took the
-       rewritten store symbols. top_profile_snapshot, the same case without the store writes, passes
 
 The reference model's own tests that fail are marked as expected failures in dv/model/tests, so
 ``make model-test`` prints them as xfailed and still passes. They are listed below.
@@ -126,5 +120,11 @@ Not built or not run
        ahead of the grant's acceptance. The preamble write is issued at the window close, and the
        ports do not show whether it lands before the start pass reads the preamble. KC_PHASE,
        KC_FREQ, PEAK_THR and COLLISION_THR are not rewritten
+   * - Preamble snapshot past 32 symbols
+     - A grant copies only the first 32 symbols of its preamble at the head of the window queue, the
+       correlator's reference, and reads symbols 32 and up from the store when they are demodulated.
+       A store write in that time reaches those symbols, so doc/interface.rst (Registers) requires
+       software to leave those words alone. A copy of the longest preamble would need 512 bits per
+       queue entry, eight times the 64 bits now kept
    * - Layout, equivalence and gate-level simulation (make pnr)
      - Not run. The SDC times the resets only after placement

@@ -28,9 +28,14 @@ Entry layout
 ------------
 
 An entry takes two words of the entry RAM. The address is {word, channel, slot}, so the RAM holds
-2 x CHANNELS x 16 words of 298 bits. Above 4,096 bits the RAM wrapper maps it to 256 x 64 macros (20 of
-them at 32 channels). The RAM has no write mask, so every write carries a whole word, and no field is
-updated by read-modify-write.
+2 x CHANNELS x 16 words of 426 bits, set by word 0. Above 4,096 bits the RAM wrapper maps it to
+256 x 64 macros, seven across and four deep at 32 channels. The RAM has no write mask, so every write
+carries a whole word, and no field is updated by read-modify-write.
+
+At 32 channels ftr_grant alone has 64,840 cells, 15,104 flops and 32 RAM macros (28 of them the entry
+RAM), and meets the 2.604 ns clock at the slow corner with 29.0 ps to spare (make synth-unit-ftr_grant).
+The reference symbols in word 0 take one macro column and 384 flops in the decision write-back queue
+and the lanes' entry registers, and no logic stage.
 
 The words are written at the times given below.
 
@@ -48,7 +53,7 @@ The words are written at the times given below.
    * - 0
      - When the window decision is made
      - The same grant fields, the full profile snapshot, the expected index x, the deadline, the skip
-       flags
+       flags and the 32 reference symbols (64 bits)
    * - 1
      - When the detection record arrives
      - det_t from the correlator, unchanged
@@ -162,7 +167,9 @@ When the answer is in and the channel has no window open and no detection record
 read again and goes through the decision pipeline, 6 cycles from the RAM read data. It takes the live
 profile for every field except K, coefficient set, WINDOW_PRE and WINDOW_POST, which stay as accepted
 because the rate boundary was computed from them. The reference symbols are PRE_OFFSET to
-PRE_OFFSET + 31 of the preamble store, modulo 1,024.
+PRE_OFFSET + 31 of the preamble store, modulo 1,024. They go to the correlator with the window open
+and into word 0, from which the job carries them to the demodulator as pre_reference, so the
+correlator and the demodulator of one grant use the same copy.
 
 Window bounds are correlator positions, which count filtered samples by the raw index they carry. The
 first preamble position of a burst expected at x is therefore ceil(x) + 8 (MF_DELAY), and
