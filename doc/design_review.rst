@@ -79,8 +79,8 @@ reconfiguration, and low where it needs a rare edge case.
      - medium
      - Profile snapshot at the window pointer, coefficient set switched at the rate boundary
      - grant_profile (snapshot kept across a rewrite), mf_switch, top_profile_snapshot (sets 0 and 1
-       back to back at k = 1, profiles rewritten during an open window and during demodulation).
-       top_store_snapshot (preamble store rewritten during an open window) is known to fail
+       back to back at k = 1, profiles rewritten during an open window and during demodulation),
+       top_store_snapshot (preamble store rewritten during an open window)
    * - DR-8
      - An APB write in flight meets a 4-cycle clk reset, is executed twice, and the next transfer completes
        on a stale acknowledge

@@ -64,7 +64,7 @@ step back to interp together with the credits of ted's output FIFOs. The signals
      - Held symbol picked, seven cycles ahead of its interpolants
    * -
      - pre_symbol
-     - cfg.preamble[pre_offset + n]
+     - Symbol n of the job's pre_reference for n < 32, cfg.preamble[pre_offset + n] above
    * -
      - on_time, mid, derivative
      - 0.75 y(t), 0.75 y(t - 1) and 0.9375 y'(t), in sample units per sample
@@ -325,8 +325,10 @@ BPSK data uses the I axis only. After the preamble the loop holds (error 0) for 
 and it never runs for a burst without a detection or for a symbol with zero set.
 
 The error is multiplied by the detector gain, the inverse of the detector's S-curve slope, so that it
-reads in 2^-24 sample of timing error. The table below gives the gains for roll-off 0.25 (ftr_ted
-parameter DETECTOR_GAIN, in 2^-4 units) and the slopes they were taken from.
+reads in 2^-24 sample of timing error. The gain is the profile's DETECTOR_GAIN (PROF_GAINS in
+doc/registers.rst), which software computes for the profile's detector and pulse and which the grant
+takes with the rest of its profile. The table below gives the values for roll-off 0.25 and the slopes
+they were taken from. The reset value is the ZCD gain.
 
 .. list-table:: Detector gains at roll-off 0.25
    :header-rows: 1
@@ -455,6 +457,12 @@ preamble of a held loop, issue without waiting for the round trip. The notation 
 throughout: L is the profile's PRE_LENGTH, N the grant length in symbols, L' = min(L, N) the preamble
 symbols the burst holds, c[n] the known preamble symbol (+-1 +-j), s[n] the soft value of symbol n
 (the six-point interpolant, 0.75 scale) and d[n] its derivative.
+
+c[0] to c[31] are taken from the job's pre_reference, the 32 store symbols from PRE_OFFSET that the
+grant unit copied when the grant reached the head of the window queue. They are the correlator's
+reference of the same grant, so a preamble store write after that point does not change the start
+pass or the held preamble. interp keeps the copy in its channel context (64 bits per channel). A
+longer preamble reads c[32] and up from the live store at PRE_OFFSET + n when the symbol issues.
 
 Start pass
 ~~~~~~~~~~
@@ -680,9 +688,9 @@ because the unknown data after it adds self-noise), with c[n] the known symbol a
 derivative:
 
 * s[n] = sum over both axes of sign(c[n]) D[n], in Q2.13 per sample
-* late[n] = -s[n] x RANGE_GAIN / 16 in 2^-24 sample, which is Re(conj(c[n]) y'(t[n])) / p''(0) with
-  RANGE_GAIN = 21,791 = 2048 x 16 / (1.25 sqrt(2) abs(p''(0) / p(0))) for the combined pulse at
-  roll-off 0.25
+* late[n] = -s[n] x RANGE_GAIN / 16 in 2^-24 sample, which is Re(conj(c[n]) y'(t[n])) / p''(0).
+  RANGE_GAIN is the profile's ranging gain (PROF_GAINS), 2048 x 16 / (1.25 sqrt(2) abs(p''(0) / p(0)))
+  for its combined pulse, and its reset value 21,791 holds for roll-off 0.25
 * drift[n] = the sum of the loop corrections (step - 2) of symbols 0 to n - 1, in 2^-24 sample
 * E = sum of late[n], D0 = mean of drift[n], over the same symbols
 
@@ -691,8 +699,10 @@ w[n] = sum over m of Re(conj(c[n]) c[m]) p''(2(n - m)) / p''(0) and C the sum of
 with p' in place of p'', both over n < L - 1. With the loop held over the preamble D0 is the start
 offset e0 of the start pass, and (C - E) / S, measured at t0 + e0, is the load of the step after the
 last preamble symbol. The estimate is thus two steps of the same estimator, the first on the start
-pass at t0 and the second on the held preamble at t0 + e0. S and C come from the profile (see
-doc/registers.rst), and the divider computes 1 / S when the job starts.
+pass at t0 and the second on the held preamble at t0 + e0. S and C are the profile's RANGE_SLOPE and
+RANGE_OFFSET (PROF_RANGING in doc/registers.rst), which software computes for the profile's preamble
+and pulse, and the divider computes 1 / S when the job starts. Their reset values are those of the reset
+preamble at PRE_OFFSET 0 with PRE_LENGTH 32, not the nominal S = L - 1 and C = 0.
 
 The summary correction is the estimate less t0 in 1/8192 sample, saturated to +-32,767. The burst's
 ranged position in the ring is peak_index + (refine + correction) / 8192 samples, and the arrival is
@@ -807,7 +817,8 @@ bursts at roll-off 0.25 and Es/N0 = 30 dB, one per detector, each with a 32-symb
 symbols, a random timing offset, phase and frequency offset, and the integer detection record. The
 generator computes its own start pass (six-point interpolant, halves of 16 symbols) and start offset
 on the float samples. The expected estimate is the model's, run from t0 plus that offset with the
-loop held over the preamble, and rebuilt with S = L - 1 and C = 0. start.txt gives each burst's true
+loop held over the preamble, and rebuilt with S = L - 1 and C = 0, which the testbench writes as
+RANGE_SLOPE and RANGE_OFFSET into the profile of every job. start.txt gives each burst's true
 phase at symbol 0 and the filtered amplitude of a unit symbol, taken from the waveform's parameters
 and the matched filter's taps.
 
@@ -860,7 +871,8 @@ the 0.1 soft-symbol bound each. The results are given below (make test).
 
 Each lane unit was synthesized alone at the slow corner against the 2.604 ns clock with the start
 pass, the held preamble and the RAM symbol FIFO in place (make synth-unit-ftr_interp,
-make synth-unit-ftr_carrier, make synth-unit-ftr_ted). The results are listed below.
+make synth-unit-ftr_carrier, make synth-unit-ftr_ted). The ftr_interp figures include the preamble
+reference of every channel (1,024 flops per lane). The results are listed below.
 
 .. list-table:: Lane units alone at the slow corner
    :header-rows: 1
@@ -871,10 +883,10 @@ make synth-unit-ftr_carrier, make synth-unit-ftr_ted). The results are listed be
      - RAM macros
      - Slack (ps)
    * - ftr_interp
-     - 96,030
-     - 20,146
+     - 100,487
+     - 21,234
      - 0
-     - 1.7
+     - 22.3
    * - ftr_carrier
      - 70,905
      - 19,074
@@ -890,8 +902,9 @@ The latest paths are the start offset into mu and base in ftr_interp, a micro-ro
 pass's derivative CORDIC in ftr_carrier, and a detector term in ftr_ted. The full block has not been
 synthesized with these units, and layout was not run.
 
-The delay variance runs use ftr_ted_ndv_tb, with one lane per roll-off (0.25, 0.5, 1.0) and
-DETECTOR_GAIN set for a first-order loop at B_L T = 0.01 (K = 0.04 / 1.02 over each detector's slope).
+The delay variance runs use ftr_ted_ndv_tb, with one lane per roll-off (0.25, 0.5, 1.0) and each
+job's DETECTOR_GAIN set for a first-order loop at B_L T = 0.01 (K = 0.04 / 1.02 over each detector's
+slope).
 Each stream of 4,096 symbols runs decision-directed from a start at sample 16, and the timing estimate
 t[n] - 2n of every symbol is written to tau_<detector>_r<roll-off x 100>_e<Es/N0>.txt for the model's
 comparison.

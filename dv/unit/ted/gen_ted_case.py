@@ -17,9 +17,9 @@ computed here: the six-point interpolant at t0 + 2n, conj(c[n]) y summed over
 two halves of 16 symbols. The same pass gives the start offset, the mean of the
 late errors of symbols 0 to L - 2 with each half turned back by its own angle
 (S = L - 1, C = 0), and the output pass runs from t0 plus that offset. The model weighs the
-preamble with its own slope S and pattern offset C. The block takes S = L - 1
-and C = 0 until the profile carries them, so the case also gives the model's
-estimate rebuilt with those values.
+preamble with its own slope S and pattern offset C. The testbench writes
+S = L - 1 and C = 0 into the profile of every job, so the case also gives the
+model's estimate rebuilt with those values.
 With --fractions every burst peaks at that fraction of a sample past the ring
 grid, which sets mu of every symbol and the refine of the record.
 start.txt gives each burst's true carrier phase at symbol 0 and the filtered
