@@ -481,8 +481,9 @@ next conversion of a grant, so they are written before the channel's grants are 
 Profiles
 ========
 
-Profile p occupies 0x0800 + 0x20 x p. Its registers are listed below. A grant copies its profile when
-it reaches the head of the window queue, so a write affects only grants that get there afterwards.
+Profile p occupies 0x0800 + 0x20 x p. Its registers are listed below. A grant takes its rate,
+coefficient set, WINDOW_PRE and WINDOW_POST when it is accepted and every other field when it reaches
+the head of the window queue, as the interface specification states under Registers.
 
 .. list-table:: Profile registers (offset within the profile)
    :header-rows: 1
