@@ -40,9 +40,11 @@ The reference model's own tests that fail are marked as expected failures in dv/
    * - Test
      - Reason
    * - test_data_soft_symbols_at_30db
-     - At Es/N0 = 30 dB the noise on a unit point is 0.032 RMS, so even the float model puts 4 of
-       4,096 data symbols more than 0.1 from their points. The bound is per symbol, so every
-       top-level case at 30 dB with a few hundred checked symbols can miss it by noise alone
+     - Noise-free, the float model's data symbols already lie up to 0.04 from their points (the
+       six-point interpolant near mu = 0.5 and the loop's wander, make model-test). At Es/N0 = 30 dB
+       the noise is 0.022 RMS on each axis, so noise of about 2.7 times that on one axis crosses the
+       bound, and the float model puts 4 of 4,096 data symbols more than 0.1 from their points. White
+       noise alone would put about one in 22,000 there
 
 Missed targets
 ==============
