@@ -109,11 +109,13 @@ Not built or not run
    * - Full load with an 8-symbol guard after every grant
      - A minislot is 32 symbols at k = 1, so grants of one channel can't start 72 symbols apart. The
        full-load tests keep the rate of one grant per 72 symbols with guards of 0, 0, 0 and 32 symbols
-   * - Coverage in CI
-     - make coverage runs (total 97.6% of lines, 94.8% of branches) but fails: five ftr_rpt and ftr_tdelay
-       files are below 90%, 11 of 12 cover points are in known tests, and ted_edge and pdet_collision
-       fail under Verilator (ted_edge from a random initial state, pdet_collision on a seed-dependent
-       preamble). It is not yet part of .ci/run
+   * - Cover points of the test plan
+     - 11 of the 25 cover points are reached only by tests with the status known (make coverage,
+       doc/coverage.rst), so they are not yet reached by a passing test
+   * - Coverage of the long top-level runs
+     - top_link_stress, top_link_stress_18, top_failover and model_ranging are not run under
+       Verilator, to keep .ci/run within half an hour. Their lines are not counted, and their cover
+       points count from their simulator runs
    * - Data-phase profile fields in top_profile_snapshot
      - The rewrite during demodulation changes the detector, DETECTOR_GAIN and the data loop gains,
        but the bursts are noise-free and keep their symbol rate, so the loop error stays near zero
