@@ -249,7 +249,7 @@ def trial(row):
         else:
             shutil.copy(source, target)
     if not apply(os.path.join(work, row["file"]), row):
-        return "GONE"
+        return "GONE", ""
     for folder in GENERATED:
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder))
 
@@ -260,9 +260,9 @@ def trial(row):
                                 f"FLIST={test['flist']}"],
                                cwd=work, capture_output=True, text=True)
         if built.returncode != 0:
-            return "NOBUILD"
+            return "NOBUILD", test["name"]
     if not tests:
-        return "NOTEST"
+        return "NOTEST", ""
     for name in names:
         result = subprocess.run(
             [sys.executable, "dv/run_tests.py", "--list", "dv/tests.list", "--build",
@@ -271,12 +271,12 @@ def trial(row):
         if result.returncode == 0:
             continue
         if "wall-clock" in result.stdout:
-            return "TIMEOUT"
+            return "TIMEOUT", name
         log = os.path.join(work, "build", "tests", name, "sim.log")
         if os.path.exists(log) and killed(open(log, errors="replace").read()):
-            return "KILLED"
-        return "ERROR"
-    return "SURVIVED"
+            return "KILLED", name
+        return "ERROR", name
+    return "SURVIVED", ""
 
 
 # -----------------------------------------------------------------------------
@@ -342,8 +342,8 @@ WAIVER_LIMIT = 2
 
 
 def judge(row):
-    verdict = trial(row)
-    note = ""
+    verdict, test = trial(row)
+    note = test
     proofs = equivalent_rows()
     if verdict == "SURVIVED" and row["id"] in proofs:
         proved, note = prove(row, proofs[row["id"]])
@@ -371,7 +371,7 @@ def run(ids):
                 note = "known: " + known[row["id"]]
             else:
                 failed += 1
-            print(f"{verdict:8s} {row['id']} {row['file']}:{row['line']} by {row['test']}"
+            print(f"{verdict:8s} {row['id']} {row['file']}:{row['line']}"
                   f"{'  (' + note + ')' if note else ''}", flush=True)
     if len(known) > WAIVER_LIMIT:
         print(f"mutants: {len(known)} waived survivors listed, at most {WAIVER_LIMIT} allowed")
