@@ -137,9 +137,9 @@ The target writes the files below into build/cov/.
 Results
 =======
 
-The figures below were measured by ``make coverage`` at commit 2132f22 with ``COV_JOBS=2``, and the
-count was repeated by ``make coverage-report`` after the constant functions of ftr_carrier_start
-were excluded. dv/tests.list then held 135 tests in 24 builds. 95 runs passed and were merged, 36
+The figures below were measured by ``make coverage`` with ``COV_JOBS=2``, and the count was
+repeated by ``make coverage-report`` after the constant functions of ftr_carrier_start were
+excluded. dv/tests.list then held 135 tests in 24 builds. 95 runs passed and were merged, 36
 tests with the status ``known`` were not run, and the 4 tests of ``COV_SKIP`` passed in the
 simulator. No required test failed. The target took 11 min 5 s on the shared 8-core machine with two
 builds or runs at a time. .ci/run runs six at a time.
