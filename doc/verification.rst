@@ -873,6 +873,11 @@ them in control logic, and takes each fault from a fixed list of operators (comp
 arithmetic operators, one-bit constants and shifts). Later draws only add rows. A row leaves the table
 only when its line is gone from the RTL or the mutant does not build.
 
+The first draw gave 30 rows over 1,517 candidate lines, about one row per 50 lines. A unit that gains
+RTL in a release gets one more row per 50 candidate lines added since the previous release, rounded
+up, drawn from the added lines only (``mutate.py gain BASE`` and ``mutate.py draw UNIT COUNT TESTS
+BASE``).
+
 ``make mutants`` applies every row to a copy of the tree under build/mutants/<id>/ and runs its tests
 there in the simulator, four mutants at a time (``MUTANT_JOBS``). The line is found by its number, or
 by its text when edits above it have moved it, as long as the text occurs once in the file. The
