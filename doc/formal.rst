@@ -14,7 +14,8 @@ gives no answer within 300 seconds counts as failed.
 Results
 =======
 
-The table below was measured with ``make formal`` on two cores, where the whole run took 7 minutes.
+The table below was measured with ``make formal`` on the shared 8-core machine. Every proof passed, and
+``make lint elab formal`` took 7 min 18 s.
 An unbounded proof holds for every reachable state. A bounded proof holds for every trace of the stated
 number of steps from reset, and one step is one clk cycle unless the table says otherwise. The times
 are wall-clock seconds with two proofs running at once.
@@ -34,7 +35,7 @@ are wall-clock seconds with two proofs running at once.
      - unbounded, PDR
      - all
      - pass
-     - 3 s
+     - 2 s
    * - ftr_fifo-depth3
      - ftr_fifo, 3 x 4 bits
      - unbounded, PDR
@@ -52,49 +53,49 @@ are wall-clock seconds with two proofs running at once.
      - k-induction
      - 12
      - pass
-     - 2 s
+     - 1 s
    * - ftr_rpt_apb-safety
      - ftr_rpt_apb, free clocks
      - unbounded, PDR
      - all
      - pass
-     - 108 s
+     - 138 s
    * - ftr_rpt_apb-progress
      - ftr_rpt_apb, pclk = clk / 4
      - bounded, BMC
      - 420 half clk cycles
      - pass
-     - 174 s
+     - 165 s
    * - ftr_rpt_apb-reset_error
      - ftr_rpt_apb, free clocks
      - unbounded, PDR
      - all
-     - fail
-     - 40 s
+     - pass
+     - 89 s
    * - ftr_grant-control
      - ftr_grant, 4 channels, RAM cut
      - bounded, BMC
      - 40
      - pass
-     - 75 s
+     - 71 s
    * - ftr_grant-order
      - ftr_grant, 4 channels
      - bounded, BMC
      - 40
      - pass
-     - 175 s
+     - 136 s
    * - ftr_grant-reach
      - ftr_grant, 4 channels, RAM cut
      - cover
      - 40
      - pass
-     - 134 s
+     - 149 s
    * - ftr_sym_merge-prove
      - ftr_sym_merge
      - unbounded, PDR
      - all
      - pass
-     - 55 s
+     - 43 s
 
 Harnesses
 =========
@@ -203,8 +204,14 @@ The properties are listed below.
      - pready only in the access phase and for one cycle, pslverr only with pready
    * - a_done_in_time
      - every transfer completes within 48 pclk cycles
+   * - a_okay_executed
+     - a transfer answered with OKAY was executed
    * - a_error_after_clk_reset
-     - a transfer during which rst_n is asserted completes with pslverr
+     - a transfer during which the pclk side sees a clk reset at least three pclk edges before the
+       edge that samples pready completes with pslverr
+   * - a_error_when_owed, a_owed_not_executed
+     - after an OKAY answer whose write a later clk reset undid, the next transfer completes with
+       pslverr and is never executed
 
 a_done_in_time is a bounded check at a fixed clock ratio. clk toggles at every step and pclk at every
 fourth, from any phase, which is close to the 384 MHz and 100 MHz of the block. The 420 steps cover
@@ -213,11 +220,11 @@ throughout. Repeated clk resets stretch a transfer well past the 16-cycle wait o
 that wait counts only cycles in which the reset is visible on the pclk side. A bound of 40 cycles was
 exceeded, and 48 held.
 
-a_error_after_clk_reset fails. A clk reset that is asserted after the clk side has acknowledged a
-transfer, but before the acknowledge reaches pclk, ends the transfer without pslverr. The register
-write is then lost to the reset, while doc/registers.rst promises PSLVERR for every transfer during
-which a clk reset is asserted. The proof is listed as known in formal/formal.mk, so it runs and prints
-without failing the target.
+The last four properties form the reset_error run, which checks the outcomes of doc/interface.rst,
+section Resets of one domain. A clk reset reaches pclk through two synchronizer stages, so a reset
+asserted after the clk side has executed a transfer can arrive after its answer. That transfer then
+keeps its OKAY although the reset undid its write, and the bridge refuses the next transfer with
+pslverr instead. The first three properties are checked at pclk edges and the last at clk edges.
 
 Grant queues
 ============
