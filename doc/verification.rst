@@ -944,6 +944,210 @@ them, and each names the rows it kills.
        only the self-noise
      - M26
 
+Results
+-------
+
+The table below was measured by ``make mutants`` with ``MUTANT_JOBS=2`` on the table of 37 rows, in
+5 min 26 s. M22 and M24 left the table because their lines are gone from the rebuilt interpolator and
+carrier start, and M31 to M39 were drawn from the RTL that this release added. 28 rows were killed, 4
+were proved equivalent and 2 are waived. M33, M34 and M35 survive without a waiver, so the target
+fails (doc/known_issues.rst).
+
+.. list-table:: Mutant results
+   :header-rows: 1
+   :widths: 8 12 10 12 58
+
+   * - Row
+     - Unit
+     - Kind
+     - Verdict
+     - Caught by
+   * - M01
+     - tlink
+     - control
+     - EQUIV
+     - equivalence proof for LINK=0,LINKS=1 LINK=0,LINKS=2 LINK=1,LINKS=2
+   * - M02
+     - tlink
+     - data
+     - EQUIV
+     - equivalence proof for LINK=0,LINKS=1 LINK=0,LINKS=2 LINK=1,LINKS=2
+   * - M03
+     - tdelay
+     - control
+     - KILLED
+     - servo_dr4
+   * - M04
+     - tdelay
+     - data
+     - KILLED
+     - servo_restart
+   * - M05
+     - servo
+     - control
+     - KILLED
+     - servo_restart
+   * - M06
+     - servo
+     - control
+     - KILLED
+     - servo_acquire
+   * - M07
+     - servo
+     - data
+     - KILLED
+     - servo_holdover_fast
+   * - M08
+     - tbase
+     - control
+     - KILLED
+     - tbase_conv
+   * - M09
+     - tbase
+     - control
+     - KILLED
+     - tbase_nco
+   * - M10
+     - tbase
+     - data
+     - KILLED
+     - tbase_nco
+   * - M11
+     - ingest
+     - control
+     - KILLED
+     - ingest_ring
+   * - M12
+     - ingest
+     - data
+     - KILLED
+     - ingest_ring
+   * - M13
+     - mf
+     - control
+     - KILLED
+     - mf_random
+   * - M14
+     - mf
+     - data
+     - KILLED
+     - mf_random
+   * - M15
+     - pdet
+     - control
+     - KILLED
+     - pdet_single
+   * - M16
+     - pdet
+     - control
+     - KILLED
+     - pdet_single
+   * - M17
+     - pdet
+     - data
+     - EQUIV
+     - equivalence proof
+   * - M18
+     - grant
+     - control
+     - KILLED
+     - grant_fill
+   * - M19
+     - grant
+     - control
+     - KILLED
+     - grant_fill
+   * - M20
+     - grant
+     - data
+     - KILLED
+     - grant_fill
+   * - M21
+     - interp
+     - control
+     - KILLED
+     - ted_lock
+   * - M23
+     - interp
+     - data
+     - SURVIVED
+     - not caught, waived in dv/mutants/survivors.txt
+   * - M25
+     - carrier
+     - data
+     - KILLED
+     - ted_lock
+   * - M26
+     - ted
+     - control
+     - KILLED
+     - ted_meld
+   * - M27
+     - ted
+     - control
+     - EQUIV
+     - equivalence proof
+   * - M28
+     - ted
+     - data
+     - KILLED
+     - ted_lock
+   * - M29
+     - rpt
+     - control
+     - KILLED
+     - rpt_regs
+   * - M30
+     - rpt
+     - data
+     - SURVIVED
+     - not caught, waived in dv/mutants/survivors.txt
+   * - M31
+     - carrier
+     - control
+     - KILLED
+     - ted_lock
+   * - M32
+     - carrier
+     - data
+     - KILLED
+     - ted_start_r100
+   * - M33
+     - grant
+     - control
+     - SURVIVED
+     - not caught, no waiver
+   * - M34
+     - interp
+     - control
+     - SURVIVED
+     - not caught, no waiver
+   * - M35
+     - interp
+     - data
+     - SURVIVED
+     - not caught, no waiver
+   * - M36
+     - rpt
+     - control
+     - KILLED
+     - rpt_regs
+   * - M37
+     - tbase
+     - control
+     - KILLED
+     - tbase_jump
+   * - M38
+     - ted
+     - control
+     - KILLED
+     - ted_lock
+   * - M39
+     - ted
+     - data
+     - KILLED
+     - ted_lock
+
 Running
 =======
 
