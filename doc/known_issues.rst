@@ -76,8 +76,9 @@ Missed targets
 Surviving mutants
 =================
 
-Two of the 30 drawn mutants survive their tests and are waived in dv/mutants/survivors.txt
-(``make mutants``), which is the most the requirements allow. Both are argued equivalent, not proved.
+Five of the 37 rows of dv/mutants/mutants.tsv survive their tests (``make mutants``). Two are waived
+in dv/mutants/survivors.txt, which is the most the requirements allow, and are argued equivalent,
+not proved.
 
 - M23 changes the reset value of the interpolator's fetch generation bit. The bit is read only while
   fetch_valid_q is set, and fetch_valid_q is reset and rises only in a cycle that loads the bit. The
@@ -85,6 +86,25 @@ Two of the 30 drawn mutants survive their tests and are waived in dv/mutants/sur
 - M30 adds a generate pass for profile PROFILES, one past the profile array, whose assignments the
   simulator drops. The proof of the register file cut it into over 14,000 parts and gave no answer
   within 15 minutes.
+
+The three rows below were drawn from the RTL added in this release and survive without a waiver, so
+``make mutants`` fails.
+
+.. list-table:: Surviving mutants without a waiver
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Reason
+   * - M33
+     - ftr_grant releases a deferred window as soon as the scan reaches it, not 256 ticks before its
+       start. No grant test checks when a deferred window is released
+   * - M34
+     - The interpolator reads preamble symbols 32 and up at pre_offset minus the symbol count. Every
+       detector-loop test uses a 32-symbol preamble, so those symbols are never read
+   * - M35
+     - The hold-off loop of the interpolator runs one channel past the lane, and that write is dropped,
+       so the fault looks equivalent. It is neither proved nor waived
 
 Not built or not run
 ====================
