@@ -76,8 +76,9 @@ Missed targets
 Surviving mutants
 =================
 
-Two of the 30 drawn mutants survive their tests and are waived in dv/mutants/survivors.txt
-(``make mutants``), which is the most the requirements allow. Both are argued equivalent, not proved.
+Five of the 37 rows of dv/mutants/mutants.tsv survive their tests (``make mutants``). Two are waived
+in dv/mutants/survivors.txt, which is the most the requirements allow, and are argued equivalent,
+not proved.
 
 - M23 changes the reset value of the interpolator's fetch generation bit. The bit is read only while
   fetch_valid_q is set, and fetch_valid_q is reset and rises only in a cycle that loads the bit. The
@@ -85,6 +86,25 @@ Two of the 30 drawn mutants survive their tests and are waived in dv/mutants/sur
 - M30 adds a generate pass for profile PROFILES, one past the profile array, whose assignments the
   simulator drops. The proof of the register file cut it into over 14,000 parts and gave no answer
   within 15 minutes.
+
+The three rows below were drawn from the RTL added in this release and survive without a waiver, so
+``make mutants`` fails.
+
+.. list-table:: Surviving mutants without a waiver
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Reason
+   * - M33
+     - ftr_grant releases a deferred window as soon as the scan reaches it, not 256 ticks before its
+       start. No grant test checks when a deferred window is released
+   * - M34
+     - The interpolator reads preamble symbols 32 and up at pre_offset minus the symbol count. Every
+       detector-loop test uses a 32-symbol preamble, so those symbols are never read
+   * - M35
+     - The hold-off loop of the interpolator runs one channel past the lane, and that write is dropped,
+       so the fault looks equivalent. It is neither proved nor waived
 
 Not built or not run
 ====================
@@ -109,11 +129,13 @@ Not built or not run
    * - Full load with an 8-symbol guard after every grant
      - A minislot is 32 symbols at k = 1, so grants of one channel can't start 72 symbols apart. The
        full-load tests keep the rate of one grant per 72 symbols with guards of 0, 0, 0 and 32 symbols
-   * - Coverage in CI
-     - make coverage runs (total 97.6% of lines, 94.8% of branches) but fails: five ftr_rpt and ftr_tdelay
-       files are below 90%, 11 of 12 cover points are in known tests, and ted_edge and pdet_collision
-       fail under Verilator (ted_edge from a random initial state, pdet_collision on a seed-dependent
-       preamble). It is not yet part of .ci/run
+   * - Cover points of the test plan
+     - 11 of the 25 cover points are reached only by tests with the status known (make coverage,
+       doc/coverage.rst), so they are not yet reached by a passing test
+   * - Coverage of the long top-level runs
+     - top_link_stress, top_link_stress_18, top_failover and model_ranging are not run under
+       Verilator, to keep .ci/run within half an hour. Their lines are not counted, and their cover
+       points count from their simulator runs
    * - Data-phase profile fields in top_profile_snapshot
      - The rewrite during demodulation changes the detector, DETECTOR_GAIN and the data loop gains,
        but the bursts are noise-free and keep their symbol rate, so the loop error stays near zero
