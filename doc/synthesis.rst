@@ -121,8 +121,8 @@ listed below.
    * - netlist.v, synth.log
      - the gate netlist and the run's messages
 
-The unit figures below were measured by ``make synth-units`` on the RTL of commit fd1cde9. Areas are
-in um^2 and times in ps.
+The unit figures below were measured by ``make synth-units`` on commit a93cdd0. Areas are in um^2
+and times in ps.
 
 .. list-table:: Units alone (make synth-units)
    :header-rows: 1
@@ -185,33 +185,33 @@ in um^2 and times in ps.
      - 80.9
      - 1,419
    * - ftr_grant
-     - 63,531
-     - 14,720
-     - 28
-     - 26,625
-     - 34.4
-     - 705
+     - 64,840
+     - 15,104
+     - 32
+     - 29,584
+     - 29.0
+     - 706
    * - ftr_interp
-     - 96,283
-     - 20,138
+     - 100,487
+     - 21,234
      - 0
-     - 14,380
-     - 32.9
-     - 725
+     - 14,993
+     - 22.3
+     - 771
    * - ftr_carrier
-     - 70,905
-     - 19,074
+     - 70,997
+     - 19,138
      - 0
-     - 11,189
-     - 2.1
-     - 1,091
+     - 11,207
+     - 5.6
+     - 1,093
    * - ftr_ted
-     - 66,717
-     - 19,860
-     - 0
-     - 10,196
-     - 17.2
-     - 904
+     - 61,537
+     - 18,406
+     - 4
+     - 10,529
+     - 8.9
+     - 1,067
    * - ftr_rpt
      - 99,846
      - 27,971
@@ -230,9 +230,10 @@ units meet the clock alone, with 975 and 888 ps to spare in a build for speed.
 Full block
 ==========
 
-The full block was synthesized by ``make synth`` on the RTL of commit fd1cde9, at CHANNELS = 32 and
-LINKS = 2 with syn/ftr_top.sdc. That tree includes the demodulator's carrier start pass and the report
-unit's split ranging difference. Its figures are listed below.
+The full block was synthesized by ``make synth`` on commit a93cdd0, at CHANNELS = 32 and LINKS = 2 with
+syn/ftr_top.sdc. That tree includes the demodulator's carrier start pass with its pipeline registers,
+the symbol FIFO in RAM ahead of the symbol port, the preamble reference carried in the grant entry and
+the job, and the report unit's split ranging difference. Its figures are listed below.
 
 .. list-table:: Full block (make synth)
    :header-rows: 1
@@ -241,19 +242,19 @@ unit's split ranging difference. Its figures are listed below.
    * - Item
      - Value
    * - Cells
-     - 792,201
+     - 789,502
    * - Flip-flops
-     - 198,783
+     - 198,395
    * - RAM macros
-     - 195
+     - 207
    * - Area
-     - 242,478 um^2
+     - 247,119 um^2
    * - Slack before layout
-     - +27.4 ps
+     - +38.6 ps
    * - Slack in a build for speed
      - 710 ps
    * - Worst path
-     - g_lane[1].u_carrier.c1_phasor[1] to g_lane[1].u_carrier.g_point[3].qi_q[30]
+     - g_lane[0].u_interp.issue_lc_q[1] to g_lane[0].u_interp.farrow_in_token[21]
 
 The slack is that of the estimate before layout. The block has not been placed and routed, so no
 figure after layout is given.
