@@ -294,7 +294,8 @@ anchors, conversion with a latency of 1 to 8, rate switches that show after a se
 write index, the correlator and both lanes with the report path. Expected windows, rate boundaries,
 flags, deadlines and job order are computed by the testbench from the grants. The checker
 ftr_grant_chk asserts pointer order, occupancy against an independent count, one window per channel,
-one job per channel, job order, and tready low only for a full queue. The unit tests are listed below.
+one job per channel, job order, tready low only for a full queue, and that a deferred entry is not
+read for a decision before its opening time. The unit tests are listed below.
 
 .. list-table:: Unit tests
    :header-rows: 1

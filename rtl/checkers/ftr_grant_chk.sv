@@ -35,7 +35,13 @@ module ftr_grant_chk
     input job_t         [    LANES-1:0]                  job_desc,
     input logic         [    LANES-1:0]                  lane_issued,
     input logic         [    LANES-1:0][       CH_W-1:0] lane_issued_channel,
-    input logic         [    LANES-1:0][     SLOT_W-1:0] lane_issued_slot
+    input logic         [    LANES-1:0][     SLOT_W-1:0] lane_issued_slot,
+    input logic                                          decide_read,
+    input logic         [     CH_W-1:0]                  decide_channel,
+    input logic                                          defer,
+    input logic         [     CH_W-1:0]                  defer_channel,
+    input logic         [   TICK_W-1:0]                  defer_open_tick,
+    input logic         [   TICK_W-1:0]                  now
 );
 
   int failures = 0;
@@ -197,6 +203,39 @@ module ftr_grant_chk
     $error("a_done_with_job");
   end
 
+  // ===========================================================================
+  // Deferred windows
+  // ===========================================================================
+
+  // A deferred entry is read for a decision again only once its opening time has come.
+  logic [CHANNELS-1:0]             held;
+  logic [CHANNELS-1:0][TICK_W-1:0] held_tick;
+  logic [  TICK_W-1:0]             held_wait;
+
+  assign held_wait = now - held_tick[decide_channel];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      if (decide_read) begin
+        held[decide_channel] <= 1'b0;
+      end
+      if (defer) begin
+        held[defer_channel]      <= 1'b1;
+        held_tick[defer_channel] <= defer_open_tick;
+      end
+    end
+  end
+
+  a_defer_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && decide_read |-> !held[decide_channel] || !held_wait[TICK_W-1])
+  else begin
+    failures++;
+    $error("a_defer_holds");
+  end
+
 endmodule
 
 bind ftr_grant ftr_grant_chk #(
@@ -227,5 +266,11 @@ bind ftr_grant ftr_grant_chk #(
     .job_desc           ({job1.desc, job0.desc}),
     .lane_issued        (lane_issued),
     .lane_issued_channel(lane_issued_channel),
-    .lane_issued_slot   (lane_issued_slot)
+    .lane_issued_slot   (lane_issued_slot),
+    .decide_read        (access == ACCESS_DECIDE),
+    .decide_channel     (decide_pick),
+    .defer              (defer),
+    .defer_channel      (decided_channel),
+    .defer_open_tick    (decided_open_tick),
+    .now                (ts.now.tick)
 );
