@@ -150,5 +150,9 @@ Not built or not run
        A store write in that time reaches those symbols, so doc/interface.rst (Registers) requires
        software to leave those words alone. A copy of the longest preamble would need 512 bits per
        queue entry, eight times the 64 bits now kept
+   * - Float receiver on cases with register writes during the run
+     - The float receiver of check_case.py takes its registers from regs.txt only, so make model-test
+       leaves out profile_snapshot and store_snapshot, whose registers are rewritten mid-run. Their
+       expectations are built per grant, with the profile each grant is specified to take
    * - Layout, equivalence and gate-level simulation (make pnr)
      - Not run. The SDC times the resets only after placement

@@ -167,9 +167,22 @@ check_case = importlib.util.module_from_spec(spec_check)
 spec_check.loader.exec_module(check_case)
 
 
-@pytest.mark.parametrize("folder", sorted(p.name for p in CASES_DIR.iterdir() if (p / "case.txt").exists()))
+def has_timed_writes(folder):
+    events = CASES_DIR / folder / "events.txt"
+    return events.exists() and any(line.split()[1:2] == ["write"] for line in events.read_text().splitlines())
+
+
+# The float receiver takes its registers from regs.txt only, so a case that rewrites registers
+# during the run is left out here. Its expectations are built per grant by dv/tb/hand_cases.py.
+@pytest.mark.parametrize("folder", sorted(p.name for p in CASES_DIR.iterdir()
+                                          if (p / "case.txt").exists() and not has_timed_writes(p.name)))
 def test_committed_case_agrees_with_float_receiver(folder):
     assert check_case.check(CASES_DIR / folder) == 0
+
+
+def test_cases_left_out_of_the_float_receiver():
+    left_out = sorted(p.name for p in CASES_DIR.iterdir() if (p / "case.txt").exists() and has_timed_writes(p.name))
+    assert left_out == ["profile_snapshot", "store_snapshot"]
 
 
 @pytest.mark.parametrize("folder", sorted(p.name for p in CASES_DIR.glob("model_*")))
