@@ -112,6 +112,8 @@ def main():
     parser.add_argument("--noise-free", action="store_true")
     parser.add_argument("--rolloff", type=float, default=0.25)
     parser.add_argument("--data", type=int, default=64)
+    parser.add_argument("--preamble", type=int, default=PDET_SYMBOLS,
+                        help="preamble length, symbols past 32 drawn from a fixed seed")
     parser.add_argument("--detectors", default="zcd,mzcd,eld,meld,mmd")
     parser.add_argument("--pdet-shift", type=int, default=7)
     parser.add_argument("--fractions", default=None,
@@ -120,6 +122,9 @@ def main():
 
     rng = np.random.default_rng(options.seed)
     codes_pre = burst.default_preamble(PDET_SYMBOLS)
+    if options.preamble > PDET_SYMBOLS:
+        codes_pre = np.concatenate(
+            [codes_pre, burst.random_preamble(options.preamble - PDET_SYMBOLS)])
     reference = burst.qpsk(codes_pre)
     coefficients = rrc.mf_coefficients(options.rolloff)
     detectors = options.detectors.split(",")
@@ -127,12 +132,12 @@ def main():
     if options.fractions:
         fractions = [float(f) for f in options.fractions.split(",")]
         detectors = [detectors[k % len(detectors)] for k in range(len(fractions))]
-    length = PDET_SYMBOLS + options.data
+    length = options.preamble + options.data
     span = 2 * length + 120
 
     os.makedirs(options.out, exist_ok=True)
     origin = f"--seed {options.seed} --esn0 {options.esn0} --rolloff {options.rolloff}"
-    for option in ("data", "detectors", "pdet_shift", "fractions", "noise_free"):
+    for option in ("data", "preamble", "detectors", "pdet_shift", "fractions", "noise_free"):
         value = getattr(options, option)
         if value is True:
             origin += f" --{option.replace('_', '-')}"
@@ -191,14 +196,14 @@ def main():
             phase, freq, gain, detector=name)
         weights, offsets = ranging.preamble_constants(reference, options.rolloff, skip=1)
         late_sum = (start - result.estimate[0]) * weights.sum() + offsets.sum()
-        block_estimate = start - late_sum / (PDET_SYMBOLS - 1)
+        block_estimate = start - late_sum / (options.preamble - 1)
 
         # Preamble power of the on-time points, held at t0 + 2n, over 2^16
         held = start + 2.0 * np.arange(PDET_SYMBOLS)
         on_time = farrow.interpolate(np.repeat(filtered[None, :], PDET_SYMBOLS, axis=0).astype(complex), held)
         power = np.mean(np.abs(on_time) ** 2) / 2**16
 
-        jobs.write(f"{channel} {0x100 + index} {length} {PDET_SYMBOLS} {DETECTORS[name]} "
+        jobs.write(f"{channel} {0x100 + index} {length} {options.preamble} {DETECTORS[name]} "
                    f"{GAIN_SHIFTS['kp_pre']} {GAIN_SHIFTS['ki_pre']} {GAIN_SHIFTS['kp_data']} "
                    f"{GAIN_SHIFTS['ki_data']} 1 {peak} {refine_q} "
                    f"{int(corr.real)} {int(corr.imag)} {int(c1.real)} {int(c1.imag)} "
