@@ -76,7 +76,7 @@ Missed targets
 Surviving mutants
 =================
 
-Five of the 37 rows of dv/mutants/mutants.tsv survive their tests (``make mutants``). Two are waived
+Three of the 37 rows of dv/mutants/mutants.tsv survive their tests (``make mutants``). Two are waived
 in dv/mutants/survivors.txt, which is the most the requirements allow, and are argued equivalent,
 not proved.
 
@@ -87,24 +87,13 @@ not proved.
   simulator drops. The proof of the register file cut it into over 14,000 parts and gave no answer
   within 15 minutes.
 
-The three rows below were drawn from the RTL added in this release and survive without a waiver, so
-``make mutants`` fails.
-
-.. list-table:: Surviving mutants without a waiver
-   :header-rows: 1
-   :widths: 10 90
-
-   * - Row
-     - Reason
-   * - M33
-     - ftr_grant releases a deferred window as soon as the scan reaches it, not 256 ticks before its
-       start. No grant test checks when a deferred window is released
-   * - M34
-     - The interpolator reads preamble symbols 32 and up at pre_offset minus the symbol count. Every
-       detector-loop test uses a 32-symbol preamble, so those symbols are never read
-   * - M35
-     - The hold-off loop of the interpolator runs one channel past the lane, and that write is dropped,
-       so the fault looks equivalent. It is neither proved nor waived
+M35 is not waived, so ``make mutants`` fails. Its hold-off loop in ftr_interp runs one pass past the
+lane. That pass only writes hold_off one entry past the packed array, which is dropped, and reads an
+out-of-range entry that decides nothing else, so the fault is equivalent by argument. It is listed
+in dv/mutants/equivalent.tsv, but the proof at LANE=0,CHANNELS=32 gave no answer within the 900 s
+limit. A separate run at LANE=0,CHANNELS=4 finished in 7 minutes and failed 8 of its 3,363 parts.
+These are weight sums of the Farrow filter in ftr_interp, whose code the fault does not change, and
+the SAT base case gave a counterexample for each, so that failure lies in the proof setup.
 
 Not built or not run
 ====================

@@ -943,15 +943,27 @@ them, and each names the rows it kills.
        within 10% of the float model. The lock tests cannot see the coincidence gate, which changes
        only the self-noise
      - M26
+   * - ted_long
+     - Detector loop on 16 noise-free QPSK bursts with a 64-symbol preamble, so that symbols 32 to 63
+       are read from the preamble store. The ranging estimate must be within 0.01 sample of the model
+       and every soft symbol within 0.15 of its point. The bound is wider than the 0.1 of the
+       32-symbol cases because the start offset is short for preambles over 33 symbols
+       (doc/known_issues.rst)
+     - M34
 
 Results
 -------
 
 The table below was measured by ``make mutants`` with ``MUTANT_JOBS=2`` on the table of 37 rows, in
 5 min 26 s. M22 and M24 left the table because their lines are gone from the rebuilt interpolator and
-carrier start, and M31 to M39 were drawn from the RTL that this release added. 28 rows were killed, 4
-were proved equivalent and 2 are waived. M33, M34 and M35 survive without a waiver, so the target
-fails (doc/known_issues.rst).
+carrier start, and M31 to M39 were drawn from the RTL that this release added. In that run 28 rows
+were killed, 4 were proved equivalent, 2 are waived, and M33, M34 and M35 survived without a waiver.
+
+M33 to M35 were then run again alone (``mutate.py run M33 M34 M35``), after the deferred-window
+assertion and ted_long were added, and their rows below give that run. M33 and M34 are killed. M35
+survives its tests and is listed in dv/mutants/equivalent.tsv, but its proof gave no answer within
+900 s, so it is UNPROVED. With that run, 30 rows are killed, 4 are proved equivalent and 2 are
+waived, and M35 fails the target (doc/known_issues.rst).
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -1115,18 +1127,18 @@ fails (doc/known_issues.rst).
    * - M33
      - grant
      - control
-     - SURVIVED
-     - not caught, no waiver
+     - KILLED
+     - grant_fill
    * - M34
      - interp
      - control
-     - SURVIVED
-     - not caught, no waiver
+     - KILLED
+     - ted_long
    * - M35
      - interp
      - data
-     - SURVIVED
-     - not caught, no waiver
+     - UNPROVED
+     - not caught, no proof within 900 s for LANE=0,CHANNELS=32
    * - M36
      - rpt
      - control
