@@ -946,10 +946,9 @@ them, and each names the rows it kills.
    * - ted_long
      - Detector loop on 16 noise-free QPSK bursts with a 64-symbol preamble, so that symbols 32 to 63
        are read from the preamble store. The ranging estimate must be within 0.01 sample of the model
-       and every soft symbol within 0.15 of its point. The bound is wider than the 0.1 of the
-       32-symbol cases because the start offset is short for preambles over 33 symbols
-       (doc/known_issues.rst)
-     - M34
+       and every soft symbol within the specification's 0.1 of its point. It fails on a few data
+       symbols (doc/known_issues.rst), so it does not count as M34's kill
+     - M34 (open)
 
 Results
 -------
@@ -960,10 +959,11 @@ carrier start, and M31 to M39 were drawn from the RTL that this release added. I
 were killed, 4 were proved equivalent, 2 are waived, and M33, M34 and M35 survived without a waiver.
 
 M33 to M35 were then run again alone (``mutate.py run M33 M34 M35``), after the deferred-window
-assertion and ted_long were added, and their rows below give that run. M33 and M34 are killed. M35
-survives its tests and is listed in dv/mutants/equivalent.tsv, but its proof gave no answer within
-900 s, so it is UNPROVED. With that run, 30 rows are killed, 4 are proved equivalent and 2 are
-waived, and M35 fails the target (doc/known_issues.rst).
+assertion and ted_long were added. M33 is killed. ted_long fails on M34, but it also fails on the
+unmodified RTL at the 0.1 soft-symbol bound, so M34 is not killed. M35 survives its tests and its
+proof gave no answer within 900 s. M34 and M35 are listed in dv/mutants/open.txt as open survivors,
+which the runner prints as OPEN without failing the run, and in doc/known_issues.rst. With that run,
+29 rows are killed, 4 are proved equivalent, 2 are waived and 2 are open.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -1132,12 +1132,12 @@ waived, and M35 fails the target (doc/known_issues.rst).
    * - M34
      - interp
      - control
-     - KILLED
-     - ted_long
+     - OPEN
+     - ted_long fails, but also on the unmodified RTL
    * - M35
      - interp
      - data
-     - UNPROVED
+     - OPEN
      - not caught, no proof within 900 s for LANE=0,CHANNELS=32
    * - M36
      - rpt
