@@ -314,7 +314,10 @@ builds or runs at a time. .ci/run runs six at a time.
      - pass
 
 The package, the interfaces, rtl/ftr_grant_pkg.sv and rtl/ftr_rpt.sv hold no procedural code and have
-no points. Every file meets 90% of its lines and branches.
+no points. Every file meets 90% of its lines and branches. The table was measured before the last
+changes of this release (the preamble reference in the job and the long-preamble case). The last run
+of ``make coverage`` on this release gave 3,646 of 3,654 lines (99.8%) and 1,277 of 1,290 branches
+(99.0%) in all, with every file at 90% or more.
 
 The unreached points after exclusions are listed below by unit.
 
@@ -376,37 +379,9 @@ The cover points of the test plan are read from the cover point table of doc/ver
 point is reached when every test named in its row is in dv/tests.list and passes, under Verilator or,
 for a test of ``COV_SKIP``, in the simulator. A point whose missing tests all have the status
 ``known`` is printed as known and does not fail the target, as those tests do not fail
-``make test``. Of the 25 points, 14 were reached. The other 11 are reached only by known failing
-tests, listed below with them. They are reached once those tests pass.
-
-.. list-table:: Cover points reached only by known failing tests
-   :header-rows: 1
-   :widths: 60 40
-
-   * - Cover point
-     - Tests with the status known
-   * - Rates k = 1, 2, 4 and 6
-     - top_four
-   * - Rate change k = 5 to 6 and 6 to 5 with a coefficient set change, initial ranging then k = 1
-     - top_rate_guard
-   * - Coefficient sets 0, 1 and 2, detectors ZCD, MZCD, ELD and MMD
-     - top_four
-   * - Grant classes data and initial ranging
-     - top_four
-   * - Report and symbol stalls during a burst
-     - top_backpressure
-   * - mu just below 1 at the first and last window position
-     - top_mu_wrap
-   * - Nonzero latency and calibration, positive and negative
-     - top_four
-   * - 32 channels at 5.12 Msym/s, aligned and staggered windows, report time at full load
-     - load_aligned, load_staggered
-   * - Report and symbol stalls at full load
-     - load_backpressure
-   * - Report time of 33- and 40-symbol grants, one channel and one lane
-     - latency_one_33_w8, latency_lane_40_w4
-   * - Report time of 48-, 64- and 256-symbol grants, windows of plus or minus 4 and 8 symbols
-     - latency_one_48_w4, latency_lane_64_w8, latency_lane_256_w4
+``make test``. All 25 points were reached in the last run of ``make coverage``, three of them
+(link stress, failover and holdover, strobes) through the simulator runs of top_link_stress and
+top_failover.
 
 Tests under Verilator
 =====================

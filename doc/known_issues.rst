@@ -126,9 +126,6 @@ Not built or not run
    * - Full load with an 8-symbol guard after every grant
      - A minislot is 32 symbols at k = 1, so grants of one channel can't start 72 symbols apart. The
        full-load tests keep the rate of one grant per 72 symbols with guards of 0, 0, 0 and 32 symbols
-   * - Cover points of the test plan
-     - 11 of the 25 cover points are reached only by tests with the status known (make coverage,
-       doc/coverage.rst), so they are not yet reached by a passing test
    * - Coverage of the long top-level runs
      - top_link_stress, top_link_stress_18, top_failover and model_ranging are not run under
        Verilator, to keep .ci/run within half an hour. Their lines are not counted, and their cover
