@@ -156,16 +156,21 @@ def draw(unit, count, test, base=None):
 KNOWN = os.path.join(ROOT, "dv", "mutants", "survivors.txt")
 
 
-def known_survivors():
-    if not os.path.exists(KNOWN):
+def listed_rows(path):
+    """Rows of an id-then-reason list such as survivors.txt or open.txt."""
+    if not os.path.exists(path):
         return {}
     rows = {}
-    for line in open(KNOWN):
+    for line in open(path):
         line = line.strip()
         if line and not line.startswith("#"):
             ident, _, reason = line.partition(" ")
             rows[ident] = reason.strip()
     return rows
+
+
+def known_survivors():
+    return listed_rows(KNOWN)
 
 
 def drawn_text(row):
@@ -347,15 +352,7 @@ OPEN = os.path.join(ROOT, "dv", "mutants", "open.txt")
 def open_survivors():
     """Survivors not yet killed or proved, listed in doc/known_issues.rst. Unlike a waiver, an
     open row is a test or proof still owed."""
-    if not os.path.exists(OPEN):
-        return {}
-    rows = {}
-    for line in open(OPEN):
-        line = line.strip()
-        if line and not line.startswith("#"):
-            ident, _, reason = line.partition(" ")
-            rows[ident] = reason.strip()
-    return rows
+    return listed_rows(OPEN)
 
 
 def judge(row):
