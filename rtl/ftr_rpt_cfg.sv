@@ -45,7 +45,7 @@ module ftr_rpt_cfg
   localparam logic [7:0] PAGE_SERVO = 8'h01;
   localparam logic [7:0] PAGE_LINK = 8'h02;
   localparam logic [6:0] AREA_CHAN = 7'h02;
-  localparam logic [6:0] AREA_PROF = 7'h04;
+  localparam logic [5:0] AREA_PROF = 6'h02;
   localparam logic [7:0] PAGE_COEF = 8'h0C;
   localparam logic [7:0] PAGE_PRE = 8'h10;
 
@@ -55,7 +55,7 @@ module ftr_rpt_cfg
   localparam logic [7:0] OFS_BURST = 8'h40;
   localparam int LINK_WORDS = 2;
   localparam int CHAN_WORDS = 3;
-  localparam int PROF_WORDS = 8;
+  localparam int PROF_WORDS = 9;
 
   // masks and reset values
   localparam logic [WORD_W-1:0] CTRL_MASK = 32'h0000_0011;
@@ -92,6 +92,7 @@ module ftr_rpt_cfg
   localparam logic [PROF_WORDS-1:0][WORD_W-1:0] PROF_MASK = {
     32'hFFFF_FFFF,
     32'hFFFF_FFFF,
+    32'hFFFF_FFFF,
     32'h0000_00FF,
     32'h0000_FFFF,
     32'hFFFF_FFFF,
@@ -100,6 +101,7 @@ module ftr_rpt_cfg
     32'h0000_3737
   };
   localparam logic [PROF_WORDS-1:0][WORD_W-1:0] PROF_RESET_COMMON = {
+    {RANGE_OFFSET_RESET, RANGE_SLOPE_RESET},
     {RANGE_OFFSET_RESET, RANGE_SLOPE_RESET},
     {RANGE_GAIN_RESET, DETECTOR_GAIN_RESET},
     32'h0000_0083,
@@ -181,7 +183,7 @@ module ftr_rpt_cfg
   logic [  CHANNEL_W-1:0] chan_index;
   logic [            1:0] chan_sel;
   logic [  PROFILE_W-1:0] prof_index;
-  logic [            2:0] prof_sel;
+  logic [            3:0] prof_sel;
   logic [ COEF_SET_W-1:0] coef_set;
   logic [            3:0] coef_index;
   logic [PRE_INDEX_W-1:0] pre_index;
@@ -194,8 +196,8 @@ module ftr_rpt_cfg
   assign link_sel = addr[4:2];
   assign chan_index = addr[8:4];
   assign chan_sel = addr[3:2];
-  assign prof_index = addr[8:5];
-  assign prof_sel = addr[4:2];
+  assign prof_index = addr[9:6];
+  assign prof_sel = addr[5:2];
   assign coef_set = addr[7:6];
   assign coef_index = addr[5:2];
   assign pre_index = addr[PRE_INDEX_W+1:2];
@@ -210,7 +212,7 @@ module ftr_rpt_cfg
       && (link_sel < 3'(LINK_WORDS));
   assign in_chan = (addr[15:9] == AREA_CHAN) && ({1'b0, chan_index} < 6'(CHANNELS))
       && (chan_sel < 2'(CHAN_WORDS));
-  assign in_prof = (addr[15:9] == AREA_PROF) && ({1'b0, prof_sel} < 4'(PROF_WORDS));
+  assign in_prof = (addr[15:10] == AREA_PROF) && ({1'b0, prof_sel} < 5'(PROF_WORDS));
   assign in_coef = (page == PAGE_COEF) && (coef_index < 4'(MF_UNIQUE));
   assign in_pre = (page == PAGE_PRE);
 
@@ -310,7 +312,7 @@ module ftr_rpt_cfg
     end else begin
       for (int p = 0; p < PROFILES; p++) begin
         for (int w = 0; w < PROF_WORDS; w++) begin
-          if (write_valid && in_prof && prof_index == PROFILE_W'(p) && prof_sel == 3'(w)) begin
+          if (write_valid && in_prof && prof_index == PROFILE_W'(p) && prof_sel == 4'(w)) begin
             prof_word[p][w] <= merge(prof_word[p][w], wdata, strb, PROF_MASK[w]);
           end
         end
@@ -485,6 +487,8 @@ module ftr_rpt_cfg
     assign cfg.profile[p].range_gain    = prof_word[p][6][31:16];
     assign cfg.profile[p].range_slope   = prof_word[p][7][15:0];
     assign cfg.profile[p].range_offset  = prof_word[p][7][31:16];
+    assign cfg.profile[p].start_slope   = prof_word[p][8][15:0];
+    assign cfg.profile[p].start_offset  = prof_word[p][8][31:16];
   end
 
   assign cfg.coef     = coef_word;
