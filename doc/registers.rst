@@ -72,9 +72,9 @@ The blocks of the map are listed below.
    * - 0x0400 to 0x05FF
      - Channels
      - 0x10 bytes per channel
-   * - 0x0800 to 0x09FF
+   * - 0x0800 to 0x0BFF
      - Profiles
-     - 0x20 bytes per profile, 16 profiles
+     - 0x40 bytes per profile, 16 profiles
    * - 0x0C00 to 0x0CFF
      - Coefficients
      - 0x40 bytes per set, 4 sets of 9 coefficients
@@ -481,9 +481,10 @@ next conversion of a grant, so they are written before the channel's grants are 
 Profiles
 ========
 
-Profile p occupies 0x0800 + 0x20 x p. Its registers are listed below. A grant takes its rate,
-coefficient set, WINDOW_PRE and WINDOW_POST when it is accepted and every other field when it reaches
-the head of the window queue, as the interface specification states under Registers.
+Profile p occupies 0x0800 + 0x40 x p. Its registers are listed below, and offsets 0x24 to 0x3C are
+reserved. A grant takes its rate, coefficient set, WINDOW_PRE and WINDOW_POST when it is accepted and
+every other field when it reaches the head of the window queue, as the interface specification states
+under Registers.
 
 .. list-table:: Profile registers (offset within the profile)
    :header-rows: 1
@@ -534,6 +535,11 @@ the head of the window queue, as the interface specification states under Regist
      - RW
      - 0xFDDE067A
      - RANGE_SLOPE in bits 15:0, RANGE_OFFSET in 31:16
+   * - 0x20
+     - PROF_START
+     - RW
+     - 0xFDDE067A
+     - START_SLOPE in bits 15:0, START_OFFSET in 31:16
 
 The fields take the following values.
 
@@ -565,7 +571,7 @@ The fields take the following values.
      - Value n gives 2^-n, and 15 turns the term off (an integral gain of 15 gives a first-order loop).
        KP_PRE and KI_PRE act only when PRE_LENGTH is 1. With a longer preamble a found burst holds its
        loop over the preamble and loads the ranging estimate after it
-   * - DETECTOR_GAIN, RANGE_GAIN, RANGE_SLOPE, RANGE_OFFSET
+   * - DETECTOR_GAIN, RANGE_GAIN, RANGE_SLOPE, RANGE_OFFSET, START_SLOPE, START_OFFSET
      - Constants of the pulse and the preamble, see the next section. The reset values hold for
        roll-off 0.25 with coefficient set 0, the ZCD detector and the reset preamble store with
        PRE_OFFSET 0 and PRE_LENGTH 32
@@ -607,6 +613,12 @@ estimator, so the sums over n end at L - 2.
    * - RANGE_OFFSET
      - signed, 1/1024 sample
      - round(1024 x C), where C is the same sum with p'(2(n - m)) in place of p''(2(n - m))
+   * - START_SLOPE
+     - unsigned, 1/64
+     - round(64 x S0), where S0 is S summed over n = 0 to N - 1 only, with N = min(L - 1, 32)
+   * - START_OFFSET
+     - signed, 1/1024 sample
+     - round(1024 x C0), where C0 is C summed over the same n
 
 At reset S is 25.90 and C is -0.533 sample. The nominal values S = L - 1 and C = 0 would move the
 estimate of a burst with the reset preamble by up to 0.022 sample. The loop is held over a preamble of
@@ -615,6 +627,11 @@ preamble sum of the per-symbol derivative errors over kappa. At the reset values
 RANGE_OFFSET moves the estimate by less than 2 x 10^-5 sample, and rounding each of the other fields
 scales the correction (C - E) / S by less than 3 x 10^-4 of itself. A DETECTOR_GAIN of zero holds
 the timing loop.
+
+The start pass that places the held loop sums the derivative errors of the first N preamble symbols
+only, so the loop starts at t0 + (C0 - E0) / S0, where t0 is the correlator's refined start and E0 is
+the sum of the same N errors. For L of 33 or less N is L - 1, and START_SLOPE and START_OFFSET then
+equal RANGE_SLOPE and RANGE_OFFSET. Both words therefore have the same reset value.
 
 Coefficients
 ============

@@ -160,7 +160,7 @@
  * ============================================================================= */
 
 #define FTR_PROFILES                  16u
-#define FTR_PROF_BASE(p)              (0x0800u + 0x20u * (p))
+#define FTR_PROF_BASE(p)              (0x0800u + 0x40u * (p))
 #define FTR_PROF_MODE(p)              (FTR_PROF_BASE(p) + 0x00u)
 #define FTR_PROF_PREAMBLE(p)          (FTR_PROF_BASE(p) + 0x04u)
 #define FTR_PROF_WINDOW(p)            (FTR_PROF_BASE(p) + 0x08u)
@@ -169,6 +169,7 @@
 #define FTR_PROF_CARRIER(p)           (FTR_PROF_BASE(p) + 0x14u)
 #define FTR_PROF_GAINS(p)             (FTR_PROF_BASE(p) + 0x18u)
 #define FTR_PROF_RANGING(p)           (FTR_PROF_BASE(p) + 0x1Cu)
+#define FTR_PROF_START(p)             (FTR_PROF_BASE(p) + 0x20u)
 
 #define FTR_PROF_MODE_K_SHIFT              0
 #define FTR_PROF_MODE_K_MASK               0x00000007u
@@ -222,6 +223,14 @@
 #define FTR_PROF_RANGING_OFFSET_MASK       0xFFFF0000u
 #define FTR_PROF_RANGING_OFFSET_FRAC_BITS  10
 #define FTR_PROF_RANGING_RESET             0xFDDE067Au
+
+#define FTR_PROF_START_SLOPE_SHIFT         0
+#define FTR_PROF_START_SLOPE_MASK          0x0000FFFFu
+#define FTR_PROF_START_SLOPE_FRAC_BITS     6
+#define FTR_PROF_START_OFFSET_SHIFT        16
+#define FTR_PROF_START_OFFSET_MASK         0xFFFF0000u
+#define FTR_PROF_START_OFFSET_FRAC_BITS    10
+#define FTR_PROF_START_RESET               0xFDDE067Au
 
 #define FTR_GAIN_FIELD_MASK                0xFu
 #define FTR_GAIN_OFF                       0xFu

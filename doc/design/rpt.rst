@@ -119,11 +119,12 @@ statistics counter goes to ftr_rpt_stats and completes when the bank answers. Co
 words. The coefficient sets and the preamble store reset to the values given in the register map, so a
 test needs few writes before it starts.
 
-Each profile has eight words. The ranging constants of PROF_GAINS and PROF_RANGING travel with the
-rest of the profile in the snapshot that the grant unit takes, and ftr_ted uses them to scale the
-detector error and the preamble's derivative errors and to form the load (C - E) / S. The division by
-S is made once per burst by the lane's pipelined divider. ftr_ted_summary receives the load already
-scaled, so it needs none of the four fields.
+Each profile has nine words in a slot of sixteen. The ranging constants of PROF_GAINS, PROF_RANGING
+and PROF_START travel with the rest of the profile in the snapshot that the grant unit takes. ftr_ted
+uses them to scale the detector error and the preamble's derivative errors and to form the load
+(C - E) / S, and PROF_START holds the start pass's own S0 and C0. The division by S is made once per
+burst by the lane's pipelined divider. ftr_ted_summary receives the load already scaled, so it needs
+none of the six fields.
 
 Reads of TS_LO, TOD_LO, OFFSET_LO and DELAY_LO load the high half into the shared snapshot in the same
 cycle as the low half is taken, and a statistics low-word read loads it from the bank's answer.
@@ -227,8 +228,9 @@ state of ftr_rpt.
      - Checks
    * - rpt_regs
      - Every word of the map read after reset (decode, PSLVERR, reset values), write masks and byte
-       strobes of every writable register, the configuration interface against the written words,
-       read-only writes, status and snapshot reads, the software jump pulse, interrupts, STRAY_SAMPLES
+       strobes of every writable register, the profile stride, reads and writes of the reserved
+       profile words, the configuration interface against the written words, read-only writes,
+       status and snapshot reads, the software jump pulse, interrupts, STRAY_SAMPLES
    * - rpt_range
      - Zero offset for on-time bursts with calibration at k = 1 and k = 6, saturation edges at both
        rates, 800 random summaries on both lanes against an independent offset model, report

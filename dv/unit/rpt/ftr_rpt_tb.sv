@@ -267,6 +267,9 @@ module ftr_rpt_tb #(
 
   localparam int PRE_WORDS = 64;
   localparam int STAT_BASE = 'h2000;
+  localparam int PROF_BASE = 'h800;
+  localparam int PROF_STRIDE = 'h40;
+  localparam int PROF_WORDS = 9;
 
   logic [31:0] coef_table[4][9];
   logic [31:0] preamble_table[PRE_WORDS];
@@ -359,9 +362,9 @@ module ftr_rpt_tb #(
         'h8: r = '{KIND_RW, 0, 32'hFFFF};
         default: ;
       endcase
-    end else if (addr >= 'h800 && addr < 'hA00) begin
-      case (addr & 'h1F)
-        'h00: r = '{KIND_RW, 32'h10 | (((addr - 'h800) / 'h20) % 6 + 1), 32'h3737};
+    end else if (addr >= PROF_BASE && addr < PROF_BASE + PROF_STRIDE * PROFILES) begin
+      case (addr & (PROF_STRIDE - 1))
+        'h00: r = '{KIND_RW, 32'h10 | (((addr - PROF_BASE) / PROF_STRIDE) % 6 + 1), 32'h3737};
         'h04: r = '{KIND_RW, 32'h0020_0000, 32'h01FF_03FF};
         'h08: r = '{KIND_RW, 32'h0000_0404, 32'hFFFF};
         'h0C: r = '{KIND_RW, 32'h8080_0100, 32'hFFFF_FFFF};
@@ -369,6 +372,7 @@ module ftr_rpt_tb #(
         'h14: r = '{KIND_RW, 32'h0000_0083, 32'hFF};
         'h18: r = '{KIND_RW, 32'h551F_4A5C, 32'hFFFF_FFFF};
         'h1C: r = '{KIND_RW, 32'hFDDE_067A, 32'hFFFF_FFFF};
+        'h20: r = '{KIND_RW, 32'hFDDE_067A, 32'hFFFF_FFFF};
         default: ;
       endcase
     end else if (addr >= 'hC00 && addr < 'hD00) begin
@@ -454,7 +458,7 @@ module ftr_rpt_tb #(
           $sformatf("cfg.chan[%0d]", c));
     end
     for (int p = 0; p < PROFILES; p++) begin
-      int b = 'h800 + 'h20 * p;
+      int b = PROF_BASE + PROF_STRIDE * p;
       profile_t e;
       e.k = shadow[b][2:0];
       e.modulation = modulation_e'(shadow[b][5:4]);
@@ -477,6 +481,8 @@ module ftr_rpt_tb #(
       e.range_gain = shadow[b+24][31:16];
       e.range_slope = shadow[b+28][15:0];
       e.range_offset = shadow[b+28][31:16];
+      e.start_slope = shadow[b+32][15:0];
+      e.start_offset = shadow[b+32][31:16];
       check(cfg.profile[p] == e, $sformatf("cfg.profile[%0d]", p));
     end
     for (int s = 0; s < 4; s++) begin
@@ -584,8 +590,8 @@ module ftr_rpt_tb #(
 
     // ranging constants of every profile under byte strobes
     for (int p = 0; p < PROFILES; p++) begin
-      for (int word = 'h18; word <= 'h1C; word += 4) begin
-        int addr = 'h800 + 'h20 * p + word;
+      for (int word = 'h18; word <= 'h20; word += 4) begin
+        int addr = PROF_BASE + PROF_STRIDE * p + word;
         logic [3:0] strb = 4'($urandom);
         value = $urandom;
         apb_write(16'(addr), value, strb, error);
@@ -594,6 +600,30 @@ module ftr_rpt_tb #(
         read_ok(16'(addr), data);
         check(data == shadow[addr], $sformatf(
               "0x%04h strobe %04b read 0x%08h, expected 0x%08h", addr, strb, data, shadow[addr]));
+      end
+    end
+
+    // profile stride and reserved profile words
+    for (int p = 0; p < PROFILES; p++) begin
+      int addr = PROF_BASE + PROF_STRIDE * p + 4 * (PROF_WORDS - 1);
+      write_ok(16'(addr), {8'hA5, 8'(p), 8'h5A, 8'(~p)});
+      shadow[addr] = {8'hA5, 8'(p), 8'h5A, 8'(~p)};
+    end
+    for (int p = 0; p < PROFILES; p++) begin
+      for (int word = PROF_WORDS; word < PROF_STRIDE / 4; word++) begin
+        int addr = PROF_BASE + PROF_STRIDE * p + 4 * word;
+        apb_write(16'(addr), $urandom, 4'hF, error);
+        check(error, $sformatf("write 0x%04h, reserved profile word, must give PSLVERR", addr));
+        apb_read(16'(addr), data, error);
+        check(error, $sformatf("read 0x%04h, reserved profile word, must give PSLVERR", addr));
+      end
+    end
+    for (int p = 0; p < PROFILES; p++) begin
+      for (int word = 0; word < PROF_WORDS; word++) begin
+        int addr = PROF_BASE + PROF_STRIDE * p + 4 * word;
+        read_ok(16'(addr), data);
+        check(data == shadow[addr], $sformatf("0x%04h read 0x%08h, expected 0x%08h", addr, data,
+                                              shadow[addr]));
       end
     end
     repeat (4) @(posedge clk);
