@@ -75,6 +75,9 @@ class CarrierStart:
 # Longest half of the start pass, so at most 32 preamble symbols are summed
 START_HALF_MAX = 16
 
+# Preamble symbols the correlator takes from PRE_OFFSET, whatever PRE_LENGTH says
+CORRELATOR_SYMBOLS = 32
+
 # Lagrange points of the soft value, sent to the symbol port and summed by the start pass
 SOFT_POINTS = 6
 
@@ -110,27 +113,28 @@ def carrier_start(y, start, reference, length=None):
 def start_offset(y, start, reference, car, rolloff, length=None, derivative=None):
     """Timing offset e0 of the output pass from t0, in samples, from the start pass.
 
-    The late errors E0 of the start-pass symbols that enter the ranging sums,
-    each half turned back by its own angle, give e0 = (C - E0) / S with the
-    preamble's own S and C, limited to one sample.
+    The late errors E0 of the start-pass symbols in the ranging set (n below
+    both L - 1 and the pass length M), each half turned back by its own angle,
+    give e0 = (C - E0) / S with the start-pass sums of the preamble's S and C,
+    limited to one sample.  reference is the whole preamble of L symbols.
     """
     y = np.atleast_2d(y)
-    usable = len(reference) if length is None else min(len(reference), length)
-    counted = usable - RANGING_SKIP
-    if counted < 1:
+    if len(reference) <= RANGING_SKIP:
         return np.zeros(y.shape[0])
+    usable = len(reference) if length is None else min(len(reference), length)
+    half = max(min(usable // 2, START_HALF_MAX), 1)
+    passed = 1 if usable == 1 else 2 * half
     derivative = derivative or default_derivative()
     prepared = derivative.prepare(y)
     curvature = pulse_curvature(rolloff)
-    half = max(min(usable // 2, START_HALF_MAX), 1)
     start = np.broadcast_to(np.asarray(start, dtype=float), (y.shape[0],))
     late = np.zeros(y.shape[0])
-    for n in range(min(counted, 2 * half)):
+    for n in range(min(len(reference) - RANGING_SKIP, passed)):
         turn = np.exp(-1j * np.angle(car.first if n < half else car.second)) / car.gain
         der = derivative.at(prepared, start + SAMPLES_PER_SYMBOL * n) * turn
         late += np.real(np.conj(reference[n]) * der) / (abs(reference[n]) ** 2 * curvature)
-    weights, offsets = preamble_constants(reference, rolloff, RANGING_SKIP)
-    return np.clip((offsets.sum() - late) / weights.sum(), -1.0, 1.0)
+    slope, offset = start_constants(reference, rolloff)
+    return np.clip((offset - late) / slope, -1.0, 1.0)
 
 
 # ----------------------------------------------------------------------------
@@ -284,24 +288,36 @@ class ProfileConstants:
     range_gain: int
     range_slope: int  # Q10.6
     range_offset: int  # 1/1024 sample, signed
+    start_slope: int  # Q10.6
+    start_offset: int  # 1/1024 sample, signed
 
     def words(self):
-        """PROF_GAINS and PROF_RANGING as written."""
+        """PROF_GAINS, PROF_RANGING and PROF_START as written."""
         gains = self.detector_gain | self.range_gain << 16
         ranging = self.range_slope | (self.range_offset & 0xFFFF) << 16
-        return gains, ranging
+        start = self.start_slope | (self.start_offset & 0xFFFF) << 16
+        return gains, ranging, start
+
+
+def start_constants(reference, rolloff):
+    """S and C summed over the start pass's ranging set, n below min(L - 1, 32)."""
+    weights, offsets = preamble_constants(reference, rolloff, RANGING_SKIP)
+    return weights[: 2 * START_HALF_MAX].sum(), offsets[: 2 * START_HALF_MAX].sum()
 
 
 def profile_constants(detector, rolloff, reference):
-    """Detector gain, ranging gain and the preamble's S and C of one profile."""
+    """Detector gain, ranging gain and the preamble's S and C sums of one profile."""
     slope = detector_slope(detector, rolloff, default_derivative())
     curvature = pulse_curvature(rolloff)
     weights, offsets = preamble_constants(reference, rolloff, RANGING_SKIP)
+    start_slope, start_offset = start_constants(reference, rolloff)
     return ProfileConstants(
         int(round(DETECTOR_GAIN_SCALE / -slope)),
         int(round(RANGE_GAIN_SCALE / -curvature)),
         int(round(RANGE_SLOPE_ONE * weights.sum())),
         int(round(RANGE_OFFSET_ONE * offsets.sum())),
+        int(round(RANGE_SLOPE_ONE * start_slope)),
+        int(round(RANGE_OFFSET_ONE * start_offset)),
     )
 
 

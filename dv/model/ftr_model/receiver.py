@@ -18,13 +18,14 @@ def channel_samples(case, number):
     return np.array(values)
 
 
-def receive(case, config=None, fields=False):
+def receive(case, config=None, fields=False, symbols=None):
     """Found flag and offset in 1/256 tick per grant tag, from the float model.
 
     Slots with the same profile, roll-off, window width and length run as one
     batch on segments cut from their channels' filtered streams.  With fields
     the preamble power (mean I^2 + Q^2 of the on-time points over 2^16) and
-    MER (dB) follow the offset.
+    MER (dB) follow the offset.  A dict passed as symbols receives the soft
+    symbols of every grant, on the unit constellation.
     """
     store = case.regs.store()
     filtered = {}
@@ -44,7 +45,8 @@ def receive(case, config=None, fields=False):
     for (number, rolloff, width, length), slots in groups.items():
         profile = case.regs.profiles[number]
         period = 1 << (profile.k - 1)
-        reference = burst.qpsk(store[profile.pre_offset : profile.pre_offset + 32])
+        reference = burst.qpsk(store[profile.pre_offset : profile.pre_offset + ranging.CORRELATOR_SYMBOLS])
+        preamble = burst.qpsk(store[profile.pre_offset : profile.pre_offset + profile.pre_length])
         size = SEGMENT_LEAD + width + 2 * length + 64
         segments = np.zeros((len(slots), size), dtype=complex)
         for row, slot in enumerate(slots):
@@ -63,13 +65,13 @@ def receive(case, config=None, fields=False):
 
         start = det.peak + det.refine
         count = min(length, (size - int(det.peak.max()) - 8) // 2)
-        carrier = ranging.carrier_start(segments, start, reference, count)
+        carrier = ranging.carrier_start(segments, start, preamble, count)
         gain = np.where(carrier.gain > 0, carrier.gain, 1.0)
         carrier.gain = gain
-        start = start + ranging.start_offset(segments, start, reference, carrier, rolloff, count)
+        start = start + ranging.start_offset(segments, start, preamble, carrier, rolloff, count)
 
         # A grant shorter than the preamble demodulates only its own symbols
-        used = reference[: min(len(reference), count)]
+        used = preamble[: min(len(preamble), count)]
         # A found burst holds its loop over a preamble of two symbols or more, whatever KP_PRE says
         shifts = (profile.kp_pre, profile.ki_pre, profile.kp_data, profile.ki_data)
         gains = ranging.LoopGains.from_shifts(*shifts)
@@ -99,4 +101,6 @@ def receive(case, config=None, fields=False):
             results[slot.grant.tag] = (bool(found[row]), offset)
             if fields:
                 results[slot.grant.tag] += (float(power[row]), float(mer[row]))
+            if symbols is not None:
+                symbols[slot.grant.tag] = result.soft[row]
     return results

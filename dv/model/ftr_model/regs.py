@@ -29,7 +29,7 @@ LINK_STRIDE = 0x20
 CHANNEL_BASE = 0x0400
 CHANNEL_STRIDE = 0x10
 PROFILE_BASE = 0x0800
-PROFILE_STRIDE = 0x20
+PROFILE_STRIDE = 0x40
 COEF_BASE = 0x0C00
 COEF_STRIDE = 0x40
 PREAMBLE_BASE = 0x1000
@@ -37,7 +37,7 @@ PREAMBLE_BASE = 0x1000
 CHAN_CTRL, CHAN_LATENCY, CHAN_CALIBRATION = 0x0, 0x4, 0x8
 PROF_MODE, PROF_PREAMBLE, PROF_WINDOW = 0x00, 0x04, 0x08
 PROF_DETECT, PROF_LOOP, PROF_CARRIER = 0x0C, 0x10, 0x14
-PROF_GAINS, PROF_RANGING = 0x18, 0x1C
+PROF_GAINS, PROF_RANGING, PROF_START = 0x18, 0x1C, 0x20
 
 DETECTORS = {"zcd": 0, "mzcd": 1, "eld": 2, "meld": 3, "mmd": 4}
 MODULATIONS = {"bpsk": 0, "qpsk": 1, "qam16": 2, "qam64": 3}
@@ -171,14 +171,14 @@ class RegisterImage:
         return out
 
     def constant_words(self, profile):
-        """The model's detector gain, ranging gain, S and C for a profile's set and preamble."""
+        """The model's detector gain, ranging gain and S and C sums for a profile's set and preamble."""
         from .ranging import profile_constants
 
         rolloff = self.coefficient_sets.get(profile.coef_set, COEF_RESET_ROLLOFFS[profile.coef_set])
         store = self.store()
         reference = qpsk(store[profile.pre_offset : profile.pre_offset + profile.pre_length])
-        gains, ranging = profile_constants(profile.detector, rolloff, reference).words()
-        return [(PROF_GAINS, gains), (PROF_RANGING, ranging)]
+        gains, ranging, start = profile_constants(profile.detector, rolloff, reference).words()
+        return [(PROF_GAINS, gains), (PROF_RANGING, ranging), (PROF_START, start)]
 
     def text(self, generator):
         lines = [f"# {generator}", "# addr data"]

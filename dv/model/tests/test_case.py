@@ -9,7 +9,7 @@ from pathlib import Path
 import numpy as np
 import pytest
 
-from ftr_model import expect, receiver, regs
+from ftr_model import burst, expect, ranging, receiver, regs
 from ftr_model.case import Arrival, Case
 from ftr_model.regs import Profile
 
@@ -130,6 +130,7 @@ def test_profile_reset_words():
     constants = dict(regs.RegisterImage().constant_words(Profile()))
     assert constants[regs.PROF_GAINS] == 0x551F4A5C
     assert constants[regs.PROF_RANGING] == 0xFDDE067A
+    assert constants[regs.PROF_START] == 0xFDDE067A
 
 
 @pytest.mark.parametrize(
@@ -139,7 +140,26 @@ def test_profile_reset_words():
 def test_profile_constant_words(detector, coef_set, gains, ranging):
     image = regs.RegisterImage(coefficient_sets={0: 0.25, 1: 0.5, 2: 1.0, 3: 0.25})
     words = dict(image.constant_words(Profile(detector=detector, coef_set=coef_set)))
-    assert words == {regs.PROF_GAINS: gains, regs.PROF_RANGING: ranging}
+    assert words == {regs.PROF_GAINS: gains, regs.PROF_RANGING: ranging, regs.PROF_START: ranging}
+
+
+@pytest.mark.parametrize("length", [2, 32, 33])
+def test_start_constants_equal_ranging_constants_up_to_33_symbols(length):
+    words = dict(regs.RegisterImage().constant_words(Profile(pre_length=length)))
+    assert words[regs.PROF_START] == words[regs.PROF_RANGING]
+
+
+@pytest.mark.parametrize("length", [34, 64, 256])
+def test_start_constants_sum_the_first_32_symbols(length):
+    profile = Profile(pre_length=length)
+    words = dict(regs.RegisterImage().constant_words(profile))
+    reference = burst.qpsk(burst.reset_preamble_store()[:length])
+    weights, offsets = ranging.preamble_constants(reference, 0.25, ranging.RANGING_SKIP)
+    slope = words[regs.PROF_START] & 0xFFFF
+    offset = (words[regs.PROF_START] >> 16) - ((words[regs.PROF_START] >> 15) & 0x10000)
+    assert slope == round(64 * weights[:32].sum())
+    assert offset == round(1024 * offsets[:32].sum())
+    assert words[regs.PROF_START] != words[regs.PROF_RANGING]
 
 
 def test_register_image_order_and_jump():
@@ -149,7 +169,8 @@ def test_register_image_order_and_jump():
     writes = image.writes()
     assert writes[0] == (regs.CTRL, 0)
     assert (0x0C40, 13169) in writes
-    assert (0x0860, 4 | 1 << 4 | 4 << 8 | 2 << 12) in writes
+    assert (0x08C0, 4 | 1 << 4 | 4 << 8 | 2 << 12) in writes
+    assert (0x08E0, dict(image.constant_words(image.profiles[3]))[regs.PROF_START]) in writes
     assert writes[-3:] == [(regs.JUMP_LO, 0xFFFB0000), (regs.JUMP_HI, 0xFFFF), (regs.JUMP_CMD, 1)]
 
 

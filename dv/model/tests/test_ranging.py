@@ -109,6 +109,37 @@ def test_preamble_soft_symbols_noise_free(rolloff):
     assert errors.max() < SOFT_BOUND
 
 
+def held_burst(rolloff=ROLLOFF, tau=40.3, cycles=5e-4):
+    """Noise-free burst of the test preamble and 64 data symbols, with its start pass done."""
+    rng = np.random.default_rng(5)
+    reference = burst.qpsk(burst.default_preamble())
+    symbols = np.concatenate([reference, burst.qpsk(rng.integers(0, 4, 64))])[None, :]
+    x = burst.burst_waveform(symbols, tau, 300, rolloff, phase=np.array([0.8]), cfo=np.array([cycles]))
+    y = rrc.mf_apply_float(x, rrc.mf_coefficients(rolloff))
+    det = ranging.detect(y, reference, 40, 24)
+    start = det.peak + det.refine
+    car = ranging.carrier_start(y, start, reference)
+    start = start + ranging.start_offset(y, start, reference, car, rolloff)
+    return y, start, reference, symbols, car
+
+
+@pytest.mark.parametrize("tau", [40.0, 40.5, 41.25, 47.8])
+def test_start_offset_of_a_64_symbol_preamble(tau):
+    reference = burst.qpsk(burst.reset_preamble_store(64))
+    x = burst.burst_waveform(reference[None, :], tau, 300, ROLLOFF, phase=np.array([0.4]))
+    y = rrc.mf_apply_float(x, rrc.mf_coefficients(ROLLOFF))
+    det = ranging.detect(y, reference[:32], 40, 24)
+    start = det.peak + det.refine
+    car = ranging.carrier_start(y, start, reference)
+    offset = ranging.start_offset(y, start, reference, car, ROLLOFF)
+    assert abs(start[0] + offset[0] - tau - rrc.MF_HALF) < 0.01
+
+    # Divided by the sums over all L - 1 symbols the offset comes out short by about 31 / 63
+    slope, _ = ranging.start_constants(reference, ROLLOFF)
+    weights, _ = ranging.preamble_constants(reference, ROLLOFF, ranging.RANGING_SKIP)
+    assert 0.4 < slope / weights.sum() < 0.6
+
+
 NOISE_MISS = pytest.mark.xfail(
     strict=True, reason="noise alone breaks a per-symbol bound, listed in doc/known_issues.rst"
 )
