@@ -33,8 +33,10 @@ tags, flags and offsets match in them. The tests are listed below.
        is too small for preambles over 33 symbols (see Work not done). Ranging estimates are within
        0.01 sample of the model
    * - model_rolloffs
-     - 4 data symbols miss the 0.1 bound at Es/N0 = 30 dB, the same 4 that the float model misses on
-       the same samples (see test_data_soft_symbols_at_30db below). Offsets, MER and power agree
+     - 4 data symbols lie 0.104 to 0.112 from their points at Es/N0 = 30 dB without the second carrier
+       step (make test), the same 4 that the float model misses on the same samples without it. With
+       the second step the float model misses 3 of them, by 0.101 to 0.110 (see
+       test_model_case_soft_symbols_within_bound below). Offsets, MER and power agree
 
 The reference model's own tests that fail are marked as expected failures in dv/model/tests, so
 ``make model-test`` prints them as xfailed and still passes. They are listed below.
@@ -48,8 +50,16 @@ The reference model's own tests that fail are marked as expected failures in dv/
      - Noise-free, the float model's data symbols already lie up to 0.04 from their points (the
        six-point interpolant near mu = 0.5 and the loop's wander, make model-test). At Es/N0 = 30 dB
        the noise is 0.022 RMS on each axis, so noise of about 2.7 times that on one axis crosses the
-       bound, and the float model puts 4 of 4,096 data symbols more than 0.1 from their points. White
-       noise alone would put about one in 22,000 there
+       bound, and the float model puts 4 of 4,096 data symbols 0.100 to 0.110 from their points, with
+       the second carrier step as without it (make model-test). White noise alone would put about one
+       in 22,000 there
+   * - test_model_case_soft_symbols_within_bound[model_rolloffs]
+     - The float receiver puts 3 of the case's 1,920 soft symbols 0.101 to 0.110 from their points, 4
+       (0.106 to 0.109) without the second carrier step (make model-test)
+   * - test_model_case_soft_symbols_within_bound[model_backpressure]
+     - The float receiver puts 1 of the case's 1,536 soft symbols 0.1004 from its point, 0.0004 past
+       the bound, and none without the second carrier step (make model-test). The second estimate
+       carries its own noise, so single symbols can move either way
 
 Missed targets
 ==============

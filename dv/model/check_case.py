@@ -10,7 +10,8 @@
 Reads case.txt, regs.txt, samples.txt, grants.txt, expect.txt and the jumps
 of events.txt, places each grant from the channel's sync beats as the anchor
 rule does (a minislot named after a jump is taken in the jumped scale), and
-prints the found flag and offset of every grant that expects a burst.  Exits
+prints the found flag and offset of every grant that expects a burst, and the
+soft symbols of symbols.txt that the receiver puts beyond their bound.  Exits
 1 when a found flag differs or an offset misses its tolerance.
 """
 
@@ -23,7 +24,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from ftr_model import burst, expect, receiver, regs, rrc  # noqa: E402
-from ftr_model.case import CYCLES_PER_TICK, WRAP, Case, Slot, wrap_signed  # noqa: E402
+from ftr_model.case import CYCLES_PER_TICK, UNIT_POINT, WRAP, Case, Slot, wrap_signed  # noqa: E402
 
 ROLLOFFS = (0.25, 0.5, 1.0)
 
@@ -196,9 +197,31 @@ def load(folder):
     return case, expected
 
 
+def soft_symbol_misses(folder, soft):
+    """Symbols of symbols.txt that the float receiver's soft values miss by more than their bound.
+
+    Returns the misses as (tag, n, distance on the unit constellation) and the number of symbols
+    compared.
+    """
+    path = Path(folder) / "symbols.txt"
+    if not path.exists():
+        return [], 0
+    scale = np.sqrt(2) * UNIT_POINT
+    misses, total = [], 0
+    for _, tag, n, i, q, tolerance in ((int(v) for v in r[:6]) for r in rows(path)):
+        if tag not in soft:
+            continue
+        total += 1
+        distance = abs(soft[tag][n] * scale - complex(i, q))
+        if distance > tolerance:
+            misses.append((tag, n, distance / scale))
+    return misses, total
+
+
 def check(folder):
     case, expected = load(folder)
-    seen = receiver.receive(case)
+    soft = {}
+    seen = receiver.receive(case, symbols=soft)
     misses = 0
     for slot in case.slots:
         g = slot.grant
@@ -213,7 +236,13 @@ def check(folder):
         mark = "MISS" if miss else ""
         status = f"found {int(found)}/{int(want)} offset {measured:8d} {offset:8d} +-{tolerance}"
         print(f"{g.channel:3d} {g.tag:6d} {status} {mark}")
-    print(f"check_case {Path(folder).name}: {misses} misses")
+
+    # Soft symbols are reported only, because the bound is held against the block
+    soft_misses, compared = soft_symbol_misses(folder, soft)
+    for tag, n, distance in soft_misses:
+        print(f"    {tag:6d} symbol {n:3d} soft distance {distance:.3f} over the bound")
+    soft_count = f"soft symbols {len(soft_misses)} of {compared} over the bound"
+    print(f"check_case {Path(folder).name}: {misses} misses, {soft_count}")
     return 1 if misses else 0
 
 

@@ -334,6 +334,7 @@ class DemodResult:
     timing: np.ndarray  # loop position per symbol, bursts x symbols
     symbols: np.ndarray  # derotated cubic on-time points (unit constellation)
     soft: np.ndarray  # derotated six-point soft values, the symbol output
+    freq: np.ndarray = None  # carrier frequency the data symbols start from, rad per symbol
 
 
 def demodulate(
@@ -350,11 +351,14 @@ def demodulate(
     gains=None,
     first_order=False,
     phase_gains=None,
+    second_step=True,
 ):
     """Symbol loop with the design's one-symbol loop delay and the DA ML ranging estimate.
 
     phase_gains (kc_phase, kc_freq) as shifts turn on decision-directed phase
     tracking after the preamble, a shift of GAIN_OFF turning its term off.
+    With second_step the carrier estimate is taken again from the held
+    preamble and derotates every symbol after it.
     """
     y = np.atleast_2d(y)
     bursts = y.shape[0]
@@ -380,6 +384,12 @@ def demodulate(
     soft = np.zeros_like(out)
     estimate = None
 
+    # Second carrier step, for a held preamble with symbols after it
+    held = min(length, n_symbols)
+    restart = second_step and ranging.hold and held >= 2 and n_symbols > held
+    half = min(held // 2, START_HALF_MAX)
+    halves = np.zeros((bursts, 2), dtype=complex)
+
     theta = np.zeros(bursts)
     drift = np.zeros(bursts)
     for n in range(n_symbols):
@@ -387,9 +397,12 @@ def demodulate(
         on = farrow.interpolate(y, t) * rotation
         mid = farrow.interpolate(y, t - 1) * rotation
         der = derivative.at(prepared, t) * rotation
+        point = farrow.interpolate(y, t, SOFT_POINTS)
         timing[:, n] = t
         out[:, n] = on
-        soft[:, n] = farrow.interpolate(y, t, SOFT_POINTS) * rotation
+        soft[:, n] = point * rotation
+        if restart and n < 2 * half:
+            halves[:, int(n >= half)] += np.conj(reference[n]) * point
 
         # DA ML error on the preamble
         if n < length:
@@ -424,7 +437,25 @@ def demodulate(
             if ranging.hold:
                 t = estimate + SAMPLES_PER_SYMBOL * length
 
-    return DemodResult(estimate, timing, out, soft)
+        if restart and n == held - 1:
+            phase, freq, gain = second_carrier_step(halves, half, held, gain)
+
+    return DemodResult(estimate, timing, out, soft, np.broadcast_to(freq, (bursts,)))
+
+
+def second_carrier_step(halves, half, held, gain):
+    """Phase, frequency and gain from the held preamble's half sums, as phase at symbol 0 and rate.
+
+    The phase comes out at the first symbol after the held ones, thetaF =
+    phi1 + f (F - (h - 1) / 2), and is returned moved back to symbol 0 so that
+    the loop's phase + freq * n holds for every later symbol.  A burst whose
+    sums are zero keeps its start-pass gain.
+    """
+    first, second = halves[:, 0], halves[:, 1]
+    freq = np.angle(second * np.conj(first)) / half
+    phase_after = np.angle(first) + freq * (held - (half - 1) / 2)
+    level = (np.abs(first) + np.abs(second)) / (2 * half)
+    return phase_after - freq * held, freq, np.where(level > 0, level, gain)
 
 
 # ----------------------------------------------------------------------------

@@ -206,6 +206,26 @@ def test_cases_left_out_of_the_float_receiver():
     assert left_out == ["profile_snapshot", "store_snapshot"]
 
 
+def model_soft_param(folder):
+    if folder in SOFT_MISS_CASES:
+        return pytest.param(folder, marks=pytest.mark.xfail(strict=True, reason=SOFT_MISS_REASON))
+    return folder
+
+
+# At 30 dB the float receiver itself puts a few soft symbols of these cases past the 0.1 bound
+SOFT_MISS_CASES = ("model_backpressure", "model_rolloffs")
+SOFT_MISS_REASON = "noise at 30 dB takes single soft symbols past the bound, listed in doc/known_issues.rst"
+
+
+@pytest.mark.parametrize("folder", [model_soft_param(p.name) for p in sorted(CASES_DIR.glob("model_*"))])
+def test_model_case_soft_symbols_within_bound(folder):
+    case, _ = check_case.load(CASES_DIR / folder)
+    soft = {}
+    receiver.receive(case, symbols=soft)
+    misses, compared = check_case.soft_symbol_misses(CASES_DIR / folder, soft)
+    assert not misses, f"{len(misses)} of {compared}"
+
+
 @pytest.mark.parametrize("folder", sorted(p.name for p in CASES_DIR.glob("model_*")))
 def test_model_case_writes_profile_constants(folder):
     path = CASES_DIR / folder / "regs.txt"

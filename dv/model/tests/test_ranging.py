@@ -7,6 +7,7 @@ import numpy as np
 import pytest
 
 from ftr_model import burst, farrow, ranging, rrc, ted
+from ftr_model.rrc import SAMPLES_PER_SYMBOL
 
 ROLLOFF = 0.25
 
@@ -121,6 +122,48 @@ def held_burst(rolloff=ROLLOFF, tau=40.3, cycles=5e-4):
     car = ranging.carrier_start(y, start, reference)
     start = start + ranging.start_offset(y, start, reference, car, rolloff)
     return y, start, reference, symbols, car
+
+
+def test_second_step_replaces_the_start_frequency_after_the_preamble():
+    y, start, reference, symbols, car = held_burst()
+    wrong = car.freq + 0.01
+
+    def soft(second_step):
+        result = ranging.demodulate(
+            y, start, reference, symbols.shape[1], ROLLOFF, car.phase, wrong, car.gain, second_step=second_step
+        )
+        return np.abs(result.soft - symbols)[0], result.estimate
+
+    with_step, estimate = soft(True)
+    without_step, estimate_without = soft(False)
+    assert with_step[32:].max() < SOFT_BOUND
+    assert without_step[32:].max() > 3 * SOFT_BOUND
+    assert np.array_equal(with_step[:32], without_step[:32])
+    assert np.array_equal(estimate, estimate_without)
+
+
+@pytest.mark.parametrize("rolloff", SWEEP_ROLLOFFS)
+def test_second_step_frequency_error_over_mu(rolloff):
+    cycles = 5e-4
+    errors = []
+    for tau in 40 + np.arange(SWEEP_STEPS) / SWEEP_STEPS:
+        y, start, reference, symbols, car = held_burst(rolloff, tau, cycles)
+        result = ranging.demodulate(y, start, reference, symbols.shape[1], rolloff, car.phase, car.freq, car.gain)
+        true = 2 * np.pi * cycles * SAMPLES_PER_SYMBOL
+        errors.append((abs(car.freq[0] - true), abs(result.freq[0] - true)))
+    # 2.5e-4 rad per symbol turns a 64-symbol data run by less than 0.016 rad
+    start_pass, second = np.max(errors, axis=0)
+    assert second < 2.5e-4
+    assert second < start_pass
+
+
+def test_second_step_skipped_for_a_grant_of_preamble_only():
+    y, start, reference, symbols, car = held_burst()
+    results = [
+        ranging.demodulate(y, start, reference, 32, ROLLOFF, car.phase, car.freq, car.gain, second_step=step)
+        for step in (True, False)
+    ]
+    assert np.array_equal(results[0].soft, results[1].soft)
 
 
 @pytest.mark.parametrize("tau", [40.0, 40.5, 41.25, 47.8])
