@@ -133,6 +133,14 @@ Not built or not run
      - The start pass sums the derivative over at most 31 symbols, but the offset divides by the
        profile's S for all L - 1 symbols, so for L > 33 it is too small by about 31 / (L - 1). The
        ranging estimate after the preamble removes it, but the held preamble symbols keep the rest
+   * - Ranging of grants shorter than the preamble
+     - Such a burst holds only the grant's first N symbols of the preamble, but the start offset and the
+       ranging load divide its errors by S and C of the whole preamble, whose intersymbol terms include
+       symbols that were not sent. Noise-free over mu at roll-off 0.25 the float model, which follows
+       the block here, ranges such a burst within 0.040 symbol at N = 8, 0.012 at N = 16 and 0.004 at
+       N = 31, against 0.0014 for a full preamble (make model-test,
+       test_grant_shorter_than_the_preamble_ranges_within_bound). This is inside the report's 0.05
+       symbol bound, and shorter grants were not measured
    * - Full load with an 8-symbol guard after every grant
      - A minislot is 32 symbols at k = 1, so grants of one channel can't start 72 symbols apart. The
        full-load tests keep the rate of one grant per 72 symbols with guards of 0, 0, 0 and 32 symbols

@@ -352,13 +352,16 @@ def demodulate(
     first_order=False,
     phase_gains=None,
     second_step=True,
+    preamble=None,
 ):
     """Symbol loop with the design's one-symbol loop delay and the DA ML ranging estimate.
 
     phase_gains (kc_phase, kc_freq) as shifts turn on decision-directed phase
     tracking after the preamble, a shift of GAIN_OFF turning its term off.
     With second_step the carrier estimate is taken again from the held
-    preamble and derotates every symbol after it.
+    preamble and derotates every symbol after it.  preamble is the whole
+    preamble when reference holds only the grant's first symbols of it, and
+    its S and C then divide the errors of those symbols, as in the block.
     """
     y = np.atleast_2d(y)
     bursts = y.shape[0]
@@ -370,10 +373,13 @@ def demodulate(
     slope = detector_slope(detector, rolloff, derivative)
     prepared = derivative.prepare(y)
     ted = Detector(detector, bursts)
-    weights, offsets = preamble_constants(reference, rolloff, ranging.skip)
-    used = weights != 0
+    whole = reference if preamble is None else preamble
+    weights, offsets = preamble_constants(whole, rolloff, ranging.skip)
     if ranging.nominal:
-        weights, offsets = used.astype(float), np.zeros(length)
+        weights, offsets = (weights != 0).astype(float), np.zeros(len(whole))
+    range_slope, range_offset = weights.sum(), offsets.sum()
+    weights = weights[:length]
+    used = weights != 0
 
     t = np.asarray(start, dtype=float).copy()
     integral = np.zeros(bursts)
@@ -433,7 +439,7 @@ def demodulate(
             elif not used.any():
                 estimate = position[:, 0]
             else:
-                estimate = (position @ weights - late @ used + offsets.sum()) / weights.sum()
+                estimate = position @ weights / weights.sum() + (range_offset - late @ used) / range_slope
             if ranging.hold:
                 t = estimate + SAMPLES_PER_SYMBOL * length
 

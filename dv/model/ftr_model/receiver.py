@@ -89,6 +89,7 @@ def receive(case, config=None, fields=False, symbols=None):
             config or held,
             gains,
             phase_gains=(profile.kc_phase, profile.kc_freq),
+            preamble=preamble,
         )
         preamble = result.symbols[:, : len(used)]
         power = np.mean(np.abs(preamble * gain[:, None]) ** 2, axis=1) / 2**16

@@ -6,7 +6,7 @@
 import numpy as np
 import pytest
 
-from ftr_model import burst, farrow, ranging, rrc, ted
+from ftr_model import burst, expect, farrow, ranging, rrc, ted
 from ftr_model.rrc import SAMPLES_PER_SYMBOL
 
 ROLLOFF = 0.25
@@ -181,6 +181,24 @@ def test_start_offset_of_a_64_symbol_preamble(tau):
     slope, _ = ranging.start_constants(reference, ROLLOFF)
     weights, _ = ranging.preamble_constants(reference, ROLLOFF, ranging.RANGING_SKIP)
     assert 0.4 < slope / weights.sum() < 0.6
+
+
+@pytest.mark.parametrize("length", [8, 16, 31, 32])
+def test_grant_shorter_than_the_preamble_ranges_within_bound(length):
+    # The burst holds only the grant's symbols, while S and C are summed over the whole preamble
+    reference = burst.qpsk(burst.default_preamble())
+    tau = 40 + np.arange(SWEEP_STEPS) / SWEEP_STEPS
+    x = burst.burst_waveform(np.tile(reference[:length], (SWEEP_STEPS, 1)), tau, 300, ROLLOFF)
+    y = rrc.mf_apply_float(x, rrc.mf_coefficients(ROLLOFF))
+    det = ranging.detect(y, reference, 40, 24)
+    start = det.peak + det.refine
+    car = ranging.carrier_start(y, start, reference, length)
+    start = start + ranging.start_offset(y, start, reference, car, ROLLOFF, length)
+    result = ranging.demodulate(
+        y, start, reference[:length], length, ROLLOFF, car.phase, car.freq, car.gain, preamble=reference
+    )
+    errors = (result.estimate - tau - rrc.MF_HALF) / SAMPLES_PER_SYMBOL
+    assert np.abs(errors).max() < expect.BOUND_SYMBOL
 
 
 NOISE_MISS = pytest.mark.xfail(
