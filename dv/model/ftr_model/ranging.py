@@ -75,6 +75,9 @@ class CarrierStart:
 # Longest half of the start pass, so at most 32 preamble symbols are summed
 START_HALF_MAX = 16
 
+# Preamble symbols the correlator takes from PRE_OFFSET, whatever PRE_LENGTH says
+CORRELATOR_SYMBOLS = 32
+
 # Lagrange points of the soft value, sent to the symbol port and summed by the start pass
 SOFT_POINTS = 6
 
@@ -110,27 +113,28 @@ def carrier_start(y, start, reference, length=None):
 def start_offset(y, start, reference, car, rolloff, length=None, derivative=None):
     """Timing offset e0 of the output pass from t0, in samples, from the start pass.
 
-    The late errors E0 of the start-pass symbols that enter the ranging sums,
-    each half turned back by its own angle, give e0 = (C - E0) / S with the
-    preamble's own S and C, limited to one sample.
+    The late errors E0 of the start-pass symbols in the ranging set (n below
+    both L - 1 and the pass length M), each half turned back by its own angle,
+    give e0 = (C - E0) / S with the start-pass sums of the preamble's S and C,
+    limited to one sample.  reference is the whole preamble of L symbols.
     """
     y = np.atleast_2d(y)
-    usable = len(reference) if length is None else min(len(reference), length)
-    counted = usable - RANGING_SKIP
-    if counted < 1:
+    if len(reference) <= RANGING_SKIP:
         return np.zeros(y.shape[0])
+    usable = len(reference) if length is None else min(len(reference), length)
+    half = max(min(usable // 2, START_HALF_MAX), 1)
+    passed = 1 if usable == 1 else 2 * half
     derivative = derivative or default_derivative()
     prepared = derivative.prepare(y)
     curvature = pulse_curvature(rolloff)
-    half = max(min(usable // 2, START_HALF_MAX), 1)
     start = np.broadcast_to(np.asarray(start, dtype=float), (y.shape[0],))
     late = np.zeros(y.shape[0])
-    for n in range(min(counted, 2 * half)):
+    for n in range(min(len(reference) - RANGING_SKIP, passed)):
         turn = np.exp(-1j * np.angle(car.first if n < half else car.second)) / car.gain
         der = derivative.at(prepared, start + SAMPLES_PER_SYMBOL * n) * turn
         late += np.real(np.conj(reference[n]) * der) / (abs(reference[n]) ** 2 * curvature)
-    weights, offsets = preamble_constants(reference, rolloff, RANGING_SKIP)
-    return np.clip((offsets.sum() - late) / weights.sum(), -1.0, 1.0)
+    slope, offset = start_constants(reference, rolloff)
+    return np.clip((offset - late) / slope, -1.0, 1.0)
 
 
 # ----------------------------------------------------------------------------
@@ -284,24 +288,36 @@ class ProfileConstants:
     range_gain: int
     range_slope: int  # Q10.6
     range_offset: int  # 1/1024 sample, signed
+    start_slope: int  # Q10.6
+    start_offset: int  # 1/1024 sample, signed
 
     def words(self):
-        """PROF_GAINS and PROF_RANGING as written."""
+        """PROF_GAINS, PROF_RANGING and PROF_START as written."""
         gains = self.detector_gain | self.range_gain << 16
         ranging = self.range_slope | (self.range_offset & 0xFFFF) << 16
-        return gains, ranging
+        start = self.start_slope | (self.start_offset & 0xFFFF) << 16
+        return gains, ranging, start
+
+
+def start_constants(reference, rolloff):
+    """S and C summed over the start pass's ranging set, n below min(L - 1, 32)."""
+    weights, offsets = preamble_constants(reference, rolloff, RANGING_SKIP)
+    return weights[: 2 * START_HALF_MAX].sum(), offsets[: 2 * START_HALF_MAX].sum()
 
 
 def profile_constants(detector, rolloff, reference):
-    """Detector gain, ranging gain and the preamble's S and C of one profile."""
+    """Detector gain, ranging gain and the preamble's S and C sums of one profile."""
     slope = detector_slope(detector, rolloff, default_derivative())
     curvature = pulse_curvature(rolloff)
     weights, offsets = preamble_constants(reference, rolloff, RANGING_SKIP)
+    start_slope, start_offset = start_constants(reference, rolloff)
     return ProfileConstants(
         int(round(DETECTOR_GAIN_SCALE / -slope)),
         int(round(RANGE_GAIN_SCALE / -curvature)),
         int(round(RANGE_SLOPE_ONE * weights.sum())),
         int(round(RANGE_OFFSET_ONE * offsets.sum())),
+        int(round(RANGE_SLOPE_ONE * start_slope)),
+        int(round(RANGE_OFFSET_ONE * start_offset)),
     )
 
 
@@ -318,6 +334,7 @@ class DemodResult:
     timing: np.ndarray  # loop position per symbol, bursts x symbols
     symbols: np.ndarray  # derotated cubic on-time points (unit constellation)
     soft: np.ndarray  # derotated six-point soft values, the symbol output
+    freq: np.ndarray = None  # carrier frequency the data symbols start from, rad per symbol
 
 
 def demodulate(
@@ -334,11 +351,17 @@ def demodulate(
     gains=None,
     first_order=False,
     phase_gains=None,
+    second_step=True,
+    preamble=None,
 ):
     """Symbol loop with the design's one-symbol loop delay and the DA ML ranging estimate.
 
     phase_gains (kc_phase, kc_freq) as shifts turn on decision-directed phase
     tracking after the preamble, a shift of GAIN_OFF turning its term off.
+    With second_step the carrier estimate is taken again from the held
+    preamble and derotates every symbol after it.  preamble is the whole
+    preamble when reference holds only the grant's first symbols of it, and
+    its S and C then divide the errors of those symbols, as in the block.
     """
     y = np.atleast_2d(y)
     bursts = y.shape[0]
@@ -350,10 +373,13 @@ def demodulate(
     slope = detector_slope(detector, rolloff, derivative)
     prepared = derivative.prepare(y)
     ted = Detector(detector, bursts)
-    weights, offsets = preamble_constants(reference, rolloff, ranging.skip)
-    used = weights != 0
+    whole = reference if preamble is None else preamble
+    weights, offsets = preamble_constants(whole, rolloff, ranging.skip)
     if ranging.nominal:
-        weights, offsets = used.astype(float), np.zeros(length)
+        weights, offsets = (weights != 0).astype(float), np.zeros(len(whole))
+    range_slope, range_offset = weights.sum(), offsets.sum()
+    weights = weights[:length]
+    used = weights != 0
 
     t = np.asarray(start, dtype=float).copy()
     integral = np.zeros(bursts)
@@ -364,6 +390,12 @@ def demodulate(
     soft = np.zeros_like(out)
     estimate = None
 
+    # Second carrier step, for a held preamble with symbols after it
+    held = min(length, n_symbols)
+    restart = second_step and ranging.hold and held >= 2 and n_symbols > held
+    half = min(held // 2, START_HALF_MAX)
+    halves = np.zeros((bursts, 2), dtype=complex)
+
     theta = np.zeros(bursts)
     drift = np.zeros(bursts)
     for n in range(n_symbols):
@@ -371,9 +403,12 @@ def demodulate(
         on = farrow.interpolate(y, t) * rotation
         mid = farrow.interpolate(y, t - 1) * rotation
         der = derivative.at(prepared, t) * rotation
+        point = farrow.interpolate(y, t, SOFT_POINTS)
         timing[:, n] = t
         out[:, n] = on
-        soft[:, n] = farrow.interpolate(y, t, SOFT_POINTS) * rotation
+        soft[:, n] = point * rotation
+        if restart and n < 2 * half:
+            halves[:, int(n >= half)] += np.conj(reference[n]) * point
 
         # DA ML error on the preamble
         if n < length:
@@ -404,11 +439,29 @@ def demodulate(
             elif not used.any():
                 estimate = position[:, 0]
             else:
-                estimate = (position @ weights - late @ used + offsets.sum()) / weights.sum()
+                estimate = position @ weights / weights.sum() + (range_offset - late @ used) / range_slope
             if ranging.hold:
                 t = estimate + SAMPLES_PER_SYMBOL * length
 
-    return DemodResult(estimate, timing, out, soft)
+        if restart and n == held - 1:
+            phase, freq, gain = second_carrier_step(halves, half, held, gain)
+
+    return DemodResult(estimate, timing, out, soft, np.broadcast_to(freq, (bursts,)))
+
+
+def second_carrier_step(halves, half, held, gain):
+    """Phase, frequency and gain from the held preamble's half sums, as phase at symbol 0 and rate.
+
+    The phase comes out at the first symbol after the held ones, thetaF =
+    phi1 + f (F - (h - 1) / 2), and is returned moved back to symbol 0 so that
+    the loop's phase + freq * n holds for every later symbol.  A burst whose
+    sums are zero keeps its start-pass gain.
+    """
+    first, second = halves[:, 0], halves[:, 1]
+    freq = np.angle(second * np.conj(first)) / half
+    phase_after = np.angle(first) + freq * (held - (half - 1) / 2)
+    level = (np.abs(first) + np.abs(second)) / (2 * half)
+    return phase_after - freq * held, freq, np.where(level > 0, level, gain)
 
 
 # ----------------------------------------------------------------------------

@@ -6,7 +6,8 @@
 import numpy as np
 import pytest
 
-from ftr_model import burst, farrow, ranging, rrc, ted
+from ftr_model import burst, expect, farrow, ranging, rrc, ted
+from ftr_model.rrc import SAMPLES_PER_SYMBOL
 
 ROLLOFF = 0.25
 
@@ -107,6 +108,97 @@ def test_data_soft_symbols_noise_free(rolloff):
 def test_preamble_soft_symbols_noise_free(rolloff):
     errors = soft_errors(rolloff)[:, :32]
     assert errors.max() < SOFT_BOUND
+
+
+def held_burst(rolloff=ROLLOFF, tau=40.3, cycles=5e-4):
+    """Noise-free burst of the test preamble and 64 data symbols, with its start pass done."""
+    rng = np.random.default_rng(5)
+    reference = burst.qpsk(burst.default_preamble())
+    symbols = np.concatenate([reference, burst.qpsk(rng.integers(0, 4, 64))])[None, :]
+    x = burst.burst_waveform(symbols, tau, 300, rolloff, phase=np.array([0.8]), cfo=np.array([cycles]))
+    y = rrc.mf_apply_float(x, rrc.mf_coefficients(rolloff))
+    det = ranging.detect(y, reference, 40, 24)
+    start = det.peak + det.refine
+    car = ranging.carrier_start(y, start, reference)
+    start = start + ranging.start_offset(y, start, reference, car, rolloff)
+    return y, start, reference, symbols, car
+
+
+def test_second_step_replaces_the_start_frequency_after_the_preamble():
+    y, start, reference, symbols, car = held_burst()
+    wrong = car.freq + 0.01
+
+    def soft(second_step):
+        result = ranging.demodulate(
+            y, start, reference, symbols.shape[1], ROLLOFF, car.phase, wrong, car.gain, second_step=second_step
+        )
+        return np.abs(result.soft - symbols)[0], result.estimate
+
+    with_step, estimate = soft(True)
+    without_step, estimate_without = soft(False)
+    assert with_step[32:].max() < SOFT_BOUND
+    assert without_step[32:].max() > 3 * SOFT_BOUND
+    assert np.array_equal(with_step[:32], without_step[:32])
+    assert np.array_equal(estimate, estimate_without)
+
+
+@pytest.mark.parametrize("rolloff", SWEEP_ROLLOFFS)
+def test_second_step_frequency_error_over_mu(rolloff):
+    cycles = 5e-4
+    errors = []
+    for tau in 40 + np.arange(SWEEP_STEPS) / SWEEP_STEPS:
+        y, start, reference, symbols, car = held_burst(rolloff, tau, cycles)
+        result = ranging.demodulate(y, start, reference, symbols.shape[1], rolloff, car.phase, car.freq, car.gain)
+        true = 2 * np.pi * cycles * SAMPLES_PER_SYMBOL
+        errors.append((abs(car.freq[0] - true), abs(result.freq[0] - true)))
+    # 2.5e-4 rad per symbol turns a 64-symbol data run by less than 0.016 rad
+    start_pass, second = np.max(errors, axis=0)
+    assert second < 2.5e-4
+    assert second < start_pass
+
+
+def test_second_step_skipped_for_a_grant_of_preamble_only():
+    y, start, reference, symbols, car = held_burst()
+    results = [
+        ranging.demodulate(y, start, reference, 32, ROLLOFF, car.phase, car.freq, car.gain, second_step=step)
+        for step in (True, False)
+    ]
+    assert np.array_equal(results[0].soft, results[1].soft)
+
+
+@pytest.mark.parametrize("tau", [40.0, 40.5, 41.25, 47.8])
+def test_start_offset_of_a_64_symbol_preamble(tau):
+    reference = burst.qpsk(burst.reset_preamble_store(64))
+    x = burst.burst_waveform(reference[None, :], tau, 300, ROLLOFF, phase=np.array([0.4]))
+    y = rrc.mf_apply_float(x, rrc.mf_coefficients(ROLLOFF))
+    det = ranging.detect(y, reference[:32], 40, 24)
+    start = det.peak + det.refine
+    car = ranging.carrier_start(y, start, reference)
+    offset = ranging.start_offset(y, start, reference, car, ROLLOFF)
+    assert abs(start[0] + offset[0] - tau - rrc.MF_HALF) < 0.01
+
+    # Divided by the sums over all L - 1 symbols the offset comes out short by about 31 / 63
+    slope, _ = ranging.start_constants(reference, ROLLOFF)
+    weights, _ = ranging.preamble_constants(reference, ROLLOFF, ranging.RANGING_SKIP)
+    assert 0.4 < slope / weights.sum() < 0.6
+
+
+@pytest.mark.parametrize("length", [8, 16, 31, 32])
+def test_grant_shorter_than_the_preamble_ranges_within_bound(length):
+    # The burst holds only the grant's symbols, while S and C are summed over the whole preamble
+    reference = burst.qpsk(burst.default_preamble())
+    tau = 40 + np.arange(SWEEP_STEPS) / SWEEP_STEPS
+    x = burst.burst_waveform(np.tile(reference[:length], (SWEEP_STEPS, 1)), tau, 300, ROLLOFF)
+    y = rrc.mf_apply_float(x, rrc.mf_coefficients(ROLLOFF))
+    det = ranging.detect(y, reference, 40, 24)
+    start = det.peak + det.refine
+    car = ranging.carrier_start(y, start, reference, length)
+    start = start + ranging.start_offset(y, start, reference, car, ROLLOFF, length)
+    result = ranging.demodulate(
+        y, start, reference[:length], length, ROLLOFF, car.phase, car.freq, car.gain, preamble=reference
+    )
+    errors = (result.estimate - tau - rrc.MF_HALF) / SAMPLES_PER_SYMBOL
+    assert np.abs(errors).max() < expect.BOUND_SYMBOL
 
 
 NOISE_MISS = pytest.mark.xfail(
