@@ -64,12 +64,14 @@ REG_LINK_ASYMMETRY = 0x0204
 LINK_STRIDE = 0x20
 REG_CHANNEL = 0x0400
 REG_PROFILE = 0x0800
+PROFILE_STRIDE = 0x40
 REG_COEFFICIENTS = 0x0C00
 REG_PREAMBLE_STORE = 0x1000
 PDET_SHIFT = 6
 
 PROF_MODE, PROF_PREAMBLE, PROF_WINDOW, PROF_DETECT, PROF_LOOP, PROF_GAINS, PROF_RANGING = (
     0x00, 0x04, 0x08, 0x0C, 0x10, 0x18, 0x1C)
+PROF_START = 0x20
 LOOP_RESET = 0x9573
 ENERGY_THR_RESET = 0x0100
 PEAK_THR_RESET = COLLISION_THR_RESET = 0x80
@@ -81,7 +83,7 @@ def channel_register(channel, offset):
 
 
 def profile_register(profile, offset):
-    return REG_PROFILE + 0x20 * profile + offset
+    return REG_PROFILE + PROFILE_STRIDE * profile + offset
 
 
 # =============================================================================
@@ -402,7 +404,8 @@ def registers(case):
     for profile, burst in sorted(profiles.items()):
         words = profile_words(case, burst)
         lines += [(profile_register(profile, offset), words[offset])
-                  for offset in (PROF_MODE, PROF_PREAMBLE, PROF_WINDOW, PROF_GAINS, PROF_RANGING)]
+                  for offset in (PROF_MODE, PROF_PREAMBLE, PROF_WINDOW, PROF_GAINS, PROF_RANGING,
+                                 PROF_START)]
     return lines
 
 
@@ -426,7 +429,18 @@ def profile_words(case, burst):
         PROF_LOOP: burst.fields.get("loop", LOOP_RESET),
         PROF_GAINS: gains,
         PROF_RANGING: ranging,
+        PROF_START: start_word(reference, ROLLOFF_OF_SET[burst.coef_set]),
     }
+
+
+def start_word(reference, rolloff):
+    """PROF_START word, S and C summed over the symbols that the start pass ranges on."""
+    weights, offsets = model_ranging.preamble_constants(reference, rolloff,
+                                                        model_ranging.RANGING_SKIP)
+    count = min(len(reference) - 1, 2 * model_ranging.START_HALF_MAX)
+    slope = round(model_ranging.RANGE_SLOPE_ONE * weights[:count].sum())
+    offset = round(model_ranging.RANGE_OFFSET_ONE * offsets[:count].sum())
+    return slope | (offset & 0xFFFF) << 16
 
 
 def store_word(codes):
@@ -1030,7 +1044,8 @@ def profile_snapshot(name="profile_snapshot", store=False):
             case.events.append((write_cycle, "write", f"{REG_PREAMBLE_STORE + 4 * word:04x}",
                                 f"{store_word(later[16 * word:16 * word + 16]):08x}"))
     rewrite_events(case, write_cycle, after,
-                   (PROF_PREAMBLE, PROF_DETECT, PROF_RANGING, PROF_MODE, PROF_GAINS, PROF_LOOP))
+                   (PROF_PREAMBLE, PROF_DETECT, PROF_RANGING, PROF_START, PROF_MODE, PROF_GAINS,
+                    PROF_LOOP))
 
     channel = Channel(1, k=1, profile=3, latency=2.5, calibration=-50)
     demodulated = Burst(tag=0xE1, length=96, arrivals=[(-0.9, 1.0)], fields=dict(bpsk=True))
@@ -1054,7 +1069,7 @@ def profile_snapshot(name="profile_snapshot", store=False):
     channel.bursts.append(after)
     plan_channel(case, channel)
     rewrite_events(case, close_cycle, after,
-                   (PROF_PREAMBLE, PROF_RANGING, PROF_GAINS, PROF_LOOP, PROF_WINDOW))
+                   (PROF_PREAMBLE, PROF_RANGING, PROF_START, PROF_GAINS, PROF_LOOP, PROF_WINDOW))
     rewrite_events(case, mode_cycle, after, (PROF_MODE,))
     case.events.sort(key=lambda event: event[0])
     case.verify = check_energy_threshold
