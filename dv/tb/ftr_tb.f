@@ -21,6 +21,7 @@
 // testbench
 ftr_tb_pkg.sv
 ftr_tb_apb.sv
+ftr_tb_apb_regs.sv
 ftr_tb_sink.sv
 ftr_tb_chan.sv
 ftr_tb_grant.sv
