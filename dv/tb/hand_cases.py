@@ -1197,9 +1197,88 @@ def contention():
     return built
 
 
+# =============================================================================
+# Preamble and grant shapes of the carrier steps
+# =============================================================================
+
+# Grant start samples and the room left between bursts of one channel
+SHAPE_FIRST_SAMPLE = 200
+SHAPE_GAP_SAMPLES = 120
+SHAPE_CFO = 2e-3
+
+
+def carrier_shapes(name, pre_length, lengths, seed, misses=(), energy_thr=0x0100):
+    """Bursts at k = 1 and Es/N0 30 dB on channels 0 and 1 (one per lane).
+
+    lengths gives the grant lengths of each channel in order, and misses the
+    (channel, grant number) pairs sent without a burst. Offsets lie within
+    plus or minus 3 symbols with the peak off the sample grid, and each burst
+    has its own carrier phase and a frequency offset of up to SHAPE_CFO cycle
+    per symbol.
+    """
+    built = model_built(name, seed=seed, esn0_db=model_case.SYMBOL_ESN0_DB)
+    built.profile(0, k=1, pre_length=pre_length, energy_thr=energy_thr)
+    rng = np.random.default_rng(seed)
+    for channel in (0, 1):
+        sample = SHAPE_FIRST_SAMPLE
+        for n, length in enumerate(lengths[channel]):
+            arrivals = []
+            if (channel, n) not in misses:
+                offset = rng.integers(-3, 3) * 2 + rng.uniform(0.25, 0.75)
+                arrivals = [model_case.Arrival(offset, phase=rng.uniform(-3, 3),
+                                               cfo=rng.uniform(-SHAPE_CFO, SHAPE_CFO))]
+            built.grant(channel, 0xA00 + 0x40 * channel + n, sample, length,
+                        model_expect.CLASS_DATA, 0, arrivals=arrivals)
+            sample += 2 * length + SHAPE_GAP_SAMPLES
+    return built.build()
+
+
+def carrier_pre64():
+    """64-symbol preamble, so PROF_START and PROF_RANGING differ, with 32 data symbols."""
+    return carrier_shapes("carrier_pre64", 64, {0: [96] * 3, 1: [96] * 3}, seed=11)
+
+
+def carrier_pre34():
+    """34-symbol preamble, the shortest whose start-pass sums differ from the ranging sums."""
+    return carrier_shapes("carrier_pre34", 34, {0: [64] * 3, 1: [64] * 3}, seed=12)
+
+
+def carrier_data1():
+    """One data symbol after a 32-symbol preamble (length L + 1)."""
+    return carrier_shapes("carrier_data1", 32, {0: [33] * 4, 1: [33] * 4}, seed=13)
+
+
+def carrier_pre_only():
+    """Grants of the preamble alone (length L), which take no second step."""
+    return carrier_shapes("carrier_pre_only", 32, {0: [32] * 4, 1: [32] * 4}, seed=14)
+
+
+def carrier_short():
+    """Grants shorter than the 32-symbol preamble, with even and odd lengths."""
+    return carrier_shapes("carrier_short", 32, {0: [24, 21, 24], 1: [21, 24, 21]}, seed=15)
+
+
+def carrier_miss():
+    """Grants without a burst followed by found bursts on the same channel.
+
+    The grants without a burst are longer than the preamble, so their jobs
+    take the second step as well. ENERGY_THR is 32 so that noise alone is not
+    flagged no energy.
+    """
+    lengths = {0: [64, 64, 40, 48], 1: [64, 64, 64]}
+    return carrier_shapes("carrier_miss", 32, lengths, seed=16, misses={(0, 0), (0, 2), (1, 1)},
+                          energy_thr=32)
+
+
 MODEL_CASES = {
     "mu_wrap": mu_wrap,
     "contention": contention,
+    "carrier_pre64": carrier_pre64,
+    "carrier_pre34": carrier_pre34,
+    "carrier_data1": carrier_data1,
+    "carrier_pre_only": carrier_pre_only,
+    "carrier_short": carrier_short,
+    "carrier_miss": carrier_miss,
 }
 
 
