@@ -11,8 +11,8 @@ in every ``make test`` and its result is printed, but it does not fail the run.
 Failing tests
 =============
 
-The top-level burst tests that fail do so on report latency or on single soft symbols. Counts, order,
-tags, flags and offsets match in them. The tests are listed below.
+The top-level burst tests that fail do so on report latency, on single soft symbols or, in
+top_carrier_pre64, on MER. Counts, order, tags, flags and offsets match in them. The tests are listed below.
 
 .. list-table:: Known failing tests
    :header-rows: 1
@@ -35,6 +35,20 @@ tags, flags and offsets match in them. The tests are listed below.
    * - model_rolloffs
      - 4 data symbols miss the 0.1 bound at Es/N0 = 30 dB, the same 4 that the float model misses on
        the same samples (see test_data_soft_symbols_at_30db below). Offsets, MER and power agree
+   * - top_carrier_pre64
+     - 28 of 576 soft symbols lie 0.101 to 0.133 from their points at 30 dB, most of them in the held
+       preamble, and the MER of 4 of 6 bursts is 22.1 to 23.6 dB against the model's 24.6 to 25.9.
+       The start offset of a preamble over 33 symbols is too small until the demodulator takes its
+       sums from PROF_START, so the held preamble sits off the burst's start (see Work not done)
+   * - top_carrier_data1
+     - Held preamble symbol 2 of burst 0xA02 lies 0.111 from its point at 30 dB. The held preamble is
+       derotated with the start pass's estimate, taken at the refined start t0, and with the peak
+       0.7 sample off the grid the early preamble symbols of the float model already lie up to 0.088
+       from their points without noise. The float model misses the same symbol by 0.153
+   * - top_carrier_short
+     - Held preamble symbol 2 of burst 0xA41 (24 symbols) lies 0.112 from its point at 30 dB, for the
+       reason given for top_carrier_data1. A grant shorter than its preamble takes no second carrier
+       estimate. The float model misses the same symbol by 0.137
 
 The reference model's own tests that fail are marked as expected failures in dv/model/tests, so
 ``make model-test`` prints them as xfailed and still passes. They are listed below.

@@ -33,6 +33,9 @@ The testbench consists of the modules listed below, all in dv/tb/.
      - MAC grant source, plays grants.txt
    * - ftr_tb_apb
      - APB4 requester on pclk with checked read and write tasks
+   * - ftr_tb_apb_regs
+     - Top of the profile register tests, with ftr_top and ftr_tb_apb only (section `Profile
+       registers`_)
    * - ftr_tb_sink
      - AXI4-Stream consumer with random backpressure, one for symbols and one for reports
    * - ftr_tb_scoreboard
@@ -444,7 +447,8 @@ The hand-made cases are written by dv/tb/hand_cases.py (``python3 dv/tb/hand_cas
 a QPSK burst without noise: the 32-symbol reset preamble, then random QPSK data, shaped with the
 root-raised-cosine pulse of the profile's coefficient set at 2 samples per symbol. A unit symbol leaves
 the matched filter at 8192, so the input RMS is 4096 per component. The preamble store and the
-coefficient sets keep their reset values. In profile_snapshot coefficient set 1 is written at half
+coefficient sets keep their reset values. Every profile that a case uses is written with the ranging
+constants of its preamble and coefficient set, PROF_START included. In profile_snapshot coefficient set 1 is written at half
 its reset values, the preambles of two bursts start at store symbols 32 and 64, and one burst carries
 BPSK data. SYNC_SHIFT is 5 in every case.
 
@@ -541,6 +545,22 @@ BPSK data. SYNC_SHIFT is 5 in every case.
      - Channel 0 at k = 2, Es/N0 30 dB, PDET_SHIFT 7, initial-ranging slots of 32 symbols: empty, two
        bursts 20 symbols apart (R2-5), two bursts 3 symbols apart, and a second burst 6 dB down.
        Channel 1 has two bursts 3 symbols apart in a data window of plus or minus 4 symbols
+   * - carrier_pre64
+     - PRE_LENGTH 64 (ranging preamble, then store symbols 32 to 63), grants of 96 symbols, three per
+       channel. PROF_START differs from PROF_RANGING
+   * - carrier_pre34
+     - PRE_LENGTH 34, grants of 64 symbols, three per channel. The shortest preamble whose PROF_START
+       differs from PROF_RANGING
+   * - carrier_data1
+     - PRE_LENGTH 32, grants of 33 symbols (one data symbol after the preamble), four per channel
+   * - carrier_pre_only
+     - PRE_LENGTH 32, grants of 32 symbols (preamble only), four per channel
+   * - carrier_short
+     - PRE_LENGTH 32, grants of 24 and 21 symbols, shorter than the preamble, three per channel
+   * - carrier_miss
+     - PRE_LENGTH 32, ENERGY_THR 32. Grants without a burst, each followed by a found burst on the same
+       channel: channel 0 has 64 (empty), 64, 40 (empty) and 48 symbols, channel 1 has 64, 64 (empty)
+       and 64. Noise alone is reported with found and no energy clear
 
 Every hand-made case writes fields.txt for its found bursts of one arrival. A hand-made burst has no
 carrier offset, so cfo must be 0 within 2^-10 cycle per symbol (1,024). The expected power is that
@@ -571,8 +591,8 @@ The cases failover, jump_queued, clk_reset and pclk_reset write no symbols.txt, 
 timing and reset outcomes and leave the soft symbols to the burst cases. Their symbol counts, tags,
 flags and offsets are checked.
 
-The cases mu_wrap and contention are built by hand_cases.py through the reference model's case
-builder, so their noise, expected flags and fields.txt come from the model and ``make model-test``
+The cases mu_wrap, contention and carrier_* are built by hand_cases.py through the reference model's
+case builder, so their noise, expected flags and fields.txt come from the model and ``make model-test``
 checks them with the float receiver. The offset bound holds for a single burst, so a slot with two
 bursts is only checked to have taken the stronger one, with a tolerance of half the distance between
 them. The collision flag of such a slot is not taken from the model, which ignores the correlator's
@@ -582,11 +602,20 @@ correlated with the reference at every window position, and the flag is set when
 at least 4 samples from the main peak exceeds COLLISION_THR. The generator refuses a slot whose ratio
 lies within 0.1 of the threshold.
 
+The carrier_* cases cover the grant and preamble shapes at which the demodulator's carrier start and
+held preamble change their behaviour. Each has channels 0 and 1 (one per demodulator lane) at k = 1
+and Es/N0 = 30 dB with profile 0 (ZCD, coefficient set 0, the model's ranging preamble from store
+symbol 0). Every burst has its own carrier phase and a carrier offset drawn from plus or minus
+0.002 cycle per symbol, and its peak lies 0.25 to 0.75 sample off the sample grid, where the
+correlator's refinement error is largest. Offsets lie within plus or minus 3 symbols of the expected
+start. Every soft symbol is checked, preamble included.
+
 Tests
 -----
 
 The top-level tests are listed below. Their lines in dv/tests.list have the form
-``name status ftr_tb_top dv/tb/ftr_tb.f ftr_top seed plusargs``.
+``name status ftr_tb_top dv/tb/ftr_tb.f ftr_top seed plusargs``, except that the top of top_prof_start
+and top_prof_start_reduced is ftr_tb_apb_regs.
 
 .. list-table:: Top-level tests
    :header-rows: 1
@@ -673,6 +702,32 @@ The top-level tests are listed below. Their lines in dv/tests.list have the form
    * - top_contention
      - +case=dv/tests/cases/contention
      - Empty and doubly occupied contention slots, flags exactly as the model
+   * - top_prof_start
+     - none
+     - PROF_START of every profile: reset value, write and read back, stride, byte strobes, unmapped
+       words 0x24 to 0x3C, reset values again after a clk reset alone
+   * - top_prof_start_reduced
+     - -GCHANNELS=4 -GLINKS=1
+     - As top_prof_start on the reduced build
+   * - top_carrier_pre64
+     - +case=dv/tests/cases/carrier_pre64
+     - 64-symbol preamble, start offset from PROF_START and the ranging load from PROF_RANGING
+   * - top_carrier_pre34
+     - +case=dv/tests/cases/carrier_pre34
+     - 34-symbol preamble, start-pass sums one symbol shorter than the ranging sums
+   * - top_carrier_data1
+     - +case=dv/tests/cases/carrier_data1
+     - One data symbol after the preamble, the only symbol derotated by the second carrier estimate
+   * - top_carrier_pre_only
+     - +case=dv/tests/cases/carrier_pre_only
+     - Grants of the preamble alone, no second carrier estimate
+   * - top_carrier_short
+     - +case=dv/tests/cases/carrier_short
+     - Grants shorter than the preamble, with half sums of 12 and 10 symbols
+   * - top_carrier_miss
+     - +case=dv/tests/cases/carrier_miss
+     - Bursts without a detection followed by found bursts on the same channel, so that no carrier
+       estimate of one job reaches the next
 
 The cases that the reference model writes (dv/tests/cases/model_*) run on the same testbench with the
 same line format, one test per case folder. model_rolloffs runs 30 bursts at
@@ -689,6 +744,27 @@ plus or minus 3 symbols. Grant n uses profile n mod 5, whose tracking detector i
 or MMD. Each offset must lie within 0.25 symbol, and the RMS offset error within the
 smaller of 0.025 symbol and 1.25 times the float model's RMS on the same samples. The run prints both
 RMS figures.
+
+Profile registers
+-----------------
+
+ftr_tb_apb_regs drives ftr_top through its APB port alone, with the sample, grant and link inputs
+idle and both output streams ready. The symbol and report streams must stay idle throughout. The test
+runs the steps below, and every access that is not meant to fail must complete without PSLVERR.
+
+1. After both resets every word of the 16 profiles, at 0x0800 + 0x40 x p, must read its reset value
+   from doc/registers.rst. PROF_START must read 0xFDDE067A, the reset value of PROF_RANGING.
+2. PROF_START of profiles 0 to 15 is written in turn, each with a value whose four bytes differ from
+   those of every other profile. After each write all nine words of the profile and of both
+   neighbours are read back. This is done twice with different values, and then all profiles are
+   read once more.
+3. PROF_START of profiles 1, 6 and 11 is written with the byte strobes 0001, 0110 and 1011. Only the
+   strobed bytes may change.
+4. Each of the words 0x24 to 0x3C of every profile is read and then written with 0xFFFFFFFF. Both
+   transfers must complete with PSLVERR, and all words of the profile and of both neighbours must keep
+   their values. Coefficient 0 of set 0 at 0x0C00, just past the area, must keep its reset value.
+5. After a clk reset alone, started 8 pclk cycles after the last answer so that the next transfer is
+   not refused, every profile word must read its reset value again.
 
 Full-load and report latency tests
 ----------------------------------
