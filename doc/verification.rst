@@ -561,6 +561,13 @@ BPSK data. SYNC_SHIFT is 5 in every case.
      - PRE_LENGTH 32, ENERGY_THR 32. Grants without a burst, each followed by a found burst on the same
        channel: channel 0 has 64 (empty), 64, 40 (empty) and 48 symbols, channel 1 has 64, 64 (empty)
        and 64. Noise alone is reported with found and no energy clear
+   * - carrier_deadline
+     - Channel 0 (PRE_LENGTH 32, 64-symbol grants) stops delivering samples at symbol 44 of its second
+       burst, in the data, and channel 1 (PRE_LENGTH 64, 96-symbol grants) at symbol 48 of its second
+       burst, in the held preamble, both after the window close. Each has a third grant that gets no
+       sample. Channels 2 and 3, in the same lanes, keep receiving bursts until after both deadlines.
+       The cut bursts are expected found, truncated and deadline with their offsets, and the third
+       grants truncated and deadline without found, with no energy and out of window not compared
 
 Every hand-made case writes fields.txt for its found bursts of one arrival. A hand-made burst has no
 carrier offset, so cfo must be 0 within 2^-10 cycle per symbol (1,024). The expected power is that
@@ -588,7 +595,8 @@ how the model treats a write during a case. The power of a burst filtered with s
 1/4.
 
 The cases failover, jump_queued, clk_reset and pclk_reset write no symbols.txt, because they check the
-timing and reset outcomes and leave the soft symbols to the burst cases. Their symbol counts, tags,
+timing and reset outcomes and leave the soft symbols to the burst cases. carrier_deadline lists no soft
+symbols and no report fields for the same reason. Their symbol counts, tags,
 flags and offsets are checked.
 
 The cases mu_wrap, contention and carrier_* are built by hand_cases.py through the reference model's
@@ -728,6 +736,11 @@ and top_prof_start_reduced is ftr_tb_apb_regs.
      - +case=dv/tests/cases/carrier_miss
      - Bursts without a detection followed by found bursts on the same channel, so that no carrier
        estimate of one job reaches the next
+   * - top_carrier_deadline
+     - +case=dv/tests/cases/carrier_deadline
+     - Deadline reached in the data and in the held preamble of a burst, and on a grant without
+       samples, with the lane's other channel still running. Exactly the granted symbols and one
+       report each, no hang
 
 The cases that the reference model writes (dv/tests/cases/model_*) run on the same testbench with the
 same line format, one test per case folder. model_rolloffs runs 30 bursts at

@@ -1270,6 +1270,84 @@ def carrier_miss():
                           energy_thr=32)
 
 
+# Symbol of the cut burst from which its channel delivers no more samples, per preamble length
+DEADLINE_CUT_SYMBOL = {32: 44, 64: 48}
+
+
+def carrier_deadline():
+    """Channels that stop delivering samples in the middle of a burst.
+
+    Channel 0 (32-symbol preamble) stops in the data of its second burst, and
+    channel 1 (64-symbol preamble) in the held preamble of its second burst,
+    both after the window has closed. The second burst is reported found,
+    truncated and deadline, and the third, which gets no sample at all, is
+    reported truncated and deadline without found. Its no energy and out of
+    window flags are not compared, because no window position was searched.
+    Channels 2 and 3 share the lanes of channels 0 and 1 and keep receiving
+    bursts until after both deadlines. Soft symbols and report fields are left
+    to the other carrier cases, so symbols.txt and fields.txt list nothing.
+    """
+    built = model_built("carrier_deadline", seed=17, esn0_db=model_case.SYMBOL_ESN0_DB)
+    built.profile(0, k=1, pre_length=32)
+    built.profile(1, k=1, pre_length=64)
+    rng = np.random.default_rng(17)
+    cuts = {}
+    for channel, profile, length, count in ((0, 0, 64, 3), (1, 1, 96, 3), (2, 0, 64, 6),
+                                            (3, 1, 96, 5)):
+        sample = SHAPE_FIRST_SAMPLE
+        for n in range(count):
+            arrivals = []
+            if channel > 1 or n < 2:
+                offset = rng.integers(-3, 3) * 2 + rng.uniform(0.25, 0.75)
+                arrivals = [model_case.Arrival(offset, phase=rng.uniform(-3, 3),
+                                               cfo=rng.uniform(-SHAPE_CFO, SHAPE_CFO))]
+            slot = built.grant(channel, 0xB00 + 0x40 * channel + n, sample, length,
+                               model_expect.CLASS_DATA, profile, arrivals=arrivals)
+            if channel < 2 and n == 1:
+                cuts[channel] = slot
+            sample += 2 * length + SHAPE_GAP_SAMPLES
+    built.build()
+
+    # Drop every beat of channels 0 and 1 from the cut symbol of their second burst on
+    last = {}
+    for channel, slot in cuts.items():
+        symbol = DEADLINE_CUT_SYMBOL[built.regs.profiles[slot.grant.profile].pre_length]
+        last[channel] = math.ceil(slot.x + slot.arrivals[0].offset + 2 * symbol)
+    count = {}
+    kept = []
+    for beat in built.beats:
+        index = count.get(beat[1], 0)
+        count[beat[1]] = index + 1
+        if beat[1] not in last or index < last[beat[1]]:
+            kept.append(beat)
+    built.beats = kept
+
+    plain_reports = built.reports
+    cut_tags = {slot.grant.tag for slot in cuts.values()}
+    silent_tags = {slot.grant.tag for slot in built.slots
+                   if slot.grant.channel in cuts and not slot.arrivals}
+
+    def reports():
+        out = plain_reports()
+        for report in out:
+            if report.tag in cut_tags:
+                report.flags |= model_expect.TRUNCATED | model_expect.DEADLINE
+            elif report.tag in silent_tags:
+                report.flags = model_expect.TRUNCATED | model_expect.DEADLINE
+                report.mask = model_expect.ALL_FLAGS & ~(model_expect.NO_ENERGY
+                                                         | model_expect.OUT_OF_WINDOW)
+        return out
+
+    def no_fields(folder, header):
+        with open(os.path.join(folder, "fields.txt"), "w") as out:
+            out.write(header + "\n")
+
+    built.reports = reports
+    built.expected_symbols = lambda: iter(())
+    built.write_fields = no_fields
+    return built
+
+
 MODEL_CASES = {
     "mu_wrap": mu_wrap,
     "contention": contention,
@@ -1279,6 +1357,7 @@ MODEL_CASES = {
     "carrier_pre_only": carrier_pre_only,
     "carrier_short": carrier_short,
     "carrier_miss": carrier_miss,
+    "carrier_deadline": carrier_deadline,
 }
 
 
