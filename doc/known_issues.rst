@@ -41,14 +41,13 @@ top_carrier_pre64, on MER. Counts, order, tags, flags and offsets match in them.
        The start offset of a preamble over 33 symbols is too small until the demodulator takes its
        sums from PROF_START, so the held preamble sits off the burst's start (see Work not done)
    * - top_carrier_data1
-     - Held preamble symbol 2 of burst 0xA02 lies 0.111 from its point at 30 dB. The held preamble is
-       derotated with the start pass's estimate, taken at the refined start t0, and with the peak
-       0.7 sample off the grid the early preamble symbols of the float model already lie up to 0.088
-       from their points without noise. The float model misses the same symbol by 0.153
+     - Held preamble symbol 2 of burst 0xA02 lies 0.111 from its point at 30 dB, and the float model
+       misses the same symbol by 0.110 on the same samples (dv/model/check_case.py). The same case
+       written at 60 dB passes in the RTL (make sim-one) and in the float model, so the miss is the
+       noise at 30 dB, as in model_rolloffs
    * - top_carrier_short
-     - Held preamble symbol 2 of burst 0xA41 (24 symbols) lies 0.112 from its point at 30 dB, for the
-       reason given for top_carrier_data1. A grant shorter than its preamble takes no second carrier
-       estimate. The float model misses the same symbol by 0.137
+     - Held preamble symbol 2 of burst 0xA41 (24 symbols) lies 0.112 from its point at 30 dB, and the
+       float model misses it by 0.104. At 60 dB both pass, as for top_carrier_data1
 
 The reference model's own tests that fail are marked as expected failures in dv/model/tests, so
 ``make model-test`` prints them as xfailed and still passes. They are listed below.
