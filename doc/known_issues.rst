@@ -11,8 +11,8 @@ in every ``make test`` and its result is printed, but it does not fail the run.
 Failing tests
 =============
 
-The top-level burst tests that fail do so on report latency, on single soft symbols or, in
-top_carrier_pre64, on MER. Counts, order, tags, flags and offsets match in them. The tests are listed below.
+The top-level burst tests that fail do so on report latency, on soft symbols or, in top_carrier_pre64
+and top_carrier_pre256, on MER and cfo. Counts, order, tags, flags and offsets match in them. The tests are listed below.
 
 .. list-table:: Known failing tests
    :header-rows: 1
@@ -40,6 +40,13 @@ top_carrier_pre64, on MER. Counts, order, tags, flags and offsets match in them.
        preamble, and the MER of 4 of 6 bursts is 22.1 to 23.6 dB against the model's 24.6 to 25.9.
        The start offset of a preamble over 33 symbols is too small until the demodulator takes its
        sums from PROF_START, so the held preamble sits off the burst's start (see Work not done)
+   * - top_carrier_pre256
+     - 599 of 1,152 soft symbols miss the 0.1 bound at 30 dB (up to 0.65), from symbol 5 to the end in
+       three of four bursts, and burst 0xA01 reports a cfo of 2,418 against 757 (bound 1,024). Offsets
+       match. The float model of the same demodulator misses 507 of them (dv/model/check_case.py).
+       The held preamble is derotated with the start pass's phase and frequency, taken from its first
+       32 symbols and extrapolated over all 256, so a small frequency error grows into a large phase
+       error by the end of the preamble
    * - top_carrier_data1
      - Held preamble symbol 2 of burst 0xA02 lies 0.111 from its point at 30 dB, and the float model
        misses the same symbol by 0.110 on the same samples (dv/model/check_case.py). The same case

@@ -548,6 +548,9 @@ BPSK data. SYNC_SHIFT is 5 in every case.
    * - carrier_pre64
      - PRE_LENGTH 64 (ranging preamble, then store symbols 32 to 63), grants of 96 symbols, three per
        channel. PROF_START differs from PROF_RANGING
+   * - carrier_pre256
+     - PRE_LENGTH 256, the longest, grants of 288 symbols, two per channel, carrier offsets drawn from
+       plus or minus 0.0025 cycle per symbol
    * - carrier_pre34
      - PRE_LENGTH 34, grants of 64 symbols, three per channel. The shortest preamble whose PROF_START
        differs from PROF_RANGING
@@ -720,6 +723,9 @@ and top_prof_start_reduced is ftr_tb_apb_regs.
    * - top_carrier_pre64
      - +case=dv/tests/cases/carrier_pre64
      - 64-symbol preamble, start offset from PROF_START and the ranging load from PROF_RANGING
+   * - top_carrier_pre256
+     - +case=dv/tests/cases/carrier_pre256
+     - 256-symbol preamble, held preamble symbols 32 to 255 read from the live store
    * - top_carrier_pre34
      - +case=dv/tests/cases/carrier_pre34
      - 34-symbol preamble, start-pass sums one symbol shorter than the ranging sums

@@ -1207,14 +1207,14 @@ SHAPE_GAP_SAMPLES = 120
 SHAPE_CFO = 2e-3
 
 
-def carrier_shapes(name, pre_length, lengths, seed, misses=(), energy_thr=0x0100):
+def carrier_shapes(name, pre_length, lengths, seed, misses=(), energy_thr=0x0100, cfo=SHAPE_CFO):
     """Bursts at k = 1 and Es/N0 30 dB on channels 0 and 1 (one per lane).
 
     lengths gives the grant lengths of each channel in order, and misses the
     (channel, grant number) pairs sent without a burst. Offsets lie within
     plus or minus 3 symbols with the peak off the sample grid, and each burst
-    has its own carrier phase and a frequency offset of up to SHAPE_CFO cycle
-    per symbol.
+    has its own carrier phase and a frequency offset drawn from plus or minus
+    cfo cycle per symbol.
     """
     built = model_built(name, seed=seed, esn0_db=model_case.SYMBOL_ESN0_DB)
     built.profile(0, k=1, pre_length=pre_length, energy_thr=energy_thr)
@@ -1226,7 +1226,7 @@ def carrier_shapes(name, pre_length, lengths, seed, misses=(), energy_thr=0x0100
             if (channel, n) not in misses:
                 offset = rng.integers(-3, 3) * 2 + rng.uniform(0.25, 0.75)
                 arrivals = [model_case.Arrival(offset, phase=rng.uniform(-3, 3),
-                                               cfo=rng.uniform(-SHAPE_CFO, SHAPE_CFO))]
+                                               cfo=rng.uniform(-cfo, cfo))]
             built.grant(channel, 0xA00 + 0x40 * channel + n, sample, length,
                         model_expect.CLASS_DATA, 0, arrivals=arrivals)
             sample += 2 * length + SHAPE_GAP_SAMPLES
@@ -1236,6 +1236,12 @@ def carrier_shapes(name, pre_length, lengths, seed, misses=(), energy_thr=0x0100
 def carrier_pre64():
     """64-symbol preamble, so PROF_START and PROF_RANGING differ, with 32 data symbols."""
     return carrier_shapes("carrier_pre64", 64, {0: [96] * 3, 1: [96] * 3}, seed=11)
+
+
+def carrier_pre256():
+    """The longest preamble, 256 symbols, with 32 data symbols and the largest carrier offsets."""
+    return carrier_shapes("carrier_pre256", 256, {0: [288] * 2, 1: [288] * 2}, seed=18,
+                          cfo=2.5e-3)
 
 
 def carrier_pre34():
@@ -1352,6 +1358,7 @@ MODEL_CASES = {
     "mu_wrap": mu_wrap,
     "contention": contention,
     "carrier_pre64": carrier_pre64,
+    "carrier_pre256": carrier_pre256,
     "carrier_pre34": carrier_pre34,
     "carrier_data1": carrier_data1,
     "carrier_pre_only": carrier_pre_only,
