@@ -448,9 +448,9 @@ a QPSK burst without noise: the 32-symbol reset preamble, then random QPSK data,
 root-raised-cosine pulse of the profile's coefficient set at 2 samples per symbol. A unit symbol leaves
 the matched filter at 8192, so the input RMS is 4096 per component. The preamble store and the
 coefficient sets keep their reset values. Every profile that a case uses is written with the ranging
-constants of its preamble and coefficient set, PROF_START included. In profile_snapshot coefficient set 1 is written at half
-its reset values, the preambles of two bursts start at store symbols 32 and 64, and one burst carries
-BPSK data. SYNC_SHIFT is 5 in every case.
+constants of its preamble and coefficient set, PROF_START included. In profile_snapshot coefficient set
+1 is written at half its reset values, the preambles of two bursts start at store symbols 32 and 64,
+and one burst carries BPSK data. SYNC_SHIFT is 5 in every case.
 
 .. list-table:: Hand-made cases
    :header-rows: 1
@@ -599,8 +599,8 @@ how the model treats a write during a case. The power of a burst filtered with s
 
 The cases failover, jump_queued, clk_reset and pclk_reset write no symbols.txt, because they check the
 timing and reset outcomes and leave the soft symbols to the burst cases. carrier_deadline lists no soft
-symbols and no report fields for the same reason. Their symbol counts, tags,
-flags and offsets are checked.
+symbols and no report fields for the same reason. Their symbol counts, tags, flags and offsets are
+checked.
 
 The cases mu_wrap, contention and carrier_* are built by hand_cases.py through the reference model's
 case builder, so their noise, expected flags and fields.txt come from the model and ``make model-test``
@@ -614,12 +614,12 @@ at least 4 samples from the main peak exceeds COLLISION_THR. The generator refus
 lies within 0.1 of the threshold.
 
 The carrier_* cases cover the grant and preamble shapes at which the demodulator's carrier start and
-held preamble change their behaviour. Each has channels 0 and 1 (one per demodulator lane) at k = 1
-and Es/N0 = 30 dB with profile 0 (ZCD, coefficient set 0, the model's ranging preamble from store
-symbol 0). Every burst has its own carrier phase and a carrier offset drawn from plus or minus
-0.002 cycle per symbol, and its peak lies 0.25 to 0.75 sample off the sample grid, where the
-correlator's refinement error is largest. Offsets lie within plus or minus 3 symbols of the expected
-start. Every soft symbol is checked, preamble included.
+held preamble change their behaviour. Except where the table says otherwise, each has channels 0 and 1
+(one per demodulator lane) at k = 1 and Es/N0 = 30 dB with profile 0 (ZCD, coefficient set 0, the
+model's ranging preamble from store symbol 0). Every burst has its own carrier phase and a carrier
+offset drawn from plus or minus 0.002 cycle per symbol, and its peak lies 0.25 to 0.75 sample off the
+sample grid, where the correlator's refinement error is largest. Offsets lie within plus or minus 3
+symbols of the expected start. Every soft symbol is checked, preamble included.
 
 Tests
 -----
