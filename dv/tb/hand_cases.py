@@ -64,12 +64,14 @@ REG_LINK_ASYMMETRY = 0x0204
 LINK_STRIDE = 0x20
 REG_CHANNEL = 0x0400
 REG_PROFILE = 0x0800
+PROFILE_STRIDE = 0x40
 REG_COEFFICIENTS = 0x0C00
 REG_PREAMBLE_STORE = 0x1000
 PDET_SHIFT = 6
 
 PROF_MODE, PROF_PREAMBLE, PROF_WINDOW, PROF_DETECT, PROF_LOOP, PROF_GAINS, PROF_RANGING = (
     0x00, 0x04, 0x08, 0x0C, 0x10, 0x18, 0x1C)
+PROF_START = 0x20
 LOOP_RESET = 0x9573
 ENERGY_THR_RESET = 0x0100
 PEAK_THR_RESET = COLLISION_THR_RESET = 0x80
@@ -81,7 +83,7 @@ def channel_register(channel, offset):
 
 
 def profile_register(profile, offset):
-    return REG_PROFILE + 0x20 * profile + offset
+    return REG_PROFILE + PROFILE_STRIDE * profile + offset
 
 
 # =============================================================================
@@ -402,7 +404,8 @@ def registers(case):
     for profile, burst in sorted(profiles.items()):
         words = profile_words(case, burst)
         lines += [(profile_register(profile, offset), words[offset])
-                  for offset in (PROF_MODE, PROF_PREAMBLE, PROF_WINDOW, PROF_GAINS, PROF_RANGING)]
+                  for offset in (PROF_MODE, PROF_PREAMBLE, PROF_WINDOW, PROF_GAINS, PROF_RANGING,
+                                 PROF_START)]
     return lines
 
 
@@ -414,7 +417,7 @@ def profile_words(case, burst):
     reference = qpsk_points(reset_preamble(pre_offset + PREAMBLE_SYMBOLS)[pre_offset:])
     constants = model_ranging.profile_constants(detector_names[detector],
                                                 ROLLOFF_OF_SET[burst.coef_set], reference)
-    gains, ranging = constants.words()
+    gains, ranging = constants.words()[:2]
     modulation = MODULATION_BPSK if burst.fields.get("bpsk") else MODULATION_QPSK
     window = burst.fields.get("window", case.window)
     return {
@@ -426,7 +429,18 @@ def profile_words(case, burst):
         PROF_LOOP: burst.fields.get("loop", LOOP_RESET),
         PROF_GAINS: gains,
         PROF_RANGING: ranging,
+        PROF_START: start_word(reference, ROLLOFF_OF_SET[burst.coef_set]),
     }
+
+
+def start_word(reference, rolloff):
+    """PROF_START word, S and C summed over the symbols that the start pass ranges on."""
+    weights, offsets = model_ranging.preamble_constants(reference, rolloff,
+                                                        model_ranging.RANGING_SKIP)
+    count = min(len(reference) - 1, 2 * model_ranging.START_HALF_MAX)
+    slope = round(model_ranging.RANGE_SLOPE_ONE * weights[:count].sum())
+    offset = round(model_ranging.RANGE_OFFSET_ONE * offsets[:count].sum())
+    return slope | (offset & 0xFFFF) << 16
 
 
 def store_word(codes):
@@ -1030,7 +1044,8 @@ def profile_snapshot(name="profile_snapshot", store=False):
             case.events.append((write_cycle, "write", f"{REG_PREAMBLE_STORE + 4 * word:04x}",
                                 f"{store_word(later[16 * word:16 * word + 16]):08x}"))
     rewrite_events(case, write_cycle, after,
-                   (PROF_PREAMBLE, PROF_DETECT, PROF_RANGING, PROF_MODE, PROF_GAINS, PROF_LOOP))
+                   (PROF_PREAMBLE, PROF_DETECT, PROF_RANGING, PROF_START, PROF_MODE, PROF_GAINS,
+                    PROF_LOOP))
 
     channel = Channel(1, k=1, profile=3, latency=2.5, calibration=-50)
     demodulated = Burst(tag=0xE1, length=96, arrivals=[(-0.9, 1.0)], fields=dict(bpsk=True))
@@ -1054,7 +1069,7 @@ def profile_snapshot(name="profile_snapshot", store=False):
     channel.bursts.append(after)
     plan_channel(case, channel)
     rewrite_events(case, close_cycle, after,
-                   (PROF_PREAMBLE, PROF_RANGING, PROF_GAINS, PROF_LOOP, PROF_WINDOW))
+                   (PROF_PREAMBLE, PROF_RANGING, PROF_START, PROF_GAINS, PROF_LOOP, PROF_WINDOW))
     rewrite_events(case, mode_cycle, after, (PROF_MODE,))
     case.events.sort(key=lambda event: event[0])
     case.verify = check_energy_threshold
@@ -1182,9 +1197,174 @@ def contention():
     return built
 
 
+# =============================================================================
+# Preamble and grant shapes of the carrier steps
+# =============================================================================
+
+# Grant start samples and the room left between bursts of one channel
+SHAPE_FIRST_SAMPLE = 200
+SHAPE_GAP_SAMPLES = 120
+SHAPE_CFO = 2e-3
+
+
+def carrier_shapes(name, pre_length, lengths, seed, misses=(), energy_thr=0x0100, cfo=SHAPE_CFO):
+    """Bursts at k = 1 and Es/N0 30 dB on channels 0 and 1 (one per lane).
+
+    lengths gives the grant lengths of each channel in order, and misses the
+    (channel, grant number) pairs sent without a burst. Offsets lie within
+    plus or minus 3 symbols with the peak off the sample grid, and each burst
+    has its own carrier phase and a frequency offset drawn from plus or minus
+    cfo cycle per symbol.
+    """
+    built = model_built(name, seed=seed, esn0_db=model_case.SYMBOL_ESN0_DB)
+    built.profile(0, k=1, pre_length=pre_length, energy_thr=energy_thr)
+    rng = np.random.default_rng(seed)
+    for channel in (0, 1):
+        sample = SHAPE_FIRST_SAMPLE
+        for n, length in enumerate(lengths[channel]):
+            arrivals = []
+            if (channel, n) not in misses:
+                offset = rng.integers(-3, 3) * 2 + rng.uniform(0.25, 0.75)
+                arrivals = [model_case.Arrival(offset, phase=rng.uniform(-3, 3),
+                                               cfo=rng.uniform(-cfo, cfo))]
+            built.grant(channel, 0xA00 + 0x40 * channel + n, sample, length,
+                        model_expect.CLASS_DATA, 0, arrivals=arrivals)
+            sample += 2 * length + SHAPE_GAP_SAMPLES
+    return built.build()
+
+
+def carrier_pre64():
+    """64-symbol preamble, so PROF_START and PROF_RANGING differ, with 32 data symbols."""
+    return carrier_shapes("carrier_pre64", 64, {0: [96] * 3, 1: [96] * 3}, seed=11)
+
+
+def carrier_pre256():
+    """The longest preamble, 256 symbols, with 32 data symbols and the largest carrier offsets."""
+    return carrier_shapes("carrier_pre256", 256, {0: [288] * 2, 1: [288] * 2}, seed=18,
+                          cfo=2.5e-3)
+
+
+def carrier_pre34():
+    """34-symbol preamble, the shortest whose start-pass sums differ from the ranging sums."""
+    return carrier_shapes("carrier_pre34", 34, {0: [64] * 3, 1: [64] * 3}, seed=12)
+
+
+def carrier_data1():
+    """One data symbol after a 32-symbol preamble (length L + 1)."""
+    return carrier_shapes("carrier_data1", 32, {0: [33] * 4, 1: [33] * 4}, seed=13)
+
+
+def carrier_pre_only():
+    """Grants of the preamble alone (length L), which take no second step."""
+    return carrier_shapes("carrier_pre_only", 32, {0: [32] * 4, 1: [32] * 4}, seed=14)
+
+
+def carrier_short():
+    """Grants shorter than the 32-symbol preamble, with even and odd lengths."""
+    return carrier_shapes("carrier_short", 32, {0: [24, 21, 24], 1: [21, 24, 21]}, seed=15)
+
+
+def carrier_miss():
+    """Grants without a burst followed by found bursts on the same channel.
+
+    The grants without a burst are longer than the preamble, so their jobs
+    take the second step as well. ENERGY_THR is 32 so that noise alone is not
+    flagged no energy.
+    """
+    lengths = {0: [64, 64, 40, 48], 1: [64, 64, 64]}
+    return carrier_shapes("carrier_miss", 32, lengths, seed=16, misses={(0, 0), (0, 2), (1, 1)},
+                          energy_thr=32)
+
+
+# Symbol of the cut burst from which its channel delivers no more samples, per preamble length
+DEADLINE_CUT_SYMBOL = {32: 44, 64: 48}
+
+
+def carrier_deadline():
+    """Channels that stop delivering samples in the middle of a burst.
+
+    Channel 0 (32-symbol preamble) stops in the data of its second burst, and
+    channel 1 (64-symbol preamble) in the held preamble of its second burst,
+    both after the window has closed. The second burst is reported found,
+    truncated and deadline, and the third, which gets no sample at all, is
+    reported truncated and deadline without found. Its no energy and out of
+    window flags are not compared, because no window position was searched.
+    Channels 2 and 3 share the lanes of channels 0 and 1 and keep receiving
+    bursts until after both deadlines. Soft symbols and report fields are left
+    to the other carrier cases, so symbols.txt and fields.txt list nothing.
+    """
+    built = model_built("carrier_deadline", seed=17, esn0_db=model_case.SYMBOL_ESN0_DB)
+    built.profile(0, k=1, pre_length=32)
+    built.profile(1, k=1, pre_length=64)
+    rng = np.random.default_rng(17)
+    cuts = {}
+    for channel, profile, length, count in ((0, 0, 64, 3), (1, 1, 96, 3), (2, 0, 64, 6),
+                                            (3, 1, 96, 5)):
+        sample = SHAPE_FIRST_SAMPLE
+        for n in range(count):
+            arrivals = []
+            if channel > 1 or n < 2:
+                offset = rng.integers(-3, 3) * 2 + rng.uniform(0.25, 0.75)
+                arrivals = [model_case.Arrival(offset, phase=rng.uniform(-3, 3),
+                                               cfo=rng.uniform(-SHAPE_CFO, SHAPE_CFO))]
+            slot = built.grant(channel, 0xB00 + 0x40 * channel + n, sample, length,
+                               model_expect.CLASS_DATA, profile, arrivals=arrivals)
+            if channel < 2 and n == 1:
+                cuts[channel] = slot
+            sample += 2 * length + SHAPE_GAP_SAMPLES
+    built.build()
+
+    # Drop every beat of channels 0 and 1 from the cut symbol of their second burst on
+    last = {}
+    for channel, slot in cuts.items():
+        symbol = DEADLINE_CUT_SYMBOL[built.regs.profiles[slot.grant.profile].pre_length]
+        last[channel] = math.ceil(slot.x + slot.arrivals[0].offset + 2 * symbol)
+    count = {}
+    kept = []
+    for beat in built.beats:
+        index = count.get(beat[1], 0)
+        count[beat[1]] = index + 1
+        if beat[1] not in last or index < last[beat[1]]:
+            kept.append(beat)
+    built.beats = kept
+
+    plain_reports = built.reports
+    cut_tags = {slot.grant.tag for slot in cuts.values()}
+    silent_tags = {slot.grant.tag for slot in built.slots
+                   if slot.grant.channel in cuts and not slot.arrivals}
+
+    def reports():
+        out = plain_reports()
+        for report in out:
+            if report.tag in cut_tags:
+                report.flags |= model_expect.TRUNCATED | model_expect.DEADLINE
+            elif report.tag in silent_tags:
+                report.flags = model_expect.TRUNCATED | model_expect.DEADLINE
+                report.mask = model_expect.ALL_FLAGS & ~(model_expect.NO_ENERGY
+                                                         | model_expect.OUT_OF_WINDOW)
+        return out
+
+    def no_fields(folder, header):
+        with open(os.path.join(folder, "fields.txt"), "w") as out:
+            out.write(header + "\n")
+
+    built.reports = reports
+    built.expected_symbols = lambda: iter(())
+    built.write_fields = no_fields
+    return built
+
+
 MODEL_CASES = {
     "mu_wrap": mu_wrap,
     "contention": contention,
+    "carrier_pre64": carrier_pre64,
+    "carrier_pre256": carrier_pre256,
+    "carrier_pre34": carrier_pre34,
+    "carrier_data1": carrier_data1,
+    "carrier_pre_only": carrier_pre_only,
+    "carrier_short": carrier_short,
+    "carrier_miss": carrier_miss,
+    "carrier_deadline": carrier_deadline,
 }
 
 
