@@ -28,10 +28,11 @@ and top_carrier_pre256, on MER and cfo. Counts, order, tags, flags and offsets m
        terms there need not be equal in the two halves. A second carrier step on the held preamble at
        t0 + e0 is the likely remedy and is not built
    * - ted_long
-     - Detector loop with a 64-symbol preamble. A few data symbols after the preamble lie up to 0.111
-       from their points (angle error up to 0.098 rad), over the 0.1 bound, because the start offset
-       is too small for preambles over 33 symbols (see Work not done). Ranging estimates are within
-       0.01 sample of the model
+     - Detector loop with a 64-symbol preamble. 3 data symbols after the preamble lie up to 0.110
+       from their points, over the 0.1 bound, mostly by angle. The start offset now divides by the
+       start pass's own slope (START_SLOPE), which halved the soft RMS error of the worst bursts, and
+       the misses left come from the start pass's carrier frequency, as in ted_soft. Ranging
+       estimates are within 0.0002 sample of the model
    * - model_rolloffs
      - 4 data symbols lie 0.104 to 0.112 from their points at Es/N0 = 30 dB without the second carrier
        step (make test), the same 4 that the float model misses on the same samples without it. With
@@ -149,10 +150,6 @@ Not built or not run
    * - Carrier
      - Decision-directed phase tracking runs on QPSK data only. A burst without a detection takes its
        carrier estimate from a start pass at the expected position
-   * - Start offset for preambles over 33 symbols
-     - The start pass sums the derivative over at most 31 symbols, but the offset divides by the
-       profile's S for all L - 1 symbols, so for L > 33 it is too small by about 31 / (L - 1). The
-       ranging estimate after the preamble removes it, but the held preamble symbols keep the rest
    * - Ranging of grants shorter than the preamble
      - Such a burst holds only the grant's first N symbols of the preamble, but the start offset and the
        ranging load divide its errors by S and C of the whole preamble, whose intersymbol terms include

@@ -99,6 +99,7 @@ module ftr_ted
     logic [DETECTOR_GAIN_W-1:0]       detector_gain;
     logic [RANGE_GAIN_W-1:0]          range_gain;
     logic signed [RANGE_OFFSET_W-1:0] range_offset;
+    logic signed [RANGE_OFFSET_W-1:0] start_offset;
   } burst_t;
 
   burst_t [LANE_CHANNELS-1:0]                burst;
@@ -116,6 +117,7 @@ module ftr_ted
   logic   [LANE_CHANNELS-1:0][PRE_LEN_W-1:0] drift_count;
   logic   [LANE_CHANNELS-1:0][   LOOP_W-1:0] load;
   logic   [LANE_CHANNELS-1:0][INVERSE_W-1:0] inverse;
+  logic   [LANE_CHANNELS-1:0][INVERSE_W-1:0] start_inverse;
   logic   [LANE_CHANNELS-1:0][    SUM_W-1:0] power_sum;
   logic   [LANE_CHANNELS-1:0][    SUM_W-1:0] error_sum;
   logic   [LANE_CHANNELS-1:0][PRE_LEN_W-1:0] pre_count;
@@ -166,6 +168,7 @@ module ftr_ted
     start_burst.detector_gain = start_job.profile.detector_gain;
     start_burst.range_gain = start_job.profile.range_gain;
     start_burst.range_offset = start_job.profile.range_offset;
+    start_burst.start_offset = start_job.profile.start_offset;
 
     // Without a peak the burst runs at the expected index plus the MF delay,
     // given here as a peak index and refine like a detection.
@@ -180,7 +183,7 @@ module ftr_ted
   end
 
   // ===========================================================================
-  // 1 / S for the load
+  // 1 / S for the load and for the start offset
   // ===========================================================================
 
   logic                 inverse_valid;
@@ -206,6 +209,31 @@ module ftr_ted
       .remainder  (),
       .saturated  (),
       .out_user   (inverse_lc)
+  );
+
+  // The start pass sums at most 32 symbols, so its offset divides by the
+  // profile's own slope over that set.
+  logic                 start_inverse_valid;
+  logic [INVERSE_W-1:0] start_inverse_value;
+  logic [     LC_W-1:0] start_inverse_lc;
+
+  ftr_div #(
+      .NUM_W (INVERSE_NUM_W),
+      .DEN_W (RANGE_SLOPE_W),
+      .QUO_W (INVERSE_W),
+      .USER_W(LC_W)
+  ) u_start_inverse (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (derot.start_valid && !start_job.skip),
+      .numerator  (INVERSE_NUM_W'(1) << (INVERSE_FRAC_W + RANGE_SLOPE_FRAC_W)),
+      .denominator(start_job.profile.start_slope),
+      .in_user    (start_lc),
+      .out_valid  (start_inverse_valid),
+      .quotient   (start_inverse_value),
+      .remainder  (),
+      .saturated  (),
+      .out_user   (start_inverse_lc)
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -561,8 +589,9 @@ module ftr_ted
   // Start offset from the start pass (O0 .. O4)
   // ===========================================================================
 
-  // The load's arithmetic on the start pass sum gives the output pass its start,
-  // t0 plus the offset. drift begins at the offset, so D0 carries it into the
+  // The load's arithmetic on the start pass sum, with START_SLOPE and
+  // START_OFFSET in place of S and C, gives the output pass its start, t0 plus
+  // the offset. drift begins at the offset, so D0 carries it into the
   // estimate. A burst without a detection or a ranging preamble starts at t0.
   localparam int RANGE_SUM_W = 26;
 
@@ -610,18 +639,19 @@ module ftr_ted
     end
   end
 
-  // C - E with E = -(sum of s) x range gain / 16, then times 1 / S
+  // C - E with E = -(sum of s) x range gain / 16, then times 1 / S, all over
+  // the start pass's own set
   always_ff @(posedge clk) begin
     o0_lc         <= started_lc;
     o0_ranged     <= burst[started_lc].ranged;
     o0_range      <= derot.started_range;
     o0_gain       <= burst[started_lc].range_gain;
-    o0_offset     <= burst[started_lc].range_offset;
+    o0_offset     <= burst[started_lc].start_offset;
     o1_lc         <= o0_lc;
     o1_ranged     <= o0_ranged;
     o1_product    <= o0_range * $signed({1'b0, o0_gain});
     o1_offset     <= o0_offset;
-    o1_inverse    <= inverse[o0_lc];
+    o1_inverse    <= start_inverse[o0_lc];
     o2_lc         <= o1_lc;
     o2_ranged     <= o1_ranged;
     o2_gap        <= GAP_W'(o1_offset) + GAP_W'(o1_product >>> (GAIN_FRAC_W + GAP_DROP));
@@ -839,6 +869,10 @@ module ftr_ted
 
     if (inverse_valid) begin
       inverse[inverse_lc] <= inverse_value;
+    end
+
+    if (start_inverse_valid) begin
+      start_inverse[start_inverse_lc] <= start_inverse_value;
     end
 
     // T1: detector history

@@ -499,8 +499,10 @@ to ftr_carrier_start, which computes the following:
    ranging set with D the derotated derivative.
 
 The carrier loads theta0, f, q, the shift and P0 into its context and passes the ranging sum to ted,
-which forms the start offset e0 = (C - E0) / S from it with the arithmetic of the ranging load
-(E0 = -(sum) x range gain / 16, C and S from the profile). ted returns e0 on ftr_loop_if, and interp
+which forms the start offset e0 = (C0 - E0) / S0 from it with the arithmetic of the ranging load
+(E0 = -(sum) x range gain / 16). S0 and C0 are the profile's START_SLOPE and START_OFFSET, the sums
+S and C taken over the start pass's ranging set n < min(L - 1, 32) alone, and ted divides by S0
+with a second pipelined divider started with the job. ted returns e0 on ftr_loop_if, and interp
 moves the channel to t0 + e0 and lets its output symbols issue. e0 is 0 for a burst without a detection
 or with L < 2, and is limited to plus or minus one sample. ted starts drift at e0, so D0, and with it
 the ranging estimate, carries the offset. By the stage count, the first output pick can follow the
@@ -702,7 +704,9 @@ last preamble symbol. The estimate is thus two steps of the same estimator, the 
 pass at t0 and the second on the held preamble at t0 + e0. S and C are the profile's RANGE_SLOPE and
 RANGE_OFFSET (PROF_RANGING in doc/registers.rst), which software computes for the profile's preamble
 and pulse, and the divider computes 1 / S when the job starts. Their reset values are those of the reset
-preamble at PRE_OFFSET 0 with PRE_LENGTH 32, not the nominal S = L - 1 and C = 0.
+preamble at PRE_OFFSET 0 with PRE_LENGTH 32, not the nominal S = L - 1 and C = 0. The first step sums
+at most 32 symbols, so it takes its own S0 and C0 (PROF_START), the same sums over
+n < min(L - 1, 32). They equal S and C for L <= 33, and their reset values are those of S and C.
 
 The summary correction is the estimate less t0 in 1/8192 sample, saturated to +-32,767. The burst's
 ranged position in the ring is peak_index + (refine + correction) / 8192 samples, and the arrival is
@@ -816,7 +820,8 @@ on the symbol and summary streams. gen_ted_case.py writes the case from the floa
 bursts at roll-off 0.25 and Es/N0 = 30 dB, one per detector, each with a 32-symbol preamble, 64 data
 symbols, a random timing offset, phase and frequency offset, and the integer detection record. The
 generator computes its own start pass (six-point interpolant, halves of 16 symbols) and start offset
-on the float samples. The expected estimate is the model's, run from t0 plus that offset with the
+on the float samples, the latter with the preamble's own S0 and C0, which it also writes into the job
+as START_SLOPE and START_OFFSET. The expected estimate is the model's, run from t0 plus that offset with the
 loop held over the preamble, and rebuilt with S = L - 1 and C = 0, which the testbench writes as
 RANGE_SLOPE and RANGE_OFFSET into the profile of every job. start.txt gives each burst's true
 phase at symbol 0 and the filtered amplitude of a unit symbol, taken from the waveform's parameters

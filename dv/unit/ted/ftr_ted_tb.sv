@@ -204,10 +204,10 @@ module ftr_ted_tb;
         handle, line
     )) begin
       job_t job_desc;
-      int fields[19];
+      int fields[21];
       void'($sscanf(
           line,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           fields[0],
           fields[1],
           fields[2],
@@ -226,7 +226,9 @@ module ftr_ted_tb;
           fields[15],
           fields[16],
           fields[17],
-          fields[18]
+          fields[18],
+          fields[19],
+          fields[20]
       ));
       job_desc                    = '0;
       job_desc.channel            = CHANNEL_W'(fields[0]);
@@ -260,6 +262,8 @@ module ftr_ted_tb;
       endcase
       job_desc.profile.range_slope = RANGE_SLOPE_W'((fields[3] - 1) << RANGE_SLOPE_FRAC_W);
       job_desc.profile.range_offset = '0;
+      job_desc.profile.start_slope = RANGE_SLOPE_W'(fields[19]);
+      job_desc.profile.start_offset = RANGE_OFFSET_W'(fields[20]);
       job_desc.det.found          = fields[9][0];
       job_desc.det.peak_index     = IDX_W'(fields[10]);
       job_desc.det.refine         = REFINE_W'(fields[11]);

@@ -5,26 +5,15 @@
 # =============================================================================
 """Writes one case folder for the detector-loop testbench.
 
-Each burst sits on its own even channel of lane 0. The ring holds the matched
-filter output indexed by raw sample index, so a symbol sent at raw instant tau
-peaks at ring index tau + 8. The detection record follows the correlator's
-integer form: 8-bit samples (16-bit >> pdet_shift, saturated), references
-+-1+-1j, two 16-symbol half sums and a parabolic refine in 1/8192 sample.
-The expected ranging estimate comes from ftr_model.ranging.demodulate started
-from the same record, with the loop held over the preamble and loaded with the
-estimate after it. Its phase, frequency and gain come from a start pass
-computed here: the six-point interpolant at t0 + 2n, conj(c[n]) y summed over
-two halves of 16 symbols. The same pass gives the start offset, the mean of the
-late errors of symbols 0 to L - 2 with each half turned back by its own angle
-(S = L - 1, C = 0), and the output pass runs from t0 plus that offset. The model weighs the
-preamble with its own slope S and pattern offset C. The testbench writes
-S = L - 1 and C = 0 into the profile of every job, so the case also gives the
-model's estimate rebuilt with those values.
-With --fractions every burst peaks at that fraction of a sample past the ring
-grid, which sets mu of every symbol and the refine of the record.
-start.txt gives each burst's true carrier phase at symbol 0 and the filtered
-amplitude of a unit symbol, from the waveform's own parameters and the matched
-filter's taps, for the carrier start check.
+Each burst sits on its own even channel of lane 0, and the ring holds the
+matched filter output by raw sample index, so a symbol sent at tau peaks at
+ring index tau + 8. The detection record has the correlator's integer form.
+The start offset is (C - E) / S over the start pass's ranging set
+n < min(L - 1, 32), with S and C written to the job as START_SLOPE and
+START_OFFSET. The expected estimate is the float model's, run from t0 plus
+that offset with the loop held over the preamble. The testbench writes
+S = L - 1 and C = 0 as RANGE_SLOPE and RANGE_OFFSET, so the model's estimate
+is rebuilt with those values.
 """
 
 import argparse
@@ -83,17 +72,27 @@ def start_pass(filtered, start, reference, half):
             np.angle(first), np.angle(second))
 
 
-def start_offset(filtered, start, reference, half, angles, gain, rolloff, count):
-    """Start offset from the late errors of the start pass, S = count, C = 0."""
+def start_constants(reference, rolloff, count):
+    """START_SLOPE and START_OFFSET as written: S and C over symbols n < count."""
+    weights, offsets = ranging.preamble_constants(reference, rolloff, skip=1)
+    slope = int(round(ranging.RANGE_SLOPE_ONE * weights[:count].sum()))
+    offset = int(round(ranging.RANGE_OFFSET_ONE * offsets[:count].sum()))
+    return slope, offset
+
+
+def start_offset(filtered, start, reference, half, angles, gain, rolloff, count, constants):
+    """Start offset (C - E) / S from the late errors of the start pass."""
     derivative = ranging.RangingConfig().derivative
     prepared = derivative.prepare(filtered[None, :].astype(complex))
     curvature = ranging.pulse_curvature(rolloff)
     late = 0.0
-    for n in range(min(count, 2 * half)):
+    for n in range(count):
         rotation = np.exp(-1j * angles[0 if n < half else 1]) / gain
         der = derivative.at(prepared, np.array([start + 2.0 * n]))[0] * rotation
         late += np.real(np.conj(reference[n]) * der) / (abs(reference[n]) ** 2 * curvature)
-    return float(np.clip(-late / count, -1.0, 1.0))
+    slope = constants[0] / ranging.RANGE_SLOPE_ONE
+    offset = constants[1] / ranging.RANGE_OFFSET_ONE
+    return float(np.clip((offset - late) / slope, -1.0, 1.0))
 
 
 def unit_amplitude(rolloff, coefficients):
@@ -152,11 +151,15 @@ def main():
     for out in (jobs, samples, expect, symbols_out, start_out):
         out.write(origin)
     jobs.write("# channel tag length pre_length detector kp_pre ki_pre kp_data ki_data found "
-               "peak refine corr_i corr_q first_i first_q second_i second_q pdet_shift\n")
+               "peak refine corr_i corr_q first_i first_q second_i second_q pdet_shift "
+               "start_slope start_offset\n")
     expect.write("# channel block_estimate model_estimate true_peak (ring index, samples) power\n")
     symbols_out.write("# channel n code (data symbols sent)\n")
-    start_out.write("# channel phase_of_symbol_0 (rad) unit_amplitude (filtered sample units)\n")
+    start_out.write("# channel phase_of_symbol_0 (rad) unit_amplitude (filtered sample units) "
+                    "phase_of_first_data_symbol (rad) frequency (rad per symbol)\n")
     amplitude = unit_amplitude(options.rolloff, coefficients)
+    start_count = min(options.preamble - 1, PDET_SYMBOLS)
+    constants = start_constants(reference, options.rolloff, start_count)
 
     with open(os.path.join(options.out, "preamble.txt"), "w") as out:
         out.write(origin)
@@ -189,7 +192,7 @@ def main():
             filtered, start, reference, PDET_SYMBOLS // 2)
         start += start_offset(filtered, start, reference, PDET_SYMBOLS // 2,
                               (first_angle, second_angle), gain[0], options.rolloff,
-                              PDET_SYMBOLS - 1)
+                              start_count, constants)
         result = ranging.demodulate(
             filtered[None, :].astype(complex),
             np.array([start]), reference, length, options.rolloff,
@@ -207,11 +210,14 @@ def main():
                    f"{GAIN_SHIFTS['kp_pre']} {GAIN_SHIFTS['ki_pre']} {GAIN_SHIFTS['kp_data']} "
                    f"{GAIN_SHIFTS['ki_data']} 1 {peak} {refine_q} "
                    f"{int(corr.real)} {int(corr.imag)} {int(c1.real)} {int(c1.imag)} "
-                   f"{int(c2.real)} {int(c2.imag)} {options.pdet_shift}\n")
+                   f"{int(c2.real)} {int(c2.imag)} {options.pdet_shift} "
+                   f"{constants[0]} {constants[1]}\n")
         expect.write(f"{channel} {block_estimate:.6f} {result.estimate[0]:.6f} {true_peak:.6f} "
                      f"{power:.2f}\n")
         true_phase = np.angle(np.exp(1j * (phase_0 + 2 * np.pi * cfo * tau)))
-        start_out.write(f"{channel} {true_phase:.6f} {amplitude:.3f}\n")
+        data_phase = np.angle(np.exp(1j * (phase_0 + 2 * np.pi * cfo * (tau + 2 * options.preamble))))
+        start_out.write(f"{channel} {true_phase:.6f} {amplitude:.3f} {data_phase:.6f} "
+                        f"{4 * np.pi * cfo:.7f}\n")
         for n, code in enumerate(codes):
             symbols_out.write(f"{channel} {n} {int(code)}\n")
         for k in range(span):
