@@ -47,6 +47,7 @@ module ftr_carrier
   localparam int HALF_MAX = 16;
   localparam int PASS_INDEX_W = 6;
   localparam int RANGE_SUM_W = 26;
+  localparam int WALK_W = 7;
 
   // Held symbols take their phasor from a short rotation of their own, which
   // matches the Farrow in latency.
@@ -103,6 +104,9 @@ module ftr_carrier
   logic [      SCALE_W-1:0]                   estimate_scale;
   logic [      SHIFT_W-1:0]                   estimate_shift;
   iq_t                                        estimate_phasor;
+  logic                                       estimate_second;
+  logic                                       estimate_complete;
+  logic                                       estimate_load;
   logic [         LC_W-1:0]                   estimate_lc;
 
   assign farrow.start_ready = 1'b1;
@@ -136,6 +140,8 @@ module ftr_carrier
   logic                       launch_valid;
   logic [      CHANNEL_W-1:0] launch_channel;
   logic [         HALF_W-1:0] launch_half;
+  logic                       launch_second;
+  logic signed [    WALK_W-1:0] launch_walk;
   logic                       launch_first_present;
   logic                       launch_second_present;
   logic signed [START_SUM_W-1:0] launch_first_i;
@@ -153,6 +159,7 @@ module ftr_carrier
   ftr_carrier_start #(
       .SUM_W      (START_SUM_W),
       .HALF_W     (HALF_W),
+      .WALK_W     (WALK_W),
       .RANGE_SUM_W(RANGE_SUM_W)
   ) u_start (
       .clk        (clk),
@@ -160,6 +167,8 @@ module ftr_carrier
       .in_valid   (launch_valid),
       .in_channel (launch_channel),
       .in_half    (launch_half),
+      .in_second  (launch_second),
+      .in_walk    (launch_walk),
       .in_first_present(launch_first_present),
       .in_second_present(launch_second_present),
       .in_first_i (launch_first_i),
@@ -177,6 +186,8 @@ module ftr_carrier
       .out_scale  (estimate_scale),
       .out_shift  (estimate_shift),
       .out_phasor (estimate_phasor),
+      .out_second (estimate_second),
+      .out_complete(estimate_complete),
       .out_range_valid(range_valid),
       .out_range_channel(range_channel),
       .out_range_sum(range_sum)
@@ -224,6 +235,8 @@ module ftr_carrier
     logic                 free;
     logic                 start_pass;
     logic                 start_last;
+    logic                 second;
+    logic                 second_last;
     iq_t                  raw;
   } token_t;
 
@@ -312,6 +325,8 @@ module ftr_carrier
     stage_token[1].free       <= farrow.free;
     stage_token[1].start_pass <= farrow.start_pass;
     stage_token[1].start_last <= farrow.start_last;
+    stage_token[1].second     <= farrow.second;
+    stage_token[1].second_last <= farrow.second_last;
     stage_token[1].raw        <= farrow.on_time;
     stage_state[1].theta      <= farrow.held ? held_theta : theta[farrow_lc];
     stage_state[1].freq       <= freq[farrow_lc];
@@ -408,12 +423,18 @@ module ftr_carrier
       ((cfo_turn < TURN_W'(CFO_MIN)) ? CFO_W'(CFO_MIN) : CFO_W'(cfo_turn));
 
   // ===========================================================================
-  // Start pass sums (stages C2, C3)
+  // Preamble sums (stages C2, C3)
   // ===========================================================================
 
+  // The start pass fills S1, S2, B1 and B2 at t0. The last 2h held symbols
+  // refill S1 and S2 at t0 + e0 for the second estimate, and the tracked symbol,
+  // the last of them, launches it.
   // conj(c) s with c = +-1 +-j takes sign changes and one add per axis.
   logic                           term_valid;
-  logic                           term_last;
+  logic                           term_add;
+  logic                           term_start;
+  logic                           term_launch;
+  logic                           term_second;
   logic                           term_zero;
   logic        [        LC_W-1:0] term_lc;
   logic signed [START_TERM_W-1:0] term_i;
@@ -425,7 +446,8 @@ module ftr_carrier
     if (!rst_n) begin
       term_valid <= 1'b0;
     end else begin
-      term_valid <= stage_valid[1] && stage_token[1].start_pass;
+      term_valid <= stage_valid[1] && (stage_token[1].start_pass || stage_token[1].second
+          || stage_token[1].second_last);
     end
   end
 
@@ -438,12 +460,15 @@ module ftr_carrier
     soft_q = START_TERM_W'(c1_soft.q);
     slope_i = START_TERM_W'(c1_der.i);
     slope_q = START_TERM_W'(c1_der.q);
-    term_last <= stage_token[1].start_last;
-    term_zero <= stage_token[1].zero;
-    term_lc   <= stage_token[1].channel[LC_W:1];
-    term_i    <= (stage_token[1].pre_symbol[0] ? -soft_i : soft_i)
+    term_add    <= stage_token[1].start_pass || stage_token[1].second;
+    term_start  <= stage_token[1].start_pass;
+    term_launch <= stage_token[1].start_last || stage_token[1].second_last;
+    term_second <= stage_token[1].second_last;
+    term_zero   <= stage_token[1].zero;
+    term_lc     <= stage_token[1].channel[LC_W:1];
+    term_i      <= (stage_token[1].pre_symbol[0] ? -soft_i : soft_i)
         + (stage_token[1].pre_symbol[1] ? -soft_q : soft_q);
-    term_q    <= (stage_token[1].pre_symbol[0] ? -soft_q : soft_q)
+    term_q      <= (stage_token[1].pre_symbol[0] ? -soft_q : soft_q)
         - (stage_token[1].pre_symbol[1] ? -soft_i : soft_i);
     slope_term_i <= (stage_token[1].pre_symbol[0] ? -slope_i : slope_i)
         + (stage_token[1].pre_symbol[1] ? -slope_q : slope_q);
@@ -451,31 +476,35 @@ module ftr_carrier
         - (stage_token[1].pre_symbol[1] ? -slope_i : slope_i);
   end
 
-  // Read, add and write in one stage, so start symbols of one channel may come
-  // in consecutive cycles. A one-symbol pass adds its symbol to both halves.
+  // Read, add and write in one stage, so terms of one channel may come in
+  // consecutive cycles. A one-symbol pass adds its symbol to both halves.
   logic                          in_first;
   logic                          in_second;
+  logic                          pass_end;
   logic signed [START_SUM_W-1:0] first_i_next;
   logic signed [START_SUM_W-1:0] first_q_next;
   logic signed [START_SUM_W-1:0] second_i_next;
   logic signed [START_SUM_W-1:0] second_q_next;
 
-  assign in_first = !preset[term_lc] && (pass_index[term_lc] < PASS_INDEX_W'(half[term_lc]));
-  assign in_second = !preset[term_lc]
-      && (!in_first || (term_last && (pass_index[term_lc] == '0)));
+  assign in_first = term_add && !preset[term_lc]
+      && (pass_index[term_lc] < PASS_INDEX_W'(half[term_lc]));
+  assign in_second = term_add && !preset[term_lc]
+      && ((!in_first && (pass_index[term_lc] < PASS_INDEX_W'({half[term_lc], 1'b0})))
+          || (term_start && term_launch && (pass_index[term_lc] == '0)));
+  assign pass_end = term_valid && term_launch && term_start;
   assign first_i_next = first_i[term_lc] + (in_first ? START_SUM_W'(term_i) : '0);
   assign first_q_next = first_q[term_lc] + (in_first ? START_SUM_W'(term_q) : '0);
   assign second_i_next = second_i[term_lc] + (in_second ? START_SUM_W'(term_i) : '0);
   assign second_q_next = second_q[term_lc] + (in_second ? START_SUM_W'(term_q) : '0);
 
-  // Derivative sums over the symbols that enter the ranging sums (n < L - 1)
+  // Derivative sums over the start symbols that enter the ranging sums (n < L - 1)
   logic                          in_ranging;
   logic signed [START_SUM_W-1:0] slope_first_i_next;
   logic signed [START_SUM_W-1:0] slope_first_q_next;
   logic signed [START_SUM_W-1:0] slope_second_i_next;
   logic signed [START_SUM_W-1:0] slope_second_q_next;
 
-  assign in_ranging = !preset[term_lc]
+  assign in_ranging = term_start && !preset[term_lc]
       && ((PRE_LEN_W + 1)'(pass_index[term_lc]) + (PRE_LEN_W + 1)'(1) < (PRE_LEN_W + 1)'(pre_length[term_lc]));
   assign slope_first_i_next = slope_first_i[term_lc]
       + ((in_first && in_ranging) ? START_SUM_W'(slope_term_i) : '0);
@@ -490,13 +519,19 @@ module ftr_carrier
     if (!rst_n) begin
       launch_valid <= 1'b0;
     end else begin
-      launch_valid <= term_valid && term_last;
+      launch_valid <= term_valid && term_launch;
     end
   end
 
+  // The walk, in half symbols back from the centre of the first half, places
+  // the loaded phase on the first symbol of the start pass (h - 1), or on the
+  // first symbol after the last 2h held ones (-(3h + 1)).
   always_ff @(posedge clk) begin
     launch_channel  <= CHANNEL_W'({term_lc, LANE[0]});
     launch_half     <= half[term_lc];
+    launch_second   <= term_second;
+    launch_walk     <= term_second ? -WALK_W'(3 * half[term_lc] + HALF_W'(1))
+        : WALK_W'(half[term_lc] - HALF_W'(1));
     launch_first_present <= first_present[term_lc] || (in_first && !term_zero);
     launch_second_present <= second_present[term_lc] || (in_second && !term_zero);
     launch_first_i  <= first_i_next;
@@ -507,6 +542,21 @@ module ftr_carrier
     launch_slope_first_q  <= slope_first_q_next;
     launch_slope_second_i <= slope_second_i_next;
     launch_slope_second_q <= slope_second_q_next;
+  end
+
+  // A second estimate with an absent half keeps the start pass's estimate.
+  assign estimate_load = estimate_valid && (!estimate_second || estimate_complete);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      farrow.resume_valid <= 1'b0;
+    end else begin
+      farrow.resume_valid <= estimate_valid && estimate_second;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    farrow.resume_channel <= estimate_channel;
   end
 
   // ===========================================================================
@@ -633,7 +683,17 @@ module ftr_carrier
       kc_freq[start_lc]  <= farrow.start_job.profile.kc_freq;
     end
 
-    if (term_valid) begin
+    // The start pass hands its sums over with its last symbol and clears them
+    // for the held preamble.
+    if (pass_end) begin
+      pass_index[term_lc]     <= '0;
+      first_present[term_lc]  <= 1'b0;
+      second_present[term_lc] <= 1'b0;
+      first_i[term_lc]        <= '0;
+      first_q[term_lc]        <= '0;
+      second_i[term_lc]       <= '0;
+      second_q[term_lc]       <= '0;
+    end else if (term_valid && term_add) begin
       pass_index[term_lc] <= pass_index[term_lc] + PASS_INDEX_W'(1);
       first_present[term_lc] <= first_present[term_lc] || (in_first && !term_zero);
       second_present[term_lc] <= second_present[term_lc] || (in_second && !term_zero);
@@ -651,7 +711,7 @@ module ftr_carrier
       issue_phase[held_lc] <= issue_phase[held_lc] + freq[held_lc];
     end
 
-    if (estimate_valid) begin
+    if (estimate_load) begin
       issue_phase[estimate_lc] <= estimate_phase;
       theta[estimate_lc]  <= estimate_phase;
       freq[estimate_lc]   <= estimate_freq;

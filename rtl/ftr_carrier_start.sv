@@ -1,6 +1,6 @@
 // =============================================================================
 // ftr_carrier_start.sv
-// Preamble phase, frequency and gain from the start pass
+// Carrier phase, frequency and gain from preamble half sums
 // =============================================================================
 
 module ftr_carrier_start
@@ -8,6 +8,7 @@ module ftr_carrier_start
 #(
     parameter int SUM_W       = 22,
     parameter int HALF_W      = 5,
+    parameter int WALK_W      = 7,
     parameter int RANGE_SUM_W = 26
 ) (
     input  logic                              clk,
@@ -15,6 +16,8 @@ module ftr_carrier_start
     input  logic                              in_valid,
     input  logic               [CHANNEL_W-1:0] in_channel,
     input  logic               [   HALF_W-1:0] in_half,
+    input  logic                              in_second,
+    input  logic signed        [   WALK_W-1:0] in_walk,
     input  logic                              in_first_present,
     input  logic                              in_second_present,
     input  logic signed        [    SUM_W-1:0] in_first_i,
@@ -32,6 +35,8 @@ module ftr_carrier_start
     output logic               [         15:0] out_scale,
     output logic               [          4:0] out_shift,
     output iq_t                               out_phasor,
+    output logic                              out_second,
+    output logic                              out_complete,
     output logic                              out_range_valid,
     output logic               [CHANNEL_W-1:0] out_range_channel,
     output logic signed        [RANGE_SUM_W-1:0] out_range_sum
@@ -89,40 +94,27 @@ module ftr_carrier_start
     return RECIP_W'(((2 ** (RECIP_FRAC_W + 1)) / half + 1) / 2);
   endfunction
 
-  typedef logic [NUM_W-1:0] numerator_table_t[HALVES];
-  typedef logic [RECIP_W-1:0] reciprocal_table_t[HALVES];
-  typedef logic [2:0] exponent_table_t[HALVES];
+  // Per half length h: gain numerator, 2^16 / h and e(h)
+  typedef struct packed {
+    logic [NUM_W-1:0]   numerator;
+    logic [RECIP_W-1:0] reciprocal;
+    logic [2:0]         exponent;
+  } half_entry_t;
 
-  function automatic numerator_table_t numerator_table();
-    numerator_table_t table_value;
+  typedef half_entry_t [HALVES-1:0] half_table_t;
+
+  function automatic half_table_t half_table();
+    half_table_t table_value;
     table_value[0] = '0;
     for (int half = 1; half < HALVES; half++) begin
-      table_value[half] = gain_numerator(half);
+      table_value[half].numerator  = gain_numerator(half);
+      table_value[half].reciprocal = half_reciprocal(half);
+      table_value[half].exponent   = 3'(half_exponent(half));
     end
     return table_value;
   endfunction
 
-  function automatic reciprocal_table_t reciprocal_table();
-    reciprocal_table_t table_value;
-    table_value[0] = '0;
-    for (int half = 1; half < HALVES; half++) begin
-      table_value[half] = half_reciprocal(half);
-    end
-    return table_value;
-  endfunction
-
-  function automatic exponent_table_t exponent_table();
-    exponent_table_t table_value;
-    table_value[0] = '0;
-    for (int half = 1; half < HALVES; half++) begin
-      table_value[half] = 3'(half_exponent(half));
-    end
-    return table_value;
-  endfunction
-
-  localparam numerator_table_t NUMERATOR = numerator_table();
-  localparam reciprocal_table_t RECIPROCAL = reciprocal_table();
-  localparam exponent_table_t EXPONENT = exponent_table();
+  localparam half_table_t HALF_TABLE = half_table();
 
   // ===========================================================================
   // Half sums to angle and magnitude
@@ -131,6 +123,8 @@ module ftr_carrier_start
   logic                        vector_valid;
   logic        [CHANNEL_W-1:0] vector_channel;
   logic        [   HALF_W-1:0] vector_half;
+  logic                        vector_second;
+  logic signed [   WALK_W-1:0] vector_walk;
   logic                        vector_first_present;
   logic                        vector_second_present;
   logic signed [    SUM_W-1:0] vector_slope_first_i;
@@ -150,7 +144,7 @@ module ftr_carrier_start
       .ANGLE_W   (ANGLE_W),
       .ITERATIONS(VECTOR_ITERATIONS),
       .PER_STAGE (1),
-      .USER_W    (CHANNEL_W + HALF_W + 2 + 4 * SUM_W)
+      .USER_W    (CHANNEL_W + HALF_W + 3 + WALK_W + 4 * SUM_W)
   ) u_first (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -161,6 +155,8 @@ module ftr_carrier_start
       .in_user  ({
         in_channel,
         in_half,
+        in_second,
+        in_walk,
         in_first_present,
         in_second_present,
         in_slope_first_i,
@@ -175,6 +171,8 @@ module ftr_carrier_start
       .out_user ({
         vector_channel,
         vector_half,
+        vector_second,
+        vector_walk,
         vector_first_present,
         vector_second_present,
         vector_slope_first_i,
@@ -280,6 +278,9 @@ module ftr_carrier_start
   logic                 a_valid;
   logic [CHANNEL_W-1:0] a_channel;
   logic [   HALF_W-1:0] a_half;
+  logic                 a_second;
+  logic                 a_complete;
+  logic signed [WALK_W-1:0] a_walk;
   logic [  ANGLE_W-1:0] a_phi;
   logic [  ANGLE_W-1:0] a_delta;
   logic [   GAIN_W-1:0] a_gain;
@@ -298,6 +299,9 @@ module ftr_carrier_start
   always_ff @(posedge clk) begin
     a_channel <= vector_channel;
     a_half    <= vector_half;
+    a_second  <= vector_second;
+    a_complete <= vector_first_present && vector_second_present;
+    a_walk    <= vector_walk;
     a_phi     <= vector_first_present ? first_angle : second_angle;
     a_delta   <= (vector_first_present && vector_second_present) ? second_angle - first_angle : '0;
     a_gain    <= GAIN_W'(first_magnitude) + GAIN_W'(second_magnitude);
@@ -310,6 +314,9 @@ module ftr_carrier_start
   logic                                b_valid;
   logic        [       CHANNEL_W-1:0] b_channel;
   logic        [          HALF_W-1:0] b_half;
+  logic                              b_second;
+  logic                              b_complete;
+  logic signed [          WALK_W-1:0] b_walk;
   logic        [         ANGLE_W-1:0] b_phi;
   logic signed [ANGLE_W+RECIP_W:0] b_product;
   logic        [          GAIN_W-1:0] b_gain;
@@ -336,8 +343,11 @@ module ftr_carrier_start
   always_ff @(posedge clk) begin
     b_channel <= a_channel;
     b_half    <= a_half;
+    b_second  <= a_second;
+    b_complete <= a_complete;
+    b_walk    <= a_walk;
     b_phi     <= a_phi;
-    b_product <= $signed(a_delta) * $signed({1'b0, RECIPROCAL[a_half]});
+    b_product <= $signed(a_delta) * $signed({1'b0, HALF_TABLE[a_half].reciprocal});
     b_gain    <= a_gain;
     b_zeros   <= leading_zeros;
   end
@@ -348,7 +358,9 @@ module ftr_carrier_start
 
   logic                 c_valid;
   logic [CHANNEL_W-1:0] c_channel;
-  logic [   HALF_W-1:0] c_half;
+  logic                 c_second;
+  logic                 c_complete;
+  logic signed [WALK_W-1:0] c_walk;
   logic [  ANGLE_W-1:0] c_phi;
   logic [   TURN_W-1:0] c_freq;
   logic [   GAIN_W-1:0] c_gain;
@@ -359,7 +371,7 @@ module ftr_carrier_start
   // f = delta / h, from 2^-40 turn to 2^-32 turn
   localparam int FREQ_DROP = ANGLE_W + RECIP_FRAC_W - TURN_W;
 
-  assign shift_signed = 8'(GAIN_EXPONENT) - 8'(EXPONENT[b_half]) - 8'(b_zeros);
+  assign shift_signed = 8'(GAIN_EXPONENT) - 8'(HALF_TABLE[b_half].exponent) - 8'(b_zeros);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -371,23 +383,29 @@ module ftr_carrier_start
 
   always_ff @(posedge clk) begin
     c_channel   <= b_channel;
-    c_half      <= b_half;
+    c_second    <= b_second;
+    c_complete  <= b_complete;
+    c_walk      <= b_walk;
     c_phi       <= b_phi;
     c_freq      <= TURN_W'(b_product >>> FREQ_DROP);
     c_gain      <= b_gain << b_zeros;
     c_shift     <= shift_signed[7] ? '0 : ((shift_signed[6:5] != '0) ? '1 : shift_signed[4:0]);
-    c_numerator <= NUMERATOR[b_half];
+    c_numerator <= HALF_TABLE[b_half].numerator;
   end
 
   // ===========================================================================
-  // Phase walk back to symbol 0 (stage D)
+  // Phase walk to the symbol of the load (stage D)
   // ===========================================================================
+
+  // The product keeps its low bits, which is the walk modulo one turn.
 
   logic                   d_valid;
   logic [  CHANNEL_W-1:0] d_channel;
   logic [  ANGLE_W-1:0]   d_phi;
   logic [     TURN_W-1:0] d_freq;
-  logic signed [TURN_W+HALF_W:0] d_walk;
+  logic                   d_second;
+  logic                   d_complete;
+  logic signed [TURN_W+WALK_W-1:0] d_walk;
   logic [     GAIN_W-1:0] d_gain;
   logic [            4:0] d_shift;
   logic [      NUM_W-1:0] d_numerator;
@@ -404,7 +422,9 @@ module ftr_carrier_start
     d_channel   <= c_channel;
     d_phi       <= c_phi;
     d_freq      <= c_freq;
-    d_walk      <= $signed(c_freq) * $signed({1'b0, c_half - HALF_W'(1)});
+    d_second    <= c_second;
+    d_complete  <= c_complete;
+    d_walk      <= $signed(c_freq) * c_walk;
     d_gain      <= c_gain;
     d_shift     <= c_shift;
     d_numerator <= c_numerator;
@@ -416,6 +436,8 @@ module ftr_carrier_start
 
   typedef struct packed {
     logic [CHANNEL_W-1:0] channel;
+    logic                 second;
+    logic                 complete;
     logic [TURN_W-1:0]    theta;
     logic [TURN_W-1:0]    freq;
     logic [4:0]           shift;
@@ -431,6 +453,8 @@ module ftr_carrier_start
   // The phase of a half sum belongs to its centre, (h - 1) / 2 symbols in.
   always_comb begin
     div_in.channel = d_channel;
+    div_in.second  = d_second;
+    div_in.complete = d_complete;
     div_in.theta   = {d_phi, {(TURN_W - ANGLE_W) {1'b0}}} - TURN_W'(d_walk >>> 1);
     div_in.freq    = d_freq;
     div_in.shift   = d_shift;
@@ -462,11 +486,13 @@ module ftr_carrier_start
   assign gain_quotient = div_saturated ? '0 : div_quotient;
 
   // ===========================================================================
-  // Phasor of the first symbol
+  // Phasor of the symbol of the load
   // ===========================================================================
 
   typedef struct packed {
     logic [CHANNEL_W-1:0] channel;
+    logic                 second;
+    logic                 complete;
     logic [TURN_W-1:0]    theta;
     logic [TURN_W-1:0]    freq;
     logic [SCALE_W-1:0]   scale;
@@ -488,6 +514,8 @@ module ftr_carrier_start
 
   always_comb begin
     rotate_in.channel = div_carry.channel;
+    rotate_in.second  = div_carry.second;
+    rotate_in.complete = div_carry.complete;
     rotate_in.theta   = div_carry.theta;
     rotate_in.freq    = div_carry.freq;
     rotate_in.scale   = gain_quotient;
@@ -521,6 +549,8 @@ module ftr_carrier_start
   // verilator lint_on PINCONNECTEMPTY
 
   assign out_channel = rotate_out.channel;
+  assign out_second  = rotate_out.second;
+  assign out_complete = rotate_out.complete;
   assign out_phase   = rotate_out.theta;
   assign out_freq    = rotate_out.freq;
   assign out_scale   = rotate_out.scale;
@@ -544,7 +574,7 @@ module ftr_carrier_start
       range_valid_q   <= 1'b0;
       out_range_valid <= 1'b0;
     end else begin
-      range_valid_q   <= out_valid;
+      range_valid_q   <= out_valid && !rotate_out.second;
       out_range_valid <= range_valid_q;
     end
   end

@@ -25,6 +25,8 @@ interface ftr_farrow_if;
   logic                  free;
   logic                  start_pass;
   logic                  start_last;
+  logic                  second;
+  logic                  second_last;
   iq_t                   on_time;
   iq_t                   mid;
   iq_t                   derivative;
@@ -48,6 +50,16 @@ interface ftr_farrow_if;
   logic                  start_ready;
   job_t                  start_job;
 
+  // ===========================================================================
+  // Second carrier estimate landed, the first loop symbol may issue
+  // ===========================================================================
+
+  logic                  resume_valid;
+  // The lane bit of a channel is implied by the lane.
+  // verilator lint_off UNUSEDSIGNAL
+  logic  [CHANNEL_W-1:0] resume_channel;
+  // verilator lint_on UNUSEDSIGNAL
+
   modport interp(
       output valid,
       output channel,
@@ -62,6 +74,8 @@ interface ftr_farrow_if;
       output free,
       output start_pass,
       output start_last,
+      output second,
+      output second_last,
       output on_time,
       output mid,
       output derivative,
@@ -70,7 +84,9 @@ interface ftr_farrow_if;
       output held_channel,
       output start_valid,
       input start_ready,
-      output start_job
+      output start_job,
+      input resume_valid,
+      input resume_channel
   );
   modport carrier(
       input valid,
@@ -86,6 +102,8 @@ interface ftr_farrow_if;
       input free,
       input start_pass,
       input start_last,
+      input second,
+      input second_last,
       input on_time,
       input mid,
       input derivative,
@@ -94,6 +112,8 @@ interface ftr_farrow_if;
       input held_channel,
       input start_valid,
       output start_ready,
-      input start_job
+      input start_job,
+      output resume_valid,
+      output resume_channel
   );
 endinterface

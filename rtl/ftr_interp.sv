@@ -80,6 +80,8 @@ module ftr_interp
     logic                 free;
     logic                 start_pass;
     logic                 start_last;
+    logic                 second;
+    logic                 second_last;
   } token_t;
 
   localparam int TOKEN_W = $bits(token_t);
@@ -132,6 +134,8 @@ module ftr_interp
   logic [LANE_CHANNELS-1:0][       SLOTS-1:0][1:0][$bits(iq_t)-1:0] buffer;
   logic [LANE_CHANNELS-1:0][       SLOTS-1:0]                       bad;
   logic [LANE_CHANNELS-1:0]                                         in_start;
+  logic [LANE_CHANNELS-1:0]                                         second_step;
+  logic [LANE_CHANNELS-1:0]                                         resume_wait;
   logic [LANE_CHANNELS-1:0][      PASS_W-1:0]                       pass_length;
   logic [LANE_CHANNELS-1:0][    LENGTH_W-1:0]                       held_count;
   logic [LANE_CHANNELS-1:0][       IDX_W-1:0]                       start_base;
@@ -179,6 +183,7 @@ module ftr_interp
   logic [      PASS_W-1:0] job_pass_length;
   logic [    LENGTH_W-1:0] job_held_count;
   logic                    job_held;
+  logic                    job_second;
 
   always_comb begin
     job_pre_symbols = LENGTH_W'(job.desc.profile.pre_length);
@@ -194,6 +199,8 @@ module ftr_interp
     end
     job_held = !job.desc.det.found || (job.desc.profile.pre_length > PRE_LEN_W'(1));
     job_held_count = job_held ? job_pre_symbols : '0;
+    job_second = job.desc.det.found && (job_held_count >= LENGTH_W'(2))
+        && (job.desc.length > job_held_count);
   end
 
   always_ff @(posedge clk) begin
@@ -258,7 +265,8 @@ module ftr_interp
     assign missing = slope_needed ? have_room[IDX_W-1] : have_values[IDX_W-1];
 
     assign late = ($signed(ts.now.tick - deadline[lc]) >= 0);
-    assign running = active[lc] && (in_start[lc] || started[lc]) && !in_flight[lc];
+    assign running = active[lc] && (in_start[lc] || started[lc]) && !in_flight[lc]
+        && !resume_wait[lc];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -470,6 +478,8 @@ module ftr_interp
   logic                                                        read_pass;
   logic                                                        read_held;
   logic                                                        read_free;
+  logic                                                        read_second;
+  logic                                                        read_second_last;
   logic                                                        read_pass_end;
   logic   [PRE_OFFSET_W-1:0]                                   read_ref_index;
   logic                                                        read_ref_held;
@@ -502,6 +512,12 @@ module ftr_interp
       && (count[issue_lc_q] == LENGTH_W'(pass_length[issue_lc_q]) - LENGTH_W'(1));
   assign read_held = !read_pass && (count[issue_lc_q] < held_count[issue_lc_q]);
   assign read_free = read_held && (count[issue_lc_q] + LENGTH_W'(1) < held_count[issue_lc_q]);
+
+  // The last 2h held symbols feed the second carrier estimate, and the tracked
+  // symbol launches it.
+  assign read_second = read_held && second_step[issue_lc_q]
+      && (count[issue_lc_q] + LENGTH_W'(pass_length[issue_lc_q]) >= held_count[issue_lc_q]);
+  assign read_second_last = read_held && second_step[issue_lc_q] && !read_free;
   assign read_slope = (count[issue_lc_q] + LENGTH_W'(1)) < LENGTH_W'(pre_length[issue_lc_q]);
   assign read_missing = read_slope ? ((|read_bad[SPAN/2-1:0]) || (read_odd && read_bad[SPAN/2]))
       : ((|read_bad[3:1]) || (read_odd && read_bad[4]));
@@ -534,6 +550,8 @@ module ftr_interp
     read_token.free = read_free;
     read_token.start_pass = read_pass;
     read_token.start_last = read_pass_end;
+    read_token.second = read_second;
+    read_token.second_last = read_second_last;
     read_token.zero = zero_mode[issue_lc_q] || read_missing;
     read_token.pre_symbol = read_ref_symbol;
     read_token.flags = '0;
@@ -598,6 +616,8 @@ module ftr_interp
   assign farrow.free       = farrow_out_token.free;
   assign farrow.start_pass = farrow_out_token.start_pass;
   assign farrow.start_last = farrow_out_token.start_last;
+  assign farrow.second     = farrow_out_token.second;
+  assign farrow.second_last = farrow_out_token.second_last;
 
   // The carrier turns the phasor of a held symbol while the Farrow runs.
   assign farrow.held_valid   = issue_valid_q && read_held;
@@ -660,13 +680,16 @@ module ftr_interp
   // ===========================================================================
 
   logic [LC_W-1:0] tag_lc;
+  logic [LC_W-1:0] resume_lc;
 
   assign tag_lc = fetch_fifo_tag.lc;
+  assign resume_lc = farrow.resume_channel[LC_W:1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active       <= '0;
       in_start     <= '0;
+      resume_wait  <= '0;
       started      <= '0;
       in_flight    <= '0;
       zero_mode    <= '0;
@@ -678,6 +701,7 @@ module ftr_interp
       if (job_take && !job_skip) begin
         active[job_lc]       <= 1'b1;
         in_start[job_lc]     <= 1'b1;
+        resume_wait[job_lc]  <= 1'b0;
         started[job_lc]      <= 1'b0;
         in_flight[job_lc]    <= 1'b0;
         zero_mode[job_lc]    <= 1'b0;
@@ -696,6 +720,14 @@ module ftr_interp
       end
       if (issue_valid_q && read_missing && !zero_mode[issue_lc_q]) begin
         truncated[issue_lc_q] <= 1'b1;
+      end
+
+      // The first loop symbol waits for the second carrier estimate.
+      if (issue_valid_q && read_second_last) begin
+        resume_wait[issue_lc_q] <= 1'b1;
+      end
+      if (farrow.resume_valid) begin
+        resume_wait[resume_lc] <= 1'b0;
       end
 
       // end of the start pass, output from t0 with a new prefetch
@@ -732,6 +764,7 @@ module ftr_interp
       length[job_lc]     <= job.desc.length;
       pass_length[job_lc] <= job_pass_length;
       held_count[job_lc] <= job_held_count;
+      second_step[job_lc] <= job_second;
       start_base[job_lc] <= job_base;
       pre_length[job_lc] <= job.desc.profile.pre_length;
       pre_offset[job_lc] <= job.desc.profile.pre_offset;

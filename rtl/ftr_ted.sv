@@ -130,6 +130,8 @@ module ftr_ted
 
   logic   [         LC_W-1:0]                start_lc;
   burst_t                                    start_burst;
+  logic                                      start_short;
+  logic   [RANGE_SLOPE_W-1:0]                start_slope;
   // Only some fields of the job reach the detector's context.
   // verilator lint_off UNUSEDSIGNAL
   job_t                                      start_job;
@@ -137,6 +139,12 @@ module ftr_ted
   assign start_job = derot.start_job;
   assign start_lc  = start_job.channel[LC_W:1];
   // verilator lint_on UNUSEDSIGNAL
+
+  // Up to 33 preamble symbols the start pass covers the whole ranging set, so
+  // its constants are RANGE_SLOPE and RANGE_OFFSET. Taking them from there
+  // keeps PROF_START out of every profile that does not need it.
+  assign start_short = (start_job.profile.pre_length <= PRE_LEN_W'(PDET_SYMS + 1));
+  assign start_slope = start_short ? start_job.profile.range_slope : start_job.profile.start_slope;
 
   always_comb begin
     logic [IDX_FRAC_W-1:0] fraction;
@@ -168,7 +176,8 @@ module ftr_ted
     start_burst.detector_gain = start_job.profile.detector_gain;
     start_burst.range_gain = start_job.profile.range_gain;
     start_burst.range_offset = start_job.profile.range_offset;
-    start_burst.start_offset = start_job.profile.start_offset;
+    start_burst.start_offset = start_short ? start_job.profile.range_offset
+        : start_job.profile.start_offset;
 
     // Without a peak the burst runs at the expected index plus the MF delay,
     // given here as a peak index and refine like a detection.
@@ -227,7 +236,7 @@ module ftr_ted
       .rst_n      (rst_n),
       .in_valid   (derot.start_valid && !start_job.skip),
       .numerator  (INVERSE_NUM_W'(1) << (INVERSE_FRAC_W + RANGE_SLOPE_FRAC_W)),
-      .denominator(start_job.profile.start_slope),
+      .denominator(start_slope),
       .in_user    (start_lc),
       .out_valid  (start_inverse_valid),
       .quotient   (start_inverse_value),

@@ -13,8 +13,10 @@ module ftr_carrier_chk
     input logic            rst_n,
     input logic            start_take,
     input logic [LC_W-1:0] start_lc,
+    input logic            start_second,
     input logic            estimate_valid,
     input logic [LC_W-1:0] estimate_lc,
+    input logic            estimate_second,
     input logic            symbol_valid,
     input logic [LC_W-1:0] symbol_lc,
     input logic            symbol_start,
@@ -26,20 +28,26 @@ module ftr_carrier_chk
     input logic [LC_W-1:0] rotate_lc
 );
 
-  // Shadow state: estimate loaded, phasor update outstanding
+  // Shadow state: estimate loaded, second estimate due, phasor update outstanding
   logic [LANE_CHANNELS-1:0] loaded;
+  logic [LANE_CHANNELS-1:0] awaiting;
   logic [LANE_CHANNELS-1:0] updating;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       loaded   <= '0;
+      awaiting <= '0;
       updating <= '0;
     end else begin
       if (start_take) begin
-        loaded[start_lc] <= 1'b0;
+        loaded[start_lc]   <= 1'b0;
+        awaiting[start_lc] <= start_second;
       end
       if (estimate_valid) begin
         loaded[estimate_lc] <= 1'b1;
+      end
+      if (estimate_valid && estimate_second) begin
+        awaiting[estimate_lc] <= 1'b0;
       end
       if (update_valid) begin
         updating[update_lc] <= 1'b1;
@@ -66,7 +74,19 @@ module ftr_carrier_chk
       held_phasor_valid == (symbol_valid && symbol_held));
 
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) start_take |-> !updating[start_lc]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_take |-> !updating[start_lc] && !awaiting[start_lc]);
+
+  // No loop symbol of a job with a second estimate reaches the carrier before
+  // the load, and the load comes after the tracked symbol's own phase update.
+  a_second_before_loop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      symbol_valid && !symbol_start && !symbol_held |-> !awaiting[symbol_lc]);
+
+  a_second_after_update :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      estimate_valid && estimate_second |-> awaiting[estimate_lc] && !updating[estimate_lc]
+      && !(update_valid && (update_lc == estimate_lc)));
 
 endmodule
 
@@ -78,8 +98,11 @@ bind ftr_carrier ftr_carrier_chk #(
     .rst_n         (rst_n),
     .start_take    (start_take),
     .start_lc      (start_lc),
+    .start_second  (farrow.start_job.det.found && (start_pre_symbols >= LENGTH_W'(2))
+        && (farrow.start_job.length > start_pre_symbols)),
     .estimate_valid(estimate_valid),
     .estimate_lc   (estimate_lc),
+    .estimate_second(estimate_second),
     .symbol_valid  (farrow.valid),
     .symbol_lc     (farrow_lc),
     .symbol_start  (farrow.start_pass),

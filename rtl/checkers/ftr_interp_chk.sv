@@ -14,6 +14,9 @@ module ftr_interp_chk
     input logic                                   rst_n,
     input logic [LANE_CHANNELS-1:0]               active,
     input logic [LANE_CHANNELS-1:0]               in_flight,
+    input logic [LANE_CHANNELS-1:0]               resume_wait,
+    input logic                                   resume_valid,
+    input logic [    CHANNEL_W-1:0]               resume_channel,
     input logic                                   issue_take,
     input logic [         LC_W-1:0]               issue_lc,
     input logic                                   loop_valid,
@@ -46,6 +49,14 @@ module ftr_interp_chk
   a_issue_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       issue_take |-> active[issue_lc] && !in_flight[issue_lc]);
+
+  // The first loop symbol of a job waits for its second carrier estimate.
+  a_issue_resumed :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_take |-> !resume_wait[issue_lc]);
+
+  a_resume_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resume_valid |-> (resume_channel[0] == LANE[0]) && resume_wait[resume_channel[LC_W:1]]);
 
   a_write_back_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -118,6 +129,9 @@ bind ftr_interp ftr_interp_chk #(
     .rst_n           (rst_n),
     .active          (active),
     .in_flight       (in_flight),
+    .resume_wait     (resume_wait),
+    .resume_valid    (farrow.resume_valid),
+    .resume_channel  (farrow.resume_channel),
     .issue_take      (issue_take),
     .issue_lc        (issue_pick[LC_W-1:0]),
     .loop_valid      (loop.valid),

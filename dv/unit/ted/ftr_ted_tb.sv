@@ -53,6 +53,8 @@ module ftr_ted_tb;
   real    start_gain_bound;
   real    true_phase[int];
   real    true_gain[int];
+  real    true_data_phase[int];
+  real    true_freq[int];
   int     errors;
   longint cycle;
 
@@ -313,9 +315,13 @@ module ftr_ted_tb;
         int  channel;
         real phase;
         real gain;
-        void'($sscanf(line, "%d %f %f", channel, phase, gain));
+        real data_phase;
+        real freq;
+        void'($sscanf(line, "%d %f %f %f %f", channel, phase, gain, data_phase, freq));
         true_phase[channel] = phase;
         true_gain[channel]  = gain;
+        true_data_phase[channel] = data_phase;
+        true_freq[channel] = freq;
       end
       $fclose(handle);
     end
@@ -736,10 +742,15 @@ module ftr_ted_tb;
   // Carrier start against the true phase and amplitude
   // ===========================================================================
 
-  // The carrier's effective gain is 8192 x 2^shift / (0.75 abs(P0)): the sample
-  // amplitude of a unit symbol that it scales to 1.0.
+  // The carrier's effective gain is 8192 x 2^shift / (0.75 abs(P)): the sample
+  // amplitude of a unit symbol that it scales to 1.0. The start pass's estimate
+  // is checked at symbol 0, the second one at the first data symbol.
   real start_phase_error[int];
   real start_gain_error[int];
+  real start_freq_error[int];
+  real second_phase_error[int];
+  real second_gain_error[int];
+  real second_freq_error[int];
 
   always @(posedge clk) begin
     if (start_check && u_carrier.estimate_valid) begin
@@ -747,16 +758,27 @@ module ftr_ted_tb;
       real phase;
       real magnitude;
       real gain;
+      real freq;
       real error;
       channel = int'(u_carrier.estimate_channel);
       phase = real'($signed(u_carrier.estimate_phase)) / 4294967296.0 * TURN;
+      freq = real'($signed(u_carrier.estimate_freq)) / 4294967296.0 * TURN;
       magnitude = $sqrt(real'($signed(u_carrier.estimate_phasor.i)) ** 2
           + real'($signed(u_carrier.estimate_phasor.q)) ** 2);
       gain = 8192.0 * real'(2 ** int'(u_carrier.estimate_shift)) / (0.75 * magnitude);
-      error = phase - true_phase[channel];
-      error = error - TURN * $floor(error / TURN + 0.5);
-      start_phase_error[channel] = error;
-      start_gain_error[channel] = gain / true_gain[channel] - 1.0;
+      if (u_carrier.estimate_second) begin
+        error = phase - true_data_phase[channel];
+        error = error - TURN * $floor(error / TURN + 0.5);
+        second_phase_error[channel] = error;
+        second_gain_error[channel] = gain / true_gain[channel] - 1.0;
+        second_freq_error[channel] = freq - true_freq[channel];
+      end else begin
+        error = phase - true_phase[channel];
+        error = error - TURN * $floor(error / TURN + 0.5);
+        start_phase_error[channel] = error;
+        start_gain_error[channel] = gain / true_gain[channel] - 1.0;
+        start_freq_error[channel] = freq - true_freq[channel];
+      end
     end
   end
 
@@ -765,38 +787,50 @@ module ftr_ted_tb;
     return (value < 0.0) ? -value : value;
   endfunction
 
-  task automatic check_start();
+  // Worst phase and gain error of one estimate over all bursts, each against its bound
+  task automatic check_estimate(input string label, ref real phase_error[int],
+                                ref real gain_error[int], ref real freq_error[int]);
     real worst_phase;
     real worst_gain;
+    real worst_freq;
     worst_phase = 0.0;
     worst_gain  = 0.0;
+    worst_freq  = 0.0;
     foreach (true_phase[channel]) begin
-      if (!start_phase_error.exists(channel)) begin
-        $error("channel %0d has no carrier start", channel);
+      if (!phase_error.exists(channel)) begin
+        $error("channel %0d has no %s estimate", channel, label);
         errors++;
         continue;
       end
-      $display("channel %0d mu %0.4f start phase error %0.5f rad gain error %0.3f percent", channel,
-               bursts[channel].true_peak - $floor(bursts[channel].true_peak),
-               start_phase_error[channel], 100.0 * start_gain_error[channel]);
-      if (distance_from_zero(start_phase_error[channel]) > distance_from_zero(worst_phase)) begin
-        worst_phase = start_phase_error[channel];
+      $display("channel %0d mu %0.4f %s phase error %0.5f rad gain error %0.3f percent freq error %0.6f rad",
+               channel, bursts[channel].true_peak - $floor(bursts[channel].true_peak), label,
+               phase_error[channel], 100.0 * gain_error[channel], freq_error[channel]);
+      if (distance_from_zero(phase_error[channel]) > distance_from_zero(worst_phase)) begin
+        worst_phase = phase_error[channel];
       end
-      if (distance_from_zero(start_gain_error[channel]) > distance_from_zero(worst_gain)) begin
-        worst_gain = start_gain_error[channel];
+      if (distance_from_zero(gain_error[channel]) > distance_from_zero(worst_gain)) begin
+        worst_gain = gain_error[channel];
       end
-      if (distance_from_zero(start_phase_error[channel]) > start_phase_bound) begin
-        $error("channel %0d start phase %0.5f rad off", channel, start_phase_error[channel]);
+      if (distance_from_zero(freq_error[channel]) > distance_from_zero(worst_freq)) begin
+        worst_freq = freq_error[channel];
+      end
+      if (distance_from_zero(phase_error[channel]) > start_phase_bound) begin
+        $error("channel %0d %s phase %0.5f rad off", channel, label, phase_error[channel]);
         errors++;
       end
-      if (distance_from_zero(start_gain_error[channel]) > start_gain_bound) begin
-        $error("channel %0d start gain %0.3f percent off", channel,
-               100.0 * start_gain_error[channel]);
+      if (distance_from_zero(gain_error[channel]) > start_gain_bound) begin
+        $error("channel %0d %s gain %0.3f percent off", channel, label,
+               100.0 * gain_error[channel]);
         errors++;
       end
     end
-    $display("start worst phase error %0.5f rad, worst gain error %0.3f percent", worst_phase,
-             100.0 * worst_gain);
+    $display("%s worst phase error %0.5f rad, worst gain error %0.3f percent, worst freq error %0.6f rad",
+             label, worst_phase, 100.0 * worst_gain, worst_freq);
+  endtask
+
+  task automatic check_start();
+    check_estimate("start", start_phase_error, start_gain_error, start_freq_error);
+    check_estimate("second", second_phase_error, second_gain_error, second_freq_error);
   endtask
 
   task automatic check_results();

@@ -9,8 +9,9 @@ Each burst sits on its own even channel of lane 0, and the ring holds the
 matched filter output by raw sample index, so a symbol sent at tau peaks at
 ring index tau + 8. The detection record has the correlator's integer form.
 The start offset is (C - E) / S over the start pass's ranging set
-n < min(L - 1, 32), with S and C written to the job as START_SLOPE and
-START_OFFSET. The expected estimate is the float model's, run from t0 plus
+n < min(L - 1, 32). S and C over that set are written to the job as
+START_SLOPE and START_OFFSET, which the block uses from L = 34 on. The
+expected estimate is the float model's, run from t0 plus
 that offset with the loop held over the preamble. The testbench writes
 S = L - 1 and C = 0 as RANGE_SLOPE and RANGE_OFFSET, so the model's estimate
 is rebuilt with those values.
@@ -160,6 +161,11 @@ def main():
     amplitude = unit_amplitude(options.rolloff, coefficients)
     start_count = min(options.preamble - 1, PDET_SYMBOLS)
     constants = start_constants(reference, options.rolloff, start_count)
+    # Up to 33 symbols the block takes RANGE_SLOPE and RANGE_OFFSET, which the
+    # testbench writes as S = L - 1 and C = 0.
+    offset_constants = constants
+    if options.preamble <= PDET_SYMBOLS + 1:
+        offset_constants = ((options.preamble - 1) * ranging.RANGE_SLOPE_ONE, 0)
 
     with open(os.path.join(options.out, "preamble.txt"), "w") as out:
         out.write(origin)
@@ -192,7 +198,7 @@ def main():
             filtered, start, reference, PDET_SYMBOLS // 2)
         start += start_offset(filtered, start, reference, PDET_SYMBOLS // 2,
                               (first_angle, second_angle), gain[0], options.rolloff,
-                              start_count, constants)
+                              start_count, offset_constants)
         result = ranging.demodulate(
             filtered[None, :].astype(complex),
             np.array([start]), reference, length, options.rolloff,
