@@ -104,9 +104,14 @@ module ftr_carrier
   logic [      SCALE_W-1:0]                   estimate_scale;
   logic [      SHIFT_W-1:0]                   estimate_shift;
   iq_t                                        estimate_phasor;
-  logic                                       estimate_second;
-  logic                                       estimate_complete;
-  logic                                       estimate_load;
+  logic                                       second_valid;
+  // The lane bit of a channel is implied by the lane.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [    CHANNEL_W-1:0]                   second_channel;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [       TURN_W-1:0]                   second_phase;
+  logic [       TURN_W-1:0]                   second_freq;
+  logic                                       second_complete;
   logic [         LC_W-1:0]                   estimate_lc;
 
   assign farrow.start_ready = 1'b1;
@@ -186,8 +191,11 @@ module ftr_carrier
       .out_scale  (estimate_scale),
       .out_shift  (estimate_shift),
       .out_phasor (estimate_phasor),
-      .out_second (estimate_second),
-      .out_complete(estimate_complete),
+      .out_second_valid(second_valid),
+      .out_second_channel(second_channel),
+      .out_second_phase(second_phase),
+      .out_second_freq(second_freq),
+      .out_second_complete(second_complete),
       .out_range_valid(range_valid),
       .out_range_channel(range_channel),
       .out_range_sum(range_sum)
@@ -544,19 +552,79 @@ module ftr_carrier
     launch_slope_second_q <= slope_second_q_next;
   end
 
-  // A second estimate with an absent half keeps the start pass's estimate.
-  assign estimate_load = estimate_valid && (!estimate_second || estimate_complete);
+  // ===========================================================================
+  // Second estimate phasor
+  // ===========================================================================
+
+  // The second estimate keeps the start pass's gain and shift, so its phasor
+  // turns the channel's own scale by -thetaF. A second estimate with an absent
+  // half is not loaded and the start pass's estimate carries on.
+  typedef struct packed {
+    logic [LC_W-1:0]   lc;
+    logic              complete;
+    logic [TURN_W-1:0] theta;
+    logic [TURN_W-1:0] freq;
+  } turn_t;
+
+  logic [LC_W-1:0] second_lc;
+  turn_t           turn_in;
+  turn_t           turn_out;
+  logic            turn_valid;
+  logic            second_load;
+  logic [LC_W-1:0] turn_lc;
+  // Growth bits stay clear because the scale stays below 11,586.
+  // verilator lint_off UNUSEDSIGNAL
+  logic signed [SCALE_W+1:0] turn_i;
+  logic signed [SCALE_W+1:0] turn_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign second_lc = second_channel[LC_W:1];
+
+  always_comb begin
+    turn_in.lc       = second_lc;
+    turn_in.complete = second_complete;
+    turn_in.theta    = second_phase;
+    turn_in.freq     = second_freq;
+  end
+
+  // A rotation has no angle to read back.
+  // verilator lint_off PINCONNECTEMPTY
+  ftr_cordic #(
+      .VECTORING (1'b0),
+      .DATA_W    (SCALE_W),
+      .ANGLE_W   (ROTATE_ANGLE_W),
+      .ITERATIONS(ROTATE_ITERATIONS),
+      .PER_STAGE (2),
+      .USER_W    ($bits(turn_t))
+  ) u_second (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (second_valid),
+      .in_x     (scale[second_lc]),
+      .in_y     ('0),
+      .in_angle (-second_phase[TURN_W-1-:ROTATE_ANGLE_W]),
+      .in_user  (turn_in),
+      .out_valid(turn_valid),
+      .out_x    (turn_i),
+      .out_y    (turn_q),
+      .out_angle(),
+      .out_user (turn_out)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign turn_lc = turn_out.lc;
+  assign second_load = turn_valid && turn_out.complete;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       farrow.resume_valid <= 1'b0;
     end else begin
-      farrow.resume_valid <= estimate_valid && estimate_second;
+      farrow.resume_valid <= turn_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    farrow.resume_channel <= estimate_channel;
+    farrow.resume_channel <= CHANNEL_W'({turn_lc, LANE[0]});
   end
 
   // ===========================================================================
@@ -711,7 +779,7 @@ module ftr_carrier
       issue_phase[held_lc] <= issue_phase[held_lc] + freq[held_lc];
     end
 
-    if (estimate_load) begin
+    if (estimate_valid) begin
       issue_phase[estimate_lc] <= estimate_phase;
       theta[estimate_lc]  <= estimate_phase;
       freq[estimate_lc]   <= estimate_freq;
@@ -727,6 +795,13 @@ module ftr_carrier
 
     if (rotate_valid) begin
       phasor[rotate_lc] <= '{q: SAMPLE_W'(rotate_q), i: SAMPLE_W'(rotate_i)};
+    end
+
+    if (second_load) begin
+      issue_phase[turn_lc] <= turn_out.theta;
+      theta[turn_lc]       <= turn_out.theta;
+      freq[turn_lc]        <= turn_out.freq;
+      phasor[turn_lc]      <= '{q: SAMPLE_W'(turn_q), i: SAMPLE_W'(turn_i)};
     end
   end
 

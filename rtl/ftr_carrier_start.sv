@@ -35,8 +35,11 @@ module ftr_carrier_start
     output logic               [         15:0] out_scale,
     output logic               [          4:0] out_shift,
     output iq_t                               out_phasor,
-    output logic                              out_second,
-    output logic                              out_complete,
+    output logic                              out_second_valid,
+    output logic               [CHANNEL_W-1:0] out_second_channel,
+    output logic               [         31:0] out_second_phase,
+    output logic               [         31:0] out_second_freq,
+    output logic                              out_second_complete,
     output logic                              out_range_valid,
     output logic               [CHANNEL_W-1:0] out_range_channel,
     output logic signed        [RANGE_SUM_W-1:0] out_range_sum
@@ -397,8 +400,6 @@ module ftr_carrier_start
   // Phase walk to the symbol of the load (stage D)
   // ===========================================================================
 
-  // The product keeps its low bits, which is the walk modulo one turn.
-
   logic                   d_valid;
   logic [  CHANNEL_W-1:0] d_channel;
   logic [  ANGLE_W-1:0]   d_phi;
@@ -430,14 +431,39 @@ module ftr_carrier_start
     d_numerator <= c_numerator;
   end
 
+  // The phase of a half sum belongs to its centre, (h - 1) / 2 symbols in, and
+  // the product keeps its low bits, which is the walk modulo one turn.
+  logic [TURN_W-1:0] d_theta;
+
+  assign d_theta = {d_phi, {(TURN_W - ANGLE_W) {1'b0}}} - TURN_W'(d_walk >>> 1);
+
+  // ===========================================================================
+  // Second estimate (stage E)
+  // ===========================================================================
+
+  // The second estimate keeps the start pass's gain, so it leaves here with its
+  // phase and frequency and skips the divider. The carrier turns the phasor.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_second_valid <= 1'b0;
+    end else begin
+      out_second_valid <= d_valid && d_second;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_second_channel  <= d_channel;
+    out_second_phase    <= d_theta;
+    out_second_freq     <= d_freq;
+    out_second_complete <= d_complete;
+  end
+
   // ===========================================================================
   // Reciprocal gain
   // ===========================================================================
 
   typedef struct packed {
     logic [CHANNEL_W-1:0] channel;
-    logic                 second;
-    logic                 complete;
     logic [TURN_W-1:0]    theta;
     logic [TURN_W-1:0]    freq;
     logic [4:0]           shift;
@@ -450,12 +476,9 @@ module ftr_carrier_start
   logic   [QUO_W-1:0] gain_quotient;
   carry_t             div_carry;
 
-  // The phase of a half sum belongs to its centre, (h - 1) / 2 symbols in.
   always_comb begin
     div_in.channel = d_channel;
-    div_in.second  = d_second;
-    div_in.complete = d_complete;
-    div_in.theta   = {d_phi, {(TURN_W - ANGLE_W) {1'b0}}} - TURN_W'(d_walk >>> 1);
+    div_in.theta   = d_theta;
     div_in.freq    = d_freq;
     div_in.shift   = d_shift;
   end
@@ -470,7 +493,7 @@ module ftr_carrier_start
   ) u_div (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (d_valid),
+      .in_valid   (d_valid && !d_second),
       .numerator  (d_numerator),
       .denominator(d_gain),
       .in_user    (div_in),
@@ -491,8 +514,6 @@ module ftr_carrier_start
 
   typedef struct packed {
     logic [CHANNEL_W-1:0] channel;
-    logic                 second;
-    logic                 complete;
     logic [TURN_W-1:0]    theta;
     logic [TURN_W-1:0]    freq;
     logic [SCALE_W-1:0]   scale;
@@ -514,8 +535,6 @@ module ftr_carrier_start
 
   always_comb begin
     rotate_in.channel = div_carry.channel;
-    rotate_in.second  = div_carry.second;
-    rotate_in.complete = div_carry.complete;
     rotate_in.theta   = div_carry.theta;
     rotate_in.freq    = div_carry.freq;
     rotate_in.scale   = gain_quotient;
@@ -549,8 +568,6 @@ module ftr_carrier_start
   // verilator lint_on PINCONNECTEMPTY
 
   assign out_channel = rotate_out.channel;
-  assign out_second  = rotate_out.second;
-  assign out_complete = rotate_out.complete;
   assign out_phase   = rotate_out.theta;
   assign out_freq    = rotate_out.freq;
   assign out_scale   = rotate_out.scale;
@@ -574,7 +591,7 @@ module ftr_carrier_start
       range_valid_q   <= 1'b0;
       out_range_valid <= 1'b0;
     end else begin
-      range_valid_q   <= out_valid && !rotate_out.second;
+      range_valid_q   <= out_valid;
       out_range_valid <= range_valid_q;
     end
   end

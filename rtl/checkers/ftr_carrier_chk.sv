@@ -16,7 +16,8 @@ module ftr_carrier_chk
     input logic            start_second,
     input logic            estimate_valid,
     input logic [LC_W-1:0] estimate_lc,
-    input logic            estimate_second,
+    input logic            second_valid,
+    input logic [LC_W-1:0] second_lc,
     input logic            symbol_valid,
     input logic [LC_W-1:0] symbol_lc,
     input logic            symbol_start,
@@ -46,8 +47,8 @@ module ftr_carrier_chk
       if (estimate_valid) begin
         loaded[estimate_lc] <= 1'b1;
       end
-      if (estimate_valid && estimate_second) begin
-        awaiting[estimate_lc] <= 1'b0;
+      if (second_valid) begin
+        awaiting[second_lc] <= 1'b0;
       end
       if (update_valid) begin
         updating[update_lc] <= 1'b1;
@@ -85,8 +86,8 @@ module ftr_carrier_chk
 
   a_second_after_update :
   assert property (@(posedge clk) disable iff (!rst_n)
-      estimate_valid && estimate_second |-> awaiting[estimate_lc] && !updating[estimate_lc]
-      && !(update_valid && (update_lc == estimate_lc)));
+      second_valid |-> awaiting[second_lc] && !updating[second_lc]
+      && !(update_valid && (update_lc == second_lc)));
 
 endmodule
 
@@ -102,7 +103,8 @@ bind ftr_carrier ftr_carrier_chk #(
         && (farrow.start_job.length > start_pre_symbols)),
     .estimate_valid(estimate_valid),
     .estimate_lc   (estimate_lc),
-    .estimate_second(estimate_second),
+    .second_valid  (turn_valid),
+    .second_lc     (turn_lc),
     .symbol_valid  (farrow.valid),
     .symbol_lc     (farrow_lc),
     .symbol_start  (farrow.start_pass),

@@ -752,33 +752,37 @@ module ftr_ted_tb;
   real second_gain_error[int];
   real second_freq_error[int];
 
+  function automatic real wrapped(input real angle);
+    return angle - TURN * $floor(angle / TURN + 0.5);
+  endfunction
+
+  function automatic real gain_of(input real phasor_i, input real phasor_q, input int shift);
+    return 8192.0 * real'(2 ** shift) / (0.75 * $sqrt(phasor_i ** 2 + phasor_q ** 2));
+  endfunction
+
   always @(posedge clk) begin
     if (start_check && u_carrier.estimate_valid) begin
-      int  channel;
-      real phase;
-      real magnitude;
-      real gain;
-      real freq;
-      real error;
+      int channel;
       channel = int'(u_carrier.estimate_channel);
-      phase = real'($signed(u_carrier.estimate_phase)) / 4294967296.0 * TURN;
-      freq = real'($signed(u_carrier.estimate_freq)) / 4294967296.0 * TURN;
-      magnitude = $sqrt(real'($signed(u_carrier.estimate_phasor.i)) ** 2
-          + real'($signed(u_carrier.estimate_phasor.q)) ** 2);
-      gain = 8192.0 * real'(2 ** int'(u_carrier.estimate_shift)) / (0.75 * magnitude);
-      if (u_carrier.estimate_second) begin
-        error = phase - true_data_phase[channel];
-        error = error - TURN * $floor(error / TURN + 0.5);
-        second_phase_error[channel] = error;
-        second_gain_error[channel] = gain / true_gain[channel] - 1.0;
-        second_freq_error[channel] = freq - true_freq[channel];
-      end else begin
-        error = phase - true_phase[channel];
-        error = error - TURN * $floor(error / TURN + 0.5);
-        start_phase_error[channel] = error;
-        start_gain_error[channel] = gain / true_gain[channel] - 1.0;
-        start_freq_error[channel] = freq - true_freq[channel];
-      end
+      start_phase_error[channel] = wrapped(
+          real'($signed(u_carrier.estimate_phase)) / 4294967296.0 * TURN - true_phase[channel]);
+      start_freq_error[channel] = real'($signed(u_carrier.estimate_freq)) / 4294967296.0 * TURN
+          - true_freq[channel];
+      start_gain_error[channel] = gain_of(
+          real'($signed(u_carrier.estimate_phasor.i)), real'($signed(u_carrier.estimate_phasor.q)),
+          int'(u_carrier.estimate_shift)) / true_gain[channel] - 1.0;
+    end
+    if (start_check && u_carrier.turn_valid) begin
+      int channel;
+      channel = 2 * int'(u_carrier.turn_lc) + LANE;
+      second_phase_error[channel] = wrapped(
+          real'($signed(u_carrier.turn_out.theta)) / 4294967296.0 * TURN
+          - true_data_phase[channel]);
+      second_freq_error[channel] = real'($signed(u_carrier.turn_out.freq)) / 4294967296.0 * TURN
+          - true_freq[channel];
+      second_gain_error[channel] = gain_of(
+          real'(u_carrier.turn_i), real'(u_carrier.turn_q),
+          int'(u_carrier.shift[u_carrier.turn_lc])) / true_gain[channel] - 1.0;
     end
   end
 

@@ -33,6 +33,7 @@ PDET_SYMBOLS = 32
 REFINE_ONE = 8192
 DETECTORS = {"zcd": 0, "mzcd": 1, "eld": 2, "meld": 3, "mmd": 4}
 GAIN_SHIFTS = {"kp_pre": 15, "ki_pre": 15, "kp_data": 4, "ki_data": 9}
+CARRIER_SHIFTS = (3, 8)
 
 
 def pdet_record(filtered, codes, pdet_shift, around):
@@ -96,6 +97,38 @@ def start_offset(filtered, start, reference, half, angles, gain, rolloff, count,
     return float(np.clip((offset - late) / slope, -1.0, 1.0))
 
 
+def second_estimate(filtered, start, reference, half, held):
+    """Phase of symbol held, and the frequency, from the last 2h held symbols."""
+    first_symbol = held - 2 * half
+    terms = np.array([
+        np.conj(reference[n]) * farrow.interpolate(
+            filtered[None, :].astype(complex), np.array([start + 2.0 * n]), points=6)[0]
+        for n in range(first_symbol, held)])
+    first = terms[:half].sum()
+    second = terms[half:].sum()
+    freq = np.angle(second * np.conj(first)) / half
+    return np.angle(first) + freq * (3 * half + 1) / 2, freq
+
+
+def soft_misses(filtered, start, reference, codes, rolloff, detector, gain, bound=0.1):
+    """Data symbols of the float model farther than bound from their points.
+
+    The data take the second estimate's phase and frequency and the start
+    pass's gain, as the block does, with the case's loop gains and the reset
+    carrier gains.
+    """
+    held = len(reference)
+    phase, freq = second_estimate(filtered, start, reference, PDET_SYMBOLS // 2, held)
+    gains = ranging.LoopGains.from_shifts(*(GAIN_SHIFTS[k] for k in GAIN_SHIFTS))
+    result = ranging.demodulate(
+        filtered[None, :].astype(complex), np.array([start]), reference, len(codes), rolloff,
+        np.array([phase - freq * held]), np.array([freq]), gain, detector=detector, gains=gains,
+        phase_gains=CARRIER_SHIFTS)
+    points = burst.qpsk(codes)
+    distance = np.abs(result.soft[0] - points / np.abs(points))
+    return [(n, distance[n]) for n in range(held, len(codes)) if distance[n] > bound]
+
+
 def unit_amplitude(rolloff, coefficients):
     """Filtered peak of one unit symbol on the sample grid, in sample units."""
     single = burst.amplitude_for_rms(burst.DEFAULT_RMS) * burst.shape(
@@ -116,6 +149,8 @@ def main():
                         help="preamble length, symbols past 32 drawn from a fixed seed")
     parser.add_argument("--detectors", default="zcd,mzcd,eld,meld,mmd")
     parser.add_argument("--pdet-shift", type=int, default=7)
+    parser.add_argument("--soft-check", action="store_true",
+                        help="print the float model's data symbols over 0.1 from their points")
     parser.add_argument("--fractions", default=None,
                         help="comma-separated peak fractions, one burst each")
     options = parser.parse_args()
@@ -230,6 +265,11 @@ def main():
             samples.write(f"{channel} {k} {int(filtered[k].real)} {int(filtered[k].imag)}\n")
         print(f"{name}: channel {channel} true {true_peak:.4f} start "
               f"{start:.4f} model {result.estimate[0]:.4f} block {block_estimate:.4f}")
+        if options.soft_check:
+            for n, distance in soft_misses(filtered, start, reference, codes, options.rolloff,
+                                           name, gain):
+                print(f"{name}: channel {channel} float soft symbol {n} is {distance:.4f} "
+                      f"from its point")
 
 
 if __name__ == "__main__":
