@@ -6,7 +6,9 @@ Design Review
 
 The architecture was reviewed before design work by reviewers who had no part in it and read only the
 requirements and the plan. They worked concrete cases through the plan and reported only faults they
-could show. A second reading of the plan and the requirements added the cases R2-1 to R2-6. Each fault,
+could show. A second reading of the plan and the requirements added the cases R2-1 to R2-6. The
+change that added the second carrier estimate and the start-pass ranging constants (DR-20 and DR-21)
+was reviewed in the same way, and its findings are S2-1 to S2-11. Each fault,
 its fix and the test or run that covers it are listed below. Severity is high where a report, a symbol
 count or a target would be wrong in normal operation, medium where it would be wrong after an error or a
 reconfiguration, and low where it needs a rare edge case.
@@ -226,3 +228,102 @@ reconfiguration, and low where it needs a rare edge case.
        each lane holds 512 symbols in RAM, so the lanes finish their bursts while the port drains
        them. load_aligned reports every burst within 352 cycles of its last sample
      - load_aligned, top_four (a 40-symbol grant 283 cycles inside the limit)
+   * - DR-20
+     - A QPSK burst at 30 dB whose refined start lies up to 0.1 sample off the true one. The start pass
+       at t0 carries an intersymbol term that follows the preamble pattern and differs between its
+       halves, so the frequency is biased and 6 of 1,536 data symbols of ted_soft lie 0.104 to 0.154
+       from their points
+     - high
+     - A second carrier estimate on the last 2h held symbols at t0 + e0 gives the phase of the first
+       loop symbol and the frequency of the data. The start pass's estimate still derotates the held
+       preamble
+     - ted_start_r25, ted_start_r50 and ted_start_r100 (second estimate within 0.0033 rad at the first
+       data symbol), ted_long. ted_soft stays known for 4 symbols that the float model also misses
+   * - DR-21
+     - A 64-symbol preamble. The start offset divides sums over the first 31 symbols by the profile's S
+       over 63, so the held preamble sits about half the refinement error from the true start
+     - high
+     - PROF_START holds START_SLOPE and START_OFFSET, the sums over n < min(L - 1, 32), and ted forms the
+       start offset with them through a second divider
+     - ted_long
+   * - S2-1
+     - L = 64, N = 128, or L = 3 at k = 3. A second estimate handed off with held symbol M - 1 is loaded
+       while held symbols M to F - 1 still write theta and the phasor, and the tracked symbol's write
+       replaces it
+     - high
+     - The sums come from the last 2h held symbols, and the tracked symbol F - 1, the last of them,
+       launches the estimate, so no held symbol follows the load. The checker asserts that the load
+       finds no phase update of its channel pending and that no loop symbol reaches the carrier before it
+     - ted_long (L = 64), ted_lock and ted_load (L = 32)
+   * - S2-2
+     - A start pass and a second estimate reach ftr_carrier_start in one cycle, and a one-cycle hold
+       loses a second estimate when the next cycle is taken too, so the channel waits forever
+     - high
+     - None needed as built. Both kinds are launched from the same carrier stage, at most one symbol per
+       cycle, each lane has its own ftr_carrier_start, and the second estimate leaves it on its own
+       output, so there is no hold and no arbitration
+     - ted_load (16 channels of a lane with start passes and second estimates interleaved)
+   * - S2-3
+     - Deadline before or around the hand-off. A skipped step gives no strobe and the channel hangs, or
+       a job that does not wait ends before its estimate, and the stale estimate and strobe land on the
+       next job of the channel
+     - high
+     - interp decides once, when it accepts the job, whether it has a second estimate and marks its
+       tracked symbol. The carrier launches the estimate for every marked symbol, zero mode included,
+       and always returns resume_valid, and interp holds the channel for it in zero mode too, so the job
+       cannot end first
+     - ted_stop_held (deadline in the held preamble of a 64-symbol preamble), ted_edge
+   * - S2-4
+     - L = 256 at 10 dB. thetaF extrapolated from the first 32 held symbols over 248.5 symbols has an RMS
+       error of about 1.2 rad
+     - high
+     - Taken from the last 2h held symbols, the extrapolation to symbol F is 24.5 symbols for every L
+     - ted_long (phase error at symbol 64 within 0.0024 rad)
+   * - S2-5
+     - T_close had no term for the wait for the second estimate. The one-channel tests of 33- and
+       40-symbol grants came out over the stated bound
+     - medium
+     - T_close gains W = 30 cycles for a job with a second estimate. The second estimate skips the
+       divider and keeps the start pass's gain, so the first loop symbol waits 25 cycles more than the
+       round trip instead of about 43. A burst without a detection takes no second estimate
+     - latency_one and latency_lane tests of the load set, load_aligned
+   * - S2-6
+     - L = 32, N = 20. START and RANGE constants are summed over n < 31, but the burst's sums cover
+       n < 20, so the start offset and the ranging load carry a pattern bias (C31 - C20) / S31
+     - low
+     - None in the block, because the constants are per profile. Listed in doc/known_issues.rst. The same
+       holds for RANGE_SLOPE and RANGE_OFFSET before the change
+     - Reviewed, no test
+   * - S2-7
+     - Software rewrites a 64-symbol profile while grants of it are queued, or writes a short profile
+       without PROF_START, and a grant snapshots RANGE and START words of two different preambles
+     - medium
+     - Up to 33 preamble symbols the block takes the start offset from RANGE_SLOPE and RANGE_OFFSET, so
+       PROF_START matters only from 34 on. The rule that a profile is rewritten only while no grant of
+       it is queued belongs in the register document and is requested there
+     - ted_lock and every other 32-symbol case, which write a START_SLOPE that differs from RANGE_SLOPE
+   * - S2-8
+     - The ring overwrites the first 16 held symbols after a good start pass. The second estimate finds
+       a half absent, takes frequency 0 and half the gain, and spins and scales every data symbol
+     - medium
+     - A second estimate with an absent half is not loaded, and the start pass's estimate carries on
+     - Reviewed. The testbench's bad reads hit the start pass and the held preamble alike
+   * - S2-9
+     - L = 256 at 0.16 Msym/s with 400 Hz. f times the walk passes 2^32 and a 32-bit product is wrong by
+       half a turn
+     - low
+     - The walk is -(3h + 1) at most, a signed 7-bit constant, and f times it is formed in 39 bits with
+       bits 32 to 1 kept
+     - ted_long, ted_start_r25
+   * - S2-10
+     - The second-estimate strobe on the loop return path meets a ted step in the same cycle and one is
+       lost
+     - low
+     - resume_valid and resume_channel are separate signals on ftr_farrow_if, from the carrier to interp
+     - ted_load, with the interp checker asserting that every resume_valid finds its channel waiting
+   * - S2-11
+     - The present marks are not cleared at the hand-off, so a held half that is all missing reads as
+       present with a zero sum and an arbitrary frequency
+     - low
+     - The start pass's hand-off clears the present marks and the term count with the sums
+     - Reviewed. ted_edge's hole falls in both passes

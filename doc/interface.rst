@@ -599,15 +599,17 @@ The latency of each grant shape is listed below. Full load is the shape of the r
 
 T_close is computed from the grant and its lane as follows:
 
-    T_close = 120 + r (M + max(F - 1, 0)) + 22 (length - max(F - 1, 0)) + 170 cycles, r = max(3, 1.15 n)
+    T_close = 120 + r (M + max(F - 1, 0)) + 22 (length - max(F - 1, 0)) + W + 170 cycles, r = max(3, 1.15 n)
 
 with L' = min(PRE_LENGTH, length), M = 2 min(floor(L' / 2), 16), and F = L' for a burst found with
-PRE_LENGTH >= 2 or not found at all (F = 0 otherwise). n is the number of channels of the grant's lane
-with a grant in progress at its window's close, the grant itself included, where a grant is in
-progress from its window's close until its report leaves. n = 16 gives a bound for any load. The 120
-cycles are the job accept with the first prefetch, the estimate with the start offset, and the
-prefetch after the start pass. 22 cycles is the loop round trip, and 170 covers the datapath, the
-summary, the ranging arithmetic and up to 31 reports queued ahead.
+PRE_LENGTH >= 2 or not found at all (F = 0 otherwise). W is 30 cycles for a found burst with F >= 2
+and length > F, and 0 otherwise. n is the number of channels of the grant's lane with a grant in
+progress at its window's close, the grant itself included, where a grant is in progress from its
+window's close until its report leaves. n = 16 gives a bound for any load. The 120 cycles are the job
+accept with the first prefetch, the estimate with the start offset, and the prefetch after the start
+pass. 22 cycles is the loop round trip, W is the wait of the first symbol after the preamble for the
+second carrier estimate, and 170 covers the datapath, the summary, the ranging arithmetic and up to 31
+reports queued ahead.
 
 At full load the report leaves within 352 cycles of the burst's last sample (load_aligned, make test).
 The measured latency of the other shapes is listed in doc/known_issues.rst where it misses 512 cycles

@@ -20,19 +20,12 @@ and top_carrier_pre256, on MER and cfo. Counts, order, tags, flags and offsets m
    * - Test
      - Reason
    * - ted_soft
-     - 6 of 1,536 data symbols lie 0.104 to 0.154 from their points at 30 dB, mostly by angle (0.13 rad
-       for the worst). Every preamble symbol is within the bound. The same case with slower carrier
-       loops (kc_phase 6, kc_freq 12, run by make sim-one) misses 35, so the misses come from the
-       carrier frequency left by the start pass, which the decision-directed loop takes out only
-       slowly. The start pass sits at t0, up to 0.1 sample from the true start, and the intersymbol
-       terms there need not be equal in the two halves. A second carrier step on the held preamble at
-       t0 + e0 is the likely remedy and is not built
-   * - ted_long
-     - Detector loop with a 64-symbol preamble. 3 data symbols after the preamble lie up to 0.110
-       from their points, over the 0.1 bound, mostly by angle. The start offset now divides by the
-       start pass's own slope (START_SLOPE), which halved the soft RMS error of the worst bursts, and
-       the misses left come from the start pass's carrier frequency, as in ted_soft. Ranging
-       estimates are within 0.0002 sample of the model
+     - 4 of 1,536 data symbols lie 0.100 to 0.153 from their points at 30 dB. Every preamble symbol is
+       within the bound, and every burst's estimate is within 0.0002 sample of the model. The float
+       model, with the case's loop gains (KP_DATA 4, twice the reset proportional gain) and the same
+       second carrier estimate, misses these 4 symbols and one more on the same samples
+       (dv/unit/ted/gen_ted_case.py --soft-check). The misses come from the data timing loop's
+       self-noise on top of the noise, not from the carrier
    * - model_rolloffs
      - 4 data symbols lie 0.104 to 0.112 from their points at Es/N0 = 30 dB without the second carrier
        step (make test), the same 4 that the float model misses on the same samples without it. With
@@ -143,10 +136,15 @@ Not built or not run
    * - Item
      - Reason
    * - Carrier start at the refined start
-     - The start pass runs at t0, the correlator's refined start, which is up to 0.1 sample off the true
-       one. The start's phase and gain errors reach 0.026 rad and -1.4 percent at roll-off 0.25 and
-       -4.0 percent at 1.0 (ted_start, make test). A start pass at t0 + e0 would remove most of it, at
-       the cost of one more pass over the preamble
+     - The held preamble symbols are derotated by the start pass's estimate, taken at t0, up to 0.1
+       sample off the true start. Its phase error reaches 0.026 rad at roll-off 0.25 (ted_start, make
+       test). The symbols after the held ones take the second estimate, taken at t0 + e0, whose phase
+       error at the first data symbol is at most 0.0033 rad
+   * - Ranging constants of grants shorter than their preamble
+     - START_SLOPE, START_OFFSET, RANGE_SLOPE and RANGE_OFFSET are summed over the profile's preamble,
+       but a grant with N < L sums only n < N - 1. Its start offset and its ranging load then carry a
+       pattern bias (C over L less C over N) / S, which depends on the preamble. The block has no
+       per-length constants, and the register document does not yet say how such offsets are reported
    * - Carrier
      - Decision-directed phase tracking runs on QPSK data only. A burst without a detection takes its
        carrier estimate from a start pass at the expected position

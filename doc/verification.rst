@@ -1044,9 +1044,11 @@ them, and each names the rows it kills.
      - M26
    * - ted_long
      - Detector loop on 16 noise-free QPSK bursts with a 64-symbol preamble, so that symbols 32 to 63
-       are read from the preamble store. The ranging estimate must be within 0.01 sample of the model
-       and every soft symbol within the specification's 0.1 of its point. It fails on a few data
-       symbols (doc/known_issues.rst), so it does not count as M34's kill
+       are read from the preamble store. The ranging estimate must be within 0.01 sample of the model,
+       every soft symbol within the specification's 0.1 of its point, and both carrier estimates
+       within 0.05 rad and 5 percent of the true phase and gain. It passes since the start offset
+       takes START_SLOPE and the data take the second carrier estimate, so M34 can now be run
+       against it again
      - M34 (open)
 
 Results

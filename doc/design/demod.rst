@@ -18,7 +18,7 @@ The lane modules are listed below.
    * - ftr_carrier
      - Derotation and gain, decision-directed phase tracking, carrier context
    * - ftr_carrier_start
-     - Phase, frequency and gain of a burst from its detection record
+     - Phase, frequency and gain from two half sums of preamble terms
    * - ftr_cordic
      - Pipelined CORDIC, vectoring or rotation
    * - ftr_ted
@@ -34,7 +34,7 @@ Lane interfaces
 ---------------
 
 Three interfaces close the ring. ftr_farrow_if carries the interpolants and, separately, the job start
-to the carrier. ftr_derot_if carries the derotated values and the job to ted. ftr_loop_if carries the
+to the carrier, and brings back the carrier's notice that a second estimate has landed. ftr_derot_if carries the derotated values and the job to ted. ftr_loop_if carries the
 step back to interp together with the credits of ted's output FIFOs. The signals are listed below.
 
 .. list-table:: Lane interface signals
@@ -72,8 +72,15 @@ step back to interp together with the credits of ted's output FIFOs. The signals
      - soft_symbol
      - 0.75 y(t) from the six quintic nodes, for the symbol output
    * -
+     - second, second_last
+     - A held symbol that enters the second carrier estimate, and the tracked symbol that launches it
+   * -
      - start_valid, start_ready, start_job
      - Job start, accepted when start_ready is high
+   * -
+     - resume_valid, resume_channel
+     - From the carrier: the second estimate of that channel has landed, and its first loop symbol
+       may issue
    * - ftr_derot_if
      - valid ... pre_symbol, free
      - As in ftr_farrow_if, four cycles later, for output symbols only
@@ -277,10 +284,12 @@ points of the float model that the delay variance and ranging figures are compar
 Carrier
 -------
 
-The phase of symbol 0, the frequency and the gain of a burst come from its start pass (section
-`Start pass and held preamble`_). Every derotated value is (y x P) >> shift, with P the stored
-phasor, or for a held symbol the phasor turned for that symbol. One start can enter ftr_carrier_start
-every cycle, and it takes about 60 cycles.
+The phase of symbol 0, the frequency and the gain of a burst come from its start pass, and the phase
+of the first loop symbol, the frequency and the gain used after the preamble come from a second
+estimate on the held preamble (section `Start pass and held preamble`_). Every derotated value is
+(y x P) >> shift, with P the stored phasor, or for a held symbol the phasor turned for that symbol.
+One estimate can enter ftr_carrier_start every cycle. A start pass takes 48 cycles there and a second
+estimate 24.
 
 Each symbol is derotated in four stages: context read, sixteen 16 x 16 products, complex sums, and the
 shift with saturation to Q2.13. On QPSK data outside the preamble the phase error
@@ -517,11 +526,64 @@ the loss from a frequency offset at (pi f h)^2 / 6 instead of (2 pi f h)^2 / 6. 
 still gives the peak index, the refinement, the window energy and the flags. Its correlation and half
 sums are read only for L' = 0.
 
+Second carrier estimate
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The refinement error of t0 leaves an intersymbol term in every start-pass term that follows the
+preamble pattern and differs between the two halves, so the start pass's frequency carries a bias. The
+held preamble runs at t0 + e0, much closer to the true start, so the carrier takes its estimate a second
+time from the held symbols. The start pass's estimate derotates the held symbols, and the second one
+derotates every symbol after them.
+
+The second estimate sums conj(c[n]) s[n] of the last 2h held symbols, F - 2h <= n < F, before
+derotation, in the read, add and write stage of the start pass. Its first h symbols form S1 and the
+next h form S2, and no derivative sums are formed. The hand-off of the start pass clears S1, S2, both
+present marks and the term count, so the held symbols start from zero. The tracked symbol F - 1 adds
+the last term and launches the estimate. ftr_carrier_start runs steps 1 to 3 of the start pass and in
+step 4 places the phase on symbol F instead of symbol 0:
+
+    thetaF = phi1 + f (3h + 1) / 2
+
+Both forms are computed as phi1 - f w / 2, with w = h - 1 for the start pass and w = -(3h + 1) for the
+second estimate, a signed 7-bit constant. The product f w is 39 bits wide and bits 32 to 1 are kept,
+which is the phase modulo one turn. Taking the last 2h held symbols bounds the extrapolation to symbol
+F at 24.5 symbols for every preamble length.
+
+The second estimate keeps the start pass's gain q and shift. The gain error of the two estimates is
+the same within 0.1 percent over mu (ted_start, make test), because it comes from the soft value's
+interpolation loss rather than from the timing, and skipping the divider saves 17 cycles on every burst
+with data after its preamble. ftr_carrier_start therefore passes thetaF and f out after step 4, and the
+carrier turns (q, 0) by -thetaF in a rotation CORDIC of its own (14 iterations, two per stage). The
+second estimate leaves ftr_carrier_start 24 cycles after its launch and is loaded 8 cycles later. A
+start pass and a second estimate are launched from the same carrier stage, one symbol per cycle, each
+lane has its own ftr_carrier_start, and the two kinds leave it on separate outputs, so they never wait
+for each other.
+
+Because its sums end at the tracked symbol, the estimate is loaded about 33 cycles after the tracked
+symbol leaves the carrier, after that symbol's own phase update (11 cycles), and no held symbol comes
+after it. The load writes theta and f and the phasor, and it is the last write of that context before
+symbol F reads it.
+
+When the estimate leaves ftr_carrier_start the carrier raises resume_valid with its channel, whether or
+not the estimate was loaded. interp sets the channel's wait bit when it issues the tracked symbol and
+picks no further symbol of the channel until resume_valid clears it, in zero mode as well. A job
+therefore cannot end, and the next job of the channel cannot start, while its second estimate is in
+flight. The first loop symbol follows the tracked symbol by 47 cycles instead of the 22-cycle
+round trip.
+
+interp decides once, when it accepts the job, whether the job takes a second estimate: it must be
+found, hold F >= 2 symbols and have at least one symbol after them (N > F). A burst without a
+detection has e0 = 0, so its held symbols would repeat the interpolants of its start pass, and it keeps
+the first estimate. A second estimate in which a half is absent is not loaded, so the start pass's
+estimate carries on into the data. In zero mode the estimate is formed from whatever symbols were
+present and may be loaded, which changes nothing at the output because every remaining symbol is zero.
+
 Held preamble and free issue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A channel's job goes through three phases. In START it issues its start-pass symbols. In WAIT it waits
-for the start offset while its prefetch restarts. In OUTPUT it issues its N symbols.
+for the start offset while its prefetch restarts. In OUTPUT it issues its N symbols. A job with a second
+estimate also waits between its tracked symbol and its first loop symbol, as described above.
 
 A found burst with L >= 2 holds its loop over the preamble whatever KP_PRE says, and a burst without a
 detection never runs its loop. In both the first F = L' output symbols are held: they sit at
@@ -571,9 +633,13 @@ cycles 14 to 19.
      - theta_n travels with the symbol, and the phase update writes theta = theta_n + f from it.
        Writes land in symbol order, so after the tracked symbol theta is theta0 + F f and the context
        phasor is its rotation, written 11 cycles after the symbol leaves the carrier and before the
-       first loop symbol reads it
+       first loop symbol reads it. With a second estimate, its load about 33 cycles after the tracked
+       symbol leaves the carrier replaces both, and the first loop symbol waits for it. The checker asserts that no loop symbol
+       of such a job reaches the carrier before the load, and that the load finds no phase update of
+       the channel pending
    * - Carrier start sums
-     - Read, added and written in one stage, so any spacing is safe
+     - Read, added and written in one stage, so any spacing is safe. The held symbols of the second
+       estimate use the same stage
    * - ted detector history and integral
      - Read and written in one stage, so any spacing is safe
    * - ted preamble sums (ranging, drift, power, miss and the counts)
@@ -620,6 +686,9 @@ cycles.
      - 1,536 (28 percent of the period)
      - 1,648 (31 percent)
 
+The second estimate reads no ring word, because it is taken from the held symbols. ftr_carrier_start
+takes 32 estimates per lane per grant period.
+
 The average load is low, but all of it comes after the windows close, and the symbol port, one
 symbol per cycle for both lanes, has to carry all 2,048 symbols of a grant period from then on. No
 output symbol leaves during the first start passes, and each lane also refills its prefetch buffers
@@ -635,14 +704,17 @@ The latency statement of doc/interface.rst follows from the job's phases. With n
 in progress and every sample of the burst in the ring at its window's close, its report leaves by the
 close plus
 
-    T_close = 120 + r (M + max(F - 1, 0)) + 22 (N - max(F - 1, 0)) + 170 cycles, r = max(3, 1.15 n)
+    T_close = 120 + r (M + max(F - 1, 0)) + 22 (N - max(F - 1, 0)) + W + 170 cycles, r = max(3, 1.15 n)
 
 The 120 cycles are the job accept with the first prefetch (about 16), the estimate with the start
 offset (about 75) and the prefetch after the start pass (about 12), with room for ring retries. The
 first budget took 80 cycles, and the one-channel latency tests of 33- and 40-symbol grants (make test)
 came out 31 cycles over it. r is the spacing of the job's free symbols under round robin and ring
 retries, 22 cycles is the loop round trip, and 170 covers the datapath, the summary, the ranging
-arithmetic and up to 31 reports queued ahead. A burst still arriving is bounded by its last sample
+arithmetic and up to 31 reports queued ahead. W is 30 cycles for a job with a second carrier estimate
+and 0 otherwise. Its first loop symbol is picked 47 cycles after the tracked symbol (latency_one_40_w4, make test),
+25 more than the round trip, and the rest covers the round-robin turn of the pick. Without W the
+one-channel tests of 33- and 40-symbol grants (make test) came out 18 cycles over the bound. A burst still arriving is bounded by its last sample
 instead: the last symbol needs ring samples up to four samples past the burst's last received sample,
 which is 150 cycles at k = 1 and 150 x 2^(k-1) cycles at rate k, followed by the 170.
 
@@ -677,7 +749,19 @@ The cases below involve a start pass in progress.
    * - Skip job or length 0
      - No start pass. The summary goes out at once with no symbols
    * - No detection
-     - The start pass runs at x + 8, the loop never runs, the whole preamble is held, and e0 is 0
+     - The start pass runs at x + 8, the loop never runs, the whole preamble is held, e0 is 0, and
+       there is no second estimate
+   * - Ring words missing in the last 2h held symbols
+     - The missing symbols add nothing to the second estimate. If a half is absent the second estimate
+       is not loaded and the start pass's estimate derotates the data. resume_valid is given either way
+   * - Deadline reached during the held preamble
+     - The remaining held symbols issue at once as zero. The tracked symbol still launches the second
+       estimate, and the first loop symbol waits for resume_valid like any other, so the job ends with
+       exactly N symbols and a queued job of the channel never meets this job's estimate
+   * - clk reset during the second estimate
+     - The valid bits of ftr_carrier_start, the second estimate's rotation and resume_valid, and every
+       wait bit of interp, are reset. The sums and present marks are cleared at the next start pass's
+       hand-off
 
 
 Ranging estimator
@@ -797,7 +881,8 @@ The bound checkers assert the properties below.
    * - Checker
      - Property
    * - ftr_interp_chk
-     - A pick finds its channel active and idle, a write-back that is not free finds its channel in
+     - A pick finds its channel active and idle and not waiting for a second estimate, resume_valid
+       finds its channel waiting, a write-back that is not free finds its channel in
        flight, a free write-back steps exactly 2 samples, the step
        advance is 1 or 2 samples plus a fraction (mu stays in [0, 1)), a job ends with count equal to
        length, the write-back comes within 21 cycles of the issue, ring requests hold until accepted
@@ -805,7 +890,9 @@ The bound checkers assert the properties below.
    * - ftr_carrier_chk
      - An output symbol meets a loaded carrier context, one that reads the context phasor finds its
        last update landed, and a held symbol's phasor leaves its rotation in the cycle the symbol
-       leaves the Farrow
+       leaves the Farrow. No symbol after the held ones of a job with a second estimate reaches the
+       carrier before that estimate, a second estimate finds no phase update of its channel pending,
+       and a job starts only when no second estimate of its channel is due
    * - ftr_ted_chk
      - No push into a full FIFO, symbol and summary streams hold until ready, no start or last symbol
        while the channel's summary is pending, no read of a channel's preamble sums or ranging sum
@@ -820,21 +907,26 @@ on the symbol and summary streams. gen_ted_case.py writes the case from the floa
 bursts at roll-off 0.25 and Es/N0 = 30 dB, one per detector, each with a 32-symbol preamble, 64 data
 symbols, a random timing offset, phase and frequency offset, and the integer detection record. The
 generator computes its own start pass (six-point interpolant, halves of 16 symbols) and start offset
-on the float samples, the latter with the preamble's own S0 and C0, which it also writes into the job
-as START_SLOPE and START_OFFSET. The expected estimate is the model's, run from t0 plus that offset with the
-loop held over the preamble, and rebuilt with S = L - 1 and C = 0, which the testbench writes as
-RANGE_SLOPE and RANGE_OFFSET into the profile of every job. start.txt gives each burst's true
-phase at symbol 0 and the filtered amplitude of a unit symbol, taken from the waveform's parameters
-and the matched filter's taps.
+on the float samples. It writes S0 and C0 of the preamble into the job as START_SLOPE and
+START_OFFSET, and its start offset uses them from L = 34 on and the testbench's RANGE_SLOPE and
+RANGE_OFFSET below that, as the block does. The expected estimate is the model's, run from t0 plus that
+offset with the loop held over the preamble, and rebuilt with S = L - 1 and C = 0, which the testbench
+writes as RANGE_SLOPE and RANGE_OFFSET into the profile of every job. Because START_SLOPE differs from
+RANGE_SLOPE for the 32-symbol cases, every test of these cases also checks that the block takes the
+start offset from RANGE_SLOPE and RANGE_OFFSET up to 33 symbols. start.txt gives each burst's true
+phase at symbol 0 and at the first data symbol, its frequency and the filtered amplitude of a unit
+symbol, taken from the waveform's parameters and the matched filter's taps.
 
 With +soft_bound set, every soft symbol of a normal burst is compared with the unit constellation point
 of the symbol that was sent, and a symbol farther away than the bound is an error. The soft_r25 case
 holds 16 bursts at Es/N0 = 30 dB whose peaks sit 0 to 15/16 sample past the ring grid in steps of
 1/16, which covers mu in [0, 1) and refine from -0.37 to +0.47 sample. ted_soft runs it with the reset
 carrier gains (kc_phase 3, kc_freq 8). The start_r25, start_r50 and start_r100 cases hold the same 16
-peak positions without noise at roll-offs 0.25, 0.5 and 1.0, and the ted_start tests check the
-carrier start of every burst against start.txt. Their bounds, 0.05 rad and 5 percent, are half of
-the 0.1 soft-symbol bound each. The results are given below (make test).
+peak positions without noise at roll-offs 0.25, 0.5 and 1.0. The ted_start tests check the start
+pass's estimate of every burst at symbol 0 and its second estimate at the first data symbol against
+start.txt. Their bounds, 0.05 rad and 5 percent, are half of the 0.1 soft-symbol bound each. The
+long_r25 case holds the same 16 peak positions without noise with a 64-symbol preamble. The results are
+given below (make test).
 
 .. list-table:: Detector-loop results
    :header-rows: 1
@@ -854,22 +946,37 @@ the 0.1 soft-symbol bound each. The results are given below (make test).
        the preamble and a BPSK profile tracks on the I axis. Every burst has its length in symbols
    * - ted_load
      - Sixteen bursts of 192 symbols at Es/N0 = 20 dB on all channels of the lane at once, every
-       detector, each estimate within 0.0003 sample of the expected one. The lane issues 0.724 output and
+       detector, each estimate within 0.0002 sample of the expected one. The lane issues 0.727 output and
        start-pass symbols per cycle
    * - ted_soft
      - Fails. Every burst has its estimate within 0.0002 sample of the expected one and no wrong
-       decision, and every preamble symbol is within the bound, but 6 of 1,536 data symbols lie between
-       0.104 and 0.154 from their point (the worst soft RMS error of a burst is 0.048 at mu = 0.5,
-       against 0.032 for the noise alone)
+       decision, and every preamble symbol is within the bound, but 4 of 1,536 data symbols lie between
+       0.100 and 0.153 from their point (the worst soft RMS error of a burst is 0.048 at mu = 0.5,
+       against 0.032 for the noise alone). The float model with the same loop gains and the same
+       second estimate misses these 4 symbols and one more on the same samples (gen_ted_case.py
+       --soft-check), so the misses are left to the timing loop's self-noise and the noise
+   * - ted_long
+     - Every burst's estimate within 0.0002 sample of the expected one, every soft symbol within
+       0.0996 of its point. The second estimate's phase error at symbol 64 is at most 0.0024 rad and
+       its frequency error at most 1.8 x 10^-4 rad per symbol, against 0.021 rad at symbol 0 and
+       9.8 x 10^-4 rad per symbol for the start pass
+   * - ted_stop_held
+     - The long_r25 case with the samples of one burst stopping at held symbol 46 and the deadline
+       after the start pass. The rest of the held preamble and the data issue as zero, the first loop
+       symbol still waits for the second estimate, and the burst gives its 128 symbols with TRUNCATED
+       and DEADLINE
    * - ted_serial
      - The ted_lock case with each burst sent only after the summary of the one before, so every burst
        runs alone in its lane with its free symbols three cycles apart and its tracked symbol six
        cycles behind. The results of ted_lock hold
    * - ted_start_r25, ted_start_r50, ted_start_r100
-     - Start phase error at most 0.026, 0.014 and 0.004 rad, start gain error at most -1.4, -1.9 and
-       -4.0 percent, over mu in [0, 1) in steps of 1/16 at roll-offs 0.25, 0.5 and 1.0. The errors
-       follow the refinement error of t0. Noise-free soft symbols within 0.098, 0.059 and 0.038 of
-       their points
+     - Over mu in [0, 1) in steps of 1/16 at roll-offs 0.25, 0.5 and 1.0: start phase error at most
+       0.026, 0.014 and 0.004 rad, start gain error at most -1.4, -1.9 and -4.0 percent, start
+       frequency error at most 1.4, 0.8 and 0.3 x 10^-3 rad per symbol. The errors follow the
+       refinement error of t0. The second estimate's phase error at the first data symbol is at most
+       0.0020, 0.0029 and 0.0033 rad and its frequency error at most 2.0 x 10^-4 rad per symbol, and
+       its gain, that of the start pass, is off by at most -1.4, -1.9 and -4.0 percent. Noise-free soft
+       symbols within 0.096, 0.058 and 0.038 of their points
    * - sym_merge
      - 4,000 symbols per lane with random gaps and 30 percent output backpressure arrive in lane order
        with their markers
@@ -905,7 +1012,9 @@ reference of every channel (1,024 flops per lane). The results are listed below.
 
 The latest paths are the start offset into mu and base in ftr_interp, a micro-rotation of the start
 pass's derivative CORDIC in ftr_carrier, and a detector term in ftr_ted. The full block has not been
-synthesized with these units, and layout was not run.
+synthesized with these units, and layout was not run. The figures were taken before the second carrier
+estimate, which adds a rotation CORDIC to ftr_carrier, a divider to ftr_ted and a wait bit per channel
+to ftr_interp, and the three units have not been synthesized since.
 
 The delay variance runs use ftr_ted_ndv_tb, with one lane per roll-off (0.25, 0.5, 1.0) and each
 job's DETECTOR_GAIN set for a first-order loop at B_L T = 0.01 (K = 0.04 / 1.02 over each detector's
