@@ -611,7 +611,7 @@ pass. 22 cycles is the loop round trip, W is the wait of the first symbol after 
 second carrier estimate, and 170 covers the datapath, the summary, the ranging arithmetic and up to 31
 reports queued ahead.
 
-At full load the report leaves within 352 cycles of the burst's last sample (load_aligned, make test).
+At full load the report leaves within 378 cycles of the burst's last sample (load_aligned, make test).
 The measured latency of the other shapes is listed in doc/known_issues.rst where it misses 512 cycles
 after the last sample.
 

@@ -84,16 +84,16 @@ Missed targets
    * - Target
      - Reason
    * - Report within 512 cycles of the burst's last sample
-     - Met at full load: load_aligned (make test) reports every burst within 352 cycles of its last
-       sample (296 cycles to spare before the start pass, 160 now). Counted as 512 cycles after the last
-       sample it is missed by grants of 48 symbols or less on a loaded lane (up to 2,296 cycles,
-       latency_lane_33_w8) and on one channel by 33-symbol grants and by 40-symbol grants at plus or
-       minus 8 (up to 1,089 cycles). These shapes meet the report latency table of the specification,
-       which allows for the window's close. Every burst reads its preamble from the ring twice, in its
-       start pass and for its held preamble. Keeping the start pass's interpolants for the held
-       preamble, so that the preamble is read once, is the change still to be made. At k >= 3 the last
-       symbol needs ring samples up to four samples past the burst's last sample, 600 cycles at k = 3,
-       so the bound can't be met there at any issue rate
+     - Met at full load: load_aligned (make test) reports every burst within 378 cycles of its last
+       sample (134 cycles to spare, 160 before the second carrier estimate). Counted as 512 cycles
+       after the last sample it is missed by grants of 48 symbols or less on a loaded lane (up to
+       2,310 cycles, latency_lane_33_w8) and on one channel by 33-symbol grants and by 40-symbol grants
+       at plus or minus 8 (up to 1,114 cycles). These shapes meet the report latency table of the
+       specification, which allows for the window's close. Every burst reads its preamble from the
+       ring twice, in its start pass at t0 and for its held preamble at t0 + e0, and the second
+       reading also gives the second carrier estimate. At k >= 3 the last symbol needs ring samples up
+       to four samples past the burst's last sample, 600 cycles at k = 3, so the bound can't be met
+       there at any issue rate
    * - One 32-bit add per stage at 2,604 ps
      - Not every stage keeps to 32 bits. ftr_tdelay and ftr_servo compute their sequential arithmetic
        one 48-bit add per cycle (52 bits in the servo's multiplier). Every unit meets the clock alone

@@ -694,8 +694,9 @@ symbol per cycle for both lanes, has to carry all 2,048 symbols of a grant perio
 output symbol leaves during the first start passes, and each lane also refills its prefetch buffers
 after every pass (128 words). With a 32-entry symbol FIFO the lanes waited on the port, and
 load_aligned reported 406 of 480 reports up to 374 cycles late. With the 512-entry FIFO the lanes run
-ahead of the port, and load_aligned (make test) reports every burst within 352 cycles of its last
-sample, 160 cycles inside the limit (against 296 before the start pass).
+ahead of the port, and load_aligned (make test) reports every burst within 378 cycles of its last
+sample, 134 cycles inside the limit (352 before the second carrier estimate, 296 before the start
+pass).
 
 Report latency
 ~~~~~~~~~~~~~~
