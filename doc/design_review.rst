@@ -291,9 +291,10 @@ reconfiguration, and low where it needs a rare edge case.
      - L = 32, N = 20. START and RANGE constants are summed over n < 31, but the burst's sums cover
        n < 20, so the start offset and the ranging load carry a pattern bias (C31 - C20) / S31
      - low
-     - None in the block, because the constants are per profile. Listed in doc/known_issues.rst. The same
-       holds for RANGE_SLOPE and RANGE_OFFSET before the change
-     - Reviewed, no test
+     - None in the block, because the constants are per profile, and the same holds for RANGE_SLOPE and
+       RANGE_OFFSET before the change. The float model ranges such bursts within 0.040 symbol at
+       N = 8, inside the 0.05-symbol bound, and the case is listed in doc/known_issues.rst
+     - top_carrier_short (N = 24 and 21 with L = 32, offsets within 0.05 symbol)
    * - S2-7
      - Software rewrites a 64-symbol profile while grants of it are queued, or writes a short profile
        without PROF_START, and a grant snapshots RANGE and START words of two different preambles

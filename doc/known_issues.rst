@@ -140,14 +140,6 @@ Not built or not run
        sample off the true start. Its phase error reaches 0.026 rad at roll-off 0.25 (ted_start, make
        test). The symbols after the held ones take the second estimate, taken at t0 + e0, whose phase
        error at the first data symbol is at most 0.0033 rad
-   * - Ranging constants of grants shorter than their preamble
-     - START_SLOPE, START_OFFSET, RANGE_SLOPE and RANGE_OFFSET are summed over the profile's preamble,
-       but a grant with N < L sums only n < N - 1. Its start offset and its ranging load then carry a
-       pattern bias (C over L less C over N) / S, which depends on the preamble. The block has no
-       per-length constants, and the register document does not yet say how such offsets are reported
-   * - Carrier
-     - Decision-directed phase tracking runs on QPSK data only. A burst without a detection takes its
-       carrier estimate from a start pass at the expected position
    * - Ranging of grants shorter than the preamble
      - Such a burst holds only the grant's first N symbols of the preamble, but the start offset and the
        ranging load divide its errors by S and C of the whole preamble, whose intersymbol terms include
