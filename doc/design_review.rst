@@ -308,7 +308,8 @@ reconfiguration, and low where it needs a rare edge case.
        a half absent, takes frequency 0 and half the gain, and spins and scales every data symbol
      - medium
      - A second estimate with an absent half is not loaded, and the start pass's estimate carries on
-     - Reviewed. The testbench's bad reads hit the start pass and the held preamble alike
+     - ted_late_hole (held symbols 0 to 15 lost after a good start pass, data within 0.042 of their
+       points, 0.107 if the estimate were loaded)
    * - S2-9
      - L = 256 at 0.16 Msym/s with 400 Hz. f times the walk passes 2^32 and a 32-bit product is wrong by
        half a turn
@@ -327,4 +328,4 @@ reconfiguration, and low where it needs a rare edge case.
        present with a zero sum and an arbitrary frequency
      - low
      - The start pass's hand-off clears the present marks and the term count with the sums
-     - Reviewed. ted_edge's hole falls in both passes
+     - ted_late_hole (a half present in the start pass and absent in the second estimate)

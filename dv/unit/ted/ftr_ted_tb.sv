@@ -42,6 +42,7 @@ module ftr_ted_tb;
   real    estimate_tolerance;
   real    lock_tolerance;
   real    soft_bound;
+  real    data_bound;
   int     kc_phase;
   int     kc_freq;
   int     rolloff;
@@ -124,6 +125,7 @@ module ftr_ted_tb;
   typedef enum {
     BURST_NORMAL,
     BURST_HOLE,
+    BURST_LATE_HOLE,
     BURST_STOP,
     BURST_LOST,
     BURST_SKIP,
@@ -134,6 +136,7 @@ module ftr_ted_tb;
   typedef struct {
     int          channel;
     int          length;
+    int          pre_length;
     real         block_estimate;
     real         model_estimate;
     real         true_peak;
@@ -283,6 +286,7 @@ module ftr_ted_tb;
       jobs.push_back(job_desc);
       bursts[fields[0]].channel = fields[0];
       bursts[fields[0]].length  = fields[2];
+      bursts[fields[0]].pre_length = fields[3];
       bursts[fields[0]].start   = real'(fields[10]) + real'(fields[11]) / REFINE_ONE;
       jobs_refine[fields[0]]    = fields[11];
     end
@@ -360,6 +364,8 @@ module ftr_ted_tb;
   // ===========================================================================
 
   // +hole=<channel>,<first>,<last>: reads of samples first..last come back bad
+  // +late_hole=<channel>,<first>,<last>: the same, from the end of that channel's start pass,
+  // with its data symbols within +data_bound (0.1 by default) of their points
   // +stop=<channel>,<index>,<tick>: samples stop at index, deadline at tick
   // +lost=<channel>: no peak, the burst runs from the expected index
   // +skip=<count>: skip jobs on free channels, reported with no symbols
@@ -374,6 +380,10 @@ module ftr_ted_tb;
   int hole_channel = -1;
   int hole_first;
   int hole_last;
+  int late_hole_channel = -1;
+  int late_hole_first;
+  int late_hole_last;
+  int late_hole_open = 0;
   int stop_channel = -1;
   int stop_index;
   int stop_tick;
@@ -387,6 +397,10 @@ module ftr_ted_tb;
     if ($value$plusargs("hole=%s", text)) begin
       void'($sscanf(text, "%d,%d,%d", hole_channel, hole_first, hole_last));
       bursts[hole_channel].mode = BURST_HOLE;
+    end
+    if ($value$plusargs("late_hole=%s", text)) begin
+      void'($sscanf(text, "%d,%d,%d", late_hole_channel, late_hole_first, late_hole_last));
+      bursts[late_hole_channel].mode = BURST_LATE_HOLE;
     end
     if ($value$plusargs("stop=%s", text)) begin
       void'($sscanf(text, "%d,%d,%d", stop_channel, stop_index, stop_tick));
@@ -488,6 +502,15 @@ module ftr_ted_tb;
     ring.req_ready <= rst_n && (($urandom % 100) >= ring_stall);
   end
 
+  // The late hole opens when the channel's start pass has issued its last symbol,
+  // the cycle in which its output prefetch restarts.
+  always @(posedge clk) begin
+    if (u_interp.issue_valid_q && u_interp.read_pass_end
+        && 2 * int'(u_interp.issue_lc_q) + LANE == late_hole_channel) begin
+      late_hole_open = 1;
+    end
+  end
+
   always @(posedge clk) begin
     ring.resp_valid <= 1'b0;
     if (ring.req_valid && ring.req_ready) begin
@@ -504,6 +527,8 @@ module ftr_ted_tb;
       response.ok = ring_memory.exists(channel) && ring_memory[channel].exists(index) &&
           ring_memory[channel].exists(index + 1) &&
           !(channel == hole_channel && index + 1 >= hole_first && index <= hole_last) &&
+          !(late_hole_open && channel == late_hole_channel && index + 1 >= late_hole_first
+            && index <= late_hole_last) &&
           !(channel == stop_channel && index + 1 >= stop_index);
       response.low = response.ok ? ring_memory[channel][index] : '0;
       response.high = response.ok ? ring_memory[channel][index+1] : '0;
@@ -632,6 +657,7 @@ module ftr_ted_tb;
   real      soft_size   [int];
   real      soft_angle  [int];
   int       soft_over   [int];
+  real      data_worst  [int];
 
   // Distance of a soft symbol from the unit point of the code sent, and the
   // magnitude and angle of the symbol over that point
@@ -681,6 +707,15 @@ module ftr_ted_tb;
       decided = {sym.symbol.iq.q[SAMPLE_W-1], sym.symbol.iq.i[SAMPLE_W-1]};
       if (sent_code[channel].exists(n) && int'(decided) != sent_code[channel][n]) begin
         symbol_miss[channel] = (symbol_miss.exists(channel) ? symbol_miss[channel] : 0) + 1;
+      end
+      if (n >= bursts[channel].pre_length && sent_code[channel].exists(n)) begin
+        real distance;
+        real size;
+        real angle;
+        soft_error(sym.symbol.iq, sent_code[channel][n], distance, size, angle);
+        if (!data_worst.exists(channel) || distance > data_worst[channel]) begin
+          data_worst[channel] = distance;
+        end
       end
       soft_checked = soft_bound > 0.0 && bursts[channel].mode == BURST_NORMAL;
       if (soft_checked && !sent_code[channel].exists(n)) begin
@@ -915,6 +950,16 @@ module ftr_ted_tb;
             errors++;
           end
         end
+        // Held symbols lost after a good start pass leave the data to its estimate.
+        BURST_LATE_HOLE: begin
+          $display("channel %0d late hole: data soft worst %0.4f", channel,
+                   data_worst.exists(channel) ? data_worst[channel] : -1.0);
+          if (!summary.flags[FLAG_TRUNCATED] || summary.flags[FLAG_DEADLINE] || zeros == 0
+              || !data_worst.exists(channel) || data_worst[channel] > data_bound) begin
+            $error("channel %0d late hole: flags %h zeros %0d", channel, summary.flags, zeros);
+            errors++;
+          end
+        end
         BURST_STOP: begin
           if (!summary.flags[FLAG_TRUNCATED] || !summary.flags[FLAG_DEADLINE] || zeros == 0) begin
             $error("channel %0d stop: flags %h zeros %0d", channel, summary.flags, zeros);
@@ -973,6 +1018,7 @@ module ftr_ted_tb;
     if (!$value$plusargs("estimate_tolerance=%f", estimate_tolerance)) estimate_tolerance = 0.01;
     if (!$value$plusargs("lock_tolerance=%f", lock_tolerance)) lock_tolerance = 0.2;
     if (!$value$plusargs("soft_bound=%f", soft_bound)) soft_bound = 0.0;
+    if (!$value$plusargs("data_bound=%f", data_bound)) data_bound = 0.1;
     if (!$value$plusargs("kc_phase=%d", kc_phase)) kc_phase = 6;
     if (!$value$plusargs("kc_freq=%d", kc_freq)) kc_freq = 12;
     if (!$value$plusargs("trace=%d", trace_channel)) trace_channel = -1;

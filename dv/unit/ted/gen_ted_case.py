@@ -149,6 +149,8 @@ def main():
                         help="preamble length, symbols past 32 drawn from a fixed seed")
     parser.add_argument("--detectors", default="zcd,mzcd,eld,meld,mmd")
     parser.add_argument("--pdet-shift", type=int, default=7)
+    parser.add_argument("--cfo", type=float, default=2e-4,
+                        help="largest carrier offset, cycles per sample")
     parser.add_argument("--soft-check", action="store_true",
                         help="print the float model's data symbols over 0.1 from their points")
     parser.add_argument("--fractions", default=None,
@@ -172,7 +174,7 @@ def main():
 
     os.makedirs(options.out, exist_ok=True)
     origin = f"--seed {options.seed} --esn0 {options.esn0} --rolloff {options.rolloff}"
-    for option in ("data", "preamble", "detectors", "pdet_shift", "fractions", "noise_free"):
+    for option in ("data", "preamble", "detectors", "pdet_shift", "fractions", "noise_free", "cfo"):
         value = getattr(options, option)
         if value is True:
             origin += f" --{option.replace('_', '-')}"
@@ -214,7 +216,7 @@ def main():
         if fractions is not None:
             tau = 60.0 + fractions[index]
         codes = np.concatenate([codes_pre, rng.integers(0, 4, options.data)])
-        cfo = rng.uniform(-2e-4, 2e-4)
+        cfo = rng.uniform(-options.cfo, options.cfo)
         phase_0 = rng.uniform(-np.pi, np.pi)
         raw = burst.burst_waveform(
             burst.qpsk(codes)[None, :], tau, span, options.rolloff,
