@@ -309,7 +309,7 @@ reconfiguration, and low where it needs a rare edge case.
      - medium
      - A second estimate with an absent half is not loaded, and the start pass's estimate carries on
      - ted_late_hole (held symbols 0 to 15 lost after a good start pass, data within 0.042 of their
-       points, 0.107 if the estimate were loaded)
+       points, against 0.107 in a probe run with the load forced)
    * - S2-9
      - L = 256 at 0.16 Msym/s with 400 Hz. f times the walk passes 2^32 and a 32-bit product is wrong by
        half a turn

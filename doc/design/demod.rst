@@ -971,7 +971,7 @@ given below (make test).
        of held symbols 0 to 15 of one burst turning bad when its start pass ends. The second estimate
        finds its first half absent and is not loaded, and the data symbols keep the start pass's
        estimate, within 0.042 of their points with a carrier offset of 1.2 x 10^-3 cycle per symbol.
-       Loading that estimate anyway puts them 0.107 away
+       In a probe run with the load forced, outside make test, they lie up to 0.107 away
    * - ted_serial
      - The ted_lock case with each burst sent only after the summary of the one before, so every burst
        runs alone in its lane with its free symbols three cycles apart and its tracked symbol six
