@@ -20,18 +20,12 @@ and top_carrier_pre256, on MER and cfo. Counts, order, tags, flags and offsets m
    * - Test
      - Reason
    * - ted_soft
-     - 6 of 1,536 data symbols lie 0.104 to 0.154 from their points at 30 dB, mostly by angle (0.13 rad
-       for the worst). Every preamble symbol is within the bound. The same case with slower carrier
-       loops (kc_phase 6, kc_freq 12, run by make sim-one) misses 35, so the misses come from the
-       carrier frequency left by the start pass, which the decision-directed loop takes out only
-       slowly. The start pass sits at t0, up to 0.1 sample from the true start, and the intersymbol
-       terms there need not be equal in the two halves. A second carrier step on the held preamble at
-       t0 + e0 is the likely remedy and is not built
-   * - ted_long
-     - Detector loop with a 64-symbol preamble. A few data symbols after the preamble lie up to 0.111
-       from their points (angle error up to 0.098 rad), over the 0.1 bound, because the start offset
-       is too small for preambles over 33 symbols (see Work not done). Ranging estimates are within
-       0.01 sample of the model
+     - 4 of 1,536 data symbols lie 0.100 to 0.153 from their points at 30 dB. Every preamble symbol is
+       within the bound, and every burst's estimate is within 0.0002 sample of the model. The float
+       model, with the case's loop gains (KP_DATA 4, twice the reset proportional gain) and the same
+       second carrier estimate, misses these 4 symbols and one more on the same samples
+       (dv/unit/ted/gen_ted_case.py --soft-check). The misses come from the data timing loop's
+       self-noise on top of the noise, not from the carrier
    * - model_rolloffs
      - 4 data symbols lie 0.104 to 0.112 from their points at Es/N0 = 30 dB without the second carrier
        step (make test), the same 4 that the float model misses on the same samples without it. With
@@ -90,16 +84,16 @@ Missed targets
    * - Target
      - Reason
    * - Report within 512 cycles of the burst's last sample
-     - Met at full load: load_aligned (make test) reports every burst within 352 cycles of its last
-       sample (296 cycles to spare before the start pass, 160 now). Counted as 512 cycles after the last
-       sample it is missed by grants of 48 symbols or less on a loaded lane (up to 2,296 cycles,
-       latency_lane_33_w8) and on one channel by 33-symbol grants and by 40-symbol grants at plus or
-       minus 8 (up to 1,089 cycles). These shapes meet the report latency table of the specification,
-       which allows for the window's close. Every burst reads its preamble from the ring twice, in its
-       start pass and for its held preamble. Keeping the start pass's interpolants for the held
-       preamble, so that the preamble is read once, is the change still to be made. At k >= 3 the last
-       symbol needs ring samples up to four samples past the burst's last sample, 600 cycles at k = 3,
-       so the bound can't be met there at any issue rate
+     - Met at full load: load_aligned (make test) reports every burst within 378 cycles of its last
+       sample (134 cycles to spare, 160 before the second carrier estimate). Counted as 512 cycles
+       after the last sample it is missed by grants of 48 symbols or less on a loaded lane (up to
+       2,310 cycles, latency_lane_33_w8) and on one channel by 33-symbol grants and by 40-symbol grants
+       at plus or minus 8 (up to 1,114 cycles). These shapes meet the report latency table of the
+       specification, which allows for the window's close. Every burst reads its preamble from the
+       ring twice, in its start pass at t0 and for its held preamble at t0 + e0, and the second
+       reading also gives the second carrier estimate. At k >= 3 the last symbol needs ring samples up
+       to four samples past the burst's last sample, 600 cycles at k = 3, so the bound can't be met
+       there at any issue rate
    * - One 32-bit add per stage at 2,604 ps
      - Not every stage keeps to 32 bits. ftr_tdelay and ftr_servo compute their sequential arithmetic
        one 48-bit add per cycle (52 bits in the servo's multiplier). Every unit meets the clock alone
@@ -142,17 +136,10 @@ Not built or not run
    * - Item
      - Reason
    * - Carrier start at the refined start
-     - The start pass runs at t0, the correlator's refined start, which is up to 0.1 sample off the true
-       one. The start's phase and gain errors reach 0.026 rad and -1.4 percent at roll-off 0.25 and
-       -4.0 percent at 1.0 (ted_start, make test). A start pass at t0 + e0 would remove most of it, at
-       the cost of one more pass over the preamble
-   * - Carrier
-     - Decision-directed phase tracking runs on QPSK data only. A burst without a detection takes its
-       carrier estimate from a start pass at the expected position
-   * - Start offset for preambles over 33 symbols
-     - The start pass sums the derivative over at most 31 symbols, but the offset divides by the
-       profile's S for all L - 1 symbols, so for L > 33 it is too small by about 31 / (L - 1). The
-       ranging estimate after the preamble removes it, but the held preamble symbols keep the rest
+     - The held preamble symbols are derotated by the start pass's estimate, taken at t0, up to 0.1
+       sample off the true start. Its phase error reaches 0.026 rad at roll-off 0.25 (ted_start, make
+       test). The symbols after the held ones take the second estimate, taken at t0 + e0, whose phase
+       error at the first data symbol is at most 0.0033 rad
    * - Ranging of grants shorter than the preamble
      - Such a burst holds only the grant's first N symbols of the preamble, but the start offset and the
        ranging load divide its errors by S and C of the whole preamble, whose intersymbol terms include

@@ -47,6 +47,7 @@ module ftr_carrier
   localparam int HALF_MAX = 16;
   localparam int PASS_INDEX_W = 6;
   localparam int RANGE_SUM_W = 26;
+  localparam int WALK_W = 7;
 
   // Held symbols take their phasor from a short rotation of their own, which
   // matches the Farrow in latency.
@@ -103,6 +104,14 @@ module ftr_carrier
   logic [      SCALE_W-1:0]                   estimate_scale;
   logic [      SHIFT_W-1:0]                   estimate_shift;
   iq_t                                        estimate_phasor;
+  logic                                       second_valid;
+  // The lane bit of a channel is implied by the lane.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [    CHANNEL_W-1:0]                   second_channel;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [       TURN_W-1:0]                   second_phase;
+  logic [       TURN_W-1:0]                   second_freq;
+  logic                                       second_complete;
   logic [         LC_W-1:0]                   estimate_lc;
 
   assign farrow.start_ready = 1'b1;
@@ -136,6 +145,8 @@ module ftr_carrier
   logic                       launch_valid;
   logic [      CHANNEL_W-1:0] launch_channel;
   logic [         HALF_W-1:0] launch_half;
+  logic                       launch_second;
+  logic signed [    WALK_W-1:0] launch_walk;
   logic                       launch_first_present;
   logic                       launch_second_present;
   logic signed [START_SUM_W-1:0] launch_first_i;
@@ -153,6 +164,7 @@ module ftr_carrier
   ftr_carrier_start #(
       .SUM_W      (START_SUM_W),
       .HALF_W     (HALF_W),
+      .WALK_W     (WALK_W),
       .RANGE_SUM_W(RANGE_SUM_W)
   ) u_start (
       .clk        (clk),
@@ -160,6 +172,8 @@ module ftr_carrier
       .in_valid   (launch_valid),
       .in_channel (launch_channel),
       .in_half    (launch_half),
+      .in_second  (launch_second),
+      .in_walk    (launch_walk),
       .in_first_present(launch_first_present),
       .in_second_present(launch_second_present),
       .in_first_i (launch_first_i),
@@ -177,6 +191,11 @@ module ftr_carrier
       .out_scale  (estimate_scale),
       .out_shift  (estimate_shift),
       .out_phasor (estimate_phasor),
+      .out_second_valid(second_valid),
+      .out_second_channel(second_channel),
+      .out_second_phase(second_phase),
+      .out_second_freq(second_freq),
+      .out_second_complete(second_complete),
       .out_range_valid(range_valid),
       .out_range_channel(range_channel),
       .out_range_sum(range_sum)
@@ -224,6 +243,8 @@ module ftr_carrier
     logic                 free;
     logic                 start_pass;
     logic                 start_last;
+    logic                 second;
+    logic                 second_last;
     iq_t                  raw;
   } token_t;
 
@@ -312,6 +333,8 @@ module ftr_carrier
     stage_token[1].free       <= farrow.free;
     stage_token[1].start_pass <= farrow.start_pass;
     stage_token[1].start_last <= farrow.start_last;
+    stage_token[1].second     <= farrow.second;
+    stage_token[1].second_last <= farrow.second_last;
     stage_token[1].raw        <= farrow.on_time;
     stage_state[1].theta      <= farrow.held ? held_theta : theta[farrow_lc];
     stage_state[1].freq       <= freq[farrow_lc];
@@ -408,12 +431,18 @@ module ftr_carrier
       ((cfo_turn < TURN_W'(CFO_MIN)) ? CFO_W'(CFO_MIN) : CFO_W'(cfo_turn));
 
   // ===========================================================================
-  // Start pass sums (stages C2, C3)
+  // Preamble sums (stages C2, C3)
   // ===========================================================================
 
+  // The start pass fills S1, S2, B1 and B2 at t0. The last 2h held symbols
+  // refill S1 and S2 at t0 + e0 for the second estimate, and the tracked symbol,
+  // the last of them, launches it.
   // conj(c) s with c = +-1 +-j takes sign changes and one add per axis.
   logic                           term_valid;
-  logic                           term_last;
+  logic                           term_add;
+  logic                           term_start;
+  logic                           term_launch;
+  logic                           term_second;
   logic                           term_zero;
   logic        [        LC_W-1:0] term_lc;
   logic signed [START_TERM_W-1:0] term_i;
@@ -425,7 +454,8 @@ module ftr_carrier
     if (!rst_n) begin
       term_valid <= 1'b0;
     end else begin
-      term_valid <= stage_valid[1] && stage_token[1].start_pass;
+      term_valid <= stage_valid[1] && (stage_token[1].start_pass || stage_token[1].second
+          || stage_token[1].second_last);
     end
   end
 
@@ -438,12 +468,15 @@ module ftr_carrier
     soft_q = START_TERM_W'(c1_soft.q);
     slope_i = START_TERM_W'(c1_der.i);
     slope_q = START_TERM_W'(c1_der.q);
-    term_last <= stage_token[1].start_last;
-    term_zero <= stage_token[1].zero;
-    term_lc   <= stage_token[1].channel[LC_W:1];
-    term_i    <= (stage_token[1].pre_symbol[0] ? -soft_i : soft_i)
+    term_add    <= stage_token[1].start_pass || stage_token[1].second;
+    term_start  <= stage_token[1].start_pass;
+    term_launch <= stage_token[1].start_last || stage_token[1].second_last;
+    term_second <= stage_token[1].second_last;
+    term_zero   <= stage_token[1].zero;
+    term_lc     <= stage_token[1].channel[LC_W:1];
+    term_i      <= (stage_token[1].pre_symbol[0] ? -soft_i : soft_i)
         + (stage_token[1].pre_symbol[1] ? -soft_q : soft_q);
-    term_q    <= (stage_token[1].pre_symbol[0] ? -soft_q : soft_q)
+    term_q      <= (stage_token[1].pre_symbol[0] ? -soft_q : soft_q)
         - (stage_token[1].pre_symbol[1] ? -soft_i : soft_i);
     slope_term_i <= (stage_token[1].pre_symbol[0] ? -slope_i : slope_i)
         + (stage_token[1].pre_symbol[1] ? -slope_q : slope_q);
@@ -451,31 +484,35 @@ module ftr_carrier
         - (stage_token[1].pre_symbol[1] ? -slope_i : slope_i);
   end
 
-  // Read, add and write in one stage, so start symbols of one channel may come
-  // in consecutive cycles. A one-symbol pass adds its symbol to both halves.
+  // Read, add and write in one stage, so terms of one channel may come in
+  // consecutive cycles. A one-symbol pass adds its symbol to both halves.
   logic                          in_first;
   logic                          in_second;
+  logic                          pass_end;
   logic signed [START_SUM_W-1:0] first_i_next;
   logic signed [START_SUM_W-1:0] first_q_next;
   logic signed [START_SUM_W-1:0] second_i_next;
   logic signed [START_SUM_W-1:0] second_q_next;
 
-  assign in_first = !preset[term_lc] && (pass_index[term_lc] < PASS_INDEX_W'(half[term_lc]));
-  assign in_second = !preset[term_lc]
-      && (!in_first || (term_last && (pass_index[term_lc] == '0)));
+  assign in_first = term_add && !preset[term_lc]
+      && (pass_index[term_lc] < PASS_INDEX_W'(half[term_lc]));
+  assign in_second = term_add && !preset[term_lc]
+      && ((!in_first && (pass_index[term_lc] < PASS_INDEX_W'({half[term_lc], 1'b0})))
+          || (term_start && term_launch && (pass_index[term_lc] == '0)));
+  assign pass_end = term_valid && term_launch && term_start;
   assign first_i_next = first_i[term_lc] + (in_first ? START_SUM_W'(term_i) : '0);
   assign first_q_next = first_q[term_lc] + (in_first ? START_SUM_W'(term_q) : '0);
   assign second_i_next = second_i[term_lc] + (in_second ? START_SUM_W'(term_i) : '0);
   assign second_q_next = second_q[term_lc] + (in_second ? START_SUM_W'(term_q) : '0);
 
-  // Derivative sums over the symbols that enter the ranging sums (n < L - 1)
+  // Derivative sums over the start symbols that enter the ranging sums (n < L - 1)
   logic                          in_ranging;
   logic signed [START_SUM_W-1:0] slope_first_i_next;
   logic signed [START_SUM_W-1:0] slope_first_q_next;
   logic signed [START_SUM_W-1:0] slope_second_i_next;
   logic signed [START_SUM_W-1:0] slope_second_q_next;
 
-  assign in_ranging = !preset[term_lc]
+  assign in_ranging = term_start && !preset[term_lc]
       && ((PRE_LEN_W + 1)'(pass_index[term_lc]) + (PRE_LEN_W + 1)'(1) < (PRE_LEN_W + 1)'(pre_length[term_lc]));
   assign slope_first_i_next = slope_first_i[term_lc]
       + ((in_first && in_ranging) ? START_SUM_W'(slope_term_i) : '0);
@@ -490,13 +527,19 @@ module ftr_carrier
     if (!rst_n) begin
       launch_valid <= 1'b0;
     end else begin
-      launch_valid <= term_valid && term_last;
+      launch_valid <= term_valid && term_launch;
     end
   end
 
+  // The walk, in half symbols back from the centre of the first half, places
+  // the loaded phase on the first symbol of the start pass (h - 1), or on the
+  // first symbol after the last 2h held ones (-(3h + 1)).
   always_ff @(posedge clk) begin
     launch_channel  <= CHANNEL_W'({term_lc, LANE[0]});
     launch_half     <= half[term_lc];
+    launch_second   <= term_second;
+    launch_walk     <= term_second ? -WALK_W'(3 * half[term_lc] + HALF_W'(1))
+        : WALK_W'(half[term_lc] - HALF_W'(1));
     launch_first_present <= first_present[term_lc] || (in_first && !term_zero);
     launch_second_present <= second_present[term_lc] || (in_second && !term_zero);
     launch_first_i  <= first_i_next;
@@ -507,6 +550,81 @@ module ftr_carrier
     launch_slope_first_q  <= slope_first_q_next;
     launch_slope_second_i <= slope_second_i_next;
     launch_slope_second_q <= slope_second_q_next;
+  end
+
+  // ===========================================================================
+  // Second estimate phasor
+  // ===========================================================================
+
+  // The second estimate keeps the start pass's gain and shift, so its phasor
+  // turns the channel's own scale by -thetaF. A second estimate with an absent
+  // half is not loaded and the start pass's estimate carries on.
+  typedef struct packed {
+    logic [LC_W-1:0]   lc;
+    logic              complete;
+    logic [TURN_W-1:0] theta;
+    logic [TURN_W-1:0] freq;
+  } turn_t;
+
+  logic [LC_W-1:0] second_lc;
+  turn_t           turn_in;
+  turn_t           turn_out;
+  logic            turn_valid;
+  logic            second_load;
+  logic [LC_W-1:0] turn_lc;
+  // Growth bits stay clear because the scale stays below 11,586.
+  // verilator lint_off UNUSEDSIGNAL
+  logic signed [SCALE_W+1:0] turn_i;
+  logic signed [SCALE_W+1:0] turn_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign second_lc = second_channel[LC_W:1];
+
+  always_comb begin
+    turn_in.lc       = second_lc;
+    turn_in.complete = second_complete;
+    turn_in.theta    = second_phase;
+    turn_in.freq     = second_freq;
+  end
+
+  // A rotation has no angle to read back.
+  // verilator lint_off PINCONNECTEMPTY
+  ftr_cordic #(
+      .VECTORING (1'b0),
+      .DATA_W    (SCALE_W),
+      .ANGLE_W   (ROTATE_ANGLE_W),
+      .ITERATIONS(ROTATE_ITERATIONS),
+      .PER_STAGE (2),
+      .USER_W    ($bits(turn_t))
+  ) u_second (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (second_valid),
+      .in_x     (scale[second_lc]),
+      .in_y     ('0),
+      .in_angle (-second_phase[TURN_W-1-:ROTATE_ANGLE_W]),
+      .in_user  (turn_in),
+      .out_valid(turn_valid),
+      .out_x    (turn_i),
+      .out_y    (turn_q),
+      .out_angle(),
+      .out_user (turn_out)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign turn_lc = turn_out.lc;
+  assign second_load = turn_valid && turn_out.complete;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      farrow.resume_valid <= 1'b0;
+    end else begin
+      farrow.resume_valid <= turn_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    farrow.resume_channel <= CHANNEL_W'({turn_lc, LANE[0]});
   end
 
   // ===========================================================================
@@ -633,7 +751,17 @@ module ftr_carrier
       kc_freq[start_lc]  <= farrow.start_job.profile.kc_freq;
     end
 
-    if (term_valid) begin
+    // The start pass hands its sums over with its last symbol and clears them
+    // for the held preamble.
+    if (pass_end) begin
+      pass_index[term_lc]     <= '0;
+      first_present[term_lc]  <= 1'b0;
+      second_present[term_lc] <= 1'b0;
+      first_i[term_lc]        <= '0;
+      first_q[term_lc]        <= '0;
+      second_i[term_lc]       <= '0;
+      second_q[term_lc]       <= '0;
+    end else if (term_valid && term_add) begin
       pass_index[term_lc] <= pass_index[term_lc] + PASS_INDEX_W'(1);
       first_present[term_lc] <= first_present[term_lc] || (in_first && !term_zero);
       second_present[term_lc] <= second_present[term_lc] || (in_second && !term_zero);
@@ -667,6 +795,13 @@ module ftr_carrier
 
     if (rotate_valid) begin
       phasor[rotate_lc] <= '{q: SAMPLE_W'(rotate_q), i: SAMPLE_W'(rotate_i)};
+    end
+
+    if (second_load) begin
+      issue_phase[turn_lc] <= turn_out.theta;
+      theta[turn_lc]       <= turn_out.theta;
+      freq[turn_lc]        <= turn_out.freq;
+      phasor[turn_lc]      <= '{q: SAMPLE_W'(turn_q), i: SAMPLE_W'(turn_i)};
     end
   end
 

@@ -42,6 +42,7 @@ module ftr_ted_tb;
   real    estimate_tolerance;
   real    lock_tolerance;
   real    soft_bound;
+  real    data_bound;
   int     kc_phase;
   int     kc_freq;
   int     rolloff;
@@ -53,6 +54,8 @@ module ftr_ted_tb;
   real    start_gain_bound;
   real    true_phase[int];
   real    true_gain[int];
+  real    true_data_phase[int];
+  real    true_freq[int];
   int     errors;
   longint cycle;
 
@@ -122,6 +125,7 @@ module ftr_ted_tb;
   typedef enum {
     BURST_NORMAL,
     BURST_HOLE,
+    BURST_LATE_HOLE,
     BURST_STOP,
     BURST_LOST,
     BURST_SKIP,
@@ -132,6 +136,7 @@ module ftr_ted_tb;
   typedef struct {
     int          channel;
     int          length;
+    int          pre_length;
     real         block_estimate;
     real         model_estimate;
     real         true_peak;
@@ -204,10 +209,10 @@ module ftr_ted_tb;
         handle, line
     )) begin
       job_t job_desc;
-      int fields[19];
+      int fields[21];
       void'($sscanf(
           line,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           fields[0],
           fields[1],
           fields[2],
@@ -226,7 +231,9 @@ module ftr_ted_tb;
           fields[15],
           fields[16],
           fields[17],
-          fields[18]
+          fields[18],
+          fields[19],
+          fields[20]
       ));
       job_desc                    = '0;
       job_desc.channel            = CHANNEL_W'(fields[0]);
@@ -260,6 +267,8 @@ module ftr_ted_tb;
       endcase
       job_desc.profile.range_slope = RANGE_SLOPE_W'((fields[3] - 1) << RANGE_SLOPE_FRAC_W);
       job_desc.profile.range_offset = '0;
+      job_desc.profile.start_slope = RANGE_SLOPE_W'(fields[19]);
+      job_desc.profile.start_offset = RANGE_OFFSET_W'(fields[20]);
       job_desc.det.found          = fields[9][0];
       job_desc.det.peak_index     = IDX_W'(fields[10]);
       job_desc.det.refine         = REFINE_W'(fields[11]);
@@ -277,6 +286,7 @@ module ftr_ted_tb;
       jobs.push_back(job_desc);
       bursts[fields[0]].channel = fields[0];
       bursts[fields[0]].length  = fields[2];
+      bursts[fields[0]].pre_length = fields[3];
       bursts[fields[0]].start   = real'(fields[10]) + real'(fields[11]) / REFINE_ONE;
       jobs_refine[fields[0]]    = fields[11];
     end
@@ -309,9 +319,13 @@ module ftr_ted_tb;
         int  channel;
         real phase;
         real gain;
-        void'($sscanf(line, "%d %f %f", channel, phase, gain));
+        real data_phase;
+        real freq;
+        void'($sscanf(line, "%d %f %f %f %f", channel, phase, gain, data_phase, freq));
         true_phase[channel] = phase;
         true_gain[channel]  = gain;
+        true_data_phase[channel] = data_phase;
+        true_freq[channel] = freq;
       end
       $fclose(handle);
     end
@@ -350,6 +364,8 @@ module ftr_ted_tb;
   // ===========================================================================
 
   // +hole=<channel>,<first>,<last>: reads of samples first..last come back bad
+  // +late_hole=<channel>,<first>,<last>: the same, from the end of that channel's start pass,
+  // with its data symbols within +data_bound (0.1 by default) of their points
   // +stop=<channel>,<index>,<tick>: samples stop at index, deadline at tick
   // +lost=<channel>: no peak, the burst runs from the expected index
   // +skip=<count>: skip jobs on free channels, reported with no symbols
@@ -364,6 +380,10 @@ module ftr_ted_tb;
   int hole_channel = -1;
   int hole_first;
   int hole_last;
+  int late_hole_channel = -1;
+  int late_hole_first;
+  int late_hole_last;
+  int late_hole_open = 0;
   int stop_channel = -1;
   int stop_index;
   int stop_tick;
@@ -377,6 +397,10 @@ module ftr_ted_tb;
     if ($value$plusargs("hole=%s", text)) begin
       void'($sscanf(text, "%d,%d,%d", hole_channel, hole_first, hole_last));
       bursts[hole_channel].mode = BURST_HOLE;
+    end
+    if ($value$plusargs("late_hole=%s", text)) begin
+      void'($sscanf(text, "%d,%d,%d", late_hole_channel, late_hole_first, late_hole_last));
+      bursts[late_hole_channel].mode = BURST_LATE_HOLE;
     end
     if ($value$plusargs("stop=%s", text)) begin
       void'($sscanf(text, "%d,%d,%d", stop_channel, stop_index, stop_tick));
@@ -478,6 +502,15 @@ module ftr_ted_tb;
     ring.req_ready <= rst_n && (($urandom % 100) >= ring_stall);
   end
 
+  // The late hole opens when the channel's start pass has issued its last symbol,
+  // the cycle in which its output prefetch restarts.
+  always @(posedge clk) begin
+    if (u_interp.issue_valid_q && u_interp.read_pass_end
+        && 2 * int'(u_interp.issue_lc_q) + LANE == late_hole_channel) begin
+      late_hole_open = 1;
+    end
+  end
+
   always @(posedge clk) begin
     ring.resp_valid <= 1'b0;
     if (ring.req_valid && ring.req_ready) begin
@@ -494,6 +527,8 @@ module ftr_ted_tb;
       response.ok = ring_memory.exists(channel) && ring_memory[channel].exists(index) &&
           ring_memory[channel].exists(index + 1) &&
           !(channel == hole_channel && index + 1 >= hole_first && index <= hole_last) &&
+          !(late_hole_open && channel == late_hole_channel && index + 1 >= late_hole_first
+            && index <= late_hole_last) &&
           !(channel == stop_channel && index + 1 >= stop_index);
       response.low = response.ok ? ring_memory[channel][index] : '0;
       response.high = response.ok ? ring_memory[channel][index+1] : '0;
@@ -622,6 +657,7 @@ module ftr_ted_tb;
   real      soft_size   [int];
   real      soft_angle  [int];
   int       soft_over   [int];
+  real      data_worst  [int];
 
   // Distance of a soft symbol from the unit point of the code sent, and the
   // magnitude and angle of the symbol over that point
@@ -671,6 +707,15 @@ module ftr_ted_tb;
       decided = {sym.symbol.iq.q[SAMPLE_W-1], sym.symbol.iq.i[SAMPLE_W-1]};
       if (sent_code[channel].exists(n) && int'(decided) != sent_code[channel][n]) begin
         symbol_miss[channel] = (symbol_miss.exists(channel) ? symbol_miss[channel] : 0) + 1;
+      end
+      if (n >= bursts[channel].pre_length && sent_code[channel].exists(n)) begin
+        real distance;
+        real size;
+        real angle;
+        soft_error(sym.symbol.iq, sent_code[channel][n], distance, size, angle);
+        if (!data_worst.exists(channel) || distance > data_worst[channel]) begin
+          data_worst[channel] = distance;
+        end
       end
       soft_checked = soft_bound > 0.0 && bursts[channel].mode == BURST_NORMAL;
       if (soft_checked && !sent_code[channel].exists(n)) begin
@@ -732,27 +777,47 @@ module ftr_ted_tb;
   // Carrier start against the true phase and amplitude
   // ===========================================================================
 
-  // The carrier's effective gain is 8192 x 2^shift / (0.75 abs(P0)): the sample
-  // amplitude of a unit symbol that it scales to 1.0.
+  // The carrier's effective gain is 8192 x 2^shift / (0.75 abs(P)): the sample
+  // amplitude of a unit symbol that it scales to 1.0. The start pass's estimate
+  // is checked at symbol 0, the second one at the first data symbol.
   real start_phase_error[int];
   real start_gain_error[int];
+  real start_freq_error[int];
+  real second_phase_error[int];
+  real second_gain_error[int];
+  real second_freq_error[int];
+
+  function automatic real wrapped(input real angle);
+    return angle - TURN * $floor(angle / TURN + 0.5);
+  endfunction
+
+  function automatic real gain_of(input real phasor_i, input real phasor_q, input int shift);
+    return 8192.0 * real'(2 ** shift) / (0.75 * $sqrt(phasor_i ** 2 + phasor_q ** 2));
+  endfunction
 
   always @(posedge clk) begin
     if (start_check && u_carrier.estimate_valid) begin
-      int  channel;
-      real phase;
-      real magnitude;
-      real gain;
-      real error;
+      int channel;
       channel = int'(u_carrier.estimate_channel);
-      phase = real'($signed(u_carrier.estimate_phase)) / 4294967296.0 * TURN;
-      magnitude = $sqrt(real'($signed(u_carrier.estimate_phasor.i)) ** 2
-          + real'($signed(u_carrier.estimate_phasor.q)) ** 2);
-      gain = 8192.0 * real'(2 ** int'(u_carrier.estimate_shift)) / (0.75 * magnitude);
-      error = phase - true_phase[channel];
-      error = error - TURN * $floor(error / TURN + 0.5);
-      start_phase_error[channel] = error;
-      start_gain_error[channel] = gain / true_gain[channel] - 1.0;
+      start_phase_error[channel] = wrapped(
+          real'($signed(u_carrier.estimate_phase)) / 4294967296.0 * TURN - true_phase[channel]);
+      start_freq_error[channel] = real'($signed(u_carrier.estimate_freq)) / 4294967296.0 * TURN
+          - true_freq[channel];
+      start_gain_error[channel] = gain_of(
+          real'($signed(u_carrier.estimate_phasor.i)), real'($signed(u_carrier.estimate_phasor.q)),
+          int'(u_carrier.estimate_shift)) / true_gain[channel] - 1.0;
+    end
+    if (start_check && u_carrier.turn_valid) begin
+      int channel;
+      channel = 2 * int'(u_carrier.turn_lc) + LANE;
+      second_phase_error[channel] = wrapped(
+          real'($signed(u_carrier.turn_out.theta)) / 4294967296.0 * TURN
+          - true_data_phase[channel]);
+      second_freq_error[channel] = real'($signed(u_carrier.turn_out.freq)) / 4294967296.0 * TURN
+          - true_freq[channel];
+      second_gain_error[channel] = gain_of(
+          real'(u_carrier.turn_i), real'(u_carrier.turn_q),
+          int'(u_carrier.shift[u_carrier.turn_lc])) / true_gain[channel] - 1.0;
     end
   end
 
@@ -761,38 +826,50 @@ module ftr_ted_tb;
     return (value < 0.0) ? -value : value;
   endfunction
 
-  task automatic check_start();
+  // Worst phase and gain error of one estimate over all bursts, each against its bound
+  task automatic check_estimate(input string label, ref real phase_error[int],
+                                ref real gain_error[int], ref real freq_error[int]);
     real worst_phase;
     real worst_gain;
+    real worst_freq;
     worst_phase = 0.0;
     worst_gain  = 0.0;
+    worst_freq  = 0.0;
     foreach (true_phase[channel]) begin
-      if (!start_phase_error.exists(channel)) begin
-        $error("channel %0d has no carrier start", channel);
+      if (!phase_error.exists(channel)) begin
+        $error("channel %0d has no %s estimate", channel, label);
         errors++;
         continue;
       end
-      $display("channel %0d mu %0.4f start phase error %0.5f rad gain error %0.3f percent", channel,
-               bursts[channel].true_peak - $floor(bursts[channel].true_peak),
-               start_phase_error[channel], 100.0 * start_gain_error[channel]);
-      if (distance_from_zero(start_phase_error[channel]) > distance_from_zero(worst_phase)) begin
-        worst_phase = start_phase_error[channel];
+      $display("channel %0d mu %0.4f %s phase error %0.5f rad gain error %0.3f percent freq error %0.6f rad",
+               channel, bursts[channel].true_peak - $floor(bursts[channel].true_peak), label,
+               phase_error[channel], 100.0 * gain_error[channel], freq_error[channel]);
+      if (distance_from_zero(phase_error[channel]) > distance_from_zero(worst_phase)) begin
+        worst_phase = phase_error[channel];
       end
-      if (distance_from_zero(start_gain_error[channel]) > distance_from_zero(worst_gain)) begin
-        worst_gain = start_gain_error[channel];
+      if (distance_from_zero(gain_error[channel]) > distance_from_zero(worst_gain)) begin
+        worst_gain = gain_error[channel];
       end
-      if (distance_from_zero(start_phase_error[channel]) > start_phase_bound) begin
-        $error("channel %0d start phase %0.5f rad off", channel, start_phase_error[channel]);
+      if (distance_from_zero(freq_error[channel]) > distance_from_zero(worst_freq)) begin
+        worst_freq = freq_error[channel];
+      end
+      if (distance_from_zero(phase_error[channel]) > start_phase_bound) begin
+        $error("channel %0d %s phase %0.5f rad off", channel, label, phase_error[channel]);
         errors++;
       end
-      if (distance_from_zero(start_gain_error[channel]) > start_gain_bound) begin
-        $error("channel %0d start gain %0.3f percent off", channel,
-               100.0 * start_gain_error[channel]);
+      if (distance_from_zero(gain_error[channel]) > start_gain_bound) begin
+        $error("channel %0d %s gain %0.3f percent off", channel, label,
+               100.0 * gain_error[channel]);
         errors++;
       end
     end
-    $display("start worst phase error %0.5f rad, worst gain error %0.3f percent", worst_phase,
-             100.0 * worst_gain);
+    $display("%s worst phase error %0.5f rad, worst gain error %0.3f percent, worst freq error %0.6f rad",
+             label, worst_phase, 100.0 * worst_gain, worst_freq);
+  endtask
+
+  task automatic check_start();
+    check_estimate("start", start_phase_error, start_gain_error, start_freq_error);
+    check_estimate("second", second_phase_error, second_gain_error, second_freq_error);
   endtask
 
   task automatic check_results();
@@ -873,6 +950,16 @@ module ftr_ted_tb;
             errors++;
           end
         end
+        // Held symbols lost after a good start pass leave the data to its estimate.
+        BURST_LATE_HOLE: begin
+          $display("channel %0d late hole: data soft worst %0.4f", channel,
+                   data_worst.exists(channel) ? data_worst[channel] : -1.0);
+          if (!summary.flags[FLAG_TRUNCATED] || summary.flags[FLAG_DEADLINE] || zeros == 0
+              || !data_worst.exists(channel) || data_worst[channel] > data_bound) begin
+            $error("channel %0d late hole: flags %h zeros %0d", channel, summary.flags, zeros);
+            errors++;
+          end
+        end
         BURST_STOP: begin
           if (!summary.flags[FLAG_TRUNCATED] || !summary.flags[FLAG_DEADLINE] || zeros == 0) begin
             $error("channel %0d stop: flags %h zeros %0d", channel, summary.flags, zeros);
@@ -931,6 +1018,7 @@ module ftr_ted_tb;
     if (!$value$plusargs("estimate_tolerance=%f", estimate_tolerance)) estimate_tolerance = 0.01;
     if (!$value$plusargs("lock_tolerance=%f", lock_tolerance)) lock_tolerance = 0.2;
     if (!$value$plusargs("soft_bound=%f", soft_bound)) soft_bound = 0.0;
+    if (!$value$plusargs("data_bound=%f", data_bound)) data_bound = 0.1;
     if (!$value$plusargs("kc_phase=%d", kc_phase)) kc_phase = 6;
     if (!$value$plusargs("kc_freq=%d", kc_freq)) kc_freq = 12;
     if (!$value$plusargs("trace=%d", trace_channel)) trace_channel = -1;
