@@ -91,9 +91,9 @@ def receive(case, config=None, fields=False, symbols=None):
             phase_gains=(profile.kc_phase, profile.kc_freq),
             preamble=preamble,
         )
-        preamble = result.symbols[:, : len(used)]
-        power = np.mean(np.abs(preamble * gain[:, None]) ** 2, axis=1) / 2**16
-        error = np.sum(np.abs(preamble - used[None, :]) ** 2, axis=1)
+        points = result.symbols[:, : len(used)]
+        power = np.mean(np.abs(points * gain[:, None]) ** 2, axis=1) / 2**16
+        error = np.sum(np.abs(points - used[None, :]) ** 2, axis=1)
         mer = 10 * np.log10(len(used) / np.maximum(error, 1e-12))
         for row, slot in enumerate(slots):
             origin = slot.span[0] + MF_HALF - SEGMENT_LEAD
