@@ -292,11 +292,14 @@ class ProfileConstants:
     start_offset: int  # 1/1024 sample, signed
 
     def words(self):
-        """PROF_GAINS, PROF_RANGING and PROF_START as written."""
+        """PROF_GAINS and PROF_RANGING as written."""
         gains = self.detector_gain | self.range_gain << 16
         ranging = self.range_slope | (self.range_offset & 0xFFFF) << 16
-        start = self.start_slope | (self.start_offset & 0xFFFF) << 16
-        return gains, ranging, start
+        return gains, ranging
+
+    def start_word(self):
+        """PROF_START as written."""
+        return self.start_slope | (self.start_offset & 0xFFFF) << 16
 
 
 def start_constants(reference, rolloff):

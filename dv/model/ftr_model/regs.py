@@ -177,8 +177,9 @@ class RegisterImage:
         rolloff = self.coefficient_sets.get(profile.coef_set, COEF_RESET_ROLLOFFS[profile.coef_set])
         store = self.store()
         reference = qpsk(store[profile.pre_offset : profile.pre_offset + profile.pre_length])
-        gains, ranging, start = profile_constants(profile.detector, rolloff, reference).words()
-        return [(PROF_GAINS, gains), (PROF_RANGING, ranging), (PROF_START, start)]
+        constants = profile_constants(profile.detector, rolloff, reference)
+        gains, ranging = constants.words()
+        return [(PROF_GAINS, gains), (PROF_RANGING, ranging), (PROF_START, constants.start_word())]
 
     def text(self, generator):
         lines = [f"# {generator}", "# addr data"]
