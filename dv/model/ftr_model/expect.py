@@ -23,6 +23,10 @@ OFFSET_MAX = (1 << 23) - 1
 OFFSET_MIN = -(1 << 23)
 BOUND_SYMBOL = 0.05  # offset bound at Es/N0 of 20 dB or more
 
+# Correlator length in symbols, and how near PEAK_THR a burst's detection may come
+CORRELATOR_SYMBOLS = 32
+DETECTION_MARGIN = 0.25
+
 
 @dataclass
 class Grant:
@@ -89,6 +93,17 @@ def window(grant, profile, x):
     return math.ceil(x) - pre, math.ceil(x) + post
 
 
+def detection_level(grant, profile):
+    """Noise-free |corr|^2 x 256 / (32 x energy) of a burst at its peak, compared with PEAK_THR.
+
+    A grant shorter than the correlator, or a preamble shorter than it with data after it, leaves
+    only part of the 32 reference symbols matched, while the energy counts every symbol sent.
+    """
+    sent = min(grant.length, CORRELATOR_SYMBOLS)
+    matched = min(grant.length, profile.pre_length, CORRELATOR_SYMBOLS)
+    return 256 * matched**2 / (CORRELATOR_SYMBOLS * sent)
+
+
 def report(grant, profile, channels, span=None, arrivals=(), k=1):
     """Expected report of one grant.
 
@@ -102,6 +117,13 @@ def report(grant, profile, channels, span=None, arrivals=(), k=1):
     start, stop = span
     inside = [a for a in arrivals if start <= round(a[0]) < stop]
     if not inside:
+        return Report(grant.channel, grant.tag, 0, ALL_FLAGS, symbols=grant.length)
+
+    # A burst whose correlation is near PEAK_THR is refused, because noise would decide its flag
+    level = detection_level(grant, profile)
+    if abs(level - profile.peak_thr) < DETECTION_MARGIN * profile.peak_thr:
+        raise ValueError(f"grant {grant.tag} correlates at {level:.0f}, too close to PEAK_THR")
+    if level < profile.peak_thr:
         return Report(grant.channel, grant.tag, 0, ALL_FLAGS, symbols=grant.length)
 
     strongest = max(inside, key=lambda a: a[1])

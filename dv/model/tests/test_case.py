@@ -109,6 +109,22 @@ def test_invalid_and_empty_reports():
     assert report.flags == 0 and report.symbols == 64
 
 
+@pytest.mark.parametrize("length, pre_length, found", [(8, 32, False), (24, 32, True), (64, 16, False), (64, 28, True)])
+def test_short_correlation_against_peak_threshold(length, pre_length, found):
+    profile = Profile(pre_length=pre_length)
+    g = expect.Grant(0, 0, 9, 0, length, expect.CLASS_DATA, 0)
+    report = expect.report(g, profile, 32, (100, 116), [(108.3, 1.0, 0.3)])
+    assert report.flags == (expect.FOUND if found else 0)
+    assert report.symbols == length
+
+
+@pytest.mark.parametrize("length, pre_length", [(16, 32), (64, 23)])
+def test_correlation_near_peak_threshold_is_refused(length, pre_length):
+    g = expect.Grant(0, 0, 9, 0, length, expect.CLASS_DATA, 0)
+    with pytest.raises(ValueError):
+        expect.report(g, Profile(pre_length=pre_length), 32, (100, 116), [(108.3, 1.0, 0.3)])
+
+
 def test_edge_and_saturation():
     profile = Profile()
     g = expect.Grant(0, 0, 9, 0, 64, expect.CLASS_INITIAL, 0, 1024)
