@@ -29,7 +29,7 @@ and top_carrier_pre256, on MER and cfo. Counts, order, tags, flags and offsets m
    * - model_rolloffs
      - 4 data symbols lie 0.104 to 0.112 from their points at Es/N0 = 30 dB without the second carrier
        step (make test), the same 4 that the float model misses on the same samples without it. With
-       the second step the float model misses 3 of them, by 0.101 to 0.110 (see
+       the second step the float model misses 3 of them, by 0.101 to 0.111 (see
        test_model_case_soft_symbols_within_bound below). Offsets, MER and power agree
    * - top_carrier_pre64
      - 28 of 576 soft symbols lie 0.101 to 0.133 from their points at 30 dB, most of them in the held
@@ -68,12 +68,8 @@ The reference model's own tests that fail are marked as expected failures in dv/
        the second carrier step as without it (make model-test). White noise alone would put about one
        in 22,000 there
    * - test_model_case_soft_symbols_within_bound[model_rolloffs]
-     - The float receiver puts 3 of the case's 1,920 soft symbols 0.101 to 0.110 from their points, 4
+     - The float receiver puts 3 of the case's 1,920 soft symbols 0.101 to 0.111 from their points, 4
        (0.106 to 0.109) without the second carrier step (make model-test)
-   * - test_model_case_soft_symbols_within_bound[model_backpressure]
-     - The float receiver puts 1 of the case's 1,536 soft symbols 0.1004 from its point, 0.0004 past
-       the bound, and none without the second carrier step (make model-test). The second estimate
-       carries its own noise, so single symbols can move either way
 
 Missed targets
 ==============

@@ -361,8 +361,9 @@ def demodulate(
 
     phase_gains (kc_phase, kc_freq) as shifts turn on decision-directed phase
     tracking after the preamble, a shift of GAIN_OFF turning its term off.
-    With second_step the carrier estimate is taken again from the held
-    preamble and derotates every symbol after it.  preamble is the whole
+    With second_step (one flag, or one per burst for its found flag) the
+    carrier phase and frequency are taken again from the last held preamble
+    symbols and derotate every symbol after them.  preamble is the whole
     preamble when reference holds only the grant's first symbols of it, and
     its S and C then divide the errors of those symbols, as in the block.
     """
@@ -395,8 +396,11 @@ def demodulate(
 
     # Second carrier step, for a held preamble with symbols after it
     held = min(length, n_symbols)
-    restart = second_step and ranging.hold and held >= 2 and n_symbols > held
+    restart = ranging.hold and held >= 2 and n_symbols > held
+    chosen = np.broadcast_to(np.asarray(second_step, dtype=bool), (bursts,))
+    restart = restart and chosen.any()
     half = min(held // 2, START_HALF_MAX)
+    first_summed = held - 2 * half
     halves = np.zeros((bursts, 2), dtype=complex)
 
     theta = np.zeros(bursts)
@@ -410,8 +414,8 @@ def demodulate(
         timing[:, n] = t
         out[:, n] = on
         soft[:, n] = point * rotation
-        if restart and n < 2 * half:
-            halves[:, int(n >= half)] += np.conj(reference[n]) * point
+        if restart and first_summed <= n < held:
+            halves[:, int(n >= first_summed + half)] += np.conj(reference[n]) * point
 
         # DA ML error on the preamble
         if n < length:
@@ -447,24 +451,23 @@ def demodulate(
                 t = estimate + SAMPLES_PER_SYMBOL * length
 
         if restart and n == held - 1:
-            phase, freq, gain = second_carrier_step(halves, half, held, gain)
+            at_held, second_freq = second_carrier_step(halves, half)
+            loaded = chosen & (halves != 0).all(axis=1)
+            phase = np.where(loaded, at_held - second_freq * held, phase)
+            freq = np.where(loaded, second_freq, freq)
 
     return DemodResult(estimate, timing, out, soft, np.broadcast_to(freq, (bursts,)))
 
 
-def second_carrier_step(halves, half, held, gain):
-    """Phase, frequency and gain from the held preamble's half sums, as phase at symbol 0 and rate.
+def second_carrier_step(halves, half):
+    """Phase at symbol F and frequency from the half sums of the last 2h held symbols.
 
-    The phase comes out at the first symbol after the held ones, thetaF =
-    phi1 + f (F - (h - 1) / 2), and is returned moved back to symbol 0 so that
-    the loop's phase + freq * n holds for every later symbol.  A burst whose
-    sums are zero keeps its start-pass gain.
+    The first half's angle sits at its centre, (3h + 1) / 2 symbols before
+    symbol F.  The gain stays the start pass's.
     """
     first, second = halves[:, 0], halves[:, 1]
     freq = np.angle(second * np.conj(first)) / half
-    phase_after = np.angle(first) + freq * (held - (half - 1) / 2)
-    level = (np.abs(first) + np.abs(second)) / (2 * half)
-    return phase_after - freq * held, freq, np.where(level > 0, level, gain)
+    return np.angle(first) + freq * (3 * half + 1) / 2, freq
 
 
 # ----------------------------------------------------------------------------

@@ -89,6 +89,7 @@ def receive(case, config=None, fields=False, symbols=None):
             config or held,
             gains,
             phase_gains=(profile.kc_phase, profile.kc_freq),
+            second_step=found,
             preamble=preamble,
         )
         points = result.symbols[:, : len(used)]

@@ -157,6 +157,41 @@ def test_second_step_frequency_error_over_mu(rolloff):
     assert second < start_pass
 
 
+def test_second_step_sums_the_last_held_symbols_of_a_long_preamble():
+    rng = np.random.default_rng(6)
+    reference = burst.qpsk(burst.reset_preamble_store(40))
+    symbols = np.concatenate([reference, burst.qpsk(rng.integers(0, 4, 32))])[None, :]
+    x = burst.burst_waveform(symbols, 41.3, 300, ROLLOFF, phase=np.array([-1.2]), cfo=np.array([5e-4]))
+    y = rrc.mf_apply_float(x, rrc.mf_coefficients(ROLLOFF))
+    det = ranging.detect(y, reference[:32], 40, 24)
+    start = det.peak + det.refine
+    car = ranging.carrier_start(y, start, reference)
+    start = start + ranging.start_offset(y, start, reference, car, ROLLOFF)
+    wrong = car.freq + 0.01
+    result = ranging.demodulate(y, start, reference, symbols.shape[1], ROLLOFF, car.phase, wrong, car.gain)
+    assert np.abs(result.soft - symbols)[0, 40:].max() < SOFT_BOUND
+
+    # The halves are symbols 8 to 23 and 24 to 39
+    halves = np.zeros((1, 2), dtype=complex)
+    for n in range(8, 40):
+        point = farrow.interpolate(y, start + SAMPLES_PER_SYMBOL * n, ranging.SOFT_POINTS)
+        halves[:, int(n >= 24)] += np.conj(reference[n]) * point
+    _, freq = ranging.second_carrier_step(halves, 16)
+    assert result.freq[0] == pytest.approx(freq[0])
+
+
+def test_second_step_only_for_found_bursts():
+    y, start, reference, symbols, car = held_burst()
+    y, start = np.vstack([y, y]), np.concatenate([start, start])
+    phase, freq, gain = (np.concatenate([v, v]) for v in (car.phase, car.freq + 0.01, car.gain))
+    result = ranging.demodulate(
+        y, start, reference, symbols.shape[1], ROLLOFF, phase, freq, gain, second_step=np.array([True, False])
+    )
+    assert result.freq[1] == freq[1]
+    assert result.freq[0] != freq[0]
+    assert np.array_equal(result.soft[0, :32], result.soft[1, :32])
+
+
 def test_second_step_skipped_for_a_grant_of_preamble_only():
     y, start, reference, symbols, car = held_burst()
     results = [
