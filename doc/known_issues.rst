@@ -27,10 +27,10 @@ and top_carrier_pre256, on MER and cfo. Counts, order, tags, flags and offsets m
        (dv/unit/ted/gen_ted_case.py --soft-check). The misses come from the data timing loop's
        self-noise on top of the noise, not from the carrier
    * - model_rolloffs
-     - 4 data symbols lie 0.104 to 0.112 from their points at Es/N0 = 30 dB without the second carrier
-       step (make test), the same 4 that the float model misses on the same samples without it. With
-       the second step the float model misses 3 of them, by 0.101 to 0.111 (see
-       test_model_case_soft_symbols_within_bound below). Offsets, MER and power agree
+     - 2 data symbols lie 0.101 and 0.113 from their points at Es/N0 = 30 dB (make test). The float
+       model with the same second carrier step misses 3 on the same samples, these 2 among them, by
+       0.101 to 0.111 (see test_model_case_soft_symbols_within_bound below). Without the second step
+       both missed the same 4 symbols, the RTL by 0.104 to 0.112. Offsets, MER and power agree
    * - top_carrier_pre64
      - 28 of 576 soft symbols lie 0.101 to 0.133 from their points at 30 dB, most of them in the held
        preamble, and the MER of 4 of 6 bursts is 22.1 to 23.6 dB against the model's 24.6 to 25.9.
