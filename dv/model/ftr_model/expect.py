@@ -23,7 +23,7 @@ OFFSET_MAX = (1 << 23) - 1
 OFFSET_MIN = -(1 << 23)
 BOUND_SYMBOL = 0.05  # offset bound at Es/N0 of 20 dB or more
 
-# Correlator length in symbols, and how near PEAK_THR a burst's detection may come
+# Preamble symbols the correlator takes from PRE_OFFSET, and how near PEAK_THR a detection may come
 CORRELATOR_SYMBOLS = 32
 DETECTION_MARGIN = 0.25
 

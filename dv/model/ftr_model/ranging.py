@@ -75,9 +75,6 @@ class CarrierStart:
 # Longest half of the start pass, so at most 32 preamble symbols are summed
 START_HALF_MAX = 16
 
-# Preamble symbols the correlator takes from PRE_OFFSET, whatever PRE_LENGTH says
-CORRELATOR_SYMBOLS = 32
-
 # Lagrange points of the soft value, sent to the symbol port and summed by the start pass
 SOFT_POINTS = 6
 

@@ -7,7 +7,7 @@ from collections import defaultdict
 
 import numpy as np
 
-from . import burst, ranging
+from . import burst, expect, ranging
 from .rrc import MF_HALF, mf_apply_float, mf_coefficients
 
 SEGMENT_LEAD = 16
@@ -45,7 +45,7 @@ def receive(case, config=None, fields=False, symbols=None):
     for (number, rolloff, width, length), slots in groups.items():
         profile = case.regs.profiles[number]
         period = 1 << (profile.k - 1)
-        reference = burst.qpsk(store[profile.pre_offset : profile.pre_offset + ranging.CORRELATOR_SYMBOLS])
+        reference = burst.qpsk(store[profile.pre_offset : profile.pre_offset + expect.CORRELATOR_SYMBOLS])
         preamble = burst.qpsk(store[profile.pre_offset : profile.pre_offset + profile.pre_length])
         size = SEGMENT_LEAD + width + 2 * length + 64
         segments = np.zeros((len(slots), size), dtype=complex)
