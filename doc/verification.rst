@@ -46,6 +46,8 @@ The testbench consists of the modules listed below, all in dv/tb/.
      - Per-channel grant and report counts for the statistics check
    * - ftr_tb_pkg
      - Clock ratios, register offsets, CRC-32 and number helpers
+   * - ftr_tb_file_pkg
+     - Reads the data lines of a case file, used by every module that loads one
 
 The clocks and resets are listed below. The clocks are free-running and asynchronous to each other.
 No file sets a timescale, so only the ratio of the two periods is fixed.

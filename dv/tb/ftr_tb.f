@@ -20,6 +20,7 @@
 
 // testbench
 ftr_tb_pkg.sv
+ftr_tb_file_pkg.sv
 ftr_tb_apb.sv
 ftr_tb_apb_regs.sv
 ftr_tb_sink.sv

@@ -6,6 +6,7 @@
 module ftr_tb_chan
   import ftr_pkg::*;
   import ftr_tb_pkg::*;
+  import ftr_tb_file_pkg::*;
 (
     input  logic                  clk,
     input  logic                  rst_n,
@@ -39,9 +40,8 @@ module ftr_tb_chan
   // ===========================================================================
 
   task automatic load(input string path, output int count);
-    int          file;
+    string       lines   [$];
     int          fields;
-    string       line;
     longint      cycle;
     int          channel;
     int          i_value;
@@ -51,19 +51,16 @@ module ftr_tb_chan
 
     records.delete();
     count = 0;
-    file  = $fopen(path, "r");
-    if (file == 0) begin
+    if (!read_lines(path, lines)) begin
       $error("channelizer: cannot open %s", path);
       errors++;
       return;
     end
 
-    forever begin
-      if ($fgets(line, file) == 0) break;
-      if (skip_line(line)) continue;
-      fields = $sscanf(line, "%d %d %d %d %d", cycle, channel, i_value, q_value, sync);
+    foreach (lines[n]) begin
+      fields = $sscanf(lines[n], "%d %d %d %d %d", cycle, channel, i_value, q_value, sync);
       if (fields != 5) begin
-        $error("channelizer: bad line in %s: %s", path, line);
+        $error("channelizer: bad line in %s: %s", path, lines[n]);
         errors++;
         continue;
       end
@@ -79,7 +76,6 @@ module ftr_tb_chan
       record.iq.q    = SAMPLE_W'(q_value);
       records.push_back(record);
     end
-    $fclose(file);
     count = records.size();
   endtask
 

@@ -6,6 +6,7 @@
 module ftr_tb_grant
   import ftr_pkg::*;
   import ftr_tb_pkg::*;
+  import ftr_tb_file_pkg::*;
 (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -37,9 +38,8 @@ module ftr_tb_grant
   // ===========================================================================
 
   task automatic load(input string path, output int count);
-    int         file;
+    string      lines       [$];
     int         fields;
-    string      line;
     longint     cycle;
     int         channel;
     int         tag;
@@ -52,18 +52,15 @@ module ftr_tb_grant
 
     records.delete();
     count = 0;
-    file  = $fopen(path, "r");
-    if (file == 0) begin
+    if (!read_lines(path, lines)) begin
       $error("grant source: cannot open %s", path);
       errors++;
       return;
     end
 
-    forever begin
-      if ($fgets(line, file) == 0) break;
-      if (skip_line(line)) continue;
+    foreach (lines[n]) begin
       fields = $sscanf(
-          line,
+          lines[n],
           "%d %d %d %d %d %d %d %d",
           cycle,
           channel,
@@ -75,7 +72,7 @@ module ftr_tb_grant
           window
       );
       if (fields != 8) begin
-        $error("grant source: bad line in %s: %s", path, line);
+        $error("grant source: bad line in %s: %s", path, lines[n]);
         errors++;
         continue;
       end
@@ -90,7 +87,6 @@ module ftr_tb_grant
       record.grant.ir_window   = IR_WINDOW_W'(window);
       records.push_back(record);
     end
-    $fclose(file);
     count = records.size();
   endtask
 

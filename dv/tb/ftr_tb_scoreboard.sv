@@ -6,6 +6,7 @@
 module ftr_tb_scoreboard
   import ftr_pkg::*;
   import ftr_tb_pkg::*;
+  import ftr_tb_file_pkg::*;
 #(
     parameter int CHANNELS = 32
 ) (
@@ -109,7 +110,7 @@ module ftr_tb_scoreboard
   // ===========================================================================
 
   task automatic load_expect(input string path, output int count);
-    int          file;
+    string       lines       [$];
     int          fields;
     int          columns;
     int          timed;
@@ -126,15 +127,13 @@ module ftr_tb_scoreboard
     expect_rec_t record;
 
     count = 0;
-    file  = $fopen(path, "r");
-    if (file == 0) begin
+    if (!read_lines(path, lines)) begin
       $error("scoreboard: cannot open %s", path);
       errors++;
       return;
     end
-    forever begin
-      if ($fgets(line, file) == 0) break;
-      if (skip_line(line)) continue;
+    foreach (lines[n]) begin
+      line = lines[n];
       // The optional column is read by a second scan. Under Verilator, $sscanf
       // returns -1 when the line has fewer fields than the format.
       fields = $sscanf(line, "%d %d %h %h %d %d %d", channel, tag, flags, mask, offset, tolerance,
@@ -184,63 +183,52 @@ module ftr_tb_scoreboard
       if (symbols > 0) bursts_due.push_back(record);
       count++;
     end
-    $fclose(file);
   endtask
 
   task automatic load_symbols(input string path, output int count);
-    int          file;
+    string       lines   [$];
     int          fields;
-    string       line;
     int          channel;
     int          tag;
     int          index;
     symbol_rec_t record;
 
     count = 0;
-    file  = $fopen(path, "r");
-    if (file == 0) return;
-    forever begin
-      if ($fgets(line, file) == 0) break;
-      if (skip_line(line)) continue;
-      fields = $sscanf(line, "%d %d %d %d %d %d", channel, tag, index, record.i, record.q,
+    if (!read_lines(path, lines)) return;
+    foreach (lines[n]) begin
+      fields = $sscanf(lines[n], "%d %d %d %d %d %d", channel, tag, index, record.i, record.q,
                        record.tolerance);
       if (fields != 6) begin
-        $error("scoreboard: bad line in %s: %s", path, line);
+        $error("scoreboard: bad line in %s: %s", path, lines[n]);
         errors++;
         continue;
       end
       symbol_values[symbol_key(channel, tag, index)] = record;
       count++;
     end
-    $fclose(file);
   endtask
 
   task automatic load_fields(input string path, output int count);
-    int         file;
+    string      lines   [$];
     int         fields;
-    string      line;
     int         channel;
     int         tag;
     field_rec_t record;
 
     count = 0;
-    file  = $fopen(path, "r");
-    if (file == 0) return;
-    forever begin
-      if ($fgets(line, file) == 0) break;
-      if (skip_line(line)) continue;
-      fields = $sscanf(line, "%d %d %d %d %d %d %d %d", channel, tag, record.cfo,
+    if (!read_lines(path, lines)) return;
+    foreach (lines[n]) begin
+      fields = $sscanf(lines[n], "%d %d %d %d %d %d %d %d", channel, tag, record.cfo,
                        record.cfo_tolerance, record.power, record.power_tolerance, record.mer,
                        record.mer_tolerance);
       if (fields != 8) begin
-        $error("scoreboard: bad line in %s: %s", path, line);
+        $error("scoreboard: bad line in %s: %s", path, lines[n]);
         errors++;
         continue;
       end
       field_values[symbol_key(channel, tag, 0)] = record;
       count++;
     end
-    $fclose(file);
   endtask
 
   // Power is compared in dB, 1/256 dB like the MER

@@ -6,6 +6,7 @@
 module ftr_tb_timing
   import ftr_pkg::*;
   import ftr_tb_pkg::*;
+  import ftr_tb_file_pkg::*;
 #(
     parameter int CHANNELS = 32
 ) (
@@ -60,20 +61,16 @@ module ftr_tb_timing
 
   // Lines: sym|minislot <channel> <first case cycle> <last case cycle> <k|M>
   task automatic load(input string path, output int count);
-    int          file;
-    string       line;
+    string       lines   [$];
     string       kind;
     window_rec_t record;
 
     count = 0;
-    file  = $fopen(path, "r");
-    if (file == 0) return;
-    forever begin
-      if ($fgets(line, file) == 0) break;
-      if (skip_line(line)) continue;
-      if ($sscanf(line, "%s %d %d %d %d", kind, record.channel, record.first, record.last,
+    if (!read_lines(path, lines)) return;
+    foreach (lines[n]) begin
+      if ($sscanf(lines[n], "%s %d %d %d %d", kind, record.channel, record.first, record.last,
                   record.shift) != 5 || !(kind inside {"sym", "minislot"})) begin
-        $error("timing: bad line in %s: %s", path, line);
+        $error("timing: bad line in %s: %s", path, lines[n]);
         errors++;
         continue;
       end
@@ -83,7 +80,6 @@ module ftr_tb_timing
       windows.push_back(record);
       count++;
     end
-    $fclose(file);
   endtask
 
   // Strobes stay unchecked until this many cycles from now

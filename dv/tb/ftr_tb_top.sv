@@ -6,6 +6,7 @@
 module ftr_tb_top
   import ftr_pkg::*;
   import ftr_tb_pkg::*;
+  import ftr_tb_file_pkg::*;
 #(
     parameter int CHANNELS = 32,
     parameter int LINKS    = 2
@@ -382,22 +383,18 @@ module ftr_tb_top
   endfunction
 
   task automatic read_case_keys(input string path);
-    int    file;
-    string line;
+    string lines [$];
     string key;
     string value;
-    file = $fopen(path, "r");
-    forever begin
-      if ($fgets(line, file) == 0) break;
-      if (skip_line(line)) continue;
-      if ($sscanf(line, "%s %s", key, value) != 2) begin
-        $error("case: bad line in %s: %s", path, line);
+    void'(read_lines(path, lines));
+    foreach (lines[n]) begin
+      if ($sscanf(lines[n], "%s %s", key, value) != 2) begin
+        $error("case: bad line in %s: %s", path, lines[n]);
         errors++;
         continue;
       end
       case_keys[key] = value;
     end
-    $fclose(file);
   endtask
 
   function automatic longint key_value(input string key, input longint default_value);
@@ -419,31 +416,26 @@ module ftr_tb_top
   endfunction
 
   task automatic program_registers(input string path);
-    int                     file;
+    string                  lines   [$];
     int                     writes;
-    string                  line;
     logic  [APB_ADDR_W-1:0] address;
     logic  [APB_DATA_W-1:0] data;
 
-    file = $fopen(path, "r");
-    if (file == 0) begin
+    if (!read_lines(path, lines)) begin
       $error("case: cannot open %s", path);
       errors++;
       return;
     end
     writes = 0;
-    forever begin
-      if ($fgets(line, file) == 0) break;
-      if (skip_line(line)) continue;
-      if ($sscanf(line, "%h %h", address, data) != 2) begin
-        $error("case: bad line in %s: %s", path, line);
+    foreach (lines[n]) begin
+      if ($sscanf(lines[n], "%h %h", address, data) != 2) begin
+        $error("case: bad line in %s: %s", path, lines[n]);
         errors++;
         continue;
       end
       u_apb.write(address, data);
       writes++;
     end
-    $fclose(file);
     $display("case: %0d register writes from %s", writes, path);
   endtask
 
@@ -666,17 +658,15 @@ module ftr_tb_top
   // Lines: <case cycle> <event> [up to three decimal values], or
   // <case cycle> write <address hex> <data hex>
   task automatic load_events(input string path, output int count);
-    int         file;
+    string      lines  [$];
     int         fields;
     string      line;
     event_rec_t record;
 
     count = 0;
-    file  = $fopen(path, "r");
-    if (file == 0) return;
-    forever begin
-      if ($fgets(line, file) == 0) break;
-      if (skip_line(line)) continue;
+    if (!read_lines(path, lines)) return;
+    foreach (lines[n]) begin
+      line = lines[n];
       // Under Verilator $sscanf returns -1 when the line has fewer fields than the format, so the
       // values are read from the line padded with zeros.
       record.values = '{default: 0};
@@ -696,7 +686,6 @@ module ftr_tb_top
       events.push_back(record);
       count++;
     end
-    $fclose(file);
   endtask
 
   task automatic play_events();
