@@ -96,20 +96,22 @@ def close_allowance(length, pre_length, lane_load):
     """T_close of a found burst with n grants in progress on its lane."""
     preamble = min(pre_length, length)
     start = 2 * min(preamble // 2, 16)
-    held = max(preamble - 1, 0)
+    first_loop = preamble if pre_length >= 2 else 0
+    held = max(first_loop - 1, 0)
     rate = max(3.0, 1.15 * lane_load)
     return math.ceil(CLOSE_FIXED_CYCLES + rate * (start + held)
                      + ROUND_TRIP_CYCLES * (length - held))
 
 
 def shape_report_by(case, slot, lane_load):
-    """Report-by cycle of a found burst at k = 1 from the report latency table.
+    """Report-by cycle of a found data burst at k = 1 or 2.
 
-    The table's third row ends at the burst's last sample itself, which no
-    report can meet for a grant longer than its window's close allows, so
-    the 512 cycles of the first row are taken after the last sample there too.
+    Only the table's row for grants of at least PRE_LENGTH symbols at k = 1
+    or 2 is written here, so any other shape is refused.
     """
     profile = case.regs.profiles[slot.grant.profile]
+    if profile.k > 2 or slot.grant.length < profile.pre_length:
+        raise ValueError(f"grant {slot.grant.tag} has no report latency row here")
     allowance = close_allowance(slot.grant.length, profile.pre_length, lane_load)
     return max(close_cycle(case, slot) + allowance, last_sample_cycle(case, slot) + REPORT_LIMIT)
 
