@@ -75,6 +75,7 @@ def first_minislot(case, channel):
 WINDOW_TAIL_SAMPLES = 8 - 1 + 62
 CLOSE_FIXED_CYCLES = 120 + 170
 ROUND_TRIP_CYCLES = 22
+SECOND_ESTIMATE_CYCLES = 30
 LANE_CHANNELS_MAX = 16
 
 
@@ -98,9 +99,10 @@ def close_allowance(length, pre_length, lane_load):
     start = 2 * min(preamble // 2, 16)
     first_loop = preamble if pre_length >= 2 else 0
     held = max(first_loop - 1, 0)
+    second_estimate = SECOND_ESTIMATE_CYCLES if first_loop >= 2 and length > first_loop else 0
     rate = max(3.0, 1.15 * lane_load)
     return math.ceil(CLOSE_FIXED_CYCLES + rate * (start + held)
-                     + ROUND_TRIP_CYCLES * (length - held))
+                     + ROUND_TRIP_CYCLES * (length - held) + second_estimate)
 
 
 def shape_report_by(case, slot, lane_load):
