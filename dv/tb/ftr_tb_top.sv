@@ -386,7 +386,11 @@ module ftr_tb_top
     string lines [$];
     string key;
     string value;
-    void'(read_lines(path, lines));
+    if (!read_lines(path, lines)) begin
+      $error("case: cannot open %s", path);
+      errors++;
+      return;
+    end
     foreach (lines[n]) begin
       if ($sscanf(lines[n], "%s %s", key, value) != 2) begin
         $error("case: bad line in %s: %s", path, lines[n]);
