@@ -226,7 +226,7 @@ reconfiguration, and low where it needs a rare edge case.
      - high
      - A found burst with a preamble of two symbols or more always holds it, and the symbol FIFO of
        each lane holds 512 symbols in RAM, so the lanes finish their bursts while the port drains
-       them. load_aligned reports every burst within 352 cycles of its last sample
+       them. load_aligned reports every burst within 378 cycles of its last sample (make test)
      - load_aligned, top_four (a 40-symbol grant 283 cycles inside the limit)
    * - DR-20
      - A QPSK burst at 30 dB whose refined start lies up to 0.1 sample off the true one. The start pass

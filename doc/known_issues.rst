@@ -83,9 +83,11 @@ Missed targets
      - Met at full load: load_aligned (make test) reports every burst within 378 cycles of its last
        sample (134 cycles to spare, 160 before the second carrier estimate). Counted as 512 cycles
        after the last sample it is missed by grants of 48 symbols or less on a loaded lane (up to
-       2,310 cycles, latency_lane_33_w8) and on one channel by 33-symbol grants and by 40-symbol grants
-       at plus or minus 8 (up to 1,114 cycles). These shapes meet the report latency table of the
-       specification, which allows for the window's close. Every burst reads its preamble from the
+       2,310 cycles, latency_lane_33_w8), by 64-symbol grants at plus or minus 8 on a loaded lane (706
+       cycles, latency_lane_64_w8) and on one channel by 33-symbol grants and by 40-symbol grants at
+       plus or minus 8 (up to 1,114 cycles, latency_one_33_w8). 40-symbol grants at plus or minus 4
+       on one channel stay 4 cycles inside it (latency_one_40_w4). These shapes meet the report
+       latency table of the specification, which allows for the window's close. Every burst reads its preamble from the
        ring twice, in its start pass at t0 and for its held preamble at t0 + e0, and the second
        reading also gives the second carrier estimate. At k >= 3 the last symbol needs ring samples up
        to four samples past the burst's last sample, 600 cycles at k = 3, so the bound can't be met

@@ -964,6 +964,116 @@ cable, a 20 ppm server, 2 ns RMS noise on the server's stamps, and 2% corrupted 
      - 121.3 ps
      - 123.5 ps
 
+Full-load and report latency results
+====================================
+
+The figures below were measured by ``make test`` with the second carrier estimate in the demodulator.
+The latency of a report is the case cycle in which it was taken less the cycle of its burst's last
+sample. The bound is the report-by cycle of the worst report, counted from the same last sample, and
+the margin is the smallest gap between a report-by cycle and its report over the whole test. Every
+test passes. load_backpressure is left out, because its report time is not checked.
+
+.. list-table:: Report latency of the load tests
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Test
+     - Worst latency (cycles)
+     - Bound of that report (cycles)
+     - Smallest margin (cycles)
+   * - load_aligned
+     - 378
+     - 512
+     - 134
+   * - load_staggered
+     - 184
+     - 512
+     - 328
+   * - latency_one_33_w4
+     - 729
+     - 741
+     - 12
+   * - latency_one_33_w8
+     - 1,114
+     - 1,228
+     - 12
+   * - latency_one_40_w4
+     - 508
+     - 520
+     - 12
+   * - latency_one_40_w8
+     - 1,033
+     - 1,045
+     - 12
+   * - latency_one_48_w4
+     - 183
+     - 512
+     - 329
+   * - latency_one_48_w8
+     - 394
+     - 512
+     - 118
+   * - latency_one_64_w4
+     - 183
+     - 512
+     - 329
+   * - latency_one_64_w8
+     - 183
+     - 512
+     - 329
+   * - latency_one_256_w4
+     - 145
+     - 512
+     - 367
+   * - latency_one_256_w8
+     - 183
+     - 512
+     - 329
+   * - latency_lane_33_w4
+     - 1,768
+     - 1,862
+     - 85
+   * - latency_lane_33_w8
+     - 2,310
+     - 2,424
+     - 87
+   * - latency_lane_40_w4
+     - 1,413
+     - 1,491
+     - 72
+   * - latency_lane_40_w8
+     - 1,951
+     - 2,053
+     - 93
+   * - latency_lane_48_w4
+     - 992
+     - 1,067
+     - 75
+   * - latency_lane_48_w8
+     - 1,575
+     - 1,667
+     - 77
+   * - latency_lane_64_w4
+     - 214
+     - 512
+     - 298
+   * - latency_lane_64_w8
+     - 706
+     - 819
+     - 100
+   * - latency_lane_256_w4
+     - 222
+     - 512
+     - 290
+   * - latency_lane_256_w8
+     - 183
+     - 512
+     - 329
+
+At full load every report leaves 134 cycles or more inside the 512 cycles of the requirements. The
+second carrier estimate added 26 cycles to the worst report of load_aligned, and 25 cycles to the
+one-channel reports of 33- and 40-symbol grants whose bound comes from the window's close.
+
 Mutants
 =======
 
