@@ -850,6 +850,11 @@ arrival offsets drawn uniformly over the window less 1.5 symbols at each edge. I
 alone (latency_one_<length>_w<window>) and on the 16 even channels of lane 0 with the same minislots
 (latency_lane_<length>_w<window>), 20 tests in all.
 
+latency_one_33_w4_empty and latency_lane_33_w4_empty repeat the tightest shape with no burst in every
+other grant (grant n of channel c when n + c/2 is odd). These grants are reported without a detection
+and still emit their symbols, so their report time is checked as well. Their last sample is counted
+from the expected position, and their T_close has F = L' and no wait for a second carrier estimate.
+
 Cover points
 ------------
 
@@ -1069,6 +1074,14 @@ test passes. load_backpressure is left out, because its report time is not check
      - 183
      - 512
      - 329
+   * - latency_one_33_w4_empty
+     - 602
+     - 711
+     - 109
+   * - latency_lane_33_w4_empty
+     - 1,755
+     - 1,862
+     - 95
 
 At full load every report leaves 134 cycles or more inside the 512 cycles of the requirements. The
 second carrier estimate added 26 cycles to the worst report of load_aligned, and 25 cycles to the

@@ -45,20 +45,23 @@ LATENCY_WINDOWS = (4, 8)
 LATENCY_GRANTS = 3
 LATENCY_GAP_SYMBOLS = 64
 LANE_CHANNELS = tuple(range(0, 32, 2))
+EMPTY_LENGTH = 33
+EMPTY_WINDOW = 4
 
 # =============================================================================
 # Grants
 # =============================================================================
 
 
-def add_grant(case, channel, tag, minislot, length, profile, offset_ticks, phase):
+def add_grant(case, channel, tag, minislot, length, profile, offset_ticks, phase, sent=True):
     """Data grant on a minislot, offered GRANT_LEAD_SAMPLES ahead of its start."""
     period = 1 << (case.regs.profiles[profile].k - 1)
     first = case.first_instant(channel)
     sample = (minislot * MINISLOT_TICKS - first) // period
     offer = max(2, sample - GRANT_LEAD_SAMPLES)
+    arrivals = [Arrival(offset_ticks, phase=phase)] if sent else []
     slot = case.grant(channel, tag, sample, length, expect.CLASS_DATA, profile,
-                      arrivals=[Arrival(offset_ticks, phase=phase)], offer=offer)
+                      arrivals=arrivals, offer=offer)
     slot.grant.minislot = minislot
     return slot
 
@@ -82,8 +85,8 @@ LANE_CHANNELS_MAX = 16
 def last_sample_cycle(case, slot):
     """Case cycle of the burst's last sample, 8 samples after its last symbol."""
     period = 1 << (case.regs.profiles[slot.grant.profile].k - 1)
-    arrival = slot.arrivals[0]
-    last_symbol = slot.x + arrival.offset / period + 2 * (slot.grant.length - 1)
+    offset = slot.arrivals[0].offset if slot.arrivals else 0.0
+    last_symbol = slot.x + offset / period + 2 * (slot.grant.length - 1)
     index = math.ceil(last_symbol + TAIL_SAMPLES - 1e-9)
     return case.sample_cycle(slot.grant.channel, index)
 
@@ -93,20 +96,22 @@ def close_cycle(case, slot):
     return case.sample_cycle(slot.grant.channel, slot.span[1] + WINDOW_TAIL_SAMPLES)
 
 
-def close_allowance(length, pre_length, lane_load):
-    """T_close of a found burst with n grants in progress on its lane."""
+def close_allowance(length, pre_length, lane_load, found):
+    """T_close of a burst with n grants in progress on its lane."""
     preamble = min(pre_length, length)
     start = 2 * min(preamble // 2, 16)
-    first_loop = preamble if pre_length >= 2 else 0
+    first_loop = preamble if pre_length >= 2 or not found else 0
     held = max(first_loop - 1, 0)
-    second_estimate = SECOND_ESTIMATE_CYCLES if first_loop >= 2 and length > first_loop else 0
+    second_estimate = 0
+    if found and first_loop >= 2 and length > first_loop:
+        second_estimate = SECOND_ESTIMATE_CYCLES
     rate = max(3.0, 1.15 * lane_load)
     return math.ceil(CLOSE_FIXED_CYCLES + rate * (start + held)
                      + ROUND_TRIP_CYCLES * (length - held) + second_estimate)
 
 
-def shape_report_by(case, slot, lane_load):
-    """Report-by cycle of a found data burst at k = 1 or 2.
+def shape_report_by(case, slot, lane_load, found):
+    """Report-by cycle of a data burst at k = 1 or 2.
 
     Only the table's row for grants of at least PRE_LENGTH symbols at k = 1
     or 2 is written here, so any other shape is refused.
@@ -114,21 +119,22 @@ def shape_report_by(case, slot, lane_load):
     profile = case.regs.profiles[slot.grant.profile]
     if profile.k > 2 or slot.grant.length < profile.pre_length:
         raise ValueError(f"grant {slot.grant.tag} has no report latency row here")
-    allowance = close_allowance(slot.grant.length, profile.pre_length, lane_load)
+    allowance = close_allowance(slot.grant.length, profile.pre_length, lane_load, found)
     return max(close_cycle(case, slot) + allowance, last_sample_cycle(case, slot) + REPORT_LIMIT)
 
 
 def write_expect(case, folder):
-    """expect.txt with the report-by and last-sample cycles of every found burst."""
+    """expect.txt with the report-by and last-sample cycles of every demodulated grant."""
     header = f"# {GENERATOR} {case.name}"
     lines = [header, "# channel tag flags mask offset offset_tol symbols report_by last_sample"]
     for slot, report in zip(case.slots, case.reports()):
         line = report.line()
-        if report.flags & expect.FOUND:
+        found = bool(report.flags & expect.FOUND)
+        if found or (report.symbols > 0 and case.lane_load is not None):
             last = last_sample_cycle(case, slot)
             due = last + REPORT_LIMIT
             if case.lane_load is not None:
-                due = shape_report_by(case, slot, case.lane_load)
+                due = shape_report_by(case, slot, case.lane_load, found)
             line += f" {due} {last}"
         lines.append(line)
     (folder / "expect.txt").write_text("\n".join(lines) + "\n")
@@ -165,7 +171,7 @@ def full_load(name, staggered, seed):
     return case.build()
 
 
-def latency_shape(name, length, window, channels, seed):
+def latency_shape(name, length, window, channels, seed, empty=False):
     case = Case(name, seed=seed, generator=GENERATOR)
     case.profile(0, k=1, window_pre=window, window_post=window)
     for channel in channels:
@@ -176,8 +182,9 @@ def latency_shape(name, length, window, channels, seed):
     for n in range(LATENCY_GRANTS):
         for channel in channels:
             tag = (channel << 8) | n
+            sent = not empty or (n + channel // 2) % 2 == 0
             add_grant(case, channel, tag, minislot, length, 0, case.rng.uniform(-reach, reach),
-                      case.rng.uniform(-math.pi, math.pi))
+                      case.rng.uniform(-math.pi, math.pi), sent)
         minislot += spacing
 
     # Aligned windows keep every channel of the lane busy together, so the
@@ -198,6 +205,13 @@ def all_cases():
                 seed = 1000 + length * 10 + window + (0 if where == "one" else 5)
                 cases[name] = (lambda n=name, l=length, w=window, c=channels, s=seed:
                                latency_shape(n, l, w, c, s))
+
+    # Every other grant without a burst, on the tightest shape
+    for where, channels in (("one", (0,)), ("lane", LANE_CHANNELS)):
+        name = f"latency_{where}_{EMPTY_LENGTH}_w{EMPTY_WINDOW}_empty"
+        seed = 1500 + EMPTY_LENGTH * 10 + EMPTY_WINDOW + (0 if where == "one" else 5)
+        cases[name] = (lambda n=name, c=channels, s=seed:
+                       latency_shape(n, EMPTY_LENGTH, EMPTY_WINDOW, c, s, empty=True))
     return cases
 
 
