@@ -87,9 +87,9 @@ Missed targets
        cycles, latency_lane_64_w8) and on one channel by 33-symbol grants and by 40-symbol grants at
        plus or minus 8 (up to 1,114 cycles, latency_one_33_w8). 40-symbol grants at plus or minus 4
        on one channel stay 4 cycles inside it (latency_one_40_w4). These shapes meet the report
-       latency table of the specification, which allows for the window's close. Every burst reads its preamble from the
-       ring twice, in its start pass at t0 and for its held preamble at t0 + e0, and the second
-       reading also gives the second carrier estimate. At k >= 3 the last symbol needs ring samples up
+       latency table of the specification, which allows for the window's close. Every burst reads
+       its preamble from the ring twice, in its start pass at t0 and for its held preamble at t0 +
+       e0, and the second reading also gives the second carrier estimate. At k >= 3 the last symbol needs ring samples up
        to four samples past the burst's last sample, 600 cycles at k = 3, so the bound can't be met
        there at any issue rate
    * - One 32-bit add per stage at 2,604 ps
