@@ -55,6 +55,17 @@ module ftr_rpt_cfg
   localparam logic [7:0] OFS_BURST = 8'h40;
   localparam int LINK_WORDS = 2;
   localparam int CHAN_WORDS = 3;
+
+  // profile words
+  localparam int PROF_MODE = 0;
+  localparam int PROF_PREAMBLE = 1;
+  localparam int PROF_WINDOW = 2;
+  localparam int PROF_DETECT = 3;
+  localparam int PROF_LOOP = 4;
+  localparam int PROF_CARRIER = 5;
+  localparam int PROF_GAINS = 6;
+  localparam int PROF_RANGING = 7;
+  localparam int PROF_START = 8;
   localparam int PROF_WORDS = 9;
 
   // masks and reset values
@@ -89,27 +100,23 @@ module ftr_rpt_cfg
     32'h0000_0000, 32'h0000_0000, 32'h0000_0001
   };
 
-  localparam logic [PROF_WORDS-1:0][WORD_W-1:0] PROF_MASK = {
-    32'hFFFF_FFFF,
-    32'hFFFF_FFFF,
-    32'hFFFF_FFFF,
-    32'h0000_00FF,
-    32'h0000_FFFF,
-    32'hFFFF_FFFF,
-    32'h0000_FFFF,
-    32'h01FF_03FF,
-    32'h0000_3737
-  };
-  localparam logic [PROF_WORDS-1:0][WORD_W-1:0] PROF_RESET_COMMON = {
-    {RANGE_OFFSET_RESET, RANGE_SLOPE_RESET},
-    {RANGE_OFFSET_RESET, RANGE_SLOPE_RESET},
-    {RANGE_GAIN_RESET, DETECTOR_GAIN_RESET},
-    32'h0000_0083,
-    32'h0000_9573,
-    32'h8080_0100,
-    32'h0000_0404,
-    32'h0020_0000,
-    32'h0000_0010
+  typedef struct packed {
+    logic [WORD_W-1:0] mask;
+    logic [WORD_W-1:0] reset;
+  } word_spec_t;
+
+  // PROF_START resets to the PROF_RANGING constants, because the two sums agree for the reset
+  // preamble of 32 symbols. K of PROF_MODE is set per profile by profile_reset.
+  localparam word_spec_t PROF_SPEC[PROF_WORDS] = '{
+      PROF_MODE: '{32'h0000_3737, 32'h0000_0010},
+      PROF_PREAMBLE: '{32'h01FF_03FF, 32'h0020_0000},
+      PROF_WINDOW: '{32'h0000_FFFF, 32'h0000_0404},
+      PROF_DETECT: '{32'hFFFF_FFFF, 32'h8080_0100},
+      PROF_LOOP: '{32'h0000_FFFF, 32'h0000_9573},
+      PROF_CARRIER: '{32'h0000_00FF, 32'h0000_0083},
+      PROF_GAINS: '{32'hFFFF_FFFF, {RANGE_GAIN_RESET, DETECTOR_GAIN_RESET}},
+      PROF_RANGING: '{32'hFFFF_FFFF, {RANGE_OFFSET_RESET, RANGE_SLOPE_RESET}},
+      PROF_START: '{32'hFFFF_FFFF, {RANGE_OFFSET_RESET, RANGE_SLOPE_RESET}}
   };
 
   // Root-raised-cosine sets of unit energy, centre tap first.
@@ -146,9 +153,39 @@ module ftr_rpt_cfg
 
   function automatic logic [PROF_WORDS-1:0][WORD_W-1:0] profile_reset(input int profile);
     logic [PROF_WORDS-1:0][WORD_W-1:0] words;
-    words = PROF_RESET_COMMON;
-    words[0][K_W-1:0] = K_W'((profile % K_MAX) + K_MIN);
+    for (int w = 0; w < PROF_WORDS; w++) begin
+      words[w] = PROF_SPEC[w].reset;
+    end
+    words[PROF_MODE][K_W-1:0] = K_W'((profile % K_MAX) + K_MIN);
     return words;
+  endfunction
+
+  function automatic profile_t profile_fields(input logic [PROF_WORDS-1:0][WORD_W-1:0] words);
+    profile_t f;
+    f.k             = words[PROF_MODE][2:0];
+    f.modulation    = modulation_e'(words[PROF_MODE][5:4]);
+    f.detector      = ted_e'(words[PROF_MODE][10:8]);
+    f.coef_set      = words[PROF_MODE][13:12];
+    f.pre_offset    = words[PROF_PREAMBLE][9:0];
+    f.pre_length    = words[PROF_PREAMBLE][24:16];
+    f.window_pre    = words[PROF_WINDOW][7:0];
+    f.window_post   = words[PROF_WINDOW][15:8];
+    f.energy_thr    = words[PROF_DETECT][15:0];
+    f.peak_thr      = words[PROF_DETECT][23:16];
+    f.collision_thr = words[PROF_DETECT][31:24];
+    f.kp_pre        = words[PROF_LOOP][3:0];
+    f.ki_pre        = words[PROF_LOOP][7:4];
+    f.kp_data       = words[PROF_LOOP][11:8];
+    f.ki_data       = words[PROF_LOOP][15:12];
+    f.kc_phase      = words[PROF_CARRIER][3:0];
+    f.kc_freq       = words[PROF_CARRIER][7:4];
+    f.detector_gain = words[PROF_GAINS][15:0];
+    f.range_gain    = words[PROF_GAINS][31:16];
+    f.range_slope   = words[PROF_RANGING][15:0];
+    f.range_offset  = words[PROF_RANGING][31:16];
+    f.start_slope   = words[PROF_START][15:0];
+    f.start_offset  = words[PROF_START][31:16];
+    return f;
   endfunction
 
   localparam logic [PRE_WORDS-1:0][WORD_W-1:0] PRE_RESET = preamble_reset();
@@ -313,7 +350,7 @@ module ftr_rpt_cfg
       for (int p = 0; p < PROFILES; p++) begin
         for (int w = 0; w < PROF_WORDS; w++) begin
           if (write_valid && in_prof && prof_index == PROFILE_W'(p) && prof_sel == 4'(w)) begin
-            prof_word[p][w] <= merge(prof_word[p][w], wdata, strb, PROF_MASK[w]);
+            prof_word[p][w] <= merge(prof_word[p][w], wdata, strb, PROF_SPEC[w].mask);
           end
         end
       end
@@ -377,11 +414,13 @@ module ftr_rpt_cfg
   localparam int SERVO_SLOTS = 8;
   localparam int BURST_SLOTS = 4;
   localparam int CHAN_SLOTS = 4;
+  localparam int PROF_SLOTS = 16;
   localparam int COEF_SLOTS = 16;
 
   logic [SERVO_SLOTS-1:0][    WORD_W-1:0]             servo_view;
   logic [BURST_SLOTS-1:0][    WORD_W-1:0]             burst_view;
   logic [   CHANNELS-1:0][CHAN_SLOTS-1:0][WORD_W-1:0] chan_view;
+  logic [   PROFILES-1:0][PROF_SLOTS-1:0][WORD_W-1:0] prof_view;
   logic [  COEF_SETS-1:0][COEF_SLOTS-1:0][COEF_W-1:0] coef_view;
   logic [ LINK_WORDS-1:0][    WORD_W-1:0]             link_view;
 
@@ -396,6 +435,10 @@ module ftr_rpt_cfg
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_chan_view
     assign chan_view[c] = {{(CHAN_SLOTS - CHAN_WORDS) {WORD_W'(0)}}, chan_word[c]};
+  end
+
+  for (genvar p = 0; p < PROFILES; p++) begin : g_prof_view
+    assign prof_view[p] = {{(PROF_SLOTS - PROF_WORDS) {WORD_W'(0)}}, prof_word[p]};
   end
 
   for (genvar s = 0; s < COEF_SETS; s++) begin : g_coef_view
@@ -420,7 +463,7 @@ module ftr_rpt_cfg
     end else if (in_chan) begin
       rdata = chan_view[chan_index[CH_W-1:0]][chan_sel];
     end else if (in_prof) begin
-      rdata = prof_word[prof_index][prof_sel];
+      rdata = prof_view[prof_index][prof_sel];
     end else if (in_coef) begin
       rdata = WORD_W'(coef_view[coef_set][coef_index]);
     end else if (in_pre) begin
@@ -466,29 +509,7 @@ module ftr_rpt_cfg
   end
 
   for (genvar p = 0; p < PROFILES; p++) begin : g_prof_cfg
-    assign cfg.profile[p].k             = prof_word[p][0][2:0];
-    assign cfg.profile[p].modulation    = modulation_e'(prof_word[p][0][5:4]);
-    assign cfg.profile[p].detector      = ted_e'(prof_word[p][0][10:8]);
-    assign cfg.profile[p].coef_set      = prof_word[p][0][13:12];
-    assign cfg.profile[p].pre_offset    = prof_word[p][1][9:0];
-    assign cfg.profile[p].pre_length    = prof_word[p][1][24:16];
-    assign cfg.profile[p].window_pre    = prof_word[p][2][7:0];
-    assign cfg.profile[p].window_post   = prof_word[p][2][15:8];
-    assign cfg.profile[p].energy_thr    = prof_word[p][3][15:0];
-    assign cfg.profile[p].peak_thr      = prof_word[p][3][23:16];
-    assign cfg.profile[p].collision_thr = prof_word[p][3][31:24];
-    assign cfg.profile[p].kp_pre        = prof_word[p][4][3:0];
-    assign cfg.profile[p].ki_pre        = prof_word[p][4][7:4];
-    assign cfg.profile[p].kp_data       = prof_word[p][4][11:8];
-    assign cfg.profile[p].ki_data       = prof_word[p][4][15:12];
-    assign cfg.profile[p].kc_phase      = prof_word[p][5][3:0];
-    assign cfg.profile[p].kc_freq       = prof_word[p][5][7:4];
-    assign cfg.profile[p].detector_gain = prof_word[p][6][15:0];
-    assign cfg.profile[p].range_gain    = prof_word[p][6][31:16];
-    assign cfg.profile[p].range_slope   = prof_word[p][7][15:0];
-    assign cfg.profile[p].range_offset  = prof_word[p][7][31:16];
-    assign cfg.profile[p].start_slope   = prof_word[p][8][15:0];
-    assign cfg.profile[p].start_offset  = prof_word[p][8][31:16];
+    assign cfg.profile[p] = profile_fields(prof_word[p]);
   end
 
   assign cfg.coef     = coef_word;
