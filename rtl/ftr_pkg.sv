@@ -214,6 +214,7 @@ package ftr_pkg;
     logic [RANGE_GAIN_W-1:0]          range_gain;
     logic [RANGE_SLOPE_W-1:0]         range_slope;
     logic signed [RANGE_OFFSET_W-1:0] range_offset;
+    // start pass, first min(L - 1, 32) symbols
     logic [RANGE_SLOPE_W-1:0]         start_slope;
     logic signed [RANGE_OFFSET_W-1:0] start_offset;
   } profile_t;
