@@ -486,6 +486,11 @@ reserved. A grant takes its rate, coefficient set, WINDOW_PRE and WINDOW_POST wh
 every other field when it reaches the head of the window queue, as the interface specification states
 under Registers.
 
+A grant takes all the words of its profile in one cycle, but software writes them one at a time. A
+profile whose preamble and ranging constants change together (PROF_PREAMBLE, PROF_GAINS, PROF_RANGING
+and PROF_START) is therefore rewritten only while no accepted grant of that profile has yet reached
+the head of the window queue. Otherwise a grant can take some of the new words with the old ones.
+
 .. list-table:: Profile registers (offset within the profile)
    :header-rows: 1
    :widths: 10 22 8 14 46
@@ -630,8 +635,9 @@ the timing loop.
 
 The start pass that places the held loop sums the derivative errors of the first N preamble symbols
 only, so the loop starts at t0 + (C0 - E0) / S0, where t0 is the correlator's refined start and E0 is
-the sum of the same N errors. For L of 33 or less N is L - 1, and START_SLOPE and START_OFFSET then
-equal RANGE_SLOPE and RANGE_OFFSET. Both words therefore have the same reset value.
+the sum of the same N errors. For L of 33 or less N is L - 1, so S0 and C0 equal S and C. The block
+then takes them from RANGE_SLOPE and RANGE_OFFSET and ignores PROF_START, which is used from
+L = 34 upwards. PROF_START resets to the value of PROF_RANGING.
 
 Coefficients
 ============

@@ -119,12 +119,12 @@ statistics counter goes to ftr_rpt_stats and completes when the bank answers. Co
 words. The coefficient sets and the preamble store reset to the values given in the register map, so a
 test needs few writes before it starts.
 
-Each profile has nine words in a slot of sixteen. The ranging constants of PROF_GAINS, PROF_RANGING
-and PROF_START travel with the rest of the profile in the snapshot that the grant unit takes. ftr_ted
-uses them to scale the detector error and the preamble's derivative errors and to form the load
-(C - E) / S, and PROF_START holds the start pass's own S0 and C0. The division by S is made once per
-burst by the lane's pipelined divider. ftr_ted_summary receives the load already scaled, so it needs
-none of the six fields.
+Each profile has nine words in a slot of sixteen. The ranging constants of PROF_GAINS, PROF_RANGING and
+PROF_START travel with the rest of the profile in the snapshot that the grant unit takes. ftr_ted uses
+them to scale the detector error and the preamble's derivative errors, to form the load (C - E) / S and
+the start offset (C0 - E0) / S0, which takes PROF_START from a 34-symbol preamble on. Each division is
+made once per burst by a pipelined divider of the lane. ftr_ted_summary receives the load already
+scaled, so it needs none of the six fields.
 
 Reads of TS_LO, TOD_LO, OFFSET_LO and DELAY_LO load the high half into the shared snapshot in the same
 cycle as the low half is taken, and a statistics low-word read loads it from the bank's answer.
