@@ -486,10 +486,11 @@ reserved. A grant takes its rate, coefficient set, WINDOW_PRE and WINDOW_POST wh
 every other field when it reaches the head of the window queue, as the interface specification states
 under Registers.
 
-A grant takes all the words of its profile in one cycle, but software writes them one at a time. A
-profile whose preamble and ranging constants change together (PROF_PREAMBLE, PROF_GAINS, PROF_RANGING
-and PROF_START) is therefore rewritten only while no accepted grant of that profile has yet reached
-the head of the window queue. Otherwise a grant can take some of the new words with the old ones.
+The fields that a grant copies at the head of the window queue are taken in one cycle, but software
+writes them one word at a time. A profile whose preamble and ranging constants change together
+(PROF_PREAMBLE, PROF_GAINS, PROF_RANGING and PROF_START) is therefore rewritten only while no accepted
+grant of that profile has yet reached the head of the window queue. Otherwise a grant can take some of
+the new words with the old ones.
 
 .. list-table:: Profile registers (offset within the profile)
    :header-rows: 1
