@@ -488,9 +488,9 @@ under Registers.
 
 The fields that a grant copies at the head of the window queue are taken in one cycle, but software
 writes them one word at a time. A profile whose preamble and ranging constants change together
-(PROF_PREAMBLE, PROF_GAINS, PROF_RANGING and PROF_START) is therefore rewritten only while no accepted
-grant of that profile has yet reached the head of the window queue. Otherwise a grant can take some of
-the new words with the old ones.
+(PROF_PREAMBLE, PROF_GAINS, PROF_RANGING, PROF_START and the preamble store words that hold its
+preamble) is therefore rewritten only while no accepted grant of that profile has yet reached the head
+of the window queue. Otherwise a grant can take some of the new words with the old ones.
 
 .. list-table:: Profile registers (offset within the profile)
    :header-rows: 1
