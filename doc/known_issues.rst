@@ -11,8 +11,9 @@ in every ``make test`` and its result is printed, but it does not fail the run.
 Failing tests
 =============
 
-The top-level burst tests that fail do so on report latency, on soft symbols or, in top_carrier_pre64
-and top_carrier_pre256, on MER and cfo. Counts, order, tags, flags and offsets match in them. The tests are listed below.
+The top-level burst tests that fail do so on report latency, on soft symbols or, in
+top_carrier_pre256, on MER. Counts, order, tags, flags and offsets match in them. The tests are listed
+below.
 
 .. list-table:: Known failing tests
    :header-rows: 1
