@@ -989,7 +989,8 @@ given below (make test).
        with their markers
 
 Each lane unit was synthesized alone at the slow corner against the 2.604 ns clock with the start
-pass, the held preamble and the RAM symbol FIFO in place (make synth-unit-ftr_interp,
+pass, the held preamble, the second carrier estimate and the RAM symbol FIFO in place
+(make synth-unit-ftr_interp,
 make synth-unit-ftr_carrier, make synth-unit-ftr_ted). The ftr_interp figures include the preamble
 reference of every channel (1,024 flops per lane). The results are listed below.
 
@@ -1002,26 +1003,25 @@ reference of every channel (1,024 flops per lane). The results are listed below.
      - RAM macros
      - Slack (ps)
    * - ftr_interp
-     - 100,487
-     - 21,234
+     - 100,735
+     - 21,314
      - 0
-     - 22.3
+     - 14.7
    * - ftr_carrier
-     - 70,905
-     - 19,074
+     - 76,514
+     - 19,759
      - 0
-     - 2.1
+     - 26.8
    * - ftr_ted
-     - 61,614
-     - 18,406
+     - 65,383
+     - 19,603
      - 4
-     - 7.2
+     - 11.9
 
-The latest paths are the start offset into mu and base in ftr_interp, a micro-rotation of the start
-pass's derivative CORDIC in ftr_carrier, and a detector term in ftr_ted. The full block has not been
-synthesized with these units, and layout was not run. The figures were taken before the second carrier
-estimate, which adds a rotation CORDIC to ftr_carrier, a divider to ftr_ted and a wait bit per channel
-to ftr_interp, and the three units have not been synthesized since.
+The slack is that of the synthesis estimate of the layout. The latest paths are the start offset into
+the base in ftr_interp, the frequency product (the angle step times 2^16 / h) in ftr_carrier_start, and
+the drift update in ftr_ted. The full block has not been synthesized with these units, and layout was
+not run.
 
 The delay variance runs use ftr_ted_ndv_tb, with one lane per roll-off (0.25, 0.5, 1.0) and each
 job's DETECTOR_GAIN set for a first-order loop at B_L T = 0.01 (K = 0.04 / 1.02 over each detector's
