@@ -988,6 +988,47 @@ given below (make test).
      - 4,000 symbols per lane with random gaps and 30 percent output backpressure arrive in lane order
        with their markers
 
+The noise-free floor of the data symbols is set by the data loop's timing wander, not by the
+interpolant or the carrier. gen_ted_case.py --soft-check runs the float model on a case with the
+testbench's loop gains (KP_DATA 4, KI_DATA 9) and the block's carrier estimates, and measures each
+burst's data symbols three ways: the soft value at the true instants with the true carrier, at the
+loop's instants with the true carrier, and as the block derotates them. The largest distances over the
+start cases are listed below, with the largest timing error of the loop.
+
+.. list-table:: Noise-free data symbol floor of the float model (gen_ted_case.py --soft-check)
+   :header-rows: 1
+
+   * - Roll-off
+     - True instants
+     - Loop instants
+     - As the block
+     - Loop timing error (sample)
+     - RTL (ted_start)
+   * - 0.25
+     - 0.032
+     - 0.109
+     - 0.099
+     - 0.103
+     - 0.096
+   * - 0.5
+     - 0.045
+     - 0.067
+     - 0.057
+     - 0.070
+     - 0.058
+   * - 1.0
+     - 0.069
+     - 0.071
+     - 0.037
+     - 0.060
+     - 0.038
+
+At the true instants the six-point soft value misses most near mu = 0.5, and at roll-off 1.0 that miss
+is mostly a gain loss, which the carrier's gain removes. The decision-directed ZCD, MZCD, ELD and MELD
+loops wander up to 0.10 sample on the data pattern at these gains, while MMD stays within 0.01 sample,
+and the soft error follows the wander. With the carrier taken twice, the block's data symbols lie
+within 0.005 of the float model's worst at every roll-off.
+
 Each lane unit was synthesized alone at the slow corner against the 2.604 ns clock with the start
 pass, the held preamble, the second carrier estimate and the RAM symbol FIFO in place
 (make synth-unit-ftr_interp,

@@ -908,8 +908,9 @@ module ftr_ted_tb;
         $display("channel %0d mu %0.4f refine %0d soft worst %0.4f rms %0.4f over %0.3f: %0d",
                  channel, peak - $floor(peak), jobs_refine[channel], soft_worst[channel],
                  $sqrt(soft_power[channel] / real'(count)), soft_bound, soft_over[channel]);
-        $display("channel %0d soft magnitude worst %0.4f angle worst %0.4f rad", channel,
-                 soft_size[channel], soft_angle[channel]);
+        $display("channel %0d soft magnitude worst %0.4f angle worst %0.4f rad, data worst %0.4f",
+                 channel, soft_size[channel], soft_angle[channel],
+                 data_worst.exists(channel) ? data_worst[channel] : 0.0);
       end else if (soft_bound > 0.0 && bursts[channel].mode == BURST_NORMAL) begin
         $error("channel %0d has no checked soft symbols", channel);
         errors++;

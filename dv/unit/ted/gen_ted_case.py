@@ -110,23 +110,42 @@ def second_estimate(filtered, start, reference, half, held):
     return np.angle(first) + freq * (3 * half + 1) / 2, freq
 
 
-def soft_misses(filtered, start, reference, codes, rolloff, detector, gain, bound=0.1):
-    """Data symbols of the float model farther than bound from their points.
+def soft_check(filtered, start, reference, codes, rolloff, detector, gain, truth, bound=0.1):
+    """Float model's data soft symbols against their points, and what limits them.
 
     The data take the second estimate's phase and frequency and the start
     pass's gain, as the block does, with the case's loop gains and the reset
-    carrier gains.
+    carrier gains. truth is (instant of symbol 0, phase of symbol 0, carrier
+    offset per sample, unit amplitude). Returns the largest distance with the
+    true timing and carrier, with the loop's timing and the true carrier, and
+    as the block does, the largest timing error of the loop in samples, and the
+    symbols over bound.
     """
     held = len(reference)
+    y = filtered[None, :].astype(complex)
     phase, freq = second_estimate(filtered, start, reference, PDET_SYMBOLS // 2, held)
     gains = ranging.LoopGains.from_shifts(*(GAIN_SHIFTS[k] for k in GAIN_SHIFTS))
     result = ranging.demodulate(
-        filtered[None, :].astype(complex), np.array([start]), reference, len(codes), rolloff,
+        y, np.array([start]), reference, len(codes), rolloff,
         np.array([phase - freq * held]), np.array([freq]), gain, detector=detector, gains=gains,
         phase_gains=CARRIER_SHIFTS)
     points = burst.qpsk(codes)
-    distance = np.abs(result.soft[0] - points / np.abs(points))
-    return [(n, distance[n]) for n in range(held, len(codes)) if distance[n] > bound]
+    points = points / np.abs(points)
+    instant, phase_0, cfo, amplitude = truth
+    data = np.arange(held, len(codes))
+    true_time = instant + 2.0 * data
+    loop_time = result.timing[0][data]
+
+    def soft_at(times):
+        values = np.array([farrow.interpolate(y, np.array([t]), points=6)[0] for t in times])
+        return values * np.exp(-1j * (phase_0 + 2 * np.pi * cfo * (times - instant))) / amplitude
+
+    true_error = np.abs(soft_at(true_time) - points[data])
+    loop_error = np.abs(soft_at(loop_time) - points[data])
+    distance = np.abs(result.soft[0][data] - points[data])
+    misses = [(n, d) for n, d in zip(data, distance) if d > bound]
+    return (true_error.max(), loop_error.max(), distance.max(),
+            np.abs(loop_time - true_time).max(), misses)
 
 
 def unit_amplitude(rolloff, coefficients):
@@ -152,7 +171,7 @@ def main():
     parser.add_argument("--cfo", type=float, default=2e-4,
                         help="largest carrier offset, cycles per sample")
     parser.add_argument("--soft-check", action="store_true",
-                        help="print the float model's data symbols over 0.1 from their points")
+                        help="print the float model's data soft symbols against their points")
     parser.add_argument("--fractions", default=None,
                         help="comma-separated peak fractions, one burst each")
     options = parser.parse_args()
@@ -268,11 +287,15 @@ def main():
         print(f"{name}: channel {channel} true {true_peak:.4f} start "
               f"{start:.4f} model {result.estimate[0]:.4f} block {block_estimate:.4f}")
         if options.soft_check:
-            for n, distance in soft_misses(filtered, start, reference, codes, options.rolloff,
-                                           name, gain):
+            truth = (true_peak, phase_0 + 2 * np.pi * cfo * tau, cfo, amplitude)
+            at_true, at_loop, block, wander, misses = soft_check(
+                filtered, start, reference, codes, options.rolloff, name, gain, truth)
+            print(f"{name}: channel {channel} data soft worst {at_true:.4f} at the true instants, "
+                  f"{at_loop:.4f} at the loop's, {block:.4f} as the block; loop timing error "
+                  f"up to {wander:.4f} sample")
+            for n, distance in misses:
                 print(f"{name}: channel {channel} float soft symbol {n} is {distance:.4f} "
                       f"from its point")
-
 
 if __name__ == "__main__":
     main()
