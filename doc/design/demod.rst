@@ -1025,9 +1025,9 @@ start cases are listed below, with the largest timing error of the loop.
 
 At the true instants the six-point soft value misses most near mu = 0.5, and at roll-off 1.0 that miss
 is mostly a gain loss, which the carrier's gain removes. The decision-directed ZCD, MZCD, ELD and MELD
-loops wander up to 0.10 sample on the data pattern at these gains, while MMD stays within 0.01 sample,
-and the soft error follows the wander. With the carrier taken twice, the block's data symbols lie
-within 0.005 of the float model's worst at every roll-off.
+loops wander up to 0.10 sample on the data pattern at these gains, while MMD stays within 0.01 sample
+at roll-offs 0.25 and 0.5, and the soft error follows the wander. With the carrier taken twice, the
+block's data symbols lie within 0.005 of the float model's worst at every roll-off.
 
 Each lane unit was synthesized alone at the slow corner against the 2.604 ns clock with the start
 pass, the held preamble, the second carrier estimate and the RAM symbol FIFO in place
