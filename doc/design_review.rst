@@ -262,7 +262,8 @@ reconfiguration, and low where it needs a rare edge case.
      - None needed as built. Both kinds are launched from the same carrier stage, at most one symbol per
        cycle, each lane has its own ftr_carrier_start, and the second estimate leaves it on its own
        output, so there is no hold and no arbitration
-     - ted_load (16 channels of a lane with start passes and second estimates interleaved)
+     - ted_load (16 channels of a lane with start passes and second estimates interleaved),
+       top_carrier_lanes (all 32 channels, aligned grants of 33 to 64 symbols)
    * - S2-3
      - Deadline before or around the hand-off. A skipped step gives no strobe and the channel hangs, or
        a job that does not wait ends before its estimate, and the stale estimate and strobe land on the
