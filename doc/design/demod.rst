@@ -549,18 +549,18 @@ second estimate, a signed 7-bit constant. The product f w is 39 bits wide and bi
 which is the phase modulo one turn. Taking the last 2h held symbols bounds the extrapolation to symbol
 F at 24.5 symbols for every preamble length.
 
-The second estimate keeps the start pass's gain q and shift. The gain error of the two estimates is
-the same within 0.1 percent over mu (ted_start, make test), because it comes from the soft value's
-interpolation loss rather than from the timing, and skipping the divider saves 17 cycles on every burst
-with data after its preamble. ftr_carrier_start therefore passes thetaF and f out after step 4, and the
+The second estimate keeps the start pass's gain q and shift. A build that formed the gain again from
+the held symbols gave gains within 0.1 percent of the start pass's over mu (ted_start), because the
+gain error comes from the soft value's interpolation loss rather than from the timing, and skipping
+the divider saves 17 cycles on every burst with data after its preamble. ftr_carrier_start therefore passes thetaF and f out after step 4, and the
 carrier turns (q, 0) by -thetaF in a rotation CORDIC of its own (14 iterations, two per stage). The
 second estimate leaves ftr_carrier_start 24 cycles after its launch and is loaded 8 cycles later. A
 start pass and a second estimate are launched from the same carrier stage, one symbol per cycle, each
 lane has its own ftr_carrier_start, and the two kinds leave it on separate outputs, so they never wait
 for each other.
 
-Because its sums end at the tracked symbol, the estimate is loaded about 33 cycles after the tracked
-symbol leaves the carrier, after that symbol's own phase update (11 cycles), and no held symbol comes
+Because its sums end at the tracked symbol, the estimate is loaded 32 cycles after the tracked symbol
+leaves the carrier, after that symbol's own phase update (11 cycles), and no held symbol comes
 after it. The load writes theta and f and the phasor, and it is the last write of that context before
 symbol F reads it.
 
@@ -633,7 +633,7 @@ cycles 14 to 19.
      - theta_n travels with the symbol, and the phase update writes theta = theta_n + f from it.
        Writes land in symbol order, so after the tracked symbol theta is theta0 + F f and the context
        phasor is its rotation, written 11 cycles after the symbol leaves the carrier and before the
-       first loop symbol reads it. With a second estimate, its load about 33 cycles after the tracked
+       first loop symbol reads it. With a second estimate, its load 32 cycles after the tracked
        symbol leaves the carrier replaces both, and the first loop symbol waits for it. The checker asserts that no loop symbol
        of such a job reaches the carrier before the load, and that the load finds no phase update of
        the channel pending
