@@ -11,10 +11,10 @@ ring index tau + 8. The detection record has the correlator's integer form.
 The start offset is (C - E) / S over the start pass's ranging set
 n < min(L - 1, 32). S and C over that set are written to the job as
 START_SLOPE and START_OFFSET, which the block uses from L = 34 on. The
-expected estimate is the float model's, run from t0 plus
-that offset with the loop held over the preamble. The testbench writes
-S = L - 1 and C = 0 as RANGE_SLOPE and RANGE_OFFSET, so the model's estimate
-is rebuilt with those values.
+expected estimate is the float model's, run from t0 plus that offset with
+the loop held over the preamble. The testbench writes S = L - 1 and C = 0 as
+RANGE_SLOPE and RANGE_OFFSET, so the model's estimate is rebuilt with those
+values.
 """
 
 import argparse
