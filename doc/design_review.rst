@@ -301,8 +301,9 @@ reconfiguration, and low where it needs a rare edge case.
        without PROF_START, and a grant snapshots RANGE and START words of two different preambles
      - medium
      - Up to 33 preamble symbols the block takes the start offset from RANGE_SLOPE and RANGE_OFFSET, so
-       PROF_START matters only from 34 on. The rule that a profile is rewritten only while no grant of
-       it is queued belongs in the register document and is requested there
+       PROF_START matters only from 34 on. The register document (Profiles) lets the words of a
+       profile change together only while no accepted grant of it has reached the head of the window
+       queue
      - ted_lock and every other 32-symbol case, which write a START_SLOPE that differs from RANGE_SLOPE
    * - S2-8
      - The ring overwrites the first 16 held symbols after a good start pass. The second estimate finds
