@@ -509,9 +509,10 @@ to ftr_carrier_start, which computes the following:
 
 The carrier loads theta0, f, q, the shift and P0 into its context and passes the ranging sum to ted,
 which forms the start offset e0 = (C0 - E0) / S0 from it with the arithmetic of the ranging load
-(E0 = -(sum) x range gain / 16). S0 and C0 are the profile's START_SLOPE and START_OFFSET, the sums
-S and C taken over the start pass's ranging set n < min(L - 1, 32) alone, and ted divides by S0
-with a second pipelined divider started with the job. ted returns e0 on ftr_loop_if, and interp
+(E0 = -(sum) x range gain / 16). S0 and C0 are the sums S and C taken over the start pass's ranging
+set n < min(L - 1, 32) alone. Up to L = 33 that set is the whole ranging set, and ted takes
+RANGE_SLOPE and RANGE_OFFSET. From L = 34 on it takes START_SLOPE and START_OFFSET (PROF_START), and
+it divides by S0 with a second pipelined divider started with the job. ted returns e0 on ftr_loop_if, and interp
 moves the channel to t0 + e0 and lets its output symbols issue. e0 is 0 for a burst without a detection
 or with L < 2, and is limited to plus or minus one sample. ted starts drift at e0, so D0, and with it
 the ranging estimate, carries the offset. By the stage count, the first output pick can follow the
@@ -790,8 +791,9 @@ pass at t0 and the second on the held preamble at t0 + e0. S and C are the profi
 RANGE_OFFSET (PROF_RANGING in doc/registers.rst), which software computes for the profile's preamble
 and pulse, and the divider computes 1 / S when the job starts. Their reset values are those of the reset
 preamble at PRE_OFFSET 0 with PRE_LENGTH 32, not the nominal S = L - 1 and C = 0. The first step sums
-at most 32 symbols, so it takes its own S0 and C0 (PROF_START), the same sums over
-n < min(L - 1, 32). They equal S and C for L <= 33, and their reset values are those of S and C.
+at most 32 symbols, so from L = 34 on it takes its own S0 and C0 (PROF_START), the same sums over
+n < min(L - 1, 32). Below that they would equal S and C, and the block reads PROF_START only from
+L = 34 on, so a profile of a short preamble needs no PROF_START of its own.
 
 The summary correction is the estimate less t0 in 1/8192 sample, saturated to +-32,767. The burst's
 ranged position in the ring is peak_index + (refine + correction) / 8192 samples, and the arrival is
