@@ -805,7 +805,7 @@ adds no delay of its own, because it evaluates y(base + mu) on the ring's index.
 summary carries peak_index = round(x) + 8 and refine = x - round(x), so the same formula holds.
 
 Measured ranging bias over mu
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The noise-free ranging bias was measured through ftr_top by ``make ranging-bias``, which runs the
 model case model_rolloff_bias and compares each report with the true offset. The case holds 16 bursts
