@@ -34,8 +34,9 @@ Lane interfaces
 ---------------
 
 Three interfaces close the ring. ftr_farrow_if carries the interpolants and, separately, the job start
-to the carrier, and brings back the carrier's notice that a second estimate has landed. ftr_derot_if carries the derotated values and the job to ted. ftr_loop_if carries the
-step back to interp together with the credits of ted's output FIFOs. The signals are listed below.
+to the carrier, and brings back the carrier's notice that a second estimate has landed. ftr_derot_if
+carries the derotated values and the job to ted. ftr_loop_if carries the step back to interp together
+with the credits of ted's output FIFOs. The signals are listed below.
 
 .. list-table:: Lane interface signals
    :header-rows: 1
@@ -511,12 +512,12 @@ The carrier loads theta0, f, q, the shift and P0 into its context and passes the
 which forms the start offset e0 = (C0 - E0) / S0 from it with the arithmetic of the ranging load
 (E0 = -(sum) x range gain / 16). S0 and C0 are the sums S and C taken over the start pass's ranging
 set n < min(L - 1, 32) alone. Up to L = 33 that set is the whole ranging set, and ted takes
-RANGE_SLOPE and RANGE_OFFSET. From L = 34 on it takes START_SLOPE and START_OFFSET (PROF_START), and
-it divides by S0 with a second pipelined divider started with the job. ted returns e0 on ftr_loop_if, and interp
-moves the channel to t0 + e0 and lets its output symbols issue. e0 is 0 for a burst without a detection
-or with L < 2, and is limited to plus or minus one sample. ted starts drift at e0, so D0, and with it
-the ranging estimate, carries the offset. By the stage count, the first output pick can follow the
-last start pick by about 75 cycles.
+RANGE_SLOPE and RANGE_OFFSET. From L = 34 on it takes START_SLOPE and START_OFFSET (PROF_START), and it
+divides by S0 with a second pipelined divider started with the job. ted returns e0 on ftr_loop_if,
+and interp moves the channel to t0 + e0 and lets its output symbols issue. e0 is 0 for a burst without
+a detection or with L < 2, and is limited to plus or minus one sample. ted starts drift at e0, so D0,
+and with it the ranging estimate, carries the offset. By the stage count, the first output pick can
+follow the last start pick by about 75 cycles.
 
 At t0 the interpolants sample the combined pulse close to the symbol instants, so conj(c[n]) s[n] is
 free of the integer-peak bias of the correlator sums whatever the position of t0 on the sample grid.
@@ -552,13 +553,13 @@ F at 24.5 symbols for every preamble length.
 
 The second estimate keeps the start pass's gain q and shift. A build that formed the gain again from
 the held symbols gave gains within 0.1 percent of the start pass's over mu (ted_start), because the
-gain error comes from the soft value's interpolation loss rather than from the timing, and skipping
-the divider saves 17 cycles on every burst with data after its preamble. ftr_carrier_start therefore passes thetaF and f out after step 4, and the
-carrier turns (q, 0) by -thetaF in a rotation CORDIC of its own (14 iterations, two per stage). The
-second estimate leaves ftr_carrier_start 24 cycles after its launch and is loaded 8 cycles later. A
-start pass and a second estimate are launched from the same carrier stage, one symbol per cycle, each
-lane has its own ftr_carrier_start, and the two kinds leave it on separate outputs, so they never wait
-for each other.
+gain error comes from the soft value's interpolation loss rather than from the timing, and skipping the
+divider saves 17 cycles on every burst with data after its preamble. ftr_carrier_start therefore passes
+thetaF and f out after step 4, and the carrier turns (q, 0) by -thetaF in a rotation CORDIC of its own
+(14 iterations, two per stage). The second estimate leaves ftr_carrier_start 24 cycles after its launch
+and is loaded 8 cycles later. A start pass and a second estimate are launched from the same carrier
+stage, one symbol per cycle, each lane has its own ftr_carrier_start, and the two kinds leave it on
+separate outputs, so they never wait for each other.
 
 Because its sums end at the tracked symbol, the estimate is loaded 32 cycles after the tracked symbol
 leaves the carrier, after that symbol's own phase update (11 cycles), and no held symbol comes
@@ -631,13 +632,13 @@ cycles 14 to 19.
        leaves the CORDIC in the cycle the symbol leaves the Farrow and replaces the context phasor in
        the first carrier stage. Every held symbol, the tracked one included, takes this path
    * - Carrier theta
-     - theta_n travels with the symbol, and the phase update writes theta = theta_n + f from it.
-       Writes land in symbol order, so after the tracked symbol theta is theta0 + F f and the context
-       phasor is its rotation, written 11 cycles after the symbol leaves the carrier and before the
-       first loop symbol reads it. With a second estimate, its load 32 cycles after the tracked
-       symbol leaves the carrier replaces both, and the first loop symbol waits for it. The checker asserts that no loop symbol
-       of such a job reaches the carrier before the load, and that the load finds no phase update of
-       the channel pending
+     - theta_n travels with the symbol, and the phase update writes theta = theta_n + f from it. Writes
+       land in symbol order, so after the tracked symbol theta is theta0 + F f and the context phasor
+       is its rotation, written 11 cycles after the symbol leaves the carrier and before the first loop
+       symbol reads it. With a second estimate, its load 32 cycles after the tracked symbol leaves the
+       carrier replaces both, and the first loop symbol waits for it. The checker asserts that no loop
+       symbol of such a job reaches the carrier before the load, and that the load finds no phase
+       update of the channel pending
    * - Carrier start sums
      - Read, added and written in one stage, so any spacing is safe. The held symbols of the second
        estimate use the same stage
@@ -714,11 +715,12 @@ first budget took 80 cycles, and the one-channel latency tests of 33- and 40-sym
 came out 31 cycles over it. r is the spacing of the job's free symbols under round robin and ring
 retries, 22 cycles is the loop round trip, and 170 covers the datapath, the summary, the ranging
 arithmetic and up to 31 reports queued ahead. W is 30 cycles for a job with a second carrier estimate
-and 0 otherwise. Its first loop symbol is picked 47 cycles after the tracked symbol (latency_one_40_w4, make test),
-25 more than the round trip, and the rest covers the round-robin turn of the pick. Without W the
-one-channel tests of 33- and 40-symbol grants (make test) came out 18 cycles over the bound. A burst still arriving is bounded by its last sample
-instead: the last symbol needs ring samples up to four samples past the burst's last received sample,
-which is 150 cycles at k = 1 and 150 x 2^(k-1) cycles at rate k, followed by the 170.
+and 0 otherwise. Its first loop symbol is picked 47 cycles after the tracked symbol (latency_one_40_w4,
+make test), 25 more than the round trip, and the rest covers the round-robin turn of the pick. Without
+W the one-channel tests of 33- and 40-symbol grants (make test) came out 18 cycles over the bound. A
+burst still arriving is bounded by its last sample instead: the last symbol needs ring samples up to
+four samples past the burst's last received sample, which is 150 cycles at k = 1 and 150 x 2^(k-1)
+cycles at rate k, followed by the 170.
 
 Special cases
 ~~~~~~~~~~~~~
@@ -807,12 +809,13 @@ summary carries peak_index = round(x) + 8 and refine = x - round(x), so the same
 Measured ranging bias over mu
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The noise-free ranging bias was measured through ftr_top by ``make ranging-bias``, which runs the
-model case model_rolloff_bias and compares each report with the true offset. The case holds 16 bursts
-per roll-off at k = 4, whose peaks lie n/16 sample past the grid (n = 0 to 15), with the ranging
-preamble. The preamble runs at t0 + e0 with the loop held, and the estimate follows from it. The float model's figures come from its receiver on the
-same samples. Every profile carries its own detector gain, ranging gain, S and C, written by the
-model. The table below gives the mean and the largest error in symbols.
+The noise-free ranging bias was measured through ftr_top by ``make ranging-bias``, which runs the model
+case model_rolloff_bias and compares each report with the true offset. The case holds 16 bursts per
+roll-off at k = 4, whose peaks lie n/16 sample past the grid (n = 0 to 15), with the ranging preamble.
+The preamble runs at t0 + e0 with the loop held, and the estimate follows from it. The float model's
+figures come from its receiver on the same samples. Every profile carries its own detector gain,
+ranging gain, S and C, written by the model. The table below gives the mean and the largest error in
+symbols.
 
 .. list-table:: Noise-free ranging error over mu (make ranging-bias)
    :header-rows: 1
