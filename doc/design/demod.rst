@@ -34,8 +34,9 @@ Lane interfaces
 ---------------
 
 Three interfaces close the ring. ftr_farrow_if carries the interpolants and, separately, the job start
-to the carrier, and brings back the carrier's notice that a second estimate has landed. ftr_derot_if carries the derotated values and the job to ted. ftr_loop_if carries the
-step back to interp together with the credits of ted's output FIFOs. The signals are listed below.
+to the carrier, and brings back the carrier's notice that a second estimate has landed. ftr_derot_if
+carries the derotated values and the job to ted. ftr_loop_if carries the step back to interp together
+with the credits of ted's output FIFOs. The signals are listed below.
 
 .. list-table:: Lane interface signals
    :header-rows: 1
@@ -509,13 +510,14 @@ to ftr_carrier_start, which computes the following:
 
 The carrier loads theta0, f, q, the shift and P0 into its context and passes the ranging sum to ted,
 which forms the start offset e0 = (C0 - E0) / S0 from it with the arithmetic of the ranging load
-(E0 = -(sum) x range gain / 16). S0 and C0 are the profile's START_SLOPE and START_OFFSET, the sums
-S and C taken over the start pass's ranging set n < min(L - 1, 32) alone, and ted divides by S0
-with a second pipelined divider started with the job. ted returns e0 on ftr_loop_if, and interp
-moves the channel to t0 + e0 and lets its output symbols issue. e0 is 0 for a burst without a detection
-or with L < 2, and is limited to plus or minus one sample. ted starts drift at e0, so D0, and with it
-the ranging estimate, carries the offset. By the stage count, the first output pick can follow the
-last start pick by about 75 cycles.
+(E0 = -(sum) x range gain / 16). S0 and C0 are the sums S and C taken over the start pass's ranging
+set n < min(L - 1, 32) alone. Up to L = 33 that set is the whole ranging set, and ted takes
+RANGE_SLOPE and RANGE_OFFSET. From L = 34 on it takes START_SLOPE and START_OFFSET (PROF_START), and it
+divides by S0 with a second pipelined divider started with the job. ted returns e0 on ftr_loop_if,
+and interp moves the channel to t0 + e0 and lets its output symbols issue. e0 is 0 for a burst without
+a detection or with L < 2, and is limited to plus or minus one sample. ted starts drift at e0, so D0,
+and with it the ranging estimate, carries the offset. By the stage count, the first output pick can
+follow the last start pick by about 75 cycles.
 
 At t0 the interpolants sample the combined pulse close to the symbol instants, so conj(c[n]) s[n] is
 free of the integer-peak bias of the correlator sums whatever the position of t0 on the sample grid.
@@ -549,18 +551,18 @@ second estimate, a signed 7-bit constant. The product f w is 39 bits wide and bi
 which is the phase modulo one turn. Taking the last 2h held symbols bounds the extrapolation to symbol
 F at 24.5 symbols for every preamble length.
 
-The second estimate keeps the start pass's gain q and shift. The gain error of the two estimates is
-the same within 0.1 percent over mu (ted_start, make test), because it comes from the soft value's
-interpolation loss rather than from the timing, and skipping the divider saves 17 cycles on every burst
-with data after its preamble. ftr_carrier_start therefore passes thetaF and f out after step 4, and the
-carrier turns (q, 0) by -thetaF in a rotation CORDIC of its own (14 iterations, two per stage). The
-second estimate leaves ftr_carrier_start 24 cycles after its launch and is loaded 8 cycles later. A
-start pass and a second estimate are launched from the same carrier stage, one symbol per cycle, each
-lane has its own ftr_carrier_start, and the two kinds leave it on separate outputs, so they never wait
-for each other.
+The second estimate keeps the start pass's gain q and shift. A build that formed the gain again from
+the held symbols gave gains within 0.1 percent of the start pass's over mu (ted_start), because the
+gain error comes from the soft value's interpolation loss rather than from the timing, and skipping the
+divider saves 17 cycles on every burst with data after its preamble. ftr_carrier_start therefore passes
+thetaF and f out after step 4, and the carrier turns (q, 0) by -thetaF in a rotation CORDIC of its own
+(14 iterations, two per stage). The second estimate leaves ftr_carrier_start 24 cycles after its launch
+and is loaded 8 cycles later. A start pass and a second estimate are launched from the same carrier
+stage, one symbol per cycle, each lane has its own ftr_carrier_start, and the two kinds leave it on
+separate outputs, so they never wait for each other.
 
-Because its sums end at the tracked symbol, the estimate is loaded about 33 cycles after the tracked
-symbol leaves the carrier, after that symbol's own phase update (11 cycles), and no held symbol comes
+Because its sums end at the tracked symbol, the estimate is loaded 32 cycles after the tracked symbol
+leaves the carrier, after that symbol's own phase update (11 cycles), and no held symbol comes
 after it. The load writes theta and f and the phasor, and it is the last write of that context before
 symbol F reads it.
 
@@ -630,13 +632,13 @@ cycles 14 to 19.
        leaves the CORDIC in the cycle the symbol leaves the Farrow and replaces the context phasor in
        the first carrier stage. Every held symbol, the tracked one included, takes this path
    * - Carrier theta
-     - theta_n travels with the symbol, and the phase update writes theta = theta_n + f from it.
-       Writes land in symbol order, so after the tracked symbol theta is theta0 + F f and the context
-       phasor is its rotation, written 11 cycles after the symbol leaves the carrier and before the
-       first loop symbol reads it. With a second estimate, its load about 33 cycles after the tracked
-       symbol leaves the carrier replaces both, and the first loop symbol waits for it. The checker asserts that no loop symbol
-       of such a job reaches the carrier before the load, and that the load finds no phase update of
-       the channel pending
+     - theta_n travels with the symbol, and the phase update writes theta = theta_n + f from it. Writes
+       land in symbol order, so after the tracked symbol theta is theta0 + F f and the context phasor
+       is its rotation, written 11 cycles after the symbol leaves the carrier and before the first loop
+       symbol reads it. With a second estimate, its load 32 cycles after the tracked symbol leaves the
+       carrier replaces both, and the first loop symbol waits for it. The checker asserts that no loop
+       symbol of such a job reaches the carrier before the load, and that the load finds no phase
+       update of the channel pending
    * - Carrier start sums
      - Read, added and written in one stage, so any spacing is safe. The held symbols of the second
        estimate use the same stage
@@ -713,11 +715,12 @@ first budget took 80 cycles, and the one-channel latency tests of 33- and 40-sym
 came out 31 cycles over it. r is the spacing of the job's free symbols under round robin and ring
 retries, 22 cycles is the loop round trip, and 170 covers the datapath, the summary, the ranging
 arithmetic and up to 31 reports queued ahead. W is 30 cycles for a job with a second carrier estimate
-and 0 otherwise. Its first loop symbol is picked 47 cycles after the tracked symbol (latency_one_40_w4, make test),
-25 more than the round trip, and the rest covers the round-robin turn of the pick. Without W the
-one-channel tests of 33- and 40-symbol grants (make test) came out 18 cycles over the bound. A burst still arriving is bounded by its last sample
-instead: the last symbol needs ring samples up to four samples past the burst's last received sample,
-which is 150 cycles at k = 1 and 150 x 2^(k-1) cycles at rate k, followed by the 170.
+and 0 otherwise. Its first loop symbol is picked 47 cycles after the tracked symbol (latency_one_40_w4,
+make test), 25 more than the round trip, and the rest covers the round-robin turn of the pick. Without
+W the one-channel tests of 33- and 40-symbol grants (make test) came out 18 cycles over the bound. A
+burst still arriving is bounded by its last sample instead: the last symbol needs ring samples up to
+four samples past the burst's last received sample, which is 150 cycles at k = 1 and 150 x 2^(k-1)
+cycles at rate k, followed by the 170.
 
 Special cases
 ~~~~~~~~~~~~~
@@ -790,8 +793,9 @@ pass at t0 and the second on the held preamble at t0 + e0. S and C are the profi
 RANGE_OFFSET (PROF_RANGING in doc/registers.rst), which software computes for the profile's preamble
 and pulse, and the divider computes 1 / S when the job starts. Their reset values are those of the reset
 preamble at PRE_OFFSET 0 with PRE_LENGTH 32, not the nominal S = L - 1 and C = 0. The first step sums
-at most 32 symbols, so it takes its own S0 and C0 (PROF_START), the same sums over
-n < min(L - 1, 32). They equal S and C for L <= 33, and their reset values are those of S and C.
+at most 32 symbols, so from L = 34 on it takes its own S0 and C0 (PROF_START), the same sums over
+n < min(L - 1, 32). Below that they would equal S and C, and the block reads PROF_START only from
+L = 34 on, so a profile of a short preamble needs no PROF_START of its own.
 
 The summary correction is the estimate less t0 in 1/8192 sample, saturated to +-32,767. The burst's
 ranged position in the ring is peak_index + (refine + correction) / 8192 samples, and the arrival is
@@ -803,14 +807,15 @@ adds no delay of its own, because it evaluates y(base + mu) on the ring's index.
 summary carries peak_index = round(x) + 8 and refine = x - round(x), so the same formula holds.
 
 Measured ranging bias over mu
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The noise-free ranging bias was measured through ftr_top by ``make ranging-bias``, which runs the
-model case model_rolloff_bias and compares each report with the true offset. The case holds 16 bursts
-per roll-off at k = 4, whose peaks lie n/16 sample past the grid (n = 0 to 15), with the ranging
-preamble. The preamble runs at t0 + e0 with the loop held, and the estimate follows from it. The float model's figures come from its receiver on the
-same samples. Every profile carries its own detector gain, ranging gain, S and C, written by the
-model. The table below gives the mean and the largest error in symbols.
+The noise-free ranging bias was measured through ftr_top by ``make ranging-bias``, which runs the model
+case model_rolloff_bias and compares each report with the true offset. The case holds 16 bursts per
+roll-off at k = 4, whose peaks lie n/16 sample past the grid (n = 0 to 15), with the ranging preamble.
+The preamble runs at t0 + e0 with the loop held, and the estimate follows from it. The float model's
+figures come from its receiver on the same samples. Every profile carries its own detector gain,
+ranging gain, S and C, written by the model. The table below gives the mean and the largest error in
+symbols.
 
 .. list-table:: Noise-free ranging error over mu (make ranging-bias)
    :header-rows: 1
@@ -988,8 +993,50 @@ given below (make test).
      - 4,000 symbols per lane with random gaps and 30 percent output backpressure arrive in lane order
        with their markers
 
+The noise-free floor of the data symbols is set by the data loop's timing wander, not by the
+interpolant or the carrier. gen_ted_case.py --soft-check runs the float model on a case with the
+testbench's loop gains (KP_DATA 4, KI_DATA 9) and the block's carrier estimates, and measures each
+burst's data symbols three ways: the soft value at the true instants with the true carrier, at the
+loop's instants with the true carrier, and as the block derotates them. The largest distances over the
+start cases are listed below, with the largest timing error of the loop.
+
+.. list-table:: Noise-free data symbol floor of the float model (gen_ted_case.py --soft-check)
+   :header-rows: 1
+
+   * - Roll-off
+     - True instants
+     - Loop instants
+     - As the block
+     - Loop timing error (sample)
+     - RTL (ted_start)
+   * - 0.25
+     - 0.032
+     - 0.109
+     - 0.099
+     - 0.103
+     - 0.096
+   * - 0.5
+     - 0.045
+     - 0.067
+     - 0.057
+     - 0.070
+     - 0.058
+   * - 1.0
+     - 0.069
+     - 0.071
+     - 0.037
+     - 0.060
+     - 0.038
+
+At the true instants the six-point soft value misses most near mu = 0.5, and at roll-off 1.0 that miss
+is mostly a gain loss, which the carrier's gain removes. The decision-directed ZCD, MZCD, ELD and MELD
+loops wander up to 0.10 sample on the data pattern at these gains, while MMD stays within 0.01 sample
+at roll-offs 0.25 and 0.5, and the soft error follows the wander. With the carrier taken twice, the
+block's data symbols lie within 0.005 of the float model's worst at every roll-off.
+
 Each lane unit was synthesized alone at the slow corner against the 2.604 ns clock with the start
-pass, the held preamble and the RAM symbol FIFO in place (make synth-unit-ftr_interp,
+pass, the held preamble, the second carrier estimate and the RAM symbol FIFO in place
+(make synth-unit-ftr_interp,
 make synth-unit-ftr_carrier, make synth-unit-ftr_ted). The ftr_interp figures include the preamble
 reference of every channel (1,024 flops per lane). The results are listed below.
 
@@ -1002,26 +1049,25 @@ reference of every channel (1,024 flops per lane). The results are listed below.
      - RAM macros
      - Slack (ps)
    * - ftr_interp
-     - 100,487
-     - 21,234
+     - 100,735
+     - 21,314
      - 0
-     - 22.3
+     - 14.7
    * - ftr_carrier
-     - 70,905
-     - 19,074
+     - 76,514
+     - 19,759
      - 0
-     - 2.1
+     - 26.8
    * - ftr_ted
-     - 61,614
-     - 18,406
+     - 65,383
+     - 19,603
      - 4
-     - 7.2
+     - 11.9
 
-The latest paths are the start offset into mu and base in ftr_interp, a micro-rotation of the start
-pass's derivative CORDIC in ftr_carrier, and a detector term in ftr_ted. The full block has not been
-synthesized with these units, and layout was not run. The figures were taken before the second carrier
-estimate, which adds a rotation CORDIC to ftr_carrier, a divider to ftr_ted and a wait bit per channel
-to ftr_interp, and the three units have not been synthesized since.
+The slack is that of the synthesis estimate of the layout. The latest paths are the start offset into
+the base in ftr_interp, the frequency product (the angle step times 2^16 / h) in ftr_carrier_start, and
+the drift update in ftr_ted. The full block has not been synthesized with these units, and layout was
+not run.
 
 The delay variance runs use ftr_ted_ndv_tb, with one lane per roll-off (0.25, 0.5, 1.0) and each
 job's DETECTOR_GAIN set for a first-order loop at B_L T = 0.01 (K = 0.04 / 1.02 over each detector's
