@@ -417,7 +417,7 @@ def profile_words(case, burst):
     reference = qpsk_points(reset_preamble(pre_offset + PREAMBLE_SYMBOLS)[pre_offset:])
     constants = model_ranging.profile_constants(detector_names[detector],
                                                 ROLLOFF_OF_SET[burst.coef_set], reference)
-    gains, ranging = constants.words()[:2]
+    gains, ranging, start = constants.words()
     modulation = MODULATION_BPSK if burst.fields.get("bpsk") else MODULATION_QPSK
     window = burst.fields.get("window", case.window)
     return {
@@ -429,18 +429,8 @@ def profile_words(case, burst):
         PROF_LOOP: burst.fields.get("loop", LOOP_RESET),
         PROF_GAINS: gains,
         PROF_RANGING: ranging,
-        PROF_START: start_word(reference, ROLLOFF_OF_SET[burst.coef_set]),
+        PROF_START: start,
     }
-
-
-def start_word(reference, rolloff):
-    """PROF_START word, S and C summed over the symbols that the start pass ranges on."""
-    weights, offsets = model_ranging.preamble_constants(reference, rolloff,
-                                                        model_ranging.RANGING_SKIP)
-    count = min(len(reference) - 1, 2 * model_ranging.START_HALF_MAX)
-    slope = round(model_ranging.RANGE_SLOPE_ONE * weights[:count].sum())
-    offset = round(model_ranging.RANGE_OFFSET_ONE * offsets[:count].sum())
-    return slope | (offset & 0xFFFF) << 16
 
 
 def store_word(codes):
