@@ -417,7 +417,8 @@ def profile_words(case, burst):
     reference = qpsk_points(reset_preamble(pre_offset + PREAMBLE_SYMBOLS)[pre_offset:])
     constants = model_ranging.profile_constants(detector_names[detector],
                                                 ROLLOFF_OF_SET[burst.coef_set], reference)
-    gains, ranging, start = constants.words()
+    gains, ranging = constants.words()[:2]
+    start = constants.start_slope | (constants.start_offset & 0xFFFF) << 16
     modulation = MODULATION_BPSK if burst.fields.get("bpsk") else MODULATION_QPSK
     window = burst.fields.get("window", case.window)
     return {
