@@ -573,6 +573,10 @@ and one burst carries BPSK data. SYNC_SHIFT is 5 in every case.
        sample. Channels 2 and 3, in the same lanes, keep receiving bursts until after both deadlines.
        The cut bursts are expected found, truncated and deadline with their offsets, and the third
        grants truncated and deadline without found, with no energy and out of window not compared
+   * - carrier_lanes
+     - All 32 channels, Es/N0 40 dB, two grants each with aligned windows. Grant lengths cycle
+       through 33, 40, 48 and 64 symbols with the channel number, so the held preambles of the 16
+       channels of a lane end at different times while other channels are still in their start pass
 
 Every hand-made case writes fields.txt for its found bursts of one arrival. A hand-made burst has no
 carrier offset, so cfo must be 0 within 2^-10 cycle per symbol (1,024). The expected power is that
@@ -749,6 +753,10 @@ and top_prof_start_reduced is ftr_tb_apb_regs.
      - Deadline reached in the data and in the held preamble of a burst, and on a grant without
        samples, with the lane's other channel still running. Exactly the granted symbols and one
        report each, no hang
+   * - top_carrier_lanes
+     - +case=dv/tests/cases/carrier_lanes
+     - Start passes and second carrier estimates of different channels of one lane at the same time,
+       every soft symbol and report of 64 bursts
 
 The cases that the reference model writes (dv/tests/cases/model_*) run on the same testbench with the
 same line format, one test per case folder. model_rolloffs runs 30 bursts at

@@ -1267,6 +1267,34 @@ def carrier_miss():
                           energy_thr=32)
 
 
+# Grant lengths of the aligned lane case, so that held preambles end at different times
+LANE_LENGTHS = (33, 40, 48, 64)
+
+
+def carrier_lanes():
+    """All 32 channels with aligned windows, so that start passes and second carrier
+    estimates of the 16 channels of a lane meet at the carrier start.
+
+    Each channel has two grants, whose lengths cycle through LANE_LENGTHS with
+    the channel number. Es/N0 is 40 dB, so that noise alone does not take a
+    soft symbol past the bound in the 2,960 symbols checked.
+    """
+    built = model_built("carrier_lanes", seed=19, esn0_db=40.0)
+    built.profile(0, k=1)
+    rng = np.random.default_rng(19)
+    for channel in range(32):
+        sample = SHAPE_FIRST_SAMPLE
+        for n in range(2):
+            length = LANE_LENGTHS[(channel + n) % len(LANE_LENGTHS)]
+            offset = rng.integers(-3, 3) * 2 + rng.uniform(0.25, 0.75)
+            arrivals = [model_case.Arrival(offset, phase=rng.uniform(-3, 3),
+                                           cfo=rng.uniform(-SHAPE_CFO, SHAPE_CFO))]
+            built.grant(channel, 0xC00 + 0x10 * channel + n, sample, length,
+                        model_expect.CLASS_DATA, 0, arrivals=arrivals)
+            sample += 2 * max(LANE_LENGTHS) + SHAPE_GAP_SAMPLES
+    return built.build()
+
+
 # Symbol of the cut burst from which its channel delivers no more samples, per preamble length
 DEADLINE_CUT_SYMBOL = {32: 44, 64: 48}
 
@@ -1356,6 +1384,7 @@ MODEL_CASES = {
     "carrier_short": carrier_short,
     "carrier_miss": carrier_miss,
     "carrier_deadline": carrier_deadline,
+    "carrier_lanes": carrier_lanes,
 }
 
 
