@@ -574,9 +574,10 @@ and one burst carries BPSK data. SYNC_SHIFT is 5 in every case.
        The cut bursts are expected found, truncated and deadline with their offsets, and the third
        grants truncated and deadline without found, with no energy and out of window not compared
    * - carrier_lanes
-     - All 32 channels, Es/N0 40 dB, two grants each with aligned windows. Grant lengths cycle
-       through 33, 40, 48 and 64 symbols with the channel number, so the held preambles of the 16
-       channels of a lane end at different times while other channels are still in their start pass
+     - All 32 channels, two grants each with aligned windows. Grant lengths cycle through 33, 40, 48
+       and 64 symbols with the channel number, so the held preambles of the 16 channels of a lane end
+       at different times while other channels are still in their start pass. Es/N0 is 40 dB, so that
+       noise alone does not take one of the 2,960 soft symbols past the bound
 
 Every hand-made case writes fields.txt for its found bursts of one arrival. A hand-made burst has no
 carrier offset, so cfo must be 0 within 2^-10 cycle per symbol (1,024). The expected power is that
