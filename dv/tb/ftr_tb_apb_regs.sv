@@ -291,8 +291,9 @@ module ftr_tb_apb_regs
     for (int p = 0; p < PROFILE_COUNT; p++) begin
       image[p][START_WORD] = pattern(p, round);
       u_apb.write(word_address(p, START_WORD), image[p][START_WORD]);
-      for (int q = p - 1; q <= p + 1; q++)
-      check_profile(q, $sformatf("after PROF_START of profile %0d", p));
+      for (int q = p - 1; q <= p + 1; q++) begin
+        check_profile(q, $sformatf("after PROF_START of profile %0d", p));
+      end
     end
     for (int p = 0; p < PROFILE_COUNT; p++) check_profile(p, "after every PROF_START");
   endtask
@@ -323,8 +324,9 @@ module ftr_tb_apb_regs
         expect_refused(1'b1, PROFILE_BASE + APB_ADDR_W'(p) * PROFILE_STRIDE + APB_ADDR_W'(offset),
                        32'hFFFF_FFFF);
       end
-      for (int q = p - 1; q <= p + 1; q++)
-      check_profile(q, $sformatf("after the unmapped words of profile %0d", p));
+      for (int q = p - 1; q <= p + 1; q++) begin
+        check_profile(q, $sformatf("after the unmapped words of profile %0d", p));
+      end
     end
     u_apb.read_expect(COEF_BASE, COEF_0_RESET, 32'h0000_FFFF);
   endtask
