@@ -11,8 +11,9 @@ in every ``make test`` and its result is printed, but it does not fail the run.
 Failing tests
 =============
 
-The top-level burst tests that fail do so on report latency, on soft symbols or, in top_carrier_pre64
-and top_carrier_pre256, on MER and cfo. Counts, order, tags, flags and offsets match in them. The tests are listed below.
+The top-level burst tests that fail do so on report latency, on soft symbols or, in
+top_carrier_pre256, on MER. Counts, order, tags, flags and offsets match in them. The tests are listed
+below.
 
 .. list-table:: Known failing tests
    :header-rows: 1
@@ -32,17 +33,18 @@ and top_carrier_pre256, on MER and cfo. Counts, order, tags, flags and offsets m
        0.101 to 0.111 (see test_model_case_soft_symbols_within_bound below). Without the second step
        both missed the same 4 symbols, the RTL by 0.104 to 0.112. Offsets, MER and power agree
    * - top_carrier_pre64
-     - 28 of 576 soft symbols lie 0.101 to 0.133 from their points at 30 dB, most of them in the held
-       preamble, and the MER of 4 of 6 bursts is 22.1 to 23.6 dB against the model's 24.6 to 25.9.
-       The start offset of a preamble over 33 symbols is too small until the demodulator takes its
-       sums from PROF_START, so the held preamble sits off the burst's start (see Work not done)
+     - Held preamble symbol 41 of burst 0xA00 lies 0.107 from its point at 30 dB, and the float model
+       puts it at 0.099 on the same samples (dv/model/check_case.py). Every data symbol and every MER
+       is within its bound. The held preamble is derotated with the start pass's estimate carried 41
+       symbols past its first half, and the symbol lies on the noise tail as in top_carrier_data1.
+       The same case written at 60 dB passes (make sim-one)
    * - top_carrier_pre256
-     - 599 of 1,152 soft symbols miss the 0.1 bound at 30 dB (up to 0.65), from symbol 5 to the end in
-       three of four bursts, and burst 0xA01 reports a cfo of 2,418 against 757 (bound 1,024). Offsets
-       match. The float model of the same demodulator misses 507 of them (dv/model/check_case.py).
-       The held preamble is derotated with the start pass's phase and frequency, taken from its first
-       32 symbols and extrapolated over all 256, so a small frequency error grows into a large phase
-       error by the end of the preamble
+     - 518 of 1,152 soft symbols miss the 0.1 bound at 30 dB by up to 0.59, all of them held preamble
+       symbols 7 to 255, and the MER of burst 0xA00 is 16.4 dB against the model's 18.1. Offsets, cfo
+       and the data symbols after the preamble are within their bounds, and the float model misses
+       507 of the same symbols (dv/model/check_case.py). The held preamble is derotated with the phase
+       and frequency of the start pass, which sees only its first 32 symbols, so a small frequency
+       error grows into a large phase error over 256 symbols
    * - top_carrier_data1
      - Held preamble symbol 2 of burst 0xA02 lies 0.111 from its point at 30 dB, and the float model
        misses the same symbol by 0.110 on the same samples (dv/model/check_case.py). The same case
