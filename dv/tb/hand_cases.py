@@ -1336,8 +1336,9 @@ def carrier_deadline():
     # Drop every beat of channels 0 and 1 from the cut symbol of their second burst on
     last = {}
     for channel, slot in cuts.items():
-        symbol = DEADLINE_CUT_SYMBOL[built.regs.profiles[slot.grant.profile].pre_length]
-        last[channel] = math.ceil(slot.x + slot.arrivals[0].offset + 2 * symbol)
+        profile = built.regs.profiles[slot.grant.profile]
+        start = slot.x + slot.arrivals[0].offset / (1 << (profile.k - 1))
+        last[channel] = math.ceil(start + 2 * DEADLINE_CUT_SYMBOL[profile.pre_length])
     count = {}
     kept = []
     for beat in built.beats:
