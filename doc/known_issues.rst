@@ -41,10 +41,10 @@ below.
    * - top_carrier_pre256
      - 518 of 1,152 soft symbols miss the 0.1 bound at 30 dB by up to 0.59, all of them held preamble
        symbols 7 to 255, and the MER of burst 0xA00 is 16.4 dB against the model's 18.1. Offsets, cfo
-       and the data symbols after the preamble are within their bounds, and the float model misses
-       507 of the same symbols (dv/model/check_case.py). The held preamble is derotated with the phase
-       and frequency of the start pass, which sees only its first 32 symbols, so a small frequency
-       error grows into a large phase error over 256 symbols
+       and the data symbols after the preamble are within their bounds, and the float model puts 490 of
+       the 1,152 past the bound on the same samples (dv/model/check_case.py). The held preamble is
+       derotated with the phase and frequency of the start pass, which sees only its first 32 symbols,
+       so a small frequency error grows into a large phase error over 256 symbols
    * - top_carrier_data1
      - Held preamble symbol 2 of burst 0xA02 lies 0.111 from its point at 30 dB, and the float model
        misses the same symbol by 0.110 on the same samples (dv/model/check_case.py). The same case
