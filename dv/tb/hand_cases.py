@@ -418,6 +418,7 @@ def profile_words(case, burst):
     constants = model_ranging.profile_constants(detector_names[detector],
                                                 ROLLOFF_OF_SET[burst.coef_set], reference)
     gains, ranging = constants.words()[:2]
+    start = constants.start_slope | (constants.start_offset & 0xFFFF) << 16
     modulation = MODULATION_BPSK if burst.fields.get("bpsk") else MODULATION_QPSK
     window = burst.fields.get("window", case.window)
     return {
@@ -429,18 +430,8 @@ def profile_words(case, burst):
         PROF_LOOP: burst.fields.get("loop", LOOP_RESET),
         PROF_GAINS: gains,
         PROF_RANGING: ranging,
-        PROF_START: start_word(reference, ROLLOFF_OF_SET[burst.coef_set]),
+        PROF_START: start,
     }
-
-
-def start_word(reference, rolloff):
-    """PROF_START word, S and C summed over the symbols that the start pass ranges on."""
-    weights, offsets = model_ranging.preamble_constants(reference, rolloff,
-                                                        model_ranging.RANGING_SKIP)
-    count = min(len(reference) - 1, 2 * model_ranging.START_HALF_MAX)
-    slope = round(model_ranging.RANGE_SLOPE_ONE * weights[:count].sum())
-    offset = round(model_ranging.RANGE_OFFSET_ONE * offsets[:count].sum())
-    return slope | (offset & 0xFFFF) << 16
 
 
 def store_word(codes):
@@ -1276,6 +1267,34 @@ def carrier_miss():
                           energy_thr=32)
 
 
+# Grant lengths of the aligned lane case, so that held preambles end at different times
+LANE_LENGTHS = (33, 40, 48, 64)
+
+
+def carrier_lanes():
+    """All 32 channels with aligned windows, so that start passes and second carrier
+    estimates of the 16 channels of a lane meet at the carrier start.
+
+    Each channel has two grants, whose lengths cycle through LANE_LENGTHS with
+    the channel number. Es/N0 is 40 dB, so that noise alone does not take a
+    soft symbol past the bound in the 2,960 symbols checked.
+    """
+    built = model_built("carrier_lanes", seed=19, esn0_db=40.0)
+    built.profile(0, k=1)
+    rng = np.random.default_rng(19)
+    for channel in range(32):
+        sample = SHAPE_FIRST_SAMPLE
+        for n in range(2):
+            length = LANE_LENGTHS[(channel + n) % len(LANE_LENGTHS)]
+            offset = rng.integers(-3, 3) * 2 + rng.uniform(0.25, 0.75)
+            arrivals = [model_case.Arrival(offset, phase=rng.uniform(-3, 3),
+                                           cfo=rng.uniform(-SHAPE_CFO, SHAPE_CFO))]
+            built.grant(channel, 0xC00 + 0x10 * channel + n, sample, length,
+                        model_expect.CLASS_DATA, 0, arrivals=arrivals)
+            sample += 2 * max(LANE_LENGTHS) + SHAPE_GAP_SAMPLES
+    return built.build()
+
+
 # Symbol of the cut burst from which its channel delivers no more samples, per preamble length
 DEADLINE_CUT_SYMBOL = {32: 44, 64: 48}
 
@@ -1317,8 +1336,9 @@ def carrier_deadline():
     # Drop every beat of channels 0 and 1 from the cut symbol of their second burst on
     last = {}
     for channel, slot in cuts.items():
-        symbol = DEADLINE_CUT_SYMBOL[built.regs.profiles[slot.grant.profile].pre_length]
-        last[channel] = math.ceil(slot.x + slot.arrivals[0].offset + 2 * symbol)
+        profile = built.regs.profiles[slot.grant.profile]
+        start = slot.x + slot.arrivals[0].offset / (1 << (profile.k - 1))
+        last[channel] = math.ceil(start + 2 * DEADLINE_CUT_SYMBOL[profile.pre_length])
     count = {}
     kept = []
     for beat in built.beats:
@@ -1365,6 +1385,7 @@ MODEL_CASES = {
     "carrier_short": carrier_short,
     "carrier_miss": carrier_miss,
     "carrier_deadline": carrier_deadline,
+    "carrier_lanes": carrier_lanes,
 }
 
 
