@@ -14,6 +14,7 @@ later draw gives it, one per ROW_LINES added lines, rounded up.
 run [ID ...]: apply each row to a copy of the tree and run its test there. A
 survivor listed in equivalent.tsv is then proved equivalent to the original.
 prove [ID ...]: only the equivalence proofs of equivalent.tsv.
+check: where each row's line is now, or GONE when it can no longer be found.
 """
 
 import concurrent.futures
@@ -300,16 +301,18 @@ def equivalent_rows():
         words = line.split("#", 1)[0].split()
         if not words:
             continue
-        if len(words) < 3:
-            sys.exit(f"{EQUIVALENT}: needs id, top and parameter sets: {line.strip()}")
-        rows[words[0]] = dict(top=words[1], params=words[2:])
+        if len(words) < 4:
+            sys.exit(f"{EQUIVALENT}: needs id, top, kept modules and parameter sets: {line.strip()}")
+        rows[words[0]] = dict(top=words[1], kept=[m for m in words[2].split(",") if m != "-"],
+                              params=words[3:])
     return rows
 
 
-def eqy_script(tree, top, params):
+def eqy_script(tree, top, params, kept):
     # Out-of-range selects of a mutant are read as undefined bits, as the simulator reads them.
     overrides = " ".join(f"-G {p}" for p in params.split(",") if p != "-")
-    return (f"read_slang --allow-toplevel-iface-ports -Wno-range-oob -Wno-index-oob "
+    boxes = " ".join(f"--blackboxed-module {m}" for m in kept)
+    return (f"read_slang --allow-toplevel-iface-ports -Wno-range-oob -Wno-index-oob {boxes} "
             f"-F {os.path.join(tree, 'rtl', 'ftr_top.f')} --top {top} {overrides}\n"
             f"prep -top {top}\n")
 
@@ -323,22 +326,35 @@ def prove(row, spec):
     if not apply(os.path.join(gate, row["file"]), row):
         return False, "line gone"
 
-    for index, params in enumerate(spec["params"]):
+    # A kept module is read as the same black box on both sides, so its body is not compared.
+    # Only a module that the mutant leaves alone may be kept.
+    for module in spec["kept"]:
+        if re.search(rf"^\s*module\s+{module}\b", open(os.path.join(ROOT, row["file"])).read(), re.M):
+            return False, f"{module} holds the mutant line and can't be kept as a black box"
+
+    def prove_set(index, params):
         name = f"set{index}"
         with open(os.path.join(work, name + ".eqy"), "w") as out:
-            out.write("[gold]\n" + eqy_script(ROOT, spec["top"], params) + "\n")
-            out.write("[gate]\n" + eqy_script(gate, spec["top"], params) + "\n")
+            out.write("[gold]\n" + eqy_script(ROOT, spec["top"], params, spec["kept"]) + "\n")
+            out.write("[gate]\n" + eqy_script(gate, spec["top"], params, spec["kept"]) + "\n")
             out.write("[strategy sat]\nuse sat\ndepth 5\n\n")
             out.write("[strategy sby]\nuse sby\ndepth 8\nengine smtbmc bitwuzla\n")
         try:
             result = subprocess.run(["eqy", "-f", "-j", "2", name + ".eqy"], cwd=work,
                                     capture_output=True, text=True, timeout=PROOF_TIMEOUT)
         except subprocess.TimeoutExpired:
-            return False, f"{params}: no answer in {PROOF_TIMEOUT} s"
+            return f"{params}: no answer in {PROOF_TIMEOUT} s"
         with open(os.path.join(work, name + ".log"), "w") as out:
             out.write(result.stdout + result.stderr)
         if result.returncode != 0 or "DONE (PASS" not in result.stdout:
-            return False, f"{params}: not proved (see {os.path.join(work, name + '.log')})"
+            return f"{params}: not proved (see {os.path.join(work, name + '.log')})"
+        return None
+
+    # parameter sets side by side, each on two cores
+    with concurrent.futures.ThreadPoolExecutor(len(spec["params"])) as sets:
+        failures = [f for f in sets.map(prove_set, range(len(spec["params"])), spec["params"]) if f]
+    if failures:
+        return False, "; ".join(failures)
     return True, "proved equivalent for " + " ".join(spec["params"])
 
 
@@ -377,8 +393,13 @@ def run(ids):
     known = known_survivors()
     owed = open_survivors()
     killed = failed = listed = equal = pending = 0
+    # Rows with a proof start first, because a proof outlasts most test runs.
+    proofs = equivalent_rows()
     with concurrent.futures.ThreadPoolExecutor(JOBS) as pool:
-        for row, (verdict, note) in zip(rows, pool.map(judge, rows)):
+        started = {row["id"]: pool.submit(judge, row)
+                   for row in sorted(rows, key=lambda row: row["id"] not in proofs)}
+        for row in rows:
+            verdict, note = started[row["id"]].result()
             if verdict == "KILLED":
                 killed += 1
             elif verdict == "EQUIV":
@@ -418,6 +439,21 @@ def prove_only(ids):
     return 1 if failed or not rows else 0
 
 
+def check():
+    gone = 0
+    for row in load():
+        path = os.path.join(ROOT, row["file"])
+        number = locate(open(path).read().splitlines(), row) if os.path.exists(path) else None
+        if number is None:
+            gone += 1
+            print(f"GONE     {row['id']} {row['file']}:{row['line']}")
+        else:
+            moved = f" (now {number + 1})" if number + 1 != int(row["line"]) else ""
+            print(f"FOUND    {row['id']} {row['file']}:{row['line']}{moved}")
+    print(f"mutants: {gone} of {len(load())} rows gone")
+    return 1 if gone else 0
+
+
 if __name__ == "__main__":
     if len(sys.argv) in (5, 6) and sys.argv[1] == "draw":
         draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], *sys.argv[5:])
@@ -425,6 +461,8 @@ if __name__ == "__main__":
         gain(sys.argv[2])
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
         sys.exit(run(sys.argv[2:]))
+    elif len(sys.argv) == 2 and sys.argv[1] == "check":
+        sys.exit(check())
     elif len(sys.argv) >= 2 and sys.argv[1] == "prove":
         sys.exit(prove_only(sys.argv[2:]))
     else:
