@@ -21,7 +21,7 @@ RTL_FLIST := rtl/ftr_top.f
 SIM_MODELS := rtl/common/sim/fakeram_256x64.sv rtl/common/sim/fakeregfile_128x64.sv
 
 .PHONY: all lint elab test sim sim-one build-one lint-one model-test model-budget model-cases ranging-bias \
-        ted-ndv ted-ndv-gen mutants load-cases clean
+        ted-ndv ted-ndv-gen mutants mutants-prove load-cases clean
 
 all: lint elab test
 
@@ -75,6 +75,10 @@ build-one:
 
 mutants: ted-ndv-gen load-cases
 	$(PYTHON) dv/mutants/mutate.py run
+
+# equivalence proofs of dv/mutants/equivalent.tsv alone, IDS=M35 for one row
+mutants-prove:
+	$(PYTHON) dv/mutants/mutate.py prove $(IDS)
 
 # full-load and report latency cases, too large to commit
 LOAD_CASES_STAMP := build/cases/.written

@@ -103,7 +103,8 @@ Missed targets
 Surviving mutants
 =================
 
-Four of the 37 rows of dv/mutants/mutants.tsv survive their tests (``make mutants``). Two are waived
+Three of the 37 rows of dv/mutants/mutants.tsv survive their tests without an equivalence proof
+(``make mutants``). Two are waived
 in dv/mutants/survivors.txt, which is the most the requirements allow, and are argued equivalent,
 not proved.
 
@@ -114,16 +115,12 @@ not proved.
   simulator drops. The proof of the register file cut it into over 14,000 parts and gave no answer
   within 15 minutes.
 
-Two more are open: each still needs a killing test or a proof, and they are listed in
-dv/mutants/open.txt, which the runner prints as OPEN without failing the run.
+One more is open. It still needs a killing test and is listed in dv/mutants/open.txt, which the
+runner prints as OPEN without failing the run.
 
 - M34 reads preamble symbols 32 and up at pre_offset minus the symbol count. Under it ted_long misses
   its ranging estimate by 0.0175 sample, but ted_long already fails on the unmodified RTL (see
   ted_long above), so its failure is not a kill.
-- M35 runs the interpolator's hold-off loop one pass past the lane. That pass only writes hold_off one
-  entry past the packed array, which is dropped, so the fault is equivalent by argument. Its proof at
-  LANE=0,CHANNELS=32 gave no answer within 900 s, and a run at CHANNELS=4 failed 8 of 3,363 parts in
-  Farrow weight sums that the fault does not change, so the proof setup needs work.
 
 Not built or not run
 ====================
