@@ -140,10 +140,14 @@ def draw(unit, count, test, base=None):
     taken = {(r["file"], r["line"]) for r in rows}
     pool = new_candidates(unit, base) if base else candidates(unit)
     pool = [c for c in pool if (c[0], str(c[1])) not in taken]
-    picked = []
-    for kind, share in (("control", (count + 1) // 2), ("data", count // 2)):
-        keys = [f"{p}:{n}" for p, n, k in pool if k == kind]
-        picked += [(key, kind) for key in shuf(keys, share)]
+    # Half control, and where one kind runs short the other fills its share.
+    keys = {kind: [f"{p}:{n}" for p, n, k in pool if k == kind] for kind in ("control", "data")}
+    control = shuf(keys["control"], (count + 1) // 2)
+    data = shuf(keys["data"], count - len(control))
+    if len(control) + len(data) < count:
+        rest = [key for key in keys["control"] if key not in control]
+        control += shuf(rest, count - len(control) - len(data))
+    picked = [(key, "control") for key in control] + [(key, "data") for key in data]
     number = max([int(r["id"][1:]) for r in rows] + [0])
     for key, kind in picked:
         path, line = key.rsplit(":", 1)
