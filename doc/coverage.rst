@@ -365,8 +365,8 @@ exclusions in force are listed below.
        function as run on every call. Neither figure can be trusted, so these functions are not
        measured. This affects ftr_servo (four saturation functions and the gain gear), ftr_pdet,
        ftr_ted, ftr_interp, ftr_interp_farrow and ftr_carrier
-   * - frac_table in ftr_tbase, preamble_reset in ftr_rpt_cfg, numerator_table, reciprocal_table and
-       exponent_table in ftr_carrier_start with the three functions that they call
+   * - frac_table in ftr_tbase, preamble_reset in ftr_rpt_cfg, and half_table in ftr_carrier_start
+       with the three functions that it calls
      - Constant functions that only set a localparam during elaboration and never run
    * - Default arms of the state registers of ftr_grant_lane, ftr_servo, ftr_tdelay, ftr_tlink,
        ftr_rpt_apb and ftr_rpt_regs
