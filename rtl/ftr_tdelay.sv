@@ -33,6 +33,8 @@ module ftr_tdelay
   localparam int WINDOW = 16;
   localparam int WINDOW_W = 4;
   localparam int DELAY_W = 32;
+  localparam int HALF_W = TS_W / 2;
+  localparam int ASYM_W = 32;
 
   if (LINK >= LINKS) begin : g_link_range
     $error("ftr_tdelay: LINK must be below LINKS");
@@ -55,6 +57,7 @@ module ftr_tdelay
   logic [PHASE_FRAC_W-1:0] rx_phase_term_q;
   logic                    rx_term_valid_q;
   logic [        TS_W-1:0] rx_now_term_q;
+  logic [      TICK_W-1:0] rx_tick_next_q;
   logic [     EPOCH_W-1:0] rx_epoch_term_q;
 
   logic                    tx_event_q;
@@ -66,6 +69,7 @@ module ftr_tdelay
   logic [PHASE_FRAC_W-1:0] tx_phase_term_q;
   logic                    tx_term_valid_q;
   logic [        TS_W-1:0] tx_now_term_q;
+  logic [      TICK_W-1:0] tx_tick_next_q;
   logic [     EPOCH_W-1:0] tx_epoch_term_q;
   logic [  LINK_SEQ_W-1:0] tx_seq_term_q;
 
@@ -100,17 +104,29 @@ module ftr_tdelay
     tx_phase_term_q <= PHASE_FRAC_W'((PHASE_PROD_W'(tx_phase_q) * PHASE_PROD_W'(PHASE_SCALE) +
                                       PHASE_ROUND) >> PHASE_SHIFT);
     rx_now_term_q <= rx_now_q;
+    rx_tick_next_q <= rx_now_q[TS_W-1:FRAC_W] + 1'b1;
     rx_epoch_term_q <= rx_epoch_q;
     tx_now_term_q <= tx_now_q;
+    tx_tick_next_q <= tx_now_q[TS_W-1:FRAC_W] + 1'b1;
     tx_epoch_term_q <= tx_epoch_q;
     tx_seq_term_q <= tx_seq_q;
   end
 
-  logic [TS_W-1:0] rx_fraction;
-  logic [TS_W-1:0] tx_fraction;
+  // The phase term is below one tick, so the tick field takes either the delimiter's tick or the
+  // increment prepared a cycle earlier.
+  logic [FRAC_W:0] rx_fraction;
+  logic [FRAC_W:0] tx_fraction;
+  logic [TS_W-1:0] rx_stamp;
+  logic [TS_W-1:0] tx_stamp;
 
-  assign rx_fraction = TS_W'(rx_phase_term_q);
-  assign tx_fraction = TS_W'(tx_phase_term_q);
+  assign rx_fraction = {1'b0, rx_now_term_q[FRAC_W-1:0]} + (FRAC_W + 1)'(rx_phase_term_q);
+  assign tx_fraction = {1'b0, tx_now_term_q[FRAC_W-1:0]} + (FRAC_W + 1)'(tx_phase_term_q);
+  assign rx_stamp = {
+    rx_fraction[FRAC_W] ? rx_tick_next_q : rx_now_term_q[TS_W-1:FRAC_W], rx_fraction[FRAC_W-1:0]
+  };
+  assign tx_stamp = {
+    tx_fraction[FRAC_W] ? tx_tick_next_q : tx_now_term_q[TS_W-1:FRAC_W], tx_fraction[FRAC_W-1:0]
+  };
 
   // ===========================================================================
   // Receive stamp (t2)
@@ -132,7 +148,7 @@ module ftr_tdelay
 
   always_ff @(posedge clk) begin
     if (rx_term_valid_q) begin
-      t2_q       <= rx_now_term_q + rx_fraction;
+      t2_q       <= rx_stamp;
       t2_epoch_q <= rx_epoch_term_q;
     end
   end
@@ -172,7 +188,7 @@ module ftr_tdelay
     if (tx_term_valid_q) begin
       t3_table_q[t3_write_index].seq   <= tx_seq_term_q;
       t3_table_q[t3_write_index].epoch <= tx_epoch_term_q;
-      t3_table_q[t3_write_index].stamp <= tx_now_term_q + tx_fraction;
+      t3_table_q[t3_write_index].stamp <= tx_stamp;
     end
   end
 
@@ -204,42 +220,63 @@ module ftr_tdelay
     CALC_OUT
   } calc_state_e;
 
-  calc_state_e                calc_q;
-  logic                       abort;
-  logic        [    TS_W-1:0] t1_q;
-  logic        [    TS_W-1:0] t3_q;
-  logic        [    TS_W-1:0] t4_q;
-  logic        [    TS_W-1:0] t2_calc_q;
-  logic        [ EPOCH_W-1:0] calc_epoch_q;
-  logic signed [    TS_W-1:0] forward_q;
-  logic signed [    TS_W-1:0] reverse_q;
-  logic signed [    TS_W-1:0] diff_q;
-  logic signed [    TS_W-1:0] sum_q;
-  logic signed [    TS_W-1:0] asymmetry;
-  logic        [ DELAY_W-1:0] delay_sat;
-  logic        [ DELAY_W-1:0] window_q       [WINDOW];
-  logic        [  WINDOW-1:0] window_valid_q;
-  logic        [WINDOW_W-1:0] window_ptr_q;
-  logic        [WINDOW_W-1:0] scan_q;
-  logic        [ DELAY_W-1:0] min_q;
-  logic        [ DELAY_W-1:0] current_q;
-  logic        [   DELAY_W:0] limit_q;
-  logic                       out_valid_q;
-  logic                       out_clean_q;
-  logic signed [    TS_W-1:0] out_offset_q;
-  logic        [    TS_W-1:0] out_delay_q;
+  calc_state_e                   calc_q;
+  logic                          abort;
+  logic        [       TS_W-1:0] t1_q;
+  logic        [       TS_W-1:0] t3_q;
+  logic        [       TS_W-1:0] t4_q;
+  logic        [       TS_W-1:0] t2_calc_q;
+  logic        [    EPOCH_W-1:0] calc_epoch_q;
+  logic signed [       TS_W-1:0] forward_q;
+  logic signed [       TS_W-1:0] reverse_q;
+  logic signed [       TS_W-1:0] diff_q;
+  logic signed [       TS_W-1:0] sum_q;
+  logic signed [       TS_W-1:0] sum;
+  logic        [     HALF_W-1:0] sum_high;
+  logic                          forward_borrow_q;
+  logic                          reverse_borrow_q;
+  logic                          sum_carry_q;
+  logic                          diff_borrow_q;
+  logic                          asym_borrow_q;
+  logic        [ASYM_W-1:HALF_W] asym_high_q;
+  logic                          offset_high_q;
+  logic signed [     ASYM_W-1:0] asymmetry;
+  logic        [    DELAY_W-1:0] delay_sat;
+  logic        [    DELAY_W-1:0] window_q         [WINDOW];
+  logic        [     WINDOW-1:0] window_valid_q;
+  logic        [   WINDOW_W-1:0] window_ptr_q;
+  logic        [   WINDOW_W-1:0] scan_q;
+  logic        [    DELAY_W-1:0] min_q;
+  logic        [    DELAY_W-1:0] current_q;
+  logic        [      DELAY_W:0] limit_q;
+  logic                          out_valid_q;
+  logic                          out_clean_q;
+  logic signed [       TS_W-1:0] out_offset_q;
+  logic        [       TS_W-1:0] out_delay_q;
 
-  assign asymmetry = TS_W'(cfg.link[LINK].asymmetry);
-  assign abort = ts.jump || xchg.restart || (ts.epoch != calc_epoch_q);
+  assign asymmetry = cfg.link[LINK].asymmetry;
+  assign abort     = ts.jump || xchg.restart || (ts.epoch != calc_epoch_q);
+
+  assign sum_high  = forward_q[TS_W-1:HALF_W] + reverse_q[TS_W-1:HALF_W] + HALF_W'(sum_carry_q);
+  assign sum       = {sum_high, sum_q[HALF_W-1:0]};
 
   // delay as unsigned 16.16 ticks, negative reads as zero
   always_comb begin
-    if (sum_q[TS_W-1]) begin
+    if (sum[TS_W-1]) begin
       delay_sat = '0;
-    end else if (|sum_q[TS_W-1:DELAY_W+1]) begin
+    end else if (|sum[TS_W-1:DELAY_W+1]) begin
       delay_sat = '1;
     end else begin
-      delay_sat = sum_q[DELAY_W:1];
+      delay_sat = sum[DELAY_W:1];
+    end
+  end
+
+  // high half of the asymmetry correction, in the cycle after CALC_ASYM
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offset_high_q <= 1'b0;
+    end else begin
+      offset_high_q <= (calc_q == CALC_ASYM);
     end
   end
 
@@ -286,7 +323,13 @@ module ftr_tdelay
     end
   end
 
+  // Each 48-bit add is split into halves over two cycles, the carry held between them.
   always_ff @(posedge clk) begin
+    if (offset_high_q) begin
+      diff_q[TS_W-1:HALF_W] <= diff_q[TS_W-1:HALF_W] - HALF_W'($signed(asym_high_q)) -
+          HALF_W'(asym_borrow_q);
+    end
+
     unique case (calc_q)
       CALC_IDLE: begin
         t1_q         <= frame.rx_t1;
@@ -296,19 +339,32 @@ module ftr_tdelay
         calc_epoch_q <= t2_epoch_q;
       end
       CALC_LEGS: begin
-        forward_q <= t2_calc_q - t1_q;
-        reverse_q <= t4_q - t3_q;
+        {forward_borrow_q, forward_q[HALF_W-1:0]} <= {1'b0, t2_calc_q[HALF_W-1:0]} -
+            {1'b0, t1_q[HALF_W-1:0]};
+        {reverse_borrow_q, reverse_q[HALF_W-1:0]} <= {1'b0, t4_q[HALF_W-1:0]} -
+            {1'b0, t3_q[HALF_W-1:0]};
       end
       CALC_SUMS: begin
-        diff_q <= forward_q - reverse_q;
-        sum_q  <= forward_q + reverse_q;
+        forward_q[TS_W-1:HALF_W] <= t2_calc_q[TS_W-1:HALF_W] - t1_q[TS_W-1:HALF_W] -
+            HALF_W'(forward_borrow_q);
+        reverse_q[TS_W-1:HALF_W] <= t4_q[TS_W-1:HALF_W] - t3_q[TS_W-1:HALF_W] -
+            HALF_W'(reverse_borrow_q);
+        {sum_carry_q, sum_q[HALF_W-1:0]} <= {1'b0, forward_q[HALF_W-1:0]} +
+            {1'b0, reverse_q[HALF_W-1:0]};
+        {diff_borrow_q, diff_q[HALF_W-1:0]} <= {1'b0, forward_q[HALF_W-1:0]} -
+            {1'b0, reverse_q[HALF_W-1:0]};
       end
       CALC_ASYM: begin
-        diff_q                 <= diff_q - asymmetry;
+        sum_q[TS_W-1:HALF_W] <= sum_high;
+        diff_q[TS_W-1:HALF_W]               <= forward_q[TS_W-1:HALF_W] -
+            reverse_q[TS_W-1:HALF_W] - HALF_W'(diff_borrow_q);
+        {asym_borrow_q, diff_q[HALF_W-1:0]} <= {1'b0, diff_q[HALF_W-1:0]} -
+            {1'b0, asymmetry[HALF_W-1:0]};
+        asym_high_q <= asymmetry[ASYM_W-1:HALF_W];
         window_q[window_ptr_q] <= delay_sat;
-        current_q              <= delay_sat;
-        min_q                  <= delay_sat;
-        scan_q                 <= '0;
+        current_q <= delay_sat;
+        min_q <= delay_sat;
+        scan_q <= '0;
       end
       CALC_SCAN: begin
         scan_q <= scan_q + 1'b1;
