@@ -31,12 +31,19 @@ module ftr_servo
   localparam int MUL_W = MUL_IN_W + SCALE_BITS;
   localparam int F_FRAC = 16;
   localparam int F_W = NCO_CORR_W + F_FRAC;
+  localparam int F_HALF_W = F_W / 2;
   localparam int WIDE_W = MUL_W + F_FRAC;
   localparam int TARGET_W = NCO_CORR_W + 3;
   localparam int EMA_SHIFT = 4;
+  localparam int HALF_W = TS_W / 2;
+  localparam int EMA_LOW_W = HALF_W + EMA_SHIFT;
+  localparam int MUL_HALF_W = MUL_W / 2;
+  localparam int THRESHOLD_W = 32;
   // The bias ramps at the phase rate of SLEW_LIMIT / 32 (3 x SLEW_LIMIT / 2^18 units per exchange),
   // slow enough for the track loop to follow without unlocking.
   localparam int BIAS_SHIFT = 18;
+  localparam int BIAS_SUM_W = THRESHOLD_W + 2;
+  localparam int BIAS_W = BIAS_SUM_W - BIAS_SHIFT;
   localparam int CLEAN_HOLD = 16;
   localparam int CLEAN_W = 5;
   localparam int FRESH_CYCLES = 16 * CYCLES_PER_EXCHANGE;
@@ -70,17 +77,20 @@ module ftr_servo
   // Filtered offset per link
   // ===========================================================================
 
-  logic signed [ TS_W-1:0] link_offset_q[LINKS_MAX];
-  logic        [ TS_W-1:0] link_delay_q [LINKS_MAX];
-  logic signed [ TS_W-1:0] ema_q        [LINKS_MAX];
-  logic signed [ TS_W-1:0] ema_diff_q   [LINKS_MAX];
-  logic                    ema_valid_q  [LINKS_MAX];
-  logic        [      1:0] ema_stage_q  [LINKS_MAX];
-  logic                    ready_q      [LINKS_MAX];
-  logic        [AGE_W-1:0] age_q        [LINKS_MAX];
-  logic                    fresh        [LINKS_MAX];
-  logic                    current      [LINKS_MAX];
-  logic                    consume      [LINKS_MAX];
+  logic signed [          TS_W-1:0] link_offset_q  [LINKS_MAX];
+  logic        [          TS_W-1:0] link_delay_q   [LINKS_MAX];
+  logic signed [          TS_W-1:0] ema_q          [LINKS_MAX];
+  logic        [       EMA_LOW_W:0] ema_diff_low_q [LINKS_MAX];
+  logic        [TS_W-EMA_LOW_W-1:0] ema_diff_high_q[LINKS_MAX];
+  logic        [          HALF_W:0] ema_low_q      [LINKS_MAX];
+  logic        [        HALF_W-1:0] ema_low_ahead  [LINKS_MAX];
+  logic                             ema_valid_q    [LINKS_MAX];
+  logic        [               1:0] ema_stage_q    [LINKS_MAX];
+  logic                             ready_q        [LINKS_MAX];
+  logic        [         AGE_W-1:0] age_q          [LINKS_MAX];
+  logic                             fresh          [LINKS_MAX];
+  logic                             current        [LINKS_MAX];
+  logic                             consume        [LINKS_MAX];
 
   for (genvar l = 0; l < LINKS_MAX; l++) begin : g_link
     always_ff @(posedge clk) begin
@@ -99,18 +109,40 @@ module ftr_servo
       end
     end
 
+    // The difference starts on the exchange itself, one cycle ahead of the rest of the filter.
+    // This holds because the delay unit never presents exchanges closer than three cycles apart.
     always_ff @(posedge clk) begin
       if (x_valid[l] && x_clean[l]) begin
-        link_offset_q[l] <= x_offset[l];
-        link_delay_q[l]  <= x_delay[l];
+        link_offset_q[l]  <= x_offset[l];
+        link_delay_q[l]   <= x_delay[l];
+        ema_diff_low_q[l] <= {1'b0, x_offset[l][EMA_LOW_W-1:0]} - {1'b0, ema_q[l][EMA_LOW_W-1:0]};
       end
+
+      // high half of the difference, low half of the average
       if (ema_stage_q[l][0]) begin
-        ema_diff_q[l] <= link_offset_q[l] - ema_q[l];
+        ema_diff_high_q[l] <= link_offset_q[l][TS_W-1:EMA_LOW_W] - ema_q[l][TS_W-1:EMA_LOW_W] -
+            ema_diff_low_q[l][EMA_LOW_W];
+        if (ema_valid_q[l]) begin
+          ema_low_q[l] <= {1'b0, ema_q[l][HALF_W-1:0]} +
+              {1'b0, ema_diff_low_q[l][EMA_LOW_W-1:EMA_SHIFT]};
+        end else begin
+          ema_low_q[l] <= {1'b0, link_offset_q[l][HALF_W-1:0]};
+        end
       end
+
+      // high half of the average, both halves written together
       if (ema_stage_q[l][1]) begin
-        ema_q[l] <= ema_valid_q[l] ? ema_q[l] + (ema_diff_q[l] >>> EMA_SHIFT) : link_offset_q[l];
+        ema_q[l][HALF_W-1:0] <= ema_low_q[l][HALF_W-1:0];
+        if (ema_valid_q[l]) begin
+          ema_q[l][TS_W-1:HALF_W] <= ema_q[l][TS_W-1:HALF_W] +
+              HALF_W'($signed(ema_diff_high_q[l])) + ema_low_q[l][HALF_W];
+        end else begin
+          ema_q[l][TS_W-1:HALF_W] <= link_offset_q[l][TS_W-1:HALF_W];
+        end
       end
     end
+
+    assign ema_low_ahead[l] = ema_stage_q[l][1] ? ema_low_q[l][HALF_W-1:0] : ema_q[l][HALF_W-1:0];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -131,11 +163,13 @@ module ftr_servo
   // ===========================================================================
 
   logic [         2:0] freq_log_q;
-  logic [    TS_W-1:0] bias_max_q;
-  logic [    TS_W-1:0] bias_limit;
+  logic [  BIAS_W-1:0] bias_max_q;
+  logic [  BIAS_W-1:0] bias_limit;
+  logic [  BIAS_W-1:0] bias_limit_neg;
   logic [TARGET_W-1:0] lock_high_q;
 
-  assign bias_limit = (bias_max_q == '0) ? TS_W'(1) : bias_max_q;
+  assign bias_limit     = (bias_max_q == '0) ? BIAS_W'(1) : bias_max_q;
+  assign bias_limit_neg = -bias_limit;
 
   // log2 of the largest power of two not above FREQ_EXCHANGES
   always_ff @(posedge clk) begin
@@ -145,7 +179,8 @@ module ftr_servo
         freq_log_q <= 3'(b);
       end
     end
-    bias_max_q  <= (TS_W'(cfg.servo.slew_limit) + (TS_W'(cfg.servo.slew_limit) << 1)) >> BIAS_SHIFT;
+    bias_max_q  <= BIAS_W'((BIAS_SUM_W'(cfg.servo.slew_limit) +
+                            (BIAS_SUM_W'(cfg.servo.slew_limit) << 1)) >> BIAS_SHIFT);
     lock_high_q <= TARGET_W'(cfg.servo.lock_threshold) << 2;
   end
 
@@ -191,20 +226,37 @@ module ftr_servo
 
   logic signed  [         TS_W-1:0] offset_q;
   logic         [         TS_W-1:0] delay_q;
-  logic signed  [         TS_W-1:0] ema_act_q;
+  logic         [       HALF_W-1:0] ema_act_high_q;
   logic signed  [         TS_W-1:0] error_q;
   logic signed  [         TS_W-1:0] ema_error_q;
   logic signed  [         TS_W-1:0] neg_error_q;
   logic         [         TS_W-1:0] abs_error_q;
   logic         [         TS_W-1:0] abs_ema_q;
   logic signed  [         TS_W-1:0] bias_q;
-  logic signed  [         TS_W-1:0] bias_candidate_q;
+  logic signed  [         TS_W-1:0] bias_candidate;
   logic signed  [         TS_W-1:0] bias_step_q;
-  logic signed  [         TS_W-1:0] sum_first_q;
-  logic signed  [         TS_W-1:0] sum_second_q;
+  logic signed  [         TS_W-1:0] bias_next_q;
+  logic         [         HALF_W:0] bias_low_q;
+  logic signed  [         TS_W-1:0] half_sum_diff_q;
+  logic         [         HALF_W:0] error_low_q;
+  logic         [         HALF_W:0] ema_error_low_q;
+  logic         [         HALF_W:0] neg_error_low_q;
+  logic         [         HALF_W:0] neg_ema_low_q;
+  logic         [         HALF_W:0] half_sum_low;
+  logic                             half_sum_subtract_next;
+  logic                             half_sum_subtract_q;
+  logic                             half_sum_carry_q;
+  logic                             half_sum_high_q;
+  logic         [       F_HALF_W:0] freq_low_q;
+  logic                             step_above;
+  logic                             step_below;
 
   logic signed  [     MUL_IN_W-1:0] mul_in_q;
   logic signed  [        MUL_W-1:0] mul_acc_q;
+  logic signed  [        MUL_W-1:0] mul_in_wide;
+  logic         [     MUL_HALF_W:0] mul_low;
+  logic                             mul_carry_q;
+  logic                             mul_shift_q;
   logic         [SCALE_INDEX_W-1:0] mul_bit_q;
   logic         [ GAIN_SHIFT_W-1:0] kp;
   logic         [ GAIN_SHIFT_W-1:0] kp_geared;
@@ -223,7 +275,8 @@ module ftr_servo
   logic signed  [   NCO_CORR_W-1:0] corr_q;
 
   assign enable = cfg.servo.servo_enable;
-  assign within_step = (abs_error_q <= TS_W'(cfg.servo.step_threshold));
+  assign within_step = (abs_error_q[TS_W-1:THRESHOLD_W] == '0) &&
+      (abs_error_q[THRESHOLD_W-1:0] <= cfg.servo.step_threshold);
   assign other = ~active_q;
   // A jump makes an exchange still being judged stale. Once the decision is taken the update
   // completes, including the one that commanded the jump.
@@ -354,7 +407,7 @@ module ftr_servo
               if (current[other]) begin
                 active_q   <= other;
                 failover_q <= 1'b1;
-                bias_q     <= fresh[active_q] ? bias_candidate_q : '0;
+                bias_q     <= fresh[active_q] ? bias_candidate : '0;
               end else begin
                 state_q    <= SERVO_HOLDOVER;
                 holdover_q <= 1'b1;
@@ -372,7 +425,7 @@ module ftr_servo
               state_q      <= SERVO_PHASE;
               holdover_q   <= 1'b0;
               lock_count_q <= '0;
-              bias_q       <= fresh[active_q] ? bias_candidate_q : '0;
+              bias_q       <= fresh[active_q] ? bias_candidate : '0;
             end else if (consume[active_q]) begin
               seq_q <= SEQ_ERROR;
               if (clean_count_q != CLEAN_W'(CLEAN_HOLD)) begin
@@ -413,7 +466,8 @@ module ftr_servo
                 SERVO_FREQ: seq_q <= SEQ_ACCUMULATE;
                 SERVO_PHASE: begin
                   seq_q <= SEQ_SPREAD;
-                  if (abs_ema_q < TS_W'(cfg.servo.lock_threshold)) begin
+                  if (abs_ema_q[TS_W-1:THRESHOLD_W] == '0 &&
+                      abs_ema_q[THRESHOLD_W-1:0] < cfg.servo.lock_threshold) begin
                     if (lock_count_q + 1'b1 >= cfg.servo.lock_exchanges) begin
                       state_q      <= SERVO_LOCKED;
                       locked_q     <= 1'b1;
@@ -489,7 +543,7 @@ module ftr_servo
               freq_q <= freq_new_q;
             end
             if (freq_update_q || pi_update_q) begin
-              bias_q <= bias_q - bias_step_q;
+              bias_q <= bias_next_q;
             end
           end
 
@@ -500,90 +554,190 @@ module ftr_servo
   end
 
   // ---------------------------------------------------------------------------
+  // Failover bias
+  // ---------------------------------------------------------------------------
+
+  // Both differences of the link averages are formed in halves, the low half from the value that
+  // the average will hold in the next cycle, so the result matches a one-cycle subtraction.
+  logic [  HALF_W:0] link_diff_low_q  [LINKS_MAX];
+  logic [HALF_W-1:0] link_diff_low_d_q[LINKS_MAX];
+  logic [HALF_W-1:0] link_diff_high_q [LINKS_MAX];
+  logic [LINK_W-1:0] active_d_q;
+
+  for (genvar l = 0; l < LINKS_MAX; l++) begin : g_link_diff
+    localparam int OTHER = LINKS_MAX - 1 - l;
+
+    always_ff @(posedge clk) begin
+      link_diff_low_q[l] <= {1'b0, ema_low_ahead[OTHER]} - {1'b0, ema_low_ahead[l]};
+      link_diff_low_d_q[l] <= link_diff_low_q[l][HALF_W-1:0];
+      link_diff_high_q[l]  <= ema_q[OTHER][TS_W-1:HALF_W] - ema_q[l][TS_W-1:HALF_W] -
+          link_diff_low_q[l][HALF_W];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    active_d_q <= active_q;
+  end
+
+  assign bias_candidate = {link_diff_high_q[active_d_q], link_diff_low_d_q[active_d_q]};
+
+  // ---------------------------------------------------------------------------
   // Datapath
   // ---------------------------------------------------------------------------
 
+  // Every add wider than half a timestamp is split over two cycles, the carry held between them.
   logic signed [WIDE_W-1:0] mul_wide;
   logic signed [WIDE_W-1:0] mul_shifted;
   logic signed [ MUL_W-1:0] p_shifted;
+  logic        [F_HALF_W:0] freq_high;
+  logic signed [     F_W:0] freq_diff;
 
-  assign mul_wide    = WIDE_W'(mul_acc_q) <<< F_FRAC;
+  assign mul_wide = WIDE_W'(mul_acc_q) <<< F_FRAC;
   assign mul_shifted = mul_wide >>> f_shift_q;
-  assign p_shifted   = mul_acc_q >>> kp_q;
+  assign p_shifted = mul_acc_q >>> kp_q;
+  assign mul_in_wide = MUL_W'(mul_in_q);
+
+  assign step_above  = !bias_step_q[TS_W-1] &&
+      (|bias_step_q[TS_W-2:BIAS_W] || bias_step_q[BIAS_W-1:0] > bias_limit);
+  assign step_below  = bias_step_q[TS_W-1] &&
+      (!(&bias_step_q[TS_W-2:BIAS_W]) || ~bias_step_q[BIAS_W-1:0] >= bias_limit);
+
+  assign half_sum_subtract_next = (state_q != SERVO_FREQ) ||
+      (freq_count_q < (COUNT_W'(1) << (freq_log_q - 1'b1)));
+
+  assign half_sum_low = {1'b0, half_sum_diff_q[HALF_W-1:0]} +
+      {1'b0, half_sum_subtract_next ? ~error_q[HALF_W-1:0] : error_q[HALF_W-1:0]} +
+      (HALF_W + 1)'(half_sum_subtract_next);
+
+  assign mul_low = {1'b0, mul_acc_q[MUL_HALF_W-2:0], 1'b0} +
+      {1'b0, ERROR_SCALE[mul_bit_q-1'b1] ? mul_in_wide[MUL_HALF_W-1:0] : MUL_HALF_W'(0)};
+
+  assign freq_high = {freq_q[F_W-1], freq_q[F_W-1:F_HALF_W]} -
+      {f_delta_q[F_W-1], f_delta_q[F_W-1:F_HALF_W]} - freq_low_q[F_HALF_W];
+  assign freq_diff = {freq_high, freq_low_q[F_HALF_W-1:0]};
+
+  // high half of the half-sum difference, one cycle after its low half
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      half_sum_high_q <= 1'b0;
+    end else begin
+      half_sum_high_q <= (seq_q == SEQ_DECIDE) &&
+          (state_q inside {SERVO_FREE, SERVO_STEP, SERVO_FREQ}) && within_step;
+    end
+  end
 
   always_ff @(posedge clk) begin
-    bias_candidate_q <= ema_q[other] - ema_q[active_q];
+    if (half_sum_high_q) begin
+      half_sum_diff_q[TS_W-1:HALF_W] <= half_sum_diff_q[TS_W-1:HALF_W] +
+          (half_sum_subtract_q ? ~error_q[TS_W-1:HALF_W] : error_q[TS_W-1:HALF_W]) +
+          HALF_W'(half_sum_carry_q);
+    end
 
     unique case (seq_q)
       SEQ_IDLE: begin
-        offset_q  <= link_offset_q[active_q];
-        delay_q   <= link_delay_q[active_q];
-        ema_act_q <= ema_q[active_q];
+        offset_q        <= link_offset_q[active_q];
+        delay_q         <= link_delay_q[active_q];
+        ema_act_high_q  <= ema_q[active_q][TS_W-1:HALF_W];
+        error_low_q     <= {1'b0, link_offset_q[active_q][HALF_W-1:0]} - {1'b0, bias_q[HALF_W-1:0]};
+        ema_error_low_q <= {1'b0, ema_q[active_q][HALF_W-1:0]} - {1'b0, bias_q[HALF_W-1:0]};
         if (state_q == SERVO_FREE || state_q == SERVO_STEP) begin
-          sum_first_q  <= '0;
-          sum_second_q <= '0;
+          half_sum_diff_q <= '0;
         end
       end
       SEQ_ERROR: begin
-        error_q     <= offset_q - bias_q;
-        ema_error_q <= ema_act_q - bias_q;
+        error_q <= {
+          offset_q[TS_W-1:HALF_W] - bias_q[TS_W-1:HALF_W] - error_low_q[HALF_W],
+          error_low_q[HALF_W-1:0]
+        };
+        ema_error_q <= {
+          ema_act_high_q - bias_q[TS_W-1:HALF_W] - ema_error_low_q[HALF_W],
+          ema_error_low_q[HALF_W-1:0]
+        };
+        neg_error_low_q <= {1'b0, ~error_low_q[HALF_W-1:0]} + 1'b1;
+        neg_ema_low_q <= {1'b0, ~ema_error_low_q[HALF_W-1:0]} + 1'b1;
       end
       SEQ_ABS: begin
-        neg_error_q <= -error_q;
-        abs_error_q <= error_q[TS_W-1] ? -error_q : error_q;
-        abs_ema_q   <= ema_error_q[TS_W-1] ? -ema_error_q : ema_error_q;
+        neg_error_q <= {
+          ~error_q[TS_W-1:HALF_W] + neg_error_low_q[HALF_W], neg_error_low_q[HALF_W-1:0]
+        };
+        abs_error_q <= error_q[TS_W-1] ? {~error_q[TS_W-1:HALF_W] + neg_error_low_q[HALF_W],
+                                          neg_error_low_q[HALF_W-1:0]} : error_q;
+        abs_ema_q   <= ema_error_q[TS_W-1] ? {~ema_error_q[TS_W-1:HALF_W] + neg_ema_low_q[HALF_W],
+                                              neg_ema_low_q[HALF_W-1:0]} : ema_error_q;
         bias_step_q <= bias_q;
       end
       SEQ_DECIDE: begin
         step_amount_q <= neg_error_q;
-        if (bias_step_q > $signed(bias_limit)) begin
-          bias_step_q <= bias_limit;
-        end else if (bias_step_q < -$signed(bias_limit)) begin
-          bias_step_q <= -bias_limit;
+        if (step_above) begin
+          bias_step_q <= TS_W'(bias_limit);
+        end else if (step_below) begin
+          bias_step_q <= {{(TS_W - BIAS_W) {1'b1}}, bias_limit_neg};
         end
         if (state_q inside {SERVO_FREE, SERVO_STEP, SERVO_FREQ} && within_step) begin
-          if (state_q != SERVO_FREQ || freq_count_q < (COUNT_W'(1) << (freq_log_q - 1'b1))) begin
-            sum_first_q <= sum_first_q + error_q;
-          end else begin
-            sum_second_q <= sum_second_q + error_q;
-          end
+          half_sum_diff_q[HALF_W-1:0] <= half_sum_low[HALF_W-1:0];
+          half_sum_carry_q            <= half_sum_low[HALF_W];
+          half_sum_subtract_q         <= half_sum_subtract_next;
         end
       end
       SEQ_SPREAD: begin
-        mul_acc_q <= '0;
         mul_bit_q <= SCALE_INDEX_W'(SCALE_BITS - 1);
         if (state_q == SERVO_FREQ) begin
-          mul_in_q  <= sat_mul_in(sum_second_q - sum_first_q);
+          mul_in_q  <= sat_mul_in(half_sum_diff_q);
+          mul_acc_q <= ERROR_SCALE[SCALE_BITS-1] ? MUL_W'(sat_mul_in(half_sum_diff_q)) : '0;
           kp_q      <= GAIN_OFF;
           f_shift_q <= 4'({freq_log_q - 1'b1, 1'b0});
           f_off_q   <= 1'b0;
         end else begin
           mul_in_q  <= sat_mul_in(error_q);
+          mul_acc_q <= ERROR_SCALE[SCALE_BITS-1] ? MUL_W'(sat_mul_in(error_q)) : '0;
           kp_q      <= kp;
           f_shift_q <= ki;
           f_off_q   <= (ki == GAIN_OFF);
         end
       end
+
+      // Shift and add, the high half one cycle behind the low half. The first product bit is
+      // loaded with the operand, so the product is complete as the state ends.
       SEQ_MULTIPLY: begin
-        mul_acc_q <= (mul_acc_q <<< 1) + (ERROR_SCALE[mul_bit_q] ? MUL_W'(mul_in_q) : '0);
         mul_bit_q <= mul_bit_q - 1'b1;
+        if (mul_bit_q != '0) begin
+          mul_acc_q[MUL_HALF_W-1:0] <= mul_low[MUL_HALF_W-1:0];
+          mul_carry_q               <= mul_low[MUL_HALF_W];
+          mul_shift_q               <= mul_acc_q[MUL_HALF_W-1];
+        end
+        if (mul_bit_q != SCALE_INDEX_W'(SCALE_BITS - 1)) begin
+          mul_acc_q[MUL_W-1:MUL_HALF_W] <= {mul_acc_q[MUL_W-2:MUL_HALF_W], mul_shift_q} +
+              (ERROR_SCALE[mul_bit_q] ? mul_in_wide[MUL_W-1:MUL_HALF_W] : MUL_HALF_W'(0)) +
+              MUL_HALF_W'(mul_carry_q);
+        end
       end
+
       SEQ_SHIFT: begin
         p_term_q  <= (kp_q == GAIN_OFF) ? '0 : sat_target(p_shifted);
         f_delta_q <= f_off_q ? '0 : sat_f((WIDE_W + 2)'(mul_shifted));
       end
       SEQ_INTEGRATE: begin
-        freq_new_q <= sat_f((WIDE_W + 2)'(freq_q) - (WIDE_W + 2)'(f_delta_q));
+        freq_low_q <= {1'b0, freq_q[F_HALF_W-1:0]} - {1'b0, f_delta_q[F_HALF_W-1:0]};
+        bias_low_q <= {1'b0, bias_q[HALF_W-1:0]} - {1'b0, bias_step_q[HALF_W-1:0]};
       end
       SEQ_TARGET: begin
         if (!pi_update_q && !freq_update_q) begin
           freq_new_q <= freq_q;
           target_q   <= TARGET_W'(freq_q >>> F_FRAC);
         end else begin
+          freq_new_q <= sat_f((WIDE_W + 2)'(freq_diff));
+        end
+        bias_next_q <= {
+          bias_q[TS_W-1:HALF_W] - bias_step_q[TS_W-1:HALF_W] - bias_low_q[HALF_W],
+          bias_low_q[HALF_W-1:0]
+        };
+        slew_low_q <= TARGET_W'(corr_q) - TARGET_W'(cfg.servo.slew_limit);
+        slew_high_q <= TARGET_W'(corr_q) + TARGET_W'(cfg.servo.slew_limit);
+      end
+      SEQ_SLEW: begin
+        if (pi_update_q || freq_update_q) begin
           target_q <= TARGET_W'(freq_new_q >>> F_FRAC) - p_term_q;
         end
-        slew_low_q  <= TARGET_W'(corr_q) - TARGET_W'(cfg.servo.slew_limit);
-        slew_high_q <= TARGET_W'(corr_q) + TARGET_W'(cfg.servo.slew_limit);
       end
       default: ;
     endcase
