@@ -90,11 +90,6 @@ Missed targets
        reading also gives the second carrier estimate. At k >= 3 the last symbol needs ring samples up
        to four samples past the burst's last sample, 600 cycles at k = 3, so the bound can't be met
        there at any issue rate
-   * - One 32-bit add per stage at 2,604 ps
-     - Not every stage keeps to 32 bits. ftr_tdelay and ftr_servo compute their sequential arithmetic
-       one 48-bit add per cycle (52 bits in the servo's multiplier). Every unit meets the clock alone
-       (make synth-units), and the full block meets by 38.6 ps before layout (make synth), both on
-       commit a93cdd0
    * - Soft symbols within 0.1 of the unit point at 30 dB
      - See ted_soft
 

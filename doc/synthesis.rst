@@ -222,10 +222,11 @@ and times in ps.
 
 Every unit meets the clock alone.
 
-The timebase keeps one 32-bit carry chain per stage. ftr_tdelay and ftr_servo compute their exchange
-and loop arithmetic one add per cycle on 48-bit values, and the servo's shift-and-add multiplier
-accumulates 52 bits per cycle. These single adds are wider than the 32 bits of the stage budget. Both
-units meet the clock alone, with 975 and 888 ps to spare in a build for speed.
+No stage holds more than one add of about 32 bits. The timebase keeps one 32-bit carry chain per
+stage. ftr_tdelay and ftr_servo split their 48-bit sums, and the servo's 52-bit multiplier
+accumulator, into halves added in consecutive cycles with the carry registered between them. Their
+widest single adds are the servo's 35-bit correction target and slew bounds, its 34-bit bias limit and
+the delay unit's 33-bit limit.
 
 Full block
 ==========

@@ -84,8 +84,9 @@ Exchange timing
 
 ftr_tdelay stamps each delimiter in three stages. The first holds ts.now and ts.epoch of the strobe
 cycle. The second turns the phase into 1/65536 tick as (phase x 1,789,570 + 2^15) >> 16, which is
-phase x 2/(75 x 64) tick rounded. The third adds the two. Receive stamps (t2) are kept until the frame
-ends, and transmit stamps (t3) are written to a 16-entry table indexed by seq[3:0] with the full
+phase x 2/(75 x 64) tick rounded, and also forms the tick field plus one. The third adds the phase
+term to the 16-bit fraction and takes the tick field or its increment by the carry, so no stage holds
+a 48-bit add. Receive stamps (t2) are kept until the frame ends, and transmit stamps (t3) are written to a 16-entry table indexed by seq[3:0] with the full
 sequence number, the epoch, a valid bit and a used bit.
 
 A server frame with echo valid set makes an exchange when the entry at its seq[3:0] is valid and
@@ -93,8 +94,11 @@ unused, holds the same sequence number, and was stamped in the same epoch as t2,
 is still the current one. The entry is then marked used, so a repeated echo is dropped. An entry is
 overwritten 16 client frames after it was written, so a stale echo no longer matches.
 
-The exchange is computed in the sequence below, one add or subtract per cycle. Any jump, or the
-servo's restart, during the sequence drops the exchange, because its stamps would straddle the jump.
+The exchange is computed in the sequence below. Each 48-bit add or subtract is split into 24-bit
+halves in consecutive cycles with the carry registered between them, and the halves of successive
+operations overlap, so the sequence is as long as with whole adds. The widest add in one cycle is the
+33-bit limit. Any jump, or the servo's restart, during the sequence drops the exchange, because its
+stamps would straddle the jump.
 
 .. list-table:: Exchange sequence
    :header-rows: 1
@@ -105,17 +109,18 @@ servo's restart, during the sequence drops the exchange, because its stamps woul
      - Operation
    * - Legs
      - 1
-     - t2 - t1 and t4 - t3, 48 bits, modular
+     - Low halves of t2 - t1 and t4 - t3, 48 bits, modular
    * - Sums
      - 1
-     - Difference and sum of the legs
+     - High halves of the legs, low halves of their difference and sum
    * - Asymmetry
      - 1
-     - Difference minus LINK_ASYMMETRY. The delay (sum / 2, saturated to unsigned 16.16) is written
-       to the delay window
+     - High halves of the difference and sum, low half of the difference minus LINK_ASYMMETRY. The
+       delay (sum / 2, saturated to unsigned 16.16) is written to the delay window
    * - Scan
      - 16
-     - Minimum over the valid window entries, one compare per cycle
+     - Minimum over the valid window entries, one compare per cycle. The first cycle also forms the
+       high half of the difference minus LINK_ASYMMETRY
    * - Limit and output
      - 2
      - clean is set when the delay is at most the minimum plus DELAY_MARGIN
@@ -160,7 +165,12 @@ Offsets are signed 32.16 ticks, so one unit is 2^-16 tick (1.49 ps). A correctio
 (2^-40 tick per cycle) moves the phase by 3 x 2^-13 units per exchange, so an error e is removed in
 one exchange by a correction of e x 2^13 / 3. The servo uses e x 2,731 and applies the gains as right
 shifts of that product. The product is formed by a sequential shift-and-add multiplier in 12 cycles.
-An update takes about 22 cycles. The states are listed below.
+Its 52-bit accumulator adds in 26-bit halves, the high half one cycle behind the low half, and the
+first bit of 2,731 is loaded with the operand, so the product is complete at the end of the 12th
+cycle. The other 48-bit sums of an update (error, absolute values, half sums, integrator and bias) are
+split into 24-bit halves in the same way, within the steps of the sequence. The widest add in one
+cycle is the 35-bit correction target, and an update takes about 22 cycles. The states are listed
+below.
 
 .. list-table:: Servo states
    :header-rows: 1
