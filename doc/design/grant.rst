@@ -28,14 +28,16 @@ Entry layout
 ------------
 
 An entry takes two words of the entry RAM. The address is {word, channel, slot}, so the RAM holds
-2 x CHANNELS x 16 words of 426 bits, set by word 0. Above 4,096 bits the RAM wrapper maps it to
-256 x 64 macros, seven across and four deep at 32 channels. The RAM has no write mask, so every write
-carries a whole word, and no field is updated by read-modify-write.
+2 x CHANNELS x 16 words of 458 bits, set by word 0. Above 4,096 bits the RAM wrapper maps it to
+256 x 64 macros, eight across and four deep at 32 channels. The start-pass ranging word of the
+profile snapshot took word 0 past seven columns, so the eighth column holds its top 10 bits and leaves
+54 bits unused. The RAM has no write mask, so every write carries a whole word, and no field is
+updated by read-modify-write.
 
-At 32 channels ftr_grant alone has 64,840 cells, 15,104 flops and 32 RAM macros (28 of them the entry
-RAM), and meets the 2.604 ns clock at the slow corner with 29.0 ps to spare (make synth-unit-ftr_grant).
-The reference symbols in word 0 take one macro column and 384 flops in the decision write-back queue
-and the lanes' entry registers, and no logic stage.
+At 32 channels ftr_grant alone has 65,760 cells, 15,488 flops and 36 RAM macros (32 of them the entry
+RAM, 4 the detection hold), and meets the 2.604 ns clock at the slow corner with 28.8 ps to spare
+(make synth-unit-ftr_grant). The reference symbols in word 0 take one macro column and 384 flops in
+the decision write-back queue and the lanes' entry registers, and no logic stage.
 
 The words are written at the times given below.
 
@@ -322,7 +324,9 @@ read for a decision before its opening time. The unit tests are listed below.
      - Anchor changes while the next entry waits, at delays covering the conversion and the decision in
        flight
    * - grant_profile
-     - Profile rewrite while one grant is open and the next waits
+     - Profile rewrite while one grant is open and the next waits. The thresholds and ranging fields,
+       the start-pass ranging word included, differ between profiles, and every job's profile snapshot
+       is compared whole
    * - grant_jump
      - Jumps of +37 and -29 ticks while each channel's next entry waits with its conversion behind an
        open initial-ranging window, a jump of +300 ticks while single grants are deferred, then 12

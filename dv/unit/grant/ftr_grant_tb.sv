@@ -158,6 +158,8 @@ module ftr_grant_tb
     p.range_gain = RANGE_GAIN_W'(2000 + index);
     p.range_slope = RANGE_SLOPE_W'(3000 + index);
     p.range_offset = RANGE_OFFSET_W'(-(100 + index));
+    p.start_slope = RANGE_SLOPE_W'(4000 + index);
+    p.start_offset = RANGE_OFFSET_W'(-(300 + index));
     profiles[index] = p;
   endtask
 
@@ -1380,6 +1382,8 @@ module ftr_grant_tb
     profiles[0].range_gain = RANGE_GAIN_W'(888);
     profiles[0].range_slope = RANGE_SLOPE_W'(999);
     profiles[0].range_offset = RANGE_OFFSET_W'(-555);
+    profiles[0].start_slope = RANGE_SLOPE_W'(1111);
+    profiles[0].start_offset = RANGE_OFFSET_W'(-666);
     wait_idle(2_000_000);
     if (opens != 8) begin
       fail($sformatf("%0d windows, expected 8", opens));
