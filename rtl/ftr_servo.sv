@@ -559,33 +559,33 @@ module ftr_servo
 
   // Both differences of the link averages are formed in halves, the low half from the value that
   // the average will hold in the next cycle, so the result matches a one-cycle subtraction.
-  logic [  HALF_W:0] link_diff_low_q  [LINKS_MAX];
-  logic [HALF_W-1:0] link_diff_low_d_q[LINKS_MAX];
-  logic [HALF_W-1:0] link_diff_high_q [LINKS_MAX];
-  logic [LINK_W-1:0] active_d_q;
+  logic [HALF_W:0] link_diff_low_q[LINKS_MAX];
+  logic [HALF_W-1:0] link_diff_low_held_q[LINKS_MAX];
+  logic [HALF_W-1:0] link_diff_high_q[LINKS_MAX];
+  logic [LINK_W-1:0] active_held_q;
 
   for (genvar l = 0; l < LINKS_MAX; l++) begin : g_link_diff
     localparam int OTHER = LINKS_MAX - 1 - l;
 
     always_ff @(posedge clk) begin
       link_diff_low_q[l] <= {1'b0, ema_low_ahead[OTHER]} - {1'b0, ema_low_ahead[l]};
-      link_diff_low_d_q[l] <= link_diff_low_q[l][HALF_W-1:0];
+      link_diff_low_held_q[l] <= link_diff_low_q[l][HALF_W-1:0];
       link_diff_high_q[l]  <= ema_q[OTHER][TS_W-1:HALF_W] - ema_q[l][TS_W-1:HALF_W] -
           link_diff_low_q[l][HALF_W];
     end
   end
 
   always_ff @(posedge clk) begin
-    active_d_q <= active_q;
+    active_held_q <= active_q;
   end
 
-  assign bias_candidate = {link_diff_high_q[active_d_q], link_diff_low_d_q[active_d_q]};
+  assign bias_candidate = {link_diff_high_q[active_held_q], link_diff_low_held_q[active_held_q]};
 
   // ---------------------------------------------------------------------------
   // Datapath
   // ---------------------------------------------------------------------------
 
-  // Every add wider than half a timestamp is split over two cycles, the carry held between them.
+  // Every add of timestamp width or more is split over two cycles, the carry held between them.
   logic signed [WIDE_W-1:0] mul_wide;
   logic signed [WIDE_W-1:0] mul_shifted;
   logic signed [ MUL_W-1:0] p_shifted;
