@@ -121,7 +121,7 @@ listed below.
    * - netlist.v, synth.log
      - the gate netlist and the run's messages
 
-The unit figures below were measured by ``make synth-units`` on commit a93cdd0. Areas are in um^2
+The unit figures below were measured by ``make synth-units`` on commit ce15585. Areas are in um^2
 and times in ps.
 
 .. list-table:: Units alone (make synth-units)
@@ -140,84 +140,84 @@ and times in ps.
      - 718
      - 0
      - 359
-     - 799.3
+     - 798.9
      - 873
    * - ftr_tdelay
-     - 8,303
-     - 2,570
+     - 9,190
+     - 2,646
      - 0
-     - 1,371
-     - 9.0
+     - 1,399
+     - 158.9
      - 975
    * - ftr_servo
-     - 8,072
-     - 1,607
+     - 8,263
+     - 1,885
      - 0
-     - 1,141
-     - 11.4
+     - 1,203
+     - 64.6
      - 888
    * - ftr_tbase
-     - 42,955
+     - 43,340
      - 9,644
      - 0
-     - 6,592
-     - 4.9
+     - 6,573
+     - 6.8
      - 1,340
    * - ftr_ingest
-     - 23,038
+     - 23,074
      - 4,163
      - 144
-     - 102,376
-     - 5.1
+     - 102,377
+     - 4.6
      - 827
    * - ftr_mf
-     - 14,960
+     - 14,953
      - 2,662
      - 8
      - 4,477
-     - 2.0
+     - 10.1
      - 1,162
    * - ftr_pdet
-     - 49,190
+     - 49,202
      - 14,462
      - 15
-     - 11,558
-     - 80.9
+     - 11,562
+     - 44.7
      - 1,419
    * - ftr_grant
-     - 64,840
-     - 15,104
-     - 32
-     - 29,584
-     - 29.0
+     - 65,760
+     - 15,488
+     - 36
+     - 32,524
+     - 28.8
      - 706
    * - ftr_interp
-     - 100,487
-     - 21,234
+     - 100,735
+     - 21,314
      - 0
-     - 14,993
-     - 22.3
-     - 771
+     - 15,025
+     - 14.7
+     - 769
    * - ftr_carrier
-     - 70,997
-     - 19,138
+     - 76,514
+     - 19,759
      - 0
-     - 11,207
-     - 5.6
-     - 1,093
+     - 11,911
+     - 26.8
+     - 1,154
    * - ftr_ted
-     - 61,537
-     - 18,406
+     - 65,383
+     - 19,603
      - 4
-     - 10,529
-     - 8.9
-     - 1,067
+     - 11,082
+     - 11.9
+     - 1,113
    * - ftr_rpt
-     - 99,846
-     - 27,971
+     - 102,479
+     - 28,483
      - 0
-     - 14,770
-     - 134.5
+     - 15,064
+     - 280.4
      - 927
 
 Every unit meets the clock alone.
@@ -226,15 +226,16 @@ No stage holds more than one add of about 32 bits. The timebase keeps one 32-bit
 stage. ftr_tdelay and ftr_servo split their 48-bit sums, and the servo's 52-bit multiplier
 accumulator, into halves added in consecutive cycles with the carry registered between them. Their
 widest single adds are the servo's 35-bit correction target and slew bounds, its 34-bit bias limit and
-the delay unit's 33-bit limit.
+the delay unit's 33-bit limit. The halves and carries held between cycles take 76 flip-flops in
+ftr_tdelay and 278 in ftr_servo.
 
 Full block
 ==========
 
-The full block was synthesized by ``make synth`` on commit a93cdd0, at CHANNELS = 32 and LINKS = 2 with
-syn/ftr_top.sdc. That tree includes the demodulator's carrier start pass with its pipeline registers,
-the symbol FIFO in RAM ahead of the symbol port, the preamble reference carried in the grant entry and
-the job, and the report unit's split ranging difference. Its figures are listed below.
+The full block was synthesized by ``make synth`` on commit ce15585, at CHANNELS = 32 and LINKS = 2 with
+syn/ftr_top.sdc. That tree includes the demodulator's second carrier estimate from the held preamble,
+the start-pass ranging word in every profile (which widens the grant entry to eight macro columns),
+and the split adds of ftr_tdelay and ftr_servo. Its figures are listed below.
 
 .. list-table:: Full block (make synth)
    :header-rows: 1
@@ -243,19 +244,20 @@ the job, and the report unit's split ranging difference. Its figures are listed 
    * - Item
      - Value
    * - Cells
-     - 789,502
+     - 807,681
    * - Flip-flops
-     - 198,395
+     - 203,568
    * - RAM macros
-     - 207
+     - 211
    * - Area
-     - 247,119 um^2
+     - 252,792 um^2
    * - Slack before layout
-     - +38.6 ps
+     - +2.5 ps
    * - Slack in a build for speed
      - 710 ps
    * - Worst path
-     - g_lane[0].u_interp.issue_lc_q[1] to g_lane[0].u_interp.farrow_in_token[21]
+     - g_lane[0].u_interp.u_farrow.mu_q[3][2] to
+       g_lane[0].u_interp.u_farrow.g_axis[1].mid_term_q[1][31]
 
 The slack is that of the estimate before layout. The block has not been placed and routed, so no
 figure after layout is given.
