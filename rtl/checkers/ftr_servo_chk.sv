@@ -16,6 +16,8 @@ module ftr_servo_chk
     input logic                          jumped,
     input logic                          jump,
     input logic                          accepted,
+    input logic                          exchange0,
+    input logic                          exchange1,
     input logic signed  [NCO_CORR_W-1:0] correction
 );
 
@@ -71,6 +73,13 @@ module ftr_servo_chk
       {1'b0, slew_limit}
   )));
 
+  // The link filter starts its difference in the exchange cycle, which needs this spacing.
+  a_exchange0_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) exchange0 |=> !exchange0 [* 2]);
+
+  a_exchange1_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) exchange1 |=> !exchange1 [* 2]);
+
   a_step_hold_off :
   assert property (@(posedge clk) disable iff (!rst_n) jumped |-> clean_q == 5'(CLEAN_HOLD));
 
@@ -87,5 +96,7 @@ bind ftr_servo ftr_servo_chk u_servo_chk (
     .jumped    (status.jumped),
     .jump      (ts.jump),
     .accepted  (consume[active_q]),
+    .exchange0 (x_valid[0]),
+    .exchange1 (x_valid[1]),
     .correction(nco.correction)
 );
