@@ -226,8 +226,8 @@ No stage holds more than one add of about 32 bits. The timebase keeps one 32-bit
 stage. ftr_tdelay and ftr_servo split their 48-bit sums, and the servo's 52-bit multiplier
 accumulator, into halves added in consecutive cycles with the carry registered between them. Their
 widest single adds are the servo's 35-bit correction target and slew bounds, its 34-bit bias limit and
-the delay unit's 33-bit limit. The halves and carries held between cycles take 76 flip-flops in
-ftr_tdelay and 278 in ftr_servo.
+the delay unit's 33-bit limit. The halves and carries held between cycles add 76 flip-flops to
+ftr_tdelay and 278 to ftr_servo, against ``make synth-units`` on commit a93cdd0.
 
 Full block
 ==========
