@@ -718,6 +718,10 @@ arithmetic and up to 31 reports queued ahead. W is 30 cycles for a job with a se
 and 0 otherwise. Its first loop symbol is picked 47 cycles after the tracked symbol (latency_one_40_w4,
 make test), 25 more than the round trip, and the rest covers the round-robin turn of the pick. Without
 W the one-channel tests of 33- and 40-symbol grants (make test) came out 18 cycles over the bound. A
+probe run of latency_one_40_w4 shows one channel alone issuing its free symbols 3 and 7 cycles apart in
+turn, 5 on average rather than the r = 3 of the formula, because the ring word of every second symbol
+is still in flight when the hold-off ends. The other terms cover the difference, and the one-channel
+tests keep 12 cycles to spare. A
 burst still arriving is bounded by its last sample instead: the last symbol needs ring samples up to
 four samples past the burst's last received sample, which is 150 cycles at k = 1 and 150 x 2^(k-1)
 cycles at rate k, followed by the 170.
