@@ -564,8 +564,12 @@ The fields take the following values.
    * - COEF_SET
      - Matched-filter coefficient set, reset 0
    * - PRE_OFFSET, PRE_LENGTH
-     - First symbol in the preamble store and preamble length in symbols. The correlator uses the first
-       32 symbols
+     - First symbol in the preamble store and preamble length in symbols, 1 to 256. Preamble symbol n
+       is store symbol (PRE_OFFSET + n) mod 1,024, so a preamble can run past the end of the store and
+       continue at symbol 0. The correlator uses the first 32 symbols. A PRE_LENGTH of 257 to 511 is
+       outside the specification. Such a grant is demodulated as any other and reported once with its
+       granted symbols, but the verification bounds of doc/interface.rst do not apply to its values
+       and symbols
    * - ENERGY_THR
      - No energy is flagged when the best position's window energy is below this value
    * - PEAK_THR
