@@ -100,10 +100,9 @@ Missed targets
 Surviving mutants
 =================
 
-Three of the 37 rows of dv/mutants/mutants.tsv survive their tests without an equivalence proof
-(``make mutants``). Two are waived
-in dv/mutants/survivors.txt, which is the most the requirements allow, and are argued equivalent,
-not proved.
+Three of the 40 rows of dv/mutants/mutants.tsv survive their tests without an equivalence proof
+(``make mutants``). Two are waived in dv/mutants/survivors.txt, which is the most the requirements
+allow, and are argued equivalent, not proved.
 
 - M23 changes the reset value of the interpolator's fetch generation bit. The bit is read only while
   fetch_valid_q is set, and fetch_valid_q is reset and rises only in a cycle that loads the bit. The
@@ -112,12 +111,13 @@ not proved.
   simulator drops. The proof of the register file cut it into over 14,000 parts and gave no answer
   within 15 minutes.
 
-One more is open. It still needs a killing test and is listed in dv/mutants/open.txt, which the
-runner prints as OPEN without failing the run.
+One more is open. It still needs a killing test or a proof, and it is listed in dv/mutants/open.txt,
+which the runner prints as OPEN without failing the run.
 
-- M34 reads preamble symbols 32 and up at pre_offset minus the symbol count. Under it ted_long misses
-  its ranging estimate by 0.0175 sample, but ted_long already fails on the unmodified RTL (see
-  ted_long above), so its failure is not a kill.
+- M42 lowers the preamble length up to which the detector's start offset takes RANGE_SLOPE and
+  RANGE_OFFSET from 33 to 31, so lengths 32 and 33 take START_SLOPE and START_OFFSET. The register
+  rules make both pairs equal at those lengths, so a test that keeps the rules can't see the fault. A
+  test that writes different pairs needs the specification to say which pair is read.
 
 Not built or not run
 ====================

@@ -1192,10 +1192,8 @@ them, and each names the rows it kills.
      - Detector loop on 16 noise-free QPSK bursts with a 64-symbol preamble, so that symbols 32 to 63
        are read from the preamble store. The ranging estimate must be within 0.01 sample of the model,
        every soft symbol within the specification's 0.1 of its point, and both carrier estimates
-       within 0.05 rad and 5 percent of the true phase and gain. It passes since the start offset
-       takes START_SLOPE and the data take the second carrier estimate, so M34 can now be run
-       against it again
-     - M34 (open)
+       within 0.05 rad and 5 percent of the true phase and gain
+     - M34
 
 Results
 -------
