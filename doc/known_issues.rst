@@ -115,9 +115,10 @@ One more is open. It still needs a killing test or a proof, and it is listed in 
 which the runner prints as OPEN without failing the run.
 
 - M42 lowers the preamble length up to which the detector's start offset takes RANGE_SLOPE and
-  RANGE_OFFSET from 33 to 31, so lengths 32 and 33 take START_SLOPE and START_OFFSET. The register
-  rules make both pairs equal at those lengths, so a test that keeps the rules can't see the fault. A
-  test that writes different pairs needs the specification to say which pair is read.
+  RANGE_OFFSET from 33 to 31, so lengths 32 and 33 take START_SLOPE and START_OFFSET. Every test
+  case writes both pairs equal at those lengths, so none can see the fault. PROF_START is specified
+  as ignored up to a length of 33 (doc/registers.rst, Ranging constants), so a detector case at
+  length 32 with differing pairs would kill it. That case is not written yet.
 
 Not built or not run
 ====================
