@@ -1157,10 +1157,11 @@ only when the mutant line lies outside it, which the runner checks. M35 keeps th
 (ftr_interp_farrow) and the tag FIFO (ftr_fifo) of ftr_interp. Without them, 8 parts of the unchanged
 Farrow weight code failed at CHANNELS=4.
 
-M35 is proved at the reduced build only (CHANNELS=4, LANE=0 and LANE=1), in 9 min 15 s with both sets
-side by side (``make mutants-prove IDS=M35``). At CHANNELS=32 the partitioning of eqy alone did not
-finish within 15 minutes, so the full build is not proved. The extra loop pass addresses hold_off
-entry LANE_CHANNELS at every size, one past the array, and that write is dropped.
+M35 is proved at the reduced build only (CHANNELS=4, LANE=0 and LANE=1). With both sets side by side
+the proof took 9 min 15 s alone on the shared machine (``make mutants-prove IDS=M35``). At CHANNELS=32
+the partitioning of eqy alone did not finish within 15 minutes, so the full build is not proved. The
+extra loop pass addresses hold_off entry LANE_CHANNELS at every size, one past the array, and that
+write is dropped.
 
 Tests written for mutants
 -------------------------
@@ -1198,18 +1199,19 @@ them, and each names the rows it kills.
 Results
 -------
 
-The table below was measured by ``make mutants`` with ``MUTANT_JOBS=2`` on the table of 37 rows, in
-5 min 26 s. M22 and M24 left the table because their lines are gone from the rebuilt interpolator and
-carrier start, and M31 to M39 were drawn from the RTL that this release added. In that run 28 rows
-were killed, 4 were proved equivalent, 2 are waived, and M33, M34 and M35 survived without a waiver.
+The table below gives the last verdict of every row. The last full ``make mutants`` run took 5 min 26 s
+with ``MUTANT_JOBS=2`` on a table of 37 rows. M22 and M24 had left the table because their lines are
+gone from the rebuilt interpolator and carrier start, and M31 to M39 were drawn from the RTL that the
+release added. The release since then added the second carrier step, the split adds of the delay unit
+and the servo, and the ninth profile word. Every line of the table was still found (``mutate.py
+check``), and M40 to M46 were drawn from the lines that those changes added.
 
-M33 to M35 were then run again alone (``mutate.py run M33 M34 M35``), after the deferred-window
-assertion and ted_long were added. M33 is killed. ted_long fails on M34, but it also fails on the
-unmodified RTL at the 0.1 soft-symbol bound, so M34 is not killed. M35 survives its tests and its
-proof gave no answer within 900 s. M34 and M35 are listed in dv/mutants/open.txt as open survivors,
-which the runner prints as OPEN without failing the run, and in doc/known_issues.rst. With that run,
-29 rows are killed, 4 are proved equivalent, 2 are waived and 2 are open. M35 was later proved
-equivalent at the reduced build (section `Equivalence proofs`_), which leaves M34 as the one open row.
+All rows except the four proved in the full run (M01, M02, M17 and M27, whose files did not change)
+were then run again on this revision with ``mutate.py run`` and ``MUTANT_JOBS=2``, in four batches. The
+batches without a proof took from 28 s to about 3 min, and the batch with the M35 proof took 7 min 40
+s. Of the 44 rows, 36 are killed, 5 are proved equivalent, 2 are waived and one is open. ted_long now
+passes on the unmodified RTL and kills M34. M42 survives every detector test and is listed in
+dv/mutants/open.txt and doc/known_issues.rst.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -1378,8 +1380,8 @@ equivalent at the reduced build (section `Equivalence proofs`_), which leaves M3
    * - M34
      - interp
      - control
-     - OPEN
-     - ted_long fails, but also on the unmodified RTL
+     - KILLED
+     - ted_long
    * - M35
      - interp
      - data
@@ -1405,6 +1407,41 @@ equivalent at the reduced build (section `Equivalence proofs`_), which leaves M3
      - data
      - KILLED
      - ted_lock
+   * - M40
+     - carrier
+     - control
+     - KILLED
+     - ted_lock
+   * - M41
+     - interp
+     - control
+     - KILLED
+     - ted_lock
+   * - M42
+     - ted
+     - data
+     - OPEN
+     - not caught, a case at a 32-symbol preamble with differing PROF_RANGING and PROF_START is owed
+   * - M43
+     - servo
+     - control
+     - KILLED
+     - servo_acquire
+   * - M44
+     - servo
+     - data
+     - KILLED
+     - servo_acquire
+   * - M45
+     - tdelay
+     - control
+     - KILLED
+     - servo_acquire
+   * - M46
+     - rpt
+     - control
+     - KILLED
+     - rpt_regs
 
 Running
 =======
