@@ -14,11 +14,14 @@ gives no answer within 300 seconds counts as failed.
 Results
 =======
 
-The table below was measured with ``make formal`` on the shared 8-core machine. Every proof passed, and
-``make lint elab formal`` took 7 min 18 s.
-An unbounded proof holds for every reachable state. A bounded proof holds for every trace of the stated
-number of steps from reset, and one step is one clk cycle unless the table says otherwise. The times
-are wall-clock seconds with two proofs running at once.
+The table below was measured with ``make formal`` on the shared 8-core machine, after the profile
+gained its ninth word and the grant entry grew from 426 to 458 bits. Every proof passed, and the target
+took 6 min 16 s. An earlier run of the same revision, at a load average of about 40, gave no answer
+within 300 s for ftr_grant-control, ftr_grant-order, ftr_grant-reach and ftr_rpt_apb-progress, so the
+limit holds only on a machine that is not oversubscribed. An unbounded proof holds for every reachable
+state. A bounded proof holds for every trace of the stated number of steps from reset, and one step is
+one clk cycle unless the table says otherwise. The times are wall-clock seconds with two proofs running
+at once.
 
 .. list-table:: Proof results
    :header-rows: 1
@@ -59,19 +62,19 @@ are wall-clock seconds with two proofs running at once.
      - unbounded, PDR
      - all
      - pass
-     - 138 s
+     - 85 s
    * - ftr_rpt_apb-progress
      - ftr_rpt_apb, pclk = clk / 4
      - bounded, BMC
      - 420 half clk cycles
      - pass
-     - 165 s
+     - 183 s
    * - ftr_rpt_apb-reset_error
      - ftr_rpt_apb, free clocks
      - unbounded, PDR
      - all
      - pass
-     - 89 s
+     - 62 s
    * - ftr_grant-control
      - ftr_grant, 4 channels, RAM cut
      - bounded, BMC
@@ -83,19 +86,19 @@ are wall-clock seconds with two proofs running at once.
      - bounded, BMC
      - 40
      - pass
-     - 136 s
+     - 135 s
    * - ftr_grant-reach
      - ftr_grant, 4 channels, RAM cut
      - cover
      - 40
      - pass
-     - 149 s
+     - 154 s
    * - ftr_sym_merge-prove
      - ftr_sym_merge
      - unbounded, PDR
      - all
      - pass
-     - 43 s
+     - 36 s
 
 Harnesses
 =========
