@@ -100,7 +100,7 @@ Missed targets
 Surviving mutants
 =================
 
-Three of the 40 rows of dv/mutants/mutants.tsv survive their tests without an equivalence proof
+Three of the 44 rows of dv/mutants/mutants.tsv survive their tests without an equivalence proof
 (``make mutants``). Two are waived in dv/mutants/survivors.txt, which is the most the requirements
 allow, and are argued equivalent, not proved.
 
