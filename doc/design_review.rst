@@ -254,7 +254,7 @@ reconfiguration, and low where it needs a rare edge case.
      - The sums come from the last 2h held symbols, and the tracked symbol F - 1, the last of them,
        launches the estimate, so no held symbol follows the load. The checker asserts that the load
        finds no phase update of its channel pending and that no loop symbol reaches the carrier before it
-     - ted_long (L = 64), ted_lock and ted_load (L = 32)
+     - ted_long (L = 64), ted_lock and ted_load (L = 32), top_carrier_pre34 (L = 34, F = M + 2)
    * - S2-2
      - A start pass and a second estimate reach ftr_carrier_start in one cycle, and a one-cycle hold
        loses a second estimate when the next cycle is taken too, so the channel waits forever
@@ -273,7 +273,9 @@ reconfiguration, and low where it needs a rare edge case.
        tracked symbol. The carrier launches the estimate for every marked symbol, zero mode included,
        and always returns resume_valid, and interp holds the channel for it in zero mode too, so the job
        cannot end first
-     - ted_stop_held (deadline in the held preamble of a 64-symbol preamble), ted_edge
+     - ted_stop_held (deadline in the held preamble of a 64-symbol preamble), ted_edge,
+       top_carrier_deadline (samples stop in the held preamble and in the data, then a grant without
+       samples on the same channel)
    * - S2-4
      - L = 256 at 10 dB. thetaF extrapolated from the first 32 held symbols over 248.5 symbols has an RMS
        error of about 1.2 rad
@@ -287,7 +289,8 @@ reconfiguration, and low where it needs a rare edge case.
      - T_close gains W = 30 cycles for a job with a second estimate. The second estimate skips the
        divider and keeps the start pass's gain, so the first loop symbol waits 25 cycles more than the
        round trip instead of about 43. A burst without a detection takes no second estimate
-     - latency_one and latency_lane tests of the load set, load_aligned
+     - latency_one and latency_lane tests of the load set, load_aligned, top_carrier_miss (grants
+       without a detection between found bursts of the same channel)
    * - S2-6
      - L = 32, N = 20. START and RANGE constants are summed over n < 31, but the burst's sums cover
        n < 20, so the start offset and the ranging load carry a pattern bias (C31 - C20) / S31
