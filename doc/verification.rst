@@ -578,6 +578,10 @@ and one burst carries BPSK data. SYNC_SHIFT is 5 in every case.
        and 64 symbols with the channel number, so the held preambles of the 16 channels of a lane end
        at different times while other channels are still in their start pass. Es/N0 is 40 dB, so that
        noise alone does not take one of the 2,960 soft symbols past the bound
+   * - carrier_start_unused
+     - Channel 0 with PRE_LENGTH 32 and 64-symbol grants, channel 1 with PRE_LENGTH 33 and 33-symbol
+       grants, three each. PROF_START of both profiles holds 0x7FFF0001 (START_SLOPE 1/64, START_OFFSET
+       nearly 32 samples), which the block must ignore at these lengths
 
 Every hand-made case writes fields.txt for its found bursts of one arrival. A hand-made burst has no
 carrier offset, so cfo must be 0 within 2^-10 cycle per symbol (1,024). The expected power is that
@@ -758,6 +762,9 @@ and top_prof_start_reduced is ftr_tb_apb_regs.
      - +case=dv/tests/cases/carrier_lanes
      - Start passes and second carrier estimates of different channels of one lane at the same time,
        every soft symbol and report of 64 bursts
+   * - top_carrier_start_unused
+     - +case=dv/tests/cases/carrier_start_unused
+     - PROF_START ignored for preambles of 32 and 33 symbols, start offset from PROF_RANGING
 
 The cases that the reference model writes (dv/tests/cases/model_*) run on the same testbench with the
 same line format, one test per case folder. model_rolloffs runs 30 bursts at

@@ -1267,6 +1267,35 @@ def carrier_miss():
                           energy_thr=32)
 
 
+# PROF_START of carrier_start_unused, far from the value that a 32-symbol preamble needs
+UNUSED_START_WORD = 0x7FFF_0001
+
+
+def carrier_start_unused():
+    """32- and 33-symbol preambles whose PROF_START holds UNUSED_START_WORD.
+
+    The start offset of a preamble of 33 symbols or less is taken from
+    PROF_RANGING, so every burst must be ranged and demodulated as with the
+    matching PROF_START.
+    """
+    built = carrier_shapes("carrier_start_unused", 32, {0: [64] * 3, 1: [33] * 3}, seed=20)
+    built.profile(1, k=1, pre_length=33)
+    for slot in built.slots:
+        if slot.grant.channel == 1:
+            slot.grant.profile = 1
+    built.build()
+    writes = built.regs.writes
+    start_words = {model_regs.PROFILE_BASE + model_regs.PROFILE_STRIDE * number
+                   + model_regs.PROF_START for number in (0, 1)}
+
+    def unused_start():
+        return [(address, UNUSED_START_WORD if address in start_words else value)
+                for address, value in writes()]
+
+    built.regs.writes = unused_start
+    return built
+
+
 # Grant lengths of the aligned lane case, so that held preambles end at different times
 LANE_LENGTHS = (33, 40, 48, 64)
 
@@ -1386,6 +1415,7 @@ MODEL_CASES = {
     "carrier_miss": carrier_miss,
     "carrier_deadline": carrier_deadline,
     "carrier_lanes": carrier_lanes,
+    "carrier_start_unused": carrier_start_unused,
 }
 
 
