@@ -307,7 +307,8 @@ reconfiguration, and low where it needs a rare edge case.
        PROF_START matters only from 34 on. The register document (Profiles) lets the words of a
        profile change together only while no accepted grant of it has reached the head of the window
        queue
-     - ted_lock and every other 32-symbol case, which write a START_SLOPE that differs from RANGE_SLOPE
+     - ted_lock and every other 32-symbol case, which write a START_SLOPE that differs from RANGE_SLOPE,
+       and top_carrier_start_unused (PROF_START far off for L = 32 and 33)
    * - S2-8
      - The ring overwrites the first 16 held symbols after a good start pass. The second estimate finds
        a half absent, takes frequency 0 and half the gain, and spins and scales every data symbol
