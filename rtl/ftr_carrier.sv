@@ -72,6 +72,9 @@ module ftr_carrier
   logic [LANE_CHANNELS-1:0]                   track;
   logic [LANE_CHANNELS-1:0][GAIN_SHIFT_W-1:0] kc_phase;
   logic [LANE_CHANNELS-1:0][GAIN_SHIFT_W-1:0] kc_freq;
+  logic [LANE_CHANNELS-1:0][GAIN_SHIFT_W-1:0] held_kc_phase;
+  logic [LANE_CHANNELS-1:0][GAIN_SHIFT_W-1:0] held_kc_freq;
+  logic [LANE_CHANNELS-1:0][PASS_INDEX_W-1:0] held_index;
   logic [LANE_CHANNELS-1:0][      TURN_W-1:0] issue_phase;
   logic [LANE_CHANNELS-1:0][      HALF_W-1:0] half;
   logic [LANE_CHANNELS-1:0]                   preset;
@@ -126,6 +129,8 @@ module ftr_carrier
   logic [LENGTH_W-1:0] start_pre_symbols;
   logic [  HALF_W-1:0] start_half;
   logic                start_preset;
+  logic [GAIN_SHIFT_W-1:0] start_held_phase;
+  logic [GAIN_SHIFT_W-1:0] start_held_freq;
 
   always_comb begin
     start_pre_symbols = LENGTH_W'(farrow.start_job.profile.pre_length);
@@ -139,6 +144,39 @@ module ftr_carrier
       start_half = HALF_W'(1);
     end else begin
       start_half = start_pre_symbols[HALF_W:1];
+    end
+  end
+
+  // Held preamble gains: the loop there sees a delay of up to six symbols, so
+  // KC_PHASE is clamped to 3 to 5 and KC_FREQ to 2 KC_PHASE + 1 to
+  // 2 KC_PHASE + 3, which keeps it stable at twice the nominal detector gain.
+  // GAIN_OFF on the phase term switches the held tracking off.
+  localparam logic [GAIN_SHIFT_W-1:0] HELD_PHASE_MIN = GAIN_SHIFT_W'(3);
+  localparam logic [GAIN_SHIFT_W-1:0] HELD_PHASE_MAX = GAIN_SHIFT_W'(5);
+
+  always_comb begin
+    logic [GAIN_SHIFT_W-1:0] phase_gain;
+    logic [GAIN_SHIFT_W-1:0] freq_gain;
+    logic [GAIN_SHIFT_W-1:0] freq_min;
+    phase_gain = farrow.start_job.profile.kc_phase;
+    freq_gain  = farrow.start_job.profile.kc_freq;
+    if (phase_gain < HELD_PHASE_MIN) begin
+      phase_gain = HELD_PHASE_MIN;
+    end else if (phase_gain > HELD_PHASE_MAX) begin
+      phase_gain = HELD_PHASE_MAX;
+    end
+    freq_min = GAIN_SHIFT_W'({phase_gain, 1'b1});
+    if (freq_gain < freq_min) begin
+      freq_gain = freq_min;
+    end else if (freq_gain > freq_min + GAIN_SHIFT_W'(2)) begin
+      freq_gain = freq_min + GAIN_SHIFT_W'(2);
+    end
+    if (farrow.start_job.profile.kc_phase == GAIN_OFF) begin
+      start_held_phase = GAIN_OFF;
+      start_held_freq  = GAIN_OFF;
+    end else begin
+      start_held_phase = phase_gain;
+      start_held_freq  = freq_gain;
     end
   end
 
@@ -240,6 +278,7 @@ module ftr_carrier
     logic                 zero;
     qpsk_t                pre_symbol;
     logic [FLAGS_W-1:0]   flags;
+    logic                 held;
     logic                 free;
     logic                 start_pass;
     logic                 start_last;
@@ -330,6 +369,7 @@ module ftr_carrier
     stage_token[1].zero       <= farrow.zero;
     stage_token[1].pre_symbol <= farrow.pre_symbol;
     stage_token[1].flags      <= farrow.flags;
+    stage_token[1].held       <= farrow.held;
     stage_token[1].free       <= farrow.free;
     stage_token[1].start_pass <= farrow.start_pass;
     stage_token[1].start_last <= farrow.start_last;
@@ -340,8 +380,8 @@ module ftr_carrier
     stage_state[1].freq       <= freq[farrow_lc];
     stage_state[1].scale      <= scale[farrow_lc];
     stage_track[1]            <= track[farrow_lc];
-    stage_state[1].kc_phase   <= kc_phase[farrow_lc];
-    stage_state[1].kc_freq    <= kc_freq[farrow_lc];
+    stage_state[1].kc_phase   <= farrow.held ? held_kc_phase[farrow_lc] : kc_phase[farrow_lc];
+    stage_state[1].kc_freq    <= farrow.held ? held_kc_freq[farrow_lc] : kc_freq[farrow_lc];
     stage_shift[1]            <= shift[farrow_lc];
     c1_on                     <= farrow.on_time;
     c1_mid                    <= farrow.mid;
@@ -628,11 +668,13 @@ module ftr_carrier
   end
 
   // ===========================================================================
-  // Decision-directed phase tracking (stages U1, U2 and the rotation)
+  // Phase tracking (stages U1, U2 and the rotation)
   // ===========================================================================
 
   logic                      u1_valid;
+  logic                      u1_held;
   logic        [   LC_W-1:0] u1_lc;
+  logic        [ TURN_W-1:0] u1_issue;
   logic signed [ERROR_W-1:0] u1_error;
   loop_state_t               u1_state;
   iq_t                       decided;
@@ -647,13 +689,30 @@ module ftr_carrier
     end
   end
 
-  // Im(y * conj(d)) with d the hard decision on each axis
+  // Im(y * conj(d)), with d the hard decision on each axis, or on a held
+  // symbol its known preamble symbol. Held symbols below 2h give no error,
+  // because the start pass already spans them.
+  qpsk_t           reference;
+  logic [LC_W-1:0] derot_lc;
+  logic            held_tracked;
+
+  assign reference = stage_token[4].held ? stage_token[4].pre_symbol
+      : {decided.q[SAMPLE_W-1], decided.i[SAMPLE_W-1]};
+  assign derot_lc = stage_token[4].channel[LC_W:1];
+  assign held_tracked = stage_token[4].held
+      && (held_index[derot_lc] >= PASS_INDEX_W'({half[derot_lc], 1'b0}));
+
+  // The issue phase is read here rather than in U1. The update of the
+  // channel's previous held symbol, three or more cycles earlier, has landed.
   always_ff @(posedge clk) begin
-    u1_lc    <= stage_token[4].channel[LC_W:1];
+    u1_lc    <= derot_lc;
+    u1_held  <= stage_token[4].held;
+    u1_issue <= issue_phase[derot_lc];
     u1_state <= stage_state[4];
-    if (stage_track[4] && !stage_token[4].preamble && !stage_token[4].zero) begin
-      u1_error <= (decided.i[SAMPLE_W-1] ? -ERROR_W'(decided.q) : ERROR_W'(decided.q))
-          - (decided.q[SAMPLE_W-1] ? -ERROR_W'(decided.i) : ERROR_W'(decided.i));
+    if ((held_tracked || (stage_track[4] && !stage_token[4].preamble && !stage_token[4].held))
+        && !stage_token[4].zero) begin
+      u1_error <= (reference[0] ? -ERROR_W'(decided.q) : ERROR_W'(decided.q))
+          - (reference[1] ? -ERROR_W'(decided.i) : ERROR_W'(decided.i));
     end else begin
       u1_error <= '0;
     end
@@ -669,7 +728,39 @@ module ftr_carrier
   assign phase_step  = gain_shift(phase_error, u1_state.kc_phase);
   assign freq_step   = gain_shift(phase_error, u1_state.kc_freq);
   assign freq_next   = u1_state.freq + freq_step;
-  assign theta_next  = u1_state.theta + u1_state.freq + phase_step;
+  // The tracked symbol leaves the issue phase, with its own correction, to the
+  // loop symbols.
+  assign theta_next  = u1_held ? u1_issue + phase_step
+      : u1_state.theta + u1_state.freq + phase_step;
+
+  // Held preamble tracking: the correction lands on the issue phase and the
+  // frequency in place, because later held symbols of the channel are already
+  // past their context read.
+  logic                     track_valid;
+  logic [         LC_W-1:0] track_lc;
+  logic [       TURN_W-1:0] track_phase_step;
+  logic [       TURN_W-1:0] track_freq_step;
+  logic [       TURN_W-1:0] track_issue;
+  logic                     track_meets_pick;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      track_valid <= 1'b0;
+    end else begin
+      track_valid <= u1_valid && u1_held;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    track_lc         <= u1_lc;
+    track_phase_step <= phase_step;
+    track_freq_step  <= freq_step;
+  end
+
+  // A held pick of the same channel in this cycle adds its f as well.
+  assign track_meets_pick = farrow.held_valid && (held_lc == track_lc);
+  assign track_issue = issue_phase[track_lc] + track_phase_step
+      + (track_meets_pick ? freq[held_lc] : '0);
 
   logic                      u2_valid;
   logic [          LC_W-1:0] u2_lc;
@@ -749,6 +840,8 @@ module ftr_carrier
       track[start_lc]    <= (farrow.start_job.profile.modulation == MOD_QPSK);
       kc_phase[start_lc] <= farrow.start_job.profile.kc_phase;
       kc_freq[start_lc]  <= farrow.start_job.profile.kc_freq;
+      held_kc_phase[start_lc] <= start_held_phase;
+      held_kc_freq[start_lc]  <= start_held_freq;
     end
 
     // The start pass hands its sums over with its last symbol and clears them
@@ -779,6 +872,19 @@ module ftr_carrier
       issue_phase[held_lc] <= issue_phase[held_lc] + freq[held_lc];
     end
 
+    if (stage_valid[4] && stage_token[4].held
+        && (held_index[derot_lc] != PASS_INDEX_W'(2 * HALF_MAX))) begin
+      held_index[derot_lc] <= held_index[derot_lc] + PASS_INDEX_W'(1);
+    end
+    if (start_take) begin
+      held_index[start_lc] <= '0;
+    end
+
+    if (track_valid) begin
+      issue_phase[track_lc] <= track_issue;
+      freq[track_lc]        <= freq[track_lc] + track_freq_step;
+    end
+
     if (estimate_valid) begin
       issue_phase[estimate_lc] <= estimate_phase;
       theta[estimate_lc]  <= estimate_phase;
@@ -790,7 +896,9 @@ module ftr_carrier
 
     if (u1_valid) begin
       theta[u1_lc] <= theta_next;
-      freq[u1_lc]  <= freq_next;
+      if (!u1_held) begin
+        freq[u1_lc] <= freq_next;
+      end
     end
 
     if (rotate_valid) begin

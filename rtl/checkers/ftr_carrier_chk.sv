@@ -26,29 +26,42 @@ module ftr_carrier_chk
     input logic            update_valid,
     input logic [LC_W-1:0] update_lc,
     input logic            rotate_valid,
-    input logic [LC_W-1:0] rotate_lc
+    input logic [LC_W-1:0] rotate_lc,
+    input logic            track_valid,
+    input logic [LC_W-1:0] track_lc,
+    input logic [    31:0] track_step,
+    input logic            pick_valid,
+    input logic [LC_W-1:0] pick_lc,
+    input logic [    31:0] pick_freq,
+    input logic            held_read_valid,
+    input logic [LC_W-1:0] held_read_lc,
+    input logic [LANE_CHANNELS-1:0][31:0] issue_phase
 );
 
   // Shadow state: estimate loaded, second estimate due, phasor update outstanding
   logic [LANE_CHANNELS-1:0] loaded;
   logic [LANE_CHANNELS-1:0] awaiting;
   logic [LANE_CHANNELS-1:0] updating;
+  logic [LANE_CHANNELS-1:0] second_landed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       loaded   <= '0;
       awaiting <= '0;
       updating <= '0;
+      second_landed <= '0;
     end else begin
       if (start_take) begin
         loaded[start_lc]   <= 1'b0;
         awaiting[start_lc] <= start_second;
+        second_landed[start_lc] <= 1'b0;
       end
       if (estimate_valid) begin
         loaded[estimate_lc] <= 1'b1;
       end
       if (second_valid) begin
         awaiting[second_lc] <= 1'b0;
+        second_landed[second_lc] <= 1'b1;
       end
       if (update_valid) begin
         updating[update_lc] <= 1'b1;
@@ -89,6 +102,35 @@ module ftr_carrier_chk
       second_valid |-> awaiting[second_lc] && !updating[second_lc]
       && !(update_valid && (update_lc == second_lc)));
 
+  // Held preamble tracking writes only a loaded context, and no tracking
+  // update of a job lands in or after the cycle of its second estimate.
+  a_track_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_valid |-> loaded[track_lc]);
+
+  a_track_before_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_valid |-> !second_landed[track_lc]
+      && !(second_valid && (second_lc == track_lc)));
+
+  // A held symbol reads the issue phase after the update of the symbol before it.
+  a_track_before_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_read_valid |-> !(track_valid && (track_lc == held_read_lc)));
+
+  // A pick and an update in one cycle both land, on one channel or on two.
+  a_pick_and_track_same :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_valid && pick_valid && (pick_lc == track_lc)
+      |=> issue_phase[$past(track_lc)]
+          == $past(issue_phase[track_lc] + pick_freq + track_step));
+
+  a_pick_and_track_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_valid && pick_valid && (pick_lc != track_lc)
+      |=> (issue_phase[$past(track_lc)] == $past(issue_phase[track_lc] + track_step))
+          && (issue_phase[$past(pick_lc)] == $past(issue_phase[pick_lc] + pick_freq)));
+
 endmodule
 
 bind ftr_carrier ftr_carrier_chk #(
@@ -113,5 +155,14 @@ bind ftr_carrier ftr_carrier_chk #(
     .update_valid  (u2_valid),
     .update_lc     (u2_lc),
     .rotate_valid  (rotate_valid),
-    .rotate_lc     (rotate_lc)
+    .rotate_lc     (rotate_lc),
+    .track_valid   (track_valid),
+    .track_lc      (track_lc),
+    .track_step    (track_phase_step),
+    .pick_valid    (farrow.held_valid),
+    .pick_lc       (held_lc),
+    .pick_freq     (freq[held_lc]),
+    .held_read_valid(stage_valid[4] && stage_token[4].held),
+    .held_read_lc  (derot_lc),
+    .issue_phase   (issue_phase)
 );
