@@ -53,6 +53,14 @@ module ftr_carrier
   // matches the Farrow in latency.
   localparam int HELD_ITERATIONS = 14;
 
+  // Held preamble tracking sums the errors of blocks of five held symbols and
+  // applies block k after the pick of the last symbol of block k + 1. Five
+  // picks at least three cycles apart outlast the 13 cycles from a pick to its
+  // error, so the delay does not depend on the lane's load.
+  localparam int BLOCK = 5;
+  localparam int BLOCK_SLOT_W = 3;
+  localparam int BLOCK_SUM_W = ERROR_W + 3;
+
   // derotated interpolants
   localparam int POINT_ON = 0;
   localparam int POINT_MID = 1;
@@ -75,6 +83,11 @@ module ftr_carrier
   logic [LANE_CHANNELS-1:0][GAIN_SHIFT_W-1:0] held_kc_phase;
   logic [LANE_CHANNELS-1:0][GAIN_SHIFT_W-1:0] held_kc_freq;
   logic [LANE_CHANNELS-1:0][PASS_INDEX_W-1:0] held_index;
+  logic [LANE_CHANNELS-1:0][  BLOCK_SLOT_W-1:0] derot_slot;
+  logic [LANE_CHANNELS-1:0]                   derot_parity;
+  logic [LANE_CHANNELS-1:0][  BLOCK_SLOT_W-1:0] pick_slot;
+  logic [LANE_CHANNELS-1:0]                   pick_parity;
+  logic signed [LANE_CHANNELS-1:0][1:0][BLOCK_SUM_W-1:0] block_sum;
   logic [LANE_CHANNELS-1:0][      TURN_W-1:0] issue_phase;
   logic [LANE_CHANNELS-1:0][      HALF_W-1:0] half;
   logic [LANE_CHANNELS-1:0]                   preset;
@@ -147,12 +160,12 @@ module ftr_carrier
     end
   end
 
-  // Held preamble gains: the loop there sees a delay of up to six symbols, so
-  // KC_PHASE is clamped to 3 to 5 and KC_FREQ to 2 KC_PHASE + 1 to
-  // 2 KC_PHASE + 3, which keeps it stable at twice the nominal detector gain.
-  // GAIN_OFF on the phase term switches the held tracking off.
+  // Held preamble gains. The block loop is stable at twice the nominal
+  // detector gain only for KC_PHASE 3 or 4 with KC_FREQ from 2 KC_PHASE + 1 to
+  // 2 KC_PHASE + 3, so the profile's gains are clamped to that range. GAIN_OFF
+  // on the phase term switches the held tracking off.
   localparam logic [GAIN_SHIFT_W-1:0] HELD_PHASE_MIN = GAIN_SHIFT_W'(3);
-  localparam logic [GAIN_SHIFT_W-1:0] HELD_PHASE_MAX = GAIN_SHIFT_W'(5);
+  localparam logic [GAIN_SHIFT_W-1:0] HELD_PHASE_MAX = GAIN_SHIFT_W'(4);
 
   always_comb begin
     logic [GAIN_SHIFT_W-1:0] phase_gain;
@@ -380,8 +393,8 @@ module ftr_carrier
     stage_state[1].freq       <= freq[farrow_lc];
     stage_state[1].scale      <= scale[farrow_lc];
     stage_track[1]            <= track[farrow_lc];
-    stage_state[1].kc_phase   <= farrow.held ? held_kc_phase[farrow_lc] : kc_phase[farrow_lc];
-    stage_state[1].kc_freq    <= farrow.held ? held_kc_freq[farrow_lc] : kc_freq[farrow_lc];
+    stage_state[1].kc_phase   <= kc_phase[farrow_lc];
+    stage_state[1].kc_freq    <= kc_freq[farrow_lc];
     stage_shift[1]            <= shift[farrow_lc];
     c1_on                     <= farrow.on_time;
     c1_mid                    <= farrow.mid;
@@ -675,6 +688,7 @@ module ftr_carrier
   logic                      u1_held;
   logic        [   LC_W-1:0] u1_lc;
   logic        [ TURN_W-1:0] u1_issue;
+  logic                      u1_parity;
   logic signed [ERROR_W-1:0] u1_error;
   loop_state_t               u1_state;
   iq_t                       decided;
@@ -702,12 +716,11 @@ module ftr_carrier
   assign held_tracked = stage_token[4].held
       && (held_index[derot_lc] >= PASS_INDEX_W'({half[derot_lc], 1'b0}));
 
-  // The issue phase is read here rather than in U1. The update of the
-  // channel's previous held symbol, three or more cycles earlier, has landed.
   always_ff @(posedge clk) begin
     u1_lc    <= derot_lc;
     u1_held  <= stage_token[4].held;
     u1_issue <= issue_phase[derot_lc];
+    u1_parity <= derot_parity[derot_lc];
     u1_state <= stage_state[4];
     if ((held_tracked || (stage_track[4] && !stage_token[4].preamble && !stage_token[4].held))
         && !stage_token[4].zero) begin
@@ -728,39 +741,39 @@ module ftr_carrier
   assign phase_step  = gain_shift(phase_error, u1_state.kc_phase);
   assign freq_step   = gain_shift(phase_error, u1_state.kc_freq);
   assign freq_next   = u1_state.freq + freq_step;
-  // The tracked symbol leaves the issue phase, with its own correction, to the
-  // loop symbols.
-  assign theta_next  = u1_held ? u1_issue + phase_step
-      : u1_state.theta + u1_state.freq + phase_step;
+  // The tracked symbol leaves the issue phase to the loop symbols. Blocks not
+  // yet applied are dropped.
+  assign theta_next  = u1_held ? u1_issue : u1_state.theta + u1_state.freq + phase_step;
 
-  // Held preamble tracking: the correction lands on the issue phase and the
-  // frequency in place, because later held symbols of the channel are already
-  // past their context read.
-  logic                     track_valid;
-  logic [         LC_W-1:0] track_lc;
-  logic [       TURN_W-1:0] track_phase_step;
-  logic [       TURN_W-1:0] track_freq_step;
-  logic [       TURN_W-1:0] track_issue;
-  logic                     track_meets_pick;
+  // Held preamble block apply (A1 read and shift, A2 add)
+  logic                     apply_valid;
+  logic [         LC_W-1:0] apply_lc;
+  logic                     apply_parity;
+  logic                     add_valid;
+  logic [         LC_W-1:0] add_lc;
+  logic [       TURN_W-1:0] add_phase;
+  logic [       TURN_W-1:0] add_freq;
+  logic signed [TURN_W-1:0] apply_error;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      track_valid <= 1'b0;
+      apply_valid <= 1'b0;
+      add_valid   <= 1'b0;
     end else begin
-      track_valid <= u1_valid && u1_held;
+      apply_valid <= farrow.held_valid && (pick_slot[held_lc] == BLOCK_SLOT_W'(BLOCK - 1));
+      add_valid   <= apply_valid;
     end
   end
 
-  always_ff @(posedge clk) begin
-    track_lc         <= u1_lc;
-    track_phase_step <= phase_step;
-    track_freq_step  <= freq_step;
-  end
+  assign apply_error = TURN_W'(block_sum[apply_lc][apply_parity]) <<< PHASE_ERROR_SHIFT;
 
-  // A held pick of the same channel in this cycle adds its f as well.
-  assign track_meets_pick = farrow.held_valid && (held_lc == track_lc);
-  assign track_issue = issue_phase[track_lc] + track_phase_step
-      + (track_meets_pick ? freq[held_lc] : '0);
+  always_ff @(posedge clk) begin
+    apply_lc     <= held_lc;
+    apply_parity <= !pick_parity[held_lc];
+    add_lc       <= apply_lc;
+    add_phase    <= gain_shift(apply_error, held_kc_phase[apply_lc]);
+    add_freq     <= gain_shift(apply_error, held_kc_freq[apply_lc]);
+  end
 
   logic                      u2_valid;
   logic [          LC_W-1:0] u2_lc;
@@ -872,17 +885,47 @@ module ftr_carrier
       issue_phase[held_lc] <= issue_phase[held_lc] + freq[held_lc];
     end
 
-    if (stage_valid[4] && stage_token[4].held
-        && (held_index[derot_lc] != PASS_INDEX_W'(2 * HALF_MAX))) begin
-      held_index[derot_lc] <= held_index[derot_lc] + PASS_INDEX_W'(1);
-    end
-    if (start_take) begin
-      held_index[start_lc] <= '0;
+    if (farrow.held_valid) begin
+      if (pick_slot[held_lc] == BLOCK_SLOT_W'(BLOCK - 1)) begin
+        pick_slot[held_lc]   <= '0;
+        pick_parity[held_lc] <= !pick_parity[held_lc];
+      end else begin
+        pick_slot[held_lc] <= pick_slot[held_lc] + BLOCK_SLOT_W'(1);
+      end
     end
 
-    if (track_valid) begin
-      issue_phase[track_lc] <= track_issue;
-      freq[track_lc]        <= freq[track_lc] + track_freq_step;
+    if (stage_valid[4] && stage_token[4].held) begin
+      if (held_index[derot_lc] != PASS_INDEX_W'(2 * HALF_MAX)) begin
+        held_index[derot_lc] <= held_index[derot_lc] + PASS_INDEX_W'(1);
+      end
+      if (derot_slot[derot_lc] == BLOCK_SLOT_W'(BLOCK - 1)) begin
+        derot_slot[derot_lc]   <= '0;
+        derot_parity[derot_lc] <= !derot_parity[derot_lc];
+      end else begin
+        derot_slot[derot_lc] <= derot_slot[derot_lc] + BLOCK_SLOT_W'(1);
+      end
+    end
+
+    if (u1_valid && u1_held) begin
+      block_sum[u1_lc][u1_parity] <= block_sum[u1_lc][u1_parity] + BLOCK_SUM_W'(u1_error);
+    end
+
+    if (apply_valid) begin
+      block_sum[apply_lc][apply_parity] <= '0;
+    end
+
+    if (add_valid) begin
+      issue_phase[add_lc] <= issue_phase[add_lc] + add_phase;
+      freq[add_lc]        <= freq[add_lc] + add_freq;
+    end
+
+    if (start_take) begin
+      held_index[start_lc]   <= '0;
+      derot_slot[start_lc]   <= '0;
+      derot_parity[start_lc] <= 1'b0;
+      pick_slot[start_lc]    <= '0;
+      pick_parity[start_lc]  <= 1'b0;
+      block_sum[start_lc]    <= '0;
     end
 
     if (estimate_valid) begin

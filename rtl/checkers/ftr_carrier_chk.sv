@@ -27,14 +27,19 @@ module ftr_carrier_chk
     input logic [LC_W-1:0] update_lc,
     input logic            rotate_valid,
     input logic [LC_W-1:0] rotate_lc,
-    input logic            track_valid,
-    input logic [LC_W-1:0] track_lc,
-    input logic [    31:0] track_step,
     input logic            pick_valid,
     input logic [LC_W-1:0] pick_lc,
+    input logic            pick_parity,
     input logic [    31:0] pick_freq,
-    input logic            held_read_valid,
-    input logic [LC_W-1:0] held_read_lc,
+    input logic            sum_valid,
+    input logic [LC_W-1:0] sum_lc,
+    input logic            sum_parity,
+    input logic            apply_valid,
+    input logic [LC_W-1:0] apply_lc,
+    input logic            apply_parity,
+    input logic            add_valid,
+    input logic [LC_W-1:0] add_lc,
+    input logic [    31:0] add_phase,
     input logic [LANE_CHANNELS-1:0][31:0] issue_phase
 );
 
@@ -43,6 +48,7 @@ module ftr_carrier_chk
   logic [LANE_CHANNELS-1:0] awaiting;
   logic [LANE_CHANNELS-1:0] updating;
   logic [LANE_CHANNELS-1:0] second_landed;
+  logic [LANE_CHANNELS-1:0][1:0][3:0] block_pending;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -50,7 +56,14 @@ module ftr_carrier_chk
       awaiting <= '0;
       updating <= '0;
       second_landed <= '0;
+      block_pending <= '0;
     end else begin
+      if (pick_valid && !(sum_valid && (sum_lc == pick_lc) && (sum_parity == pick_parity))) begin
+        block_pending[pick_lc][pick_parity] <= block_pending[pick_lc][pick_parity] + 4'd1;
+      end
+      if (sum_valid && !(pick_valid && (sum_lc == pick_lc) && (sum_parity == pick_parity))) begin
+        block_pending[sum_lc][sum_parity] <= block_pending[sum_lc][sum_parity] - 4'd1;
+      end
       if (start_take) begin
         loaded[start_lc]   <= 1'b0;
         awaiting[start_lc] <= start_second;
@@ -102,33 +115,33 @@ module ftr_carrier_chk
       second_valid |-> awaiting[second_lc] && !updating[second_lc]
       && !(update_valid && (update_lc == second_lc)));
 
-  // Held preamble tracking writes only a loaded context, and no tracking
-  // update of a job lands in or after the cycle of its second estimate.
-  a_track_loaded :
+  // Every error of a block is summed before the block is read, and no error
+  // lands in the block in the cycle of its read.
+  a_block_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-      track_valid |-> loaded[track_lc]);
+      apply_valid |-> (block_pending[apply_lc][apply_parity] == '0)
+      && !(sum_valid && (sum_lc == apply_lc) && (sum_parity == apply_parity)));
 
-  a_track_before_second :
+  // Held preamble tracking writes only a loaded context, never in or after the
+  // cycle of the job's second estimate, and never in the cycle of a held pick
+  // of the same channel.
+  a_add_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      track_valid |-> !second_landed[track_lc]
-      && !(second_valid && (second_lc == track_lc)));
+      add_valid |-> loaded[add_lc]);
 
-  // A held symbol reads the issue phase after the update of the symbol before it.
-  a_track_before_read :
+  a_add_before_second :
   assert property (@(posedge clk) disable iff (!rst_n)
-      held_read_valid |-> !(track_valid && (track_lc == held_read_lc)));
+      add_valid |-> !second_landed[add_lc] && !(second_valid && (second_lc == add_lc)));
 
-  // A pick and an update in one cycle both land, on one channel or on two.
-  a_pick_and_track_same :
+  a_add_apart_from_pick :
   assert property (@(posedge clk) disable iff (!rst_n)
-      track_valid && pick_valid && (pick_lc == track_lc)
-      |=> issue_phase[$past(track_lc)]
-          == $past(issue_phase[track_lc] + pick_freq + track_step));
+      add_valid |-> !(pick_valid && (pick_lc == add_lc)));
 
-  a_pick_and_track_apart :
+  // A pick and a block add of two channels in one cycle both land.
+  a_pick_and_add :
   assert property (@(posedge clk) disable iff (!rst_n)
-      track_valid && pick_valid && (pick_lc != track_lc)
-      |=> (issue_phase[$past(track_lc)] == $past(issue_phase[track_lc] + track_step))
+      add_valid && pick_valid
+      |=> (issue_phase[$past(add_lc)] == $past(issue_phase[add_lc] + add_phase))
           && (issue_phase[$past(pick_lc)] == $past(issue_phase[pick_lc] + pick_freq)));
 
 endmodule
@@ -156,13 +169,18 @@ bind ftr_carrier ftr_carrier_chk #(
     .update_lc     (u2_lc),
     .rotate_valid  (rotate_valid),
     .rotate_lc     (rotate_lc),
-    .track_valid   (track_valid),
-    .track_lc      (track_lc),
-    .track_step    (track_phase_step),
     .pick_valid    (farrow.held_valid),
     .pick_lc       (held_lc),
+    .pick_parity   (pick_parity[held_lc]),
     .pick_freq     (freq[held_lc]),
-    .held_read_valid(stage_valid[4] && stage_token[4].held),
-    .held_read_lc  (derot_lc),
+    .sum_valid     (u1_valid && u1_held),
+    .sum_lc        (u1_lc),
+    .sum_parity    (u1_parity),
+    .apply_valid   (apply_valid),
+    .apply_lc      (apply_lc),
+    .apply_parity  (apply_parity),
+    .add_valid     (add_valid),
+    .add_lc        (add_lc),
+    .add_phase     (add_phase),
     .issue_phase   (issue_phase)
 );
