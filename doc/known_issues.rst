@@ -39,12 +39,17 @@ below.
        symbols past its first half, and the symbol lies on the noise tail as in top_carrier_data1.
        The same case written at 60 dB passes (make sim-one)
    * - top_carrier_pre256
-     - 518 of 1,152 soft symbols miss the 0.1 bound at 30 dB by up to 0.59, all of them held preamble
-       symbols 7 to 255, and the MER of burst 0xA00 is 16.4 dB against the model's 18.1. Offsets, cfo
-       and the data symbols after the preamble are within their bounds, and the float model puts 490 of
-       the 1,152 past the bound on the same samples (dv/model/check_case.py). The held preamble is
-       derotated with the phase and frequency of the start pass, which sees only its first 32 symbols,
-       so a small frequency error grows into a large phase error over 256 symbols
+     - 7 of 1,152 soft symbols lie 0.100 to 0.117 from their points at 30 dB (held preamble symbols 7,
+       32, 35, 37, 38, 91 and 135), and the MER of three of the four bursts is 26.0 to 26.8 dB, over
+       the case's expected 10.9 to 18.1 dB, which the float model wrote before it tracked the held
+       preamble. Symbol 7 is not tracked, and symbols 32 to 38 carry the start pass's extrapolation
+       until the first block correction lands at symbol 40. The float model with per-symbol tracking
+       of the held preamble misses 5 symbols by 0.100 to 0.113, 4 of them the same
+       (dv/model/check_case.py). Before the held preamble was tracked, 518 symbols missed by up to 0.59
+   * - ted_pre256
+     - Held symbol 26 of the MELD burst (not tracked) lies 0.106 from its point, and data symbols 290
+       and 314 lie 0.100 and 0.101 away, at 30 dB. Every tracked held symbol is within the bound. The
+       float model puts symbol 26 at 0.109, and the data misses are those of ted_soft
    * - top_carrier_data1
      - Held preamble symbol 2 of burst 0xA02 lies 0.111 from its point at 30 dB, and the float model
        misses the same symbol by 0.110 on the same samples (dv/model/check_case.py). The same case

@@ -258,7 +258,7 @@ def main():
         result = ranging.demodulate(
             filtered[None, :].astype(complex),
             np.array([start]), reference, length, options.rolloff,
-            phase, freq, gain, detector=name)
+            phase, freq, gain, detector=name, phase_gains=CARRIER_SHIFTS)
         weights, offsets = ranging.preamble_constants(reference, options.rolloff, skip=1)
         late_sum = (start - result.estimate[0]) * weights.sum() + offsets.sum()
         block_estimate = start - late_sum / (options.preamble - 1)
