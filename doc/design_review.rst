@@ -8,7 +8,8 @@ The architecture was reviewed before design work by reviewers who had no part in
 requirements and the plan. They worked concrete cases through the plan and reported only faults they
 could show. A second reading of the plan and the requirements added the cases R2-1 to R2-6. The
 change that added the second carrier estimate and the start-pass ranging constants (DR-20 and DR-21)
-was reviewed in the same way, and its findings are S2-1 to S2-11. Each fault,
+was reviewed in the same way, and its findings are S2-1 to S2-11. The change that tracks the held
+preamble against its known symbols was reviewed in the same way, and its findings are S3-1 to S3-7. Each fault,
 its fix and the test or run that covers it are listed below. Severity is high where a report, a symbol
 count or a target would be wrong in normal operation, medium where it would be wrong after an error or a
 reconfiguration, and low where it needs a rare edge case.
@@ -335,3 +336,58 @@ reconfiguration, and low where it needs a rare edge case.
      - low
      - The start pass's hand-off clears the present marks and the term count with the sums
      - ted_late_hole (a half present in the start pass and absent in the second estimate)
+   * - S3-1
+     - One channel alone with a 256-symbol preamble and free symbols three cycles apart, with a profile
+       whose carrier gains suit the data loop (KC_PHASE 0 and KC_FREQ 8). The held preamble loop sees
+       a delay of several symbols and is unstable, and GAIN_OFF on the phase term alone leaves a
+       double integrator behind a delay
+     - high
+     - The held preamble takes KC_PHASE clamped to 3 or 4 and KC_FREQ clamped to 2 KC_PHASE + 1 to
+       2 KC_PHASE + 3, the range in which the block loop is stable at twice the nominal detector gain.
+       GAIN_OFF on the phase term switches the held tracking off. The reset gains are unchanged
+     - ted_pre256 and top_carrier_pre256 at the reset gains. No test runs the clamped settings
+   * - S3-2
+     - The delay from a held symbol's error to the first symbol it corrects depends on the lane's load
+       (one to five symbols), so a model with a fixed delay cannot bound the RTL's held soft symbols
+       and MER below 20 dB or at higher gains
+     - medium
+     - The errors are summed in blocks of five held symbols, and block k is applied after the pick of
+       symbol 5k + 9, so its correction reaches symbol 5k + 10 at every load. The checker asserts
+       that a block is read only when every error of it is summed
+     - ted_serial (one channel alone, picks three cycles apart), ted_load (16 channels), ted_pre256
+   * - S3-3
+     - 32-symbol preambles at Es/N0 = 10 dB. The start pass already spans every held symbol, so
+       tracking adds only the loop's own noise to the derotated derivatives, and the ranging RMS error
+       rises by about 5 percent in a float study
+     - medium
+     - Only held symbols from 2h on give an error. Preambles of 33 symbols or less are derotated as
+       before
+     - model_ranging (0.0210 symbol, float model 0.0209, as before the change), top_carrier_pre34
+   * - S3-4
+     - A burst with L = 256 whose second estimate is not loaded. The loop symbols start from the
+       tracked symbol's issue phase plus f, and the corrections that land after its pick reach the
+       frequency but not the phase
+     - low
+     - The loop symbols take theta_i and f as they stand when the tracked symbol leaves the carrier,
+       and blocks not applied by then are dropped in phase and frequency alike. A held preamble of
+       one symbol, which a burst without a detection and L = 1 holds, gives no error
+     - ted_late_hole (second estimate not loaded, data within the bound)
+   * - S3-5
+     - The add on theta_i placed in a stage of its own loses an update or a pick's f, and a pick and an
+       update of two channels in one cycle need two write paths
+     - low
+     - The pick and the block add each read, add and write in one cycle with an adder of their own.
+       A pick and an add of one channel never meet. The checker asserts both
+     - ted_load and ted_pre256 with the carrier checker bound
+   * - S3-6
+     - A held symbol whose interpolation span is partly missing feeds a wrong error into the loop
+     - low
+     - None in the block. interp zeroes a symbol when any ring word of its span is missing, and a zero
+       symbol gives no error
+     - ted_edge and ted_late_hole (missing ring words in the held preamble)
+   * - S3-7
+     - The delay and lag figures of the plan do not match the pipeline (three- and seven-cycle pick
+       spacing) or the detector gain (0.555, not 1)
+     - low
+     - The delay is fixed by the blocks, and the detector gain is given in the demodulator document
+     - Document change only

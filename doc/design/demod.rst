@@ -16,7 +16,8 @@ The lane modules are listed below.
      - Cubic Farrow for the on-time and mid-symbol points, quintic soft value and quintic
        interpolation of the derivative
    * - ftr_carrier
-     - Derotation and gain, decision-directed phase tracking, carrier context
+     - Derotation and gain, decision-directed phase tracking of the data, data-aided tracking of the
+       held preamble, carrier context
    * - ftr_carrier_start
      - Phase, frequency and gain from two half sums of preamble terms
    * - ftr_cordic
@@ -298,7 +299,8 @@ e = Im(y conj(d)) of the hard decision d updates phase and frequency:
 theta += f + (e << 15) >>> kc_phase and f += (e << 15) >>> kc_freq, in 2^-32 turn, with GAIN_OFF
 switching a term off. A rotation CORDIC of 14 iterations, two per stage, makes the next phasor. It is
 written 11 cycles after the symbol leaves the carrier, well before the channel's next symbol arrives 22
-cycles after the last one. BPSK data and modulations above QPSK keep the preamble frequency.
+cycles after the last one. BPSK data and modulations above QPSK keep the preamble frequency. Held
+preamble symbols are tracked against their known symbols instead (section `Held preamble tracking`_).
 
 Timing error detectors and loop
 -------------------------------
@@ -610,6 +612,62 @@ waits at least six cycles after the channel's previous free symbol, for the rang
 Ring words are requested at the pick of the request rather than at its acceptance, so one channel can
 ask for a word every second cycle.
 
+Held preamble tracking
+~~~~~~~~~~~~~~~~~~~~~~
+
+The start pass's frequency comes from the first 2h held symbols at most, so over a long preamble its
+error grows into a phase error of the per-symbol formula. The carrier therefore tracks the held
+preamble against its known symbols. Every held symbol n >= 2h gives the phase error
+e = Im(z conj(c[n])) of its derotated on-time point z in stage U1, as a QPSK data symbol does with its
+decision. With the unit point at 8192 in Q2.13, e is 11,585 sin(phase error), and e << 15 is 0.555
+times the phase error in 2^-32 turn per radian. Symbols below 2h give no error, because the start
+pass already spans them and its line through them is the better estimate. A preamble of 33 symbols or
+less is therefore derotated as before, and so is the ranging of such bursts. A zero symbol gives no
+error. interp zeroes a symbol when any ring word of its span is missing, so no symbol with part of its
+samples feeds the loop.
+
+The errors are applied in blocks of five held symbols, block k being symbols 5k to 5k + 4. The carrier
+sums the errors of each channel's blocks in two banks of 20 bits, chosen by the parity of the block.
+After the pick of symbol 5k + 9, the last of block k + 1, it reads and clears the sum E_k of block k
+and shifts it (stage A1, cycle 3), and adds it in the next cycle (A2):
+
+    theta_i += (E_k << 15) >>> kc_phase_h and f += (E_k << 15) >>> kc_freq_h, in 2^-32 turn
+
+The correction of block k therefore reaches symbol 5k + 10 and every later held symbol, whatever the
+load of the lane. The error of a symbol is summed in its cycle 14. Five picks of a channel span at
+least 15 cycles, so the last error of block k is summed at least 3 cycles before its bank is read.
+The pick of a held symbol reads theta_i and adds f to it in cycle 2, so a pick of symbol 5k + 10 in
+the cycle after the add uses the corrected phase and frequency.
+
+The held gains follow the profile's KC_PHASE and KC_FREQ within the range in which the block loop is
+stable at twice the nominal detector gain. The rules are given below.
+
+.. list-table:: Held preamble tracking gains
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Profile setting
+     - Held gains
+   * - KC_PHASE = GAIN_OFF
+     - Both terms off, no tracking
+   * - KC_PHASE below 3, or 5 and above
+     - kc_phase_h = 3 or 4, whichever is nearer
+   * - Any other KC_PHASE
+     - kc_phase_h = KC_PHASE
+   * - KC_FREQ, GAIN_OFF included
+     - kc_freq_h = KC_FREQ limited to 2 kc_phase_h + 1 to 2 kc_phase_h + 3
+
+The reset gains (3 and 8) are used unchanged. The loop symbols take theta_i and f as they stand when
+the tracked symbol leaves the carrier. Blocks that have not been applied by then are dropped, in phase
+and frequency alike, so that the two stay consistent. A loaded second estimate replaces both as
+before. Its sums take the raw Farrow output, so the tracking does not enter them. Bursts without a
+detection and bursts with N <= L track in the same way. A held preamble of 2h symbols or fewer gives no
+error.
+
+The block sums, counters and gains add about 1,000 flip-flops to a lane's carrier. ftr_carrier alone
+synthesizes to 81,592 cells, 20,766 of them flip-flops, in 12,697 um^2, and meets the clock at the
+slow corner with its worst path in ftr_carrier_start (make synth-unit-ftr_carrier).
+
 Back-to-back hazards
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -632,8 +690,9 @@ cycles 14 to 19.
        leaves the CORDIC in the cycle the symbol leaves the Farrow and replaces the context phasor in
        the first carrier stage. Every held symbol, the tracked one included, takes this path
    * - Carrier theta
-     - theta_n travels with the symbol, and the phase update writes theta = theta_n + f from it. Writes
-       land in symbol order, so after the tracked symbol theta is theta0 + F f and the context phasor
+     - The phase update of a held symbol writes theta from the issue phase theta_i, read in the
+       symbol's last derotation stage (cycle 13). Writes land in symbol order, so after the tracked
+       symbol theta is theta0 + F f plus the block corrections applied so far, and the context phasor
        is its rotation, written 11 cycles after the symbol leaves the carrier and before the first loop
        symbol reads it. With a second estimate, its load 32 cycles after the tracked symbol leaves the
        carrier replaces both, and the first loop symbol waits for it. The checker asserts that no loop
@@ -642,6 +701,15 @@ cycles 14 to 19.
    * - Carrier start sums
      - Read, added and written in one stage, so any spacing is safe. The held symbols of the second
        estimate use the same stage
+   * - Carrier block sums
+     - Read, added and written in one stage (cycle 14). The bank of block k is read and cleared only
+       after every error of the block is summed, and an error of block k + 2 is summed only after the
+       read. The checker asserts both
+   * - Carrier issue phase and frequency
+     - A held pick writes theta_i of its channel in cycle 2 and a block add writes theta_i and f in
+       cycle 4 of the pick that triggers it. Each has its own adder, so a pick and an add of two
+       channels in one cycle both land, which the checker asserts. A pick and an add of one channel
+       never meet, because the channel's next pick is at least three cycles later
    * - ted detector history and integral
      - Read and written in one stage, so any spacing is safe
    * - ted preamble sums (ranging, drift, power, miss and the counts)
@@ -902,7 +970,10 @@ The bound checkers assert the properties below.
        last update landed, and a held symbol's phasor leaves its rotation in the cycle the symbol
        leaves the Farrow. No symbol after the held ones of a job with a second estimate reaches the
        carrier before that estimate, a second estimate finds no phase update of its channel pending,
-       and a job starts only when no second estimate of its channel is due
+       and a job starts only when no second estimate of its channel is due. A block of held errors is
+       read only when all its errors are summed, a block add writes only a loaded context, never in or
+       after the cycle of the job's second estimate and never in the cycle of a held pick of its
+       channel, and a block add and a pick of two channels in one cycle both land
    * - ftr_ted_chk
      - No push into a full FIFO, symbol and summary streams hold until ready, no start or last symbol
        while the channel's summary is pending, no read of a channel's preamble sums or ranging sum
@@ -935,8 +1006,10 @@ carrier gains (kc_phase 3, kc_freq 8). The start_r25, start_r50 and start_r100 c
 peak positions without noise at roll-offs 0.25, 0.5 and 1.0. The ted_start tests check the start
 pass's estimate of every burst at symbol 0 and its second estimate at the first data symbol against
 start.txt. Their bounds, 0.05 rad and 5 percent, are half of the 0.1 soft-symbol bound each. The
-long_r25 case holds the same 16 peak positions without noise with a 64-symbol preamble. The results are
-given below (make test).
+long_r25 case holds the same 16 peak positions without noise with a 64-symbol preamble. The pre256_r25
+case holds five bursts at Es/N0 = 30 dB, one per detector, with a 256-symbol preamble, 64 data symbols
+and carrier offsets up to 1.25 x 10^-3 cycle per sample. Its expected estimates are the float model's
+with the held preamble tracked. The results are given below (make test).
 
 .. list-table:: Detector-loop results
    :header-rows: 1
@@ -993,6 +1066,13 @@ given below (make test).
        0.0020, 0.0029 and 0.0033 rad and its frequency error at most 2.0 x 10^-4 rad per symbol, and
        its gain, that of the start pass, is off by at most -1.4, -1.9 and -4.0 percent. Noise-free soft
        symbols within 0.096, 0.058 and 0.038 of their points
+   * - ted_pre256
+     - Fails. Every held symbol from 2h on lies within 0.1 of its point, the worst phase error of a
+       burst is 0.0996 rad, and every estimate is within 0.0003 sample of the expected one. Held
+       symbol 26 of the MELD burst, which the tracking does not touch, lies 0.106 from its point, 9.9
+       percent long, and the float model puts it 0.109 away. Data symbols 290 and 314 lie 0.100 and
+       0.101 away, as in ted_soft. Without the tracking, 365 of the 1,600 soft symbols lay past the
+       bound, by up to 0.281 (make sim TEST=ted_pre256 on the carrier before the change)
    * - sym_merge
      - 4,000 symbols per lane with random gaps and 30 percent output backpressure arrive in lane order
        with their markers
