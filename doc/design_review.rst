@@ -345,7 +345,8 @@ reconfiguration, and low where it needs a rare edge case.
      - The held preamble takes KC_PHASE clamped to 3 or 4 and KC_FREQ clamped to 2 KC_PHASE + 1 to
        2 KC_PHASE + 3, the range in which the block loop is stable at twice the nominal detector gain.
        GAIN_OFF on the phase term switches the held tracking off. The reset gains are unchanged
-     - ted_pre256 and top_carrier_pre256 at the reset gains. No test runs the clamped settings
+     - ted_pre256_wide (KC_PHASE 0, every tracked held symbol within the bound, against 972 misses in
+       a probe build without the clamp), ted_pre256 at the reset gains
    * - S3-2
      - The delay from a held symbol's error to the first symbol it corrects depends on the lane's load
        (one to five symbols), so a model with a fixed delay cannot bound the RTL's held soft symbols

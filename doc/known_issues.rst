@@ -50,6 +50,10 @@ below.
      - Held symbol 26 of the MELD burst (not tracked) lies 0.106 from its point, and data symbols 290
        and 314 lie 0.100 and 0.101 away, at 30 dB. Every tracked held symbol is within the bound. The
        float model puts symbol 26 at 0.109, and the data misses are those of ted_soft
+   * - ted_pre256_wide
+     - The pre256_r25 case with KC_PHASE 0. Held symbol 26 misses as in ted_pre256, and data symbol
+       290 of the MELD burst lies 0.104 from its point under the wide data loop. Every tracked held
+       symbol is within the bound
    * - top_carrier_data1
      - Held preamble symbol 2 of burst 0xA02 lies 0.111 from its point at 30 dB, and the float model
        misses the same symbol by 0.110 on the same samples (dv/model/check_case.py). The same case

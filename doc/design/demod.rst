@@ -1073,6 +1073,12 @@ with the held preamble tracked. The results are given below (make test).
        percent long, and the float model puts it 0.109 away. Data symbols 290 and 314 lie 0.100 and
        0.101 away, as in ted_soft. Without the tracking, 365 of the 1,600 soft symbols lay past the
        bound, by up to 0.281 (make sim TEST=ted_pre256 on the carrier before the change)
+   * - ted_pre256_wide
+     - Fails. The pre256_r25 case with KC_PHASE 0, which the held preamble takes as 3. Every tracked
+       held symbol lies within 0.1 of its point. Symbol 26 misses as in ted_pre256, and data symbol
+       290 of the MELD burst lies 0.104 away under the wide data loop. A probe build without the
+       clamp put 972 of the 1,600 soft symbols past the bound, with phase errors up to a half turn
+       (make sim TEST=ted_pre256_wide)
    * - sym_merge
      - 4,000 symbols per lane with random gaps and 30 percent output backpressure arrive in lane order
        with their markers
