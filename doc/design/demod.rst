@@ -615,12 +615,12 @@ ask for a word every second cycle.
 Held preamble tracking
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The start pass's frequency comes from the first 2h held symbols at most, so over a long preamble its
+The start pass's frequency comes from the first 2h preamble symbols at most, so over a long preamble its
 error grows into a phase error of the per-symbol formula. The carrier therefore tracks the held
 preamble against its known symbols. Every held symbol n >= 2h gives the phase error
 e = Im(z conj(c[n])) of its derotated on-time point z in stage U1, as a QPSK data symbol does with its
-decision. With the unit point at 8192 in Q2.13, e is 11,585 sin(phase error), and e << 15 is 0.555
-times the phase error in 2^-32 turn per radian. Symbols below 2h give no error, because the start
+decision. With the unit point at 8192 in Q2.13, e is 11,585 sin(phase error), so e << 15, read as a
+phase in 2^-32 turn, is 0.555 times the phase error. Symbols below 2h give no error, because the start
 pass already spans them and its line through them is the better estimate. A preamble of 33 symbols or
 less is therefore derotated as before, and so is the ranging of such bursts. A zero symbol gives no
 error. interp zeroes a symbol when any ring word of its span is missing, so no symbol with part of its
@@ -635,7 +635,7 @@ and shifts it (stage A1, cycle 3), and adds it in the next cycle (A2):
 
 The correction of block k therefore reaches symbol 5k + 10 and every later held symbol, whatever the
 load of the lane. The error of a symbol is summed in its cycle 14. Five picks of a channel span at
-least 15 cycles, so the last error of block k is summed at least 3 cycles before its bank is read.
+least 15 cycles, so the last error of block k is summed at least four cycles before its bank is read.
 The pick of a held symbol reads theta_i and adds f to it in cycle 2, so a pick of symbol 5k + 10 in
 the cycle after the add uses the corrected phase and frequency.
 
@@ -664,8 +664,7 @@ before. Its sums take the raw Farrow output, so the tracking does not enter them
 detection and bursts with N <= L track in the same way. A held preamble of 2h symbols or fewer gives no
 error.
 
-The block sums, counters and gains add about 1,000 flip-flops to a lane's carrier. ftr_carrier alone
-synthesizes to 81,592 cells, 20,766 of them flip-flops, in 12,697 um^2, and meets the clock at the
+With the block sums, counters and gains, ftr_carrier alone synthesizes to 81,592 cells, 20,766 of them flip-flops, in 12,697 um^2, and meets the clock at the
 slow corner with its worst path in ftr_carrier_start (make synth-unit-ftr_carrier).
 
 Back-to-back hazards
