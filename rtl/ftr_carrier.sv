@@ -53,6 +53,14 @@ module ftr_carrier
   // matches the Farrow in latency.
   localparam int HELD_ITERATIONS = 14;
 
+  // Held preamble tracking sums the errors of blocks of five held symbols and
+  // applies block k after the pick of the last symbol of block k + 1. Five
+  // picks at least three cycles apart outlast the 13 cycles from a pick to its
+  // error, so the delay does not depend on the lane's load.
+  localparam int BLOCK = 5;
+  localparam int BLOCK_SLOT_W = 3;
+  localparam int BLOCK_SUM_W = ERROR_W + 3;
+
   // derotated interpolants
   localparam int POINT_ON = 0;
   localparam int POINT_MID = 1;
@@ -72,6 +80,14 @@ module ftr_carrier
   logic [LANE_CHANNELS-1:0]                   track;
   logic [LANE_CHANNELS-1:0][GAIN_SHIFT_W-1:0] kc_phase;
   logic [LANE_CHANNELS-1:0][GAIN_SHIFT_W-1:0] kc_freq;
+  logic [LANE_CHANNELS-1:0][GAIN_SHIFT_W-1:0] held_kc_phase;
+  logic [LANE_CHANNELS-1:0][GAIN_SHIFT_W-1:0] held_kc_freq;
+  logic [LANE_CHANNELS-1:0][PASS_INDEX_W-1:0] held_index;
+  logic [LANE_CHANNELS-1:0][  BLOCK_SLOT_W-1:0] derot_slot;
+  logic [LANE_CHANNELS-1:0]                   derot_parity;
+  logic [LANE_CHANNELS-1:0][  BLOCK_SLOT_W-1:0] pick_slot;
+  logic [LANE_CHANNELS-1:0]                   pick_parity;
+  logic signed [LANE_CHANNELS-1:0][1:0][BLOCK_SUM_W-1:0] block_sum;
   logic [LANE_CHANNELS-1:0][      TURN_W-1:0] issue_phase;
   logic [LANE_CHANNELS-1:0][      HALF_W-1:0] half;
   logic [LANE_CHANNELS-1:0]                   preset;
@@ -126,6 +142,8 @@ module ftr_carrier
   logic [LENGTH_W-1:0] start_pre_symbols;
   logic [  HALF_W-1:0] start_half;
   logic                start_preset;
+  logic [GAIN_SHIFT_W-1:0] start_held_phase;
+  logic [GAIN_SHIFT_W-1:0] start_held_freq;
 
   always_comb begin
     start_pre_symbols = LENGTH_W'(farrow.start_job.profile.pre_length);
@@ -139,6 +157,39 @@ module ftr_carrier
       start_half = HALF_W'(1);
     end else begin
       start_half = start_pre_symbols[HALF_W:1];
+    end
+  end
+
+  // Held preamble gains. The block loop is stable at twice the nominal
+  // detector gain only for KC_PHASE 3 or 4 with KC_FREQ from 2 KC_PHASE + 1 to
+  // 2 KC_PHASE + 3, so the profile's gains are clamped to that range. GAIN_OFF
+  // on the phase term switches the held tracking off.
+  localparam logic [GAIN_SHIFT_W-1:0] HELD_PHASE_MIN = GAIN_SHIFT_W'(3);
+  localparam logic [GAIN_SHIFT_W-1:0] HELD_PHASE_MAX = GAIN_SHIFT_W'(4);
+
+  always_comb begin
+    logic [GAIN_SHIFT_W-1:0] phase_gain;
+    logic [GAIN_SHIFT_W-1:0] freq_gain;
+    logic [GAIN_SHIFT_W-1:0] freq_min;
+    phase_gain = farrow.start_job.profile.kc_phase;
+    freq_gain  = farrow.start_job.profile.kc_freq;
+    if (phase_gain < HELD_PHASE_MIN) begin
+      phase_gain = HELD_PHASE_MIN;
+    end else if (phase_gain > HELD_PHASE_MAX) begin
+      phase_gain = HELD_PHASE_MAX;
+    end
+    freq_min = GAIN_SHIFT_W'({phase_gain, 1'b1});
+    if (freq_gain < freq_min) begin
+      freq_gain = freq_min;
+    end else if (freq_gain > freq_min + GAIN_SHIFT_W'(2)) begin
+      freq_gain = freq_min + GAIN_SHIFT_W'(2);
+    end
+    if (farrow.start_job.profile.kc_phase == GAIN_OFF) begin
+      start_held_phase = GAIN_OFF;
+      start_held_freq  = GAIN_OFF;
+    end else begin
+      start_held_phase = phase_gain;
+      start_held_freq  = freq_gain;
     end
   end
 
@@ -240,6 +291,7 @@ module ftr_carrier
     logic                 zero;
     qpsk_t                pre_symbol;
     logic [FLAGS_W-1:0]   flags;
+    logic                 held;
     logic                 free;
     logic                 start_pass;
     logic                 start_last;
@@ -330,6 +382,7 @@ module ftr_carrier
     stage_token[1].zero       <= farrow.zero;
     stage_token[1].pre_symbol <= farrow.pre_symbol;
     stage_token[1].flags      <= farrow.flags;
+    stage_token[1].held       <= farrow.held;
     stage_token[1].free       <= farrow.free;
     stage_token[1].start_pass <= farrow.start_pass;
     stage_token[1].start_last <= farrow.start_last;
@@ -628,11 +681,14 @@ module ftr_carrier
   end
 
   // ===========================================================================
-  // Decision-directed phase tracking (stages U1, U2 and the rotation)
+  // Phase tracking (stages U1, U2 and the rotation)
   // ===========================================================================
 
   logic                      u1_valid;
+  logic                      u1_held;
   logic        [   LC_W-1:0] u1_lc;
+  logic        [ TURN_W-1:0] u1_issue;
+  logic                      u1_parity;
   logic signed [ERROR_W-1:0] u1_error;
   loop_state_t               u1_state;
   iq_t                       decided;
@@ -647,13 +703,29 @@ module ftr_carrier
     end
   end
 
-  // Im(y * conj(d)) with d the hard decision on each axis
+  // Im(y * conj(d)), with d the hard decision on each axis, or on a held
+  // symbol its known preamble symbol. Held symbols below 2h give no error,
+  // because the start pass already spans them.
+  qpsk_t           reference;
+  logic [LC_W-1:0] derot_lc;
+  logic            held_tracked;
+
+  assign reference = stage_token[4].held ? stage_token[4].pre_symbol
+      : {decided.q[SAMPLE_W-1], decided.i[SAMPLE_W-1]};
+  assign derot_lc = stage_token[4].channel[LC_W:1];
+  assign held_tracked = stage_token[4].held
+      && (held_index[derot_lc] >= PASS_INDEX_W'({half[derot_lc], 1'b0}));
+
   always_ff @(posedge clk) begin
-    u1_lc    <= stage_token[4].channel[LC_W:1];
+    u1_lc    <= derot_lc;
+    u1_held  <= stage_token[4].held;
+    u1_issue <= issue_phase[derot_lc];
+    u1_parity <= derot_parity[derot_lc];
     u1_state <= stage_state[4];
-    if (stage_track[4] && !stage_token[4].preamble && !stage_token[4].zero) begin
-      u1_error <= (decided.i[SAMPLE_W-1] ? -ERROR_W'(decided.q) : ERROR_W'(decided.q))
-          - (decided.q[SAMPLE_W-1] ? -ERROR_W'(decided.i) : ERROR_W'(decided.i));
+    if ((held_tracked || (stage_track[4] && !stage_token[4].preamble && !stage_token[4].held))
+        && !stage_token[4].zero) begin
+      u1_error <= (reference[0] ? -ERROR_W'(decided.q) : ERROR_W'(decided.q))
+          - (reference[1] ? -ERROR_W'(decided.i) : ERROR_W'(decided.i));
     end else begin
       u1_error <= '0;
     end
@@ -669,7 +741,39 @@ module ftr_carrier
   assign phase_step  = gain_shift(phase_error, u1_state.kc_phase);
   assign freq_step   = gain_shift(phase_error, u1_state.kc_freq);
   assign freq_next   = u1_state.freq + freq_step;
-  assign theta_next  = u1_state.theta + u1_state.freq + phase_step;
+  // The tracked symbol leaves the issue phase to the loop symbols. Blocks not
+  // yet applied are dropped.
+  assign theta_next  = u1_held ? u1_issue : u1_state.theta + u1_state.freq + phase_step;
+
+  // Held preamble block apply (A1 read and shift, A2 add)
+  logic                     apply_valid;
+  logic [         LC_W-1:0] apply_lc;
+  logic                     apply_parity;
+  logic                     add_valid;
+  logic [         LC_W-1:0] add_lc;
+  logic [       TURN_W-1:0] add_phase;
+  logic [       TURN_W-1:0] add_freq;
+  logic signed [TURN_W-1:0] apply_error;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apply_valid <= 1'b0;
+      add_valid   <= 1'b0;
+    end else begin
+      apply_valid <= farrow.held_valid && (pick_slot[held_lc] == BLOCK_SLOT_W'(BLOCK - 1));
+      add_valid   <= apply_valid;
+    end
+  end
+
+  assign apply_error = TURN_W'(block_sum[apply_lc][apply_parity]) <<< PHASE_ERROR_SHIFT;
+
+  always_ff @(posedge clk) begin
+    apply_lc     <= held_lc;
+    apply_parity <= !pick_parity[held_lc];
+    add_lc       <= apply_lc;
+    add_phase    <= gain_shift(apply_error, held_kc_phase[apply_lc]);
+    add_freq     <= gain_shift(apply_error, held_kc_freq[apply_lc]);
+  end
 
   logic                      u2_valid;
   logic [          LC_W-1:0] u2_lc;
@@ -749,6 +853,8 @@ module ftr_carrier
       track[start_lc]    <= (farrow.start_job.profile.modulation == MOD_QPSK);
       kc_phase[start_lc] <= farrow.start_job.profile.kc_phase;
       kc_freq[start_lc]  <= farrow.start_job.profile.kc_freq;
+      held_kc_phase[start_lc] <= start_held_phase;
+      held_kc_freq[start_lc]  <= start_held_freq;
     end
 
     // The start pass hands its sums over with its last symbol and clears them
@@ -779,6 +885,49 @@ module ftr_carrier
       issue_phase[held_lc] <= issue_phase[held_lc] + freq[held_lc];
     end
 
+    if (farrow.held_valid) begin
+      if (pick_slot[held_lc] == BLOCK_SLOT_W'(BLOCK - 1)) begin
+        pick_slot[held_lc]   <= '0;
+        pick_parity[held_lc] <= !pick_parity[held_lc];
+      end else begin
+        pick_slot[held_lc] <= pick_slot[held_lc] + BLOCK_SLOT_W'(1);
+      end
+    end
+
+    if (stage_valid[4] && stage_token[4].held) begin
+      if (held_index[derot_lc] != PASS_INDEX_W'(2 * HALF_MAX)) begin
+        held_index[derot_lc] <= held_index[derot_lc] + PASS_INDEX_W'(1);
+      end
+      if (derot_slot[derot_lc] == BLOCK_SLOT_W'(BLOCK - 1)) begin
+        derot_slot[derot_lc]   <= '0;
+        derot_parity[derot_lc] <= !derot_parity[derot_lc];
+      end else begin
+        derot_slot[derot_lc] <= derot_slot[derot_lc] + BLOCK_SLOT_W'(1);
+      end
+    end
+
+    if (u1_valid && u1_held) begin
+      block_sum[u1_lc][u1_parity] <= block_sum[u1_lc][u1_parity] + BLOCK_SUM_W'(u1_error);
+    end
+
+    if (apply_valid) begin
+      block_sum[apply_lc][apply_parity] <= '0;
+    end
+
+    if (add_valid) begin
+      issue_phase[add_lc] <= issue_phase[add_lc] + add_phase;
+      freq[add_lc]        <= freq[add_lc] + add_freq;
+    end
+
+    if (start_take) begin
+      held_index[start_lc]   <= '0;
+      derot_slot[start_lc]   <= '0;
+      derot_parity[start_lc] <= 1'b0;
+      pick_slot[start_lc]    <= '0;
+      pick_parity[start_lc]  <= 1'b0;
+      block_sum[start_lc]    <= '0;
+    end
+
     if (estimate_valid) begin
       issue_phase[estimate_lc] <= estimate_phase;
       theta[estimate_lc]  <= estimate_phase;
@@ -790,7 +939,9 @@ module ftr_carrier
 
     if (u1_valid) begin
       theta[u1_lc] <= theta_next;
-      freq[u1_lc]  <= freq_next;
+      if (!u1_held) begin
+        freq[u1_lc] <= freq_next;
+      end
     end
 
     if (rotate_valid) begin
