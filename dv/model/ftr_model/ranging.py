@@ -327,6 +327,9 @@ INTEGRAL_LIMIT = 0.5
 PHASE_STEP = 2 * np.pi / 16
 STEP_LIMIT = 1 - 2.0**-24
 
+# Held symbols from the error's own symbol to the first one it corrects
+TRACK_DELAY = 4
+
 
 @dataclass
 class DemodResult:
@@ -358,9 +361,13 @@ def demodulate(
 
     phase_gains (kc_phase, kc_freq) as shifts turn on decision-directed phase
     tracking after the preamble, a shift of GAIN_OFF turning its term off.
-    With second_step (one flag, or one per burst for its found flag) the
-    carrier phase and frequency are taken again from the last held preamble
-    symbols and derotate every symbol after them.  preamble is the whole
+    The same gains track the held preamble against its known symbols, each
+    error correcting the phase and frequency from the fourth held symbol
+    after its own, and every correction still pending has landed when the
+    first symbol after the preamble issues.  With second_step (one flag, or
+    one per burst for its found flag) the carrier phase and frequency are
+    taken again from the last held preamble symbols and derotate every
+    symbol after them, in place of the tracked ones.  preamble is the whole
     preamble when reference holds only the grant's first symbols of it, and
     its S and C then divide the errors of those symbols, as in the block.
     """
@@ -400,9 +407,21 @@ def demodulate(
     first_summed = held - 2 * half
     halves = np.zeros((bursts, 2), dtype=complex)
 
+    # Data-aided tracking of the held preamble
+    track = phase_gains is not None and ranging.hold and held >= 2
+    if phase_gains is not None:
+        kc_phase, kc_freq = (0.0 if shift == GAIN_OFF else 2.0**-shift for shift in phase_gains)
+    held_error = np.zeros((bursts, held))
+
     theta = np.zeros(bursts)
     drift = np.zeros(bursts)
     for n in range(n_symbols):
+        if track and 1 <= n <= held:
+            last = max(n - TRACK_DELAY + 1, 0) if n < held else held
+            landed = held_error[:, max(n - TRACK_DELAY, 0) : last].sum(axis=1)
+            drift += PHASE_STEP * landed * kc_freq
+            theta += drift + PHASE_STEP * landed * kc_phase
+
         rotation = np.exp(-1j * (phase + freq * n + theta)) / gain
         on = farrow.interpolate(y, t) * rotation
         mid = farrow.interpolate(y, t - 1) * rotation
@@ -421,12 +440,13 @@ def demodulate(
             late[:, n] = np.real(np.conj(known) * der) / (abs(known) ** 2 * curvature)
             position[:, n] = t - SAMPLES_PER_SYMBOL * n
             kp, ki = (0.0, 0.0) if ranging.hold else (gains.kp_preamble, gains.ki_preamble)
+            if track and n < held:
+                held_error[:, n] = np.imag(on * np.conj(dec / np.sqrt(2)))
         else:
             dec = decide(on)
             kp, ki = gains.kp_data, gains.ki_data
             if phase_gains is not None:
                 error = np.imag(on * np.conj(dec / np.sqrt(2)))
-                kc_phase, kc_freq = (0.0 if n == GAIN_OFF else 2.0**-n for n in phase_gains)
                 drift += PHASE_STEP * error * kc_freq
                 theta += drift + PHASE_STEP * error * kc_phase
 
@@ -452,6 +472,11 @@ def demodulate(
             loaded = chosen & (halves != 0).all(axis=1)
             phase = np.where(loaded, at_held - second_freq * held, phase)
             freq = np.where(loaded, second_freq, freq)
+
+            # A loaded estimate replaces the tracked phase and frequency
+            theta[loaded] = 0.0
+            drift[loaded] = 0.0
+            held_error[loaded] = 0.0
 
     return DemodResult(estimate, timing, out, soft, np.broadcast_to(freq, (bursts,)))
 

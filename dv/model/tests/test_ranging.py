@@ -201,6 +201,78 @@ def test_second_step_skipped_for_a_grant_of_preamble_only():
     assert np.array_equal(results[0].soft, results[1].soft)
 
 
+# ----------------------------------------------------------------------------
+# Tracking of the held preamble
+# ----------------------------------------------------------------------------
+
+# Residual frequency error of a start pass over a long preamble, rad per symbol
+HELD_RESIDUAL = 2.4e-3
+
+
+def long_held_burst(length=256, data_symbols=32):
+    """Noise-free burst of a long reset-store preamble, with its start pass done."""
+    rng = np.random.default_rng(7)
+    reference = burst.qpsk(burst.reset_preamble_store(length))
+    symbols = np.concatenate([reference, burst.qpsk(rng.integers(0, 4, data_symbols))])[None, :]
+    n_samples = 2 * symbols.shape[1] + 120
+    x = burst.burst_waveform(symbols, 40.6, n_samples, ROLLOFF, phase=np.array([2.1]), cfo=np.array([1e-3]))
+    y = rrc.mf_apply_float(x, rrc.mf_coefficients(ROLLOFF))
+    det = ranging.detect(y, reference[:32], 40, 24)
+    start = det.peak + det.refine
+    car = ranging.carrier_start(y, start, reference)
+    start = start + ranging.start_offset(y, start, reference, car, ROLLOFF)
+    return y, start, reference, symbols, car
+
+
+def long_held_soft(phase_gains, second_step=True):
+    y, start, reference, symbols, car = long_held_burst()
+    result = ranging.demodulate(
+        y,
+        start,
+        reference,
+        symbols.shape[1],
+        ROLLOFF,
+        car.phase,
+        car.freq + HELD_RESIDUAL,
+        car.gain,
+        phase_gains=phase_gains,
+        second_step=second_step,
+    )
+    return np.abs(result.soft - symbols)[0], result.soft[0]
+
+
+def test_held_preamble_tracks_a_frequency_error():
+    tracked, _ = long_held_soft(RESET_CARRIER_GAINS)
+    extrapolated, _ = long_held_soft(None)
+    assert tracked.max() < SOFT_BOUND
+    assert extrapolated[:256].max() > 3 * SOFT_BOUND
+
+
+def test_held_correction_reaches_the_fourth_symbol_after_its_own():
+    _, tracked = long_held_soft(RESET_CARRIER_GAINS)
+    _, extrapolated = long_held_soft(None)
+    delay = ranging.TRACK_DELAY
+    assert np.array_equal(tracked[:delay], extrapolated[:delay])
+    assert tracked[delay] != extrapolated[delay]
+
+
+def test_tracked_phase_carries_into_the_data_without_a_second_estimate():
+    tracked, _ = long_held_soft(RESET_CARRIER_GAINS, second_step=False)
+    assert tracked[256:].max() < SOFT_BOUND
+
+
+def test_held_tracking_leaves_the_second_estimate_alone():
+    y, start, reference, symbols, car = long_held_burst()
+    freq = car.freq + HELD_RESIDUAL
+    tracked, extrapolated = (
+        ranging.demodulate(
+            y, start, reference, symbols.shape[1], ROLLOFF, car.phase, freq, car.gain, phase_gains=gains
+        )
+        for gains in (RESET_CARRIER_GAINS, None)
+    )
+    assert tracked.freq[0] == extrapolated.freq[0]
+
+
 @pytest.mark.parametrize("tau", [40.0, 40.5, 41.25, 47.8])
 def test_start_offset_of_a_64_symbol_preamble(tau):
     reference = burst.qpsk(burst.reset_preamble_store(64))
