@@ -327,8 +327,26 @@ INTEGRAL_LIMIT = 0.5
 PHASE_STEP = 2 * np.pi / 16
 STEP_LIMIT = 1 - 2.0**-24
 
-# Held symbols from the error's own symbol to the first one it corrects
-TRACK_DELAY = 4
+# Held preamble tracking in blocks of five symbols, block k correcting the picks from 5k + 10 on
+TRACK_BLOCK = 5
+TRACK_LAG_BLOCKS = 2
+
+# Held preamble shift limits, stable for every pick spacing of a lane
+HELD_PHASE_SHIFTS = (3, 4)
+HELD_FREQ_SPAN = (1, 3)
+
+
+def held_gains(kc_phase, kc_freq):
+    """Phase and frequency gains of the held preamble from the profile's carrier shifts.
+
+    KC_PHASE off turns both terms off.  Otherwise the phase shift is limited
+    to 3 or 4 and the frequency shift to 2 x phase + 1 to 2 x phase + 3.
+    """
+    if kc_phase == GAIN_OFF:
+        return 0.0, 0.0
+    phase_shift = min(max(kc_phase, HELD_PHASE_SHIFTS[0]), HELD_PHASE_SHIFTS[1])
+    low, high = (2 * phase_shift + span for span in HELD_FREQ_SPAN)
+    return 2.0**-phase_shift, 2.0**-min(max(kc_freq, low), high)
 
 
 @dataclass
@@ -361,15 +379,18 @@ def demodulate(
 
     phase_gains (kc_phase, kc_freq) as shifts turn on decision-directed phase
     tracking after the preamble, a shift of GAIN_OFF turning its term off.
-    The same gains track the held preamble against its known symbols, each
-    error correcting the phase and frequency from the fourth held symbol
-    after its own, and every correction still pending has landed when the
-    first symbol after the preamble issues.  With second_step (one flag, or
-    one per burst for its found flag) the carrier phase and frequency are
-    taken again from the last held preamble symbols and derotate every
-    symbol after them, in place of the tracked ones.  preamble is the whole
-    preamble when reference holds only the grant's first symbols of it, and
-    its S and C then divide the errors of those symbols, as in the block.
+    They also track the held preamble from symbol 2h on, the first symbol
+    the start pass did not span, against its known symbols and with the
+    limits of held_gains.  The errors are summed in blocks of TRACK_BLOCK
+    symbols, and block k corrects the picks from symbol 5k + 10 on.  The
+    symbols after the preamble start from the tracked phase and frequency
+    at the last held symbol, and blocks not applied by then are dropped.
+    With second_step (one flag, or one per burst for its found flag) the
+    carrier phase and frequency are taken again from the last held preamble
+    symbols and derotate every symbol after them, in place of the tracked
+    ones.  preamble is the whole preamble when reference holds only the
+    grant's first symbols of it, and its S and C then divide the errors of
+    those symbols, as in the block.
     """
     y = np.atleast_2d(y)
     bursts = y.shape[0]
@@ -411,16 +432,21 @@ def demodulate(
     track = phase_gains is not None and ranging.hold and held >= 2
     if phase_gains is not None:
         kc_phase, kc_freq = (0.0 if shift == GAIN_OFF else 2.0**-shift for shift in phase_gains)
+        held_phase, held_freq = held_gains(*phase_gains)
+        track = track and held_phase > 0
     held_error = np.zeros((bursts, held))
+    lag = TRACK_BLOCK * TRACK_LAG_BLOCKS
 
     theta = np.zeros(bursts)
     drift = np.zeros(bursts)
     for n in range(n_symbols):
+        # A pick adds f before a block lands, and no block lands on the first symbol after the preamble
         if track and 1 <= n <= held:
-            last = max(n - TRACK_DELAY + 1, 0) if n < held else held
-            landed = held_error[:, max(n - TRACK_DELAY, 0) : last].sum(axis=1)
-            drift += PHASE_STEP * landed * kc_freq
-            theta += drift + PHASE_STEP * landed * kc_phase
+            theta += drift
+            if n < held and n >= lag and n % TRACK_BLOCK == 0:
+                block = held_error[:, n - lag : n - lag + TRACK_BLOCK].sum(axis=1)
+                theta += PHASE_STEP * block * held_phase
+                drift += PHASE_STEP * block * held_freq
 
         rotation = np.exp(-1j * (phase + freq * n + theta)) / gain
         on = farrow.interpolate(y, t) * rotation
@@ -440,8 +466,9 @@ def demodulate(
             late[:, n] = np.real(np.conj(known) * der) / (abs(known) ** 2 * curvature)
             position[:, n] = t - SAMPLES_PER_SYMBOL * n
             kp, ki = (0.0, 0.0) if ranging.hold else (gains.kp_preamble, gains.ki_preamble)
-            if track and n < held:
-                held_error[:, n] = np.imag(on * np.conj(dec / np.sqrt(2)))
+            # The sign decision gives sqrt(2) sin of the phase error, as in the block
+            if track and 2 * half <= n < held:
+                held_error[:, n] = np.imag(on * np.conj(dec))
         else:
             dec = decide(on)
             kp, ki = gains.kp_data, gains.ki_data
@@ -476,7 +503,6 @@ def demodulate(
             # A loaded estimate replaces the tracked phase and frequency
             theta[loaded] = 0.0
             drift[loaded] = 0.0
-            held_error[loaded] = 0.0
 
     return DemodResult(estimate, timing, out, soft, np.broadcast_to(freq, (bursts,)))
 

@@ -7,6 +7,7 @@ import numpy as np
 import pytest
 
 from ftr_model import burst, expect, farrow, ranging, rrc, ted
+from ftr_model.regs import GAIN_OFF
 from ftr_model.rrc import SAMPLES_PER_SYMBOL
 
 ROLLOFF = 0.25
@@ -242,18 +243,47 @@ def long_held_soft(phase_gains, second_step=True):
 
 
 def test_held_preamble_tracks_a_frequency_error():
+    # Symbols up to the first block's landing still carry the start pass's extrapolation
     tracked, _ = long_held_soft(RESET_CARRIER_GAINS)
     extrapolated, _ = long_held_soft(None)
-    assert tracked.max() < SOFT_BOUND
+    assert tracked[64:].max() < SOFT_BOUND
     assert extrapolated[:256].max() > 3 * SOFT_BOUND
 
 
-def test_held_correction_reaches_the_fourth_symbol_after_its_own():
+def test_first_block_lands_two_blocks_after_symbol_2h():
     _, tracked = long_held_soft(RESET_CARRIER_GAINS)
     _, extrapolated = long_held_soft(None)
-    delay = ranging.TRACK_DELAY
-    assert np.array_equal(tracked[:delay], extrapolated[:delay])
-    assert tracked[delay] != extrapolated[delay]
+    first = ranging.TRACK_BLOCK * (32 // ranging.TRACK_BLOCK + ranging.TRACK_LAG_BLOCKS)
+    assert first == 40
+    assert np.array_equal(tracked[:first], extrapolated[:first])
+    assert tracked[first] != extrapolated[first]
+
+
+def test_no_held_tracking_with_the_phase_term_off():
+    _, tracked = long_held_soft((GAIN_OFF, 8))
+    _, extrapolated = long_held_soft(None)
+    assert np.array_equal(tracked[:256], extrapolated[:256])
+
+
+@pytest.mark.parametrize(
+    "shifts, expected",
+    [((3, 8), (3, 8)), ((0, 8), (3, 8)), ((1, 2), (3, 7)), ((6, 12), (4, 11)), ((4, 15), (4, 11)), ((3, 4), (3, 7))],
+)
+def test_held_gains_are_limited(shifts, expected):
+    assert ranging.held_gains(*shifts) == tuple(2.0**-shift for shift in expected)
+    assert ranging.held_gains(GAIN_OFF, shifts[1]) == (0.0, 0.0)
+
+
+def test_preamble_spanned_by_the_start_pass_is_not_tracked():
+    y, start, reference, symbols, car = held_burst()
+    tracked, extrapolated = (
+        ranging.demodulate(
+            y, start, reference, symbols.shape[1], ROLLOFF, car.phase, car.freq, car.gain, phase_gains=gains
+        )
+        for gains in (RESET_CARRIER_GAINS, None)
+    )
+    assert np.array_equal(tracked.soft[:, :32], extrapolated.soft[:, :32])
+    assert np.array_equal(tracked.estimate, extrapolated.estimate)
 
 
 def test_tracked_phase_carries_into_the_data_without_a_second_estimate():
