@@ -384,7 +384,8 @@ def demodulate(
     limits of held_gains.  The errors are summed in blocks of TRACK_BLOCK
     symbols, and block k corrects the picks from symbol 5k + 10 on.  The
     symbols after the preamble start from the tracked phase and frequency
-    at the last held symbol, and blocks not applied by then are dropped.
+    after the last held symbol's pick, with the block that lands right
+    after it, and later blocks are dropped.
     With second_step (one flag, or one per burst for its found flag) the
     carrier phase and frequency are taken again from the last held preamble
     symbols and derotate every symbol after them, in place of the tracked
@@ -440,10 +441,10 @@ def demodulate(
     theta = np.zeros(bursts)
     drift = np.zeros(bursts)
     for n in range(n_symbols):
-        # A pick adds f before a block lands, and no block lands on the first symbol after the preamble
+        # A pick adds f before a block lands
         if track and 1 <= n <= held:
             theta += drift
-            if n < held and n >= lag and n % TRACK_BLOCK == 0:
+            if n >= lag and n % TRACK_BLOCK == 0:
                 block = held_error[:, n - lag : n - lag + TRACK_BLOCK].sum(axis=1)
                 theta += PHASE_STEP * block * held_phase
                 drift += PHASE_STEP * block * held_freq
