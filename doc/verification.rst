@@ -782,9 +782,9 @@ or MMD. Each offset must lie within 0.25 symbol, and the RMS offset error within
 smaller of 0.025 symbol and 1.25 times the float model's RMS on the same samples. The run prints both
 RMS figures.
 
-``make model-test`` also runs the float receiver, with both carrier estimates, over every model case
-and compares its soft symbols with symbols.txt, so that a soft-symbol miss of the RTL can be told from
-one that the specified receiver makes on the same samples.
+``make model-test`` also runs the float receiver, with both carrier estimates and the tracking of the
+held preamble, over every model case and compares its soft symbols with symbols.txt, so that a
+soft-symbol miss of the RTL can be told from one that the specified receiver makes on the same samples.
 
 Profile registers
 -----------------

@@ -10,9 +10,10 @@
 Reads case.txt, regs.txt, samples.txt, grants.txt, expect.txt and the jumps
 of events.txt, places each grant from the channel's sync beats as the anchor
 rule does (a minislot named after a jump is taken in the jumped scale), and
-prints the found flag and offset of every grant that expects a burst, and the
-soft symbols of symbols.txt that the receiver puts beyond their bound.  Exits
-1 when a found flag differs or an offset misses its tolerance.
+prints the found flag, offset and preamble MER (dB) of every grant that
+expects a burst, and the soft symbols of symbols.txt that the receiver puts
+beyond their bound.  Exits 1 when a found flag differs or an offset misses
+its tolerance.
 """
 
 import math
@@ -221,7 +222,7 @@ def soft_symbol_misses(folder, soft):
 def check(folder):
     case, expected = load(folder)
     soft = {}
-    seen = receiver.receive(case, symbols=soft)
+    seen = receiver.receive(case, fields=True, symbols=soft)
     misses = 0
     for slot in case.slots:
         g = slot.grant
@@ -229,12 +230,12 @@ def check(folder):
             continue
         report = expected[g.channel, g.tag]
         flags, offset, tolerance = int(report[2], 16), int(report[4]), int(report[5])
-        found, measured = seen[g.tag]
+        found, measured, _, mer = seen[g.tag]
         want = bool(flags & expect.FOUND)
         miss = found != want or (want and abs(measured - offset) > tolerance)
         misses += miss
         mark = "MISS" if miss else ""
-        status = f"found {int(found)}/{int(want)} offset {measured:8d} {offset:8d} +-{tolerance}"
+        status = f"found {int(found)}/{int(want)} offset {measured:8d} {offset:8d} +-{tolerance} mer {mer:5.1f}"
         print(f"{g.channel:3d} {g.tag:6d} {status} {mark}")
 
     # Soft symbols are reported only, because the bound is held against the block
