@@ -29,9 +29,8 @@ below.
        self-noise on top of the noise, not from the carrier
    * - model_rolloffs
      - 2 data symbols lie 0.101 and 0.113 from their points at Es/N0 = 30 dB (make test). The float
-       model with the same second carrier step misses 3 on the same samples, these 2 among them, by
-       0.101 to 0.111 (see test_model_case_soft_symbols_within_bound below). Without the second step
-       both missed the same 4 symbols, the RTL by 0.104 to 0.112. Offsets, MER and power agree
+       model misses the same 2 symbols by 0.101 and 0.113 on the same samples (dv/model/check_case.py,
+       and test_model_case_soft_symbols_within_bound below). Offsets, MER and power agree
    * - top_carrier_pre64
      - Held preamble symbol 41 of burst 0xA00 lies 0.107 from its point at 30 dB, and the float model
        puts it at 0.099 on the same samples (dv/model/check_case.py). Every data symbol and every MER
@@ -75,12 +74,16 @@ The reference model's own tests that fail are marked as expected failures in dv/
      - Noise-free, the float model's data symbols already lie up to 0.04 from their points (the
        six-point interpolant near mu = 0.5 and the loop's wander, make model-test). At Es/N0 = 30 dB
        the noise is 0.022 RMS on each axis, so noise of about 2.7 times that on one axis crosses the
-       bound, and the float model puts 4 of 4,096 data symbols 0.100 to 0.110 from their points, with
-       the second carrier step as without it (make model-test). White noise alone would put about one
-       in 22,000 there
+       bound, and the float model puts 3 of 4,096 data symbols 0.102 to 0.113 from their points (make
+       model-test). White noise alone would put about one in 22,000 there
    * - test_model_case_soft_symbols_within_bound[model_rolloffs]
-     - The float receiver puts 3 of the case's 1,920 soft symbols 0.101 to 0.111 from their points, 4
-       (0.106 to 0.109) without the second carrier step (make model-test)
+     - The float receiver puts 2 of the case's 1,920 soft symbols, both data symbols, 0.101 and 0.113
+       from their points (make model-test)
+   * - test_model_case_soft_symbols_within_bound[model_backpressure]
+     - The float receiver puts data symbol 106 of burst 0x502 at 0.1005 from its point at 30 dB, 1 of
+       the case's 1,536 soft symbols (make model-test). The test passed while the model's carrier loop
+       took its error against the unit decision, which gave sqrt(2) less loop gain than the block's
+       sign decision. The RTL passes model_backpressure on the same samples (make test)
 
 Missed targets
 ==============

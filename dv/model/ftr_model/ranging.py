@@ -474,7 +474,7 @@ def demodulate(
             dec = decide(on)
             kp, ki = gains.kp_data, gains.ki_data
             if phase_gains is not None:
-                error = np.imag(on * np.conj(dec / np.sqrt(2)))
+                error = np.imag(on * np.conj(dec))
                 drift += PHASE_STEP * error * kc_freq
                 theta += drift + PHASE_STEP * error * kc_phase
 

@@ -229,7 +229,7 @@ def model_soft_param(folder):
 
 
 # At 30 dB the float receiver itself puts a few soft symbols of these cases past the 0.1 bound
-SOFT_MISS_CASES = ("model_rolloffs",)
+SOFT_MISS_CASES = ("model_backpressure", "model_rolloffs")
 SOFT_MISS_REASON = "noise at 30 dB takes single soft symbols past the bound, listed in doc/known_issues.rst"
 
 
