@@ -349,6 +349,22 @@ def held_gains(kc_phase, kc_freq):
     return 2.0**-phase_shift, 2.0**-min(max(kc_freq, low), high)
 
 
+def held_pick(theta, drift, errors, n, phase_gain, freq_gain):
+    """Phase and frequency offsets at the pick of held symbol n, from those at symbol n - 1.
+
+    The pick of symbol n - 1 adds the frequency, and then block k lands if n
+    is 5k + 10.  n = F gives the offsets that the first symbol after the
+    preamble starts from.
+    """
+    lag = TRACK_BLOCK * TRACK_LAG_BLOCKS
+    theta = theta + drift
+    if n >= lag and n % TRACK_BLOCK == 0:
+        block = errors[:, n - lag : n - lag + TRACK_BLOCK].sum(axis=1)
+        theta = theta + PHASE_STEP * block * phase_gain
+        drift = drift + PHASE_STEP * block * freq_gain
+    return theta, drift
+
+
 @dataclass
 class DemodResult:
     estimate: np.ndarray  # ranging estimate of symbol 0 position (samples)
@@ -436,18 +452,12 @@ def demodulate(
         held_phase, held_freq = held_gains(*phase_gains)
         track = track and held_phase > 0
     held_error = np.zeros((bursts, held))
-    lag = TRACK_BLOCK * TRACK_LAG_BLOCKS
 
     theta = np.zeros(bursts)
     drift = np.zeros(bursts)
     for n in range(n_symbols):
-        # A pick adds f before a block lands
         if track and 1 <= n <= held:
-            theta += drift
-            if n >= lag and n % TRACK_BLOCK == 0:
-                block = held_error[:, n - lag : n - lag + TRACK_BLOCK].sum(axis=1)
-                theta += PHASE_STEP * block * held_phase
-                drift += PHASE_STEP * block * held_freq
+            theta, drift = held_pick(theta, drift, held_error, n, held_phase, held_freq)
 
         rotation = np.exp(-1j * (phase + freq * n + theta)) / gain
         on = farrow.interpolate(y, t) * rotation

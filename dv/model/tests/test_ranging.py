@@ -259,6 +259,20 @@ def test_first_block_lands_two_blocks_after_symbol_2h():
     assert tracked[first] != extrapolated[first]
 
 
+@pytest.mark.parametrize("held, landed", [(44, False), (45, True), (60, True)])
+def test_block_reaches_the_data_only_if_it_lands_by_the_first_data_symbol(held, landed):
+    # Block 7 (symbols 35 to 39) lands after the pick of symbol 44 and before symbol 45
+    errors = np.zeros((1, held))
+    errors[0, 37] = 1.0
+    theta, drift = np.zeros(1), np.zeros(1)
+    for n in range(1, held + 1):
+        theta, drift = ranging.held_pick(theta, drift, errors, n, 2.0**-3, 2.0**-8)
+        if n < 45:
+            assert theta[0] == 0.0
+    assert (theta[0] > 0.0) == landed
+    assert (drift[0] > 0.0) == landed
+
+
 def test_no_held_tracking_with_the_phase_term_off():
     _, tracked = long_held_soft((GAIN_OFF, 8))
     _, extrapolated = long_held_soft(None)
