@@ -42,9 +42,10 @@ below.
        32, 35, 37, 38, 91 and 135), and the MER of three of the four bursts is 26.0 to 26.8 dB, over
        the case's expected 10.9 to 18.1 dB, which the float model wrote before it tracked the held
        preamble. Symbol 7 is not tracked, and symbols 32 to 38 carry the start pass's extrapolation
-       until the first block correction lands at symbol 40. The float model with per-symbol tracking
-       of the held preamble misses 5 symbols by 0.100 to 0.113, 4 of them the same
-       (dv/model/check_case.py). Before the held preamble was tracked, 518 symbols missed by up to 0.59
+       until the first block correction lands at symbol 40. The float model, which tracks the held
+       preamble in the same blocks, misses 5 symbols by 0.100 to 0.115 (7, 32, 37, 91 and 135), all of
+       them among these 7 (dv/model/check_case.py). Before the held preamble was tracked, 518 symbols
+       missed by up to 0.59
    * - ted_pre256
      - Held symbol 26 of the MELD burst (not tracked) lies 0.106 from its point, and data symbols 290
        and 314 lie 0.100 and 0.101 away, at 30 dB. Every tracked held symbol is within the bound. The
