@@ -327,6 +327,43 @@ INTEGRAL_LIMIT = 0.5
 PHASE_STEP = 2 * np.pi / 16
 STEP_LIMIT = 1 - 2.0**-24
 
+# Held preamble tracking in blocks of five symbols, block k correcting the picks from 5k + 10 on
+TRACK_BLOCK = 5
+TRACK_LAG_BLOCKS = 2
+
+# Held preamble shift limits, stable for every pick spacing of a lane
+HELD_PHASE_SHIFTS = (3, 4)
+HELD_FREQ_SPAN = (1, 3)
+
+
+def held_gains(kc_phase, kc_freq):
+    """Phase and frequency gains of the held preamble from the profile's carrier shifts.
+
+    KC_PHASE off turns both terms off.  Otherwise the phase shift is limited
+    to 3 or 4 and the frequency shift to 2 x phase + 1 to 2 x phase + 3.
+    """
+    if kc_phase == GAIN_OFF:
+        return 0.0, 0.0
+    phase_shift = min(max(kc_phase, HELD_PHASE_SHIFTS[0]), HELD_PHASE_SHIFTS[1])
+    low, high = (2 * phase_shift + span for span in HELD_FREQ_SPAN)
+    return 2.0**-phase_shift, 2.0**-min(max(kc_freq, low), high)
+
+
+def held_pick(theta, drift, errors, n, phase_gain, freq_gain):
+    """Phase and frequency offsets at the pick of held symbol n, from those at symbol n - 1.
+
+    The pick of symbol n - 1 adds the frequency, and then block k lands if n
+    is 5k + 10.  n = F gives the offsets that the first symbol after the
+    preamble starts from.
+    """
+    lag = TRACK_BLOCK * TRACK_LAG_BLOCKS
+    theta = theta + drift
+    if n >= lag and n % TRACK_BLOCK == 0:
+        block = errors[:, n - lag : n - lag + TRACK_BLOCK].sum(axis=1)
+        theta = theta + PHASE_STEP * block * phase_gain
+        drift = drift + PHASE_STEP * block * freq_gain
+    return theta, drift
+
 
 @dataclass
 class DemodResult:
@@ -358,11 +395,19 @@ def demodulate(
 
     phase_gains (kc_phase, kc_freq) as shifts turn on decision-directed phase
     tracking after the preamble, a shift of GAIN_OFF turning its term off.
+    They also track the held preamble from symbol 2h on, the first symbol
+    the start pass did not span, against its known symbols and with the
+    limits of held_gains.  The errors are summed in blocks of TRACK_BLOCK
+    symbols, and block k corrects the picks from symbol 5k + 10 on.  The
+    symbols after the preamble start from the tracked phase and frequency
+    after the last held symbol's pick, with the block that lands right
+    after it, and later blocks are dropped.
     With second_step (one flag, or one per burst for its found flag) the
     carrier phase and frequency are taken again from the last held preamble
-    symbols and derotate every symbol after them.  preamble is the whole
-    preamble when reference holds only the grant's first symbols of it, and
-    its S and C then divide the errors of those symbols, as in the block.
+    symbols and derotate every symbol after them, in place of the tracked
+    ones.  preamble is the whole preamble when reference holds only the
+    grant's first symbols of it, and its S and C then divide the errors of
+    those symbols, as in the block.
     """
     y = np.atleast_2d(y)
     bursts = y.shape[0]
@@ -400,9 +445,20 @@ def demodulate(
     first_summed = held - 2 * half
     halves = np.zeros((bursts, 2), dtype=complex)
 
+    # Data-aided tracking of the held preamble
+    track = phase_gains is not None and ranging.hold and held >= 2
+    if phase_gains is not None:
+        kc_phase, kc_freq = (0.0 if shift == GAIN_OFF else 2.0**-shift for shift in phase_gains)
+        held_phase, held_freq = held_gains(*phase_gains)
+        track = track and held_phase > 0
+    held_error = np.zeros((bursts, held))
+
     theta = np.zeros(bursts)
     drift = np.zeros(bursts)
     for n in range(n_symbols):
+        if track and 1 <= n <= held:
+            theta, drift = held_pick(theta, drift, held_error, n, held_phase, held_freq)
+
         rotation = np.exp(-1j * (phase + freq * n + theta)) / gain
         on = farrow.interpolate(y, t) * rotation
         mid = farrow.interpolate(y, t - 1) * rotation
@@ -421,12 +477,14 @@ def demodulate(
             late[:, n] = np.real(np.conj(known) * der) / (abs(known) ** 2 * curvature)
             position[:, n] = t - SAMPLES_PER_SYMBOL * n
             kp, ki = (0.0, 0.0) if ranging.hold else (gains.kp_preamble, gains.ki_preamble)
+            # The sign decision gives sqrt(2) sin of the phase error, as in the block
+            if track and 2 * half <= n < held:
+                held_error[:, n] = np.imag(on * np.conj(dec))
         else:
             dec = decide(on)
             kp, ki = gains.kp_data, gains.ki_data
             if phase_gains is not None:
-                error = np.imag(on * np.conj(dec / np.sqrt(2)))
-                kc_phase, kc_freq = (0.0 if n == GAIN_OFF else 2.0**-n for n in phase_gains)
+                error = np.imag(on * np.conj(dec))
                 drift += PHASE_STEP * error * kc_freq
                 theta += drift + PHASE_STEP * error * kc_phase
 
@@ -452,6 +510,10 @@ def demodulate(
             loaded = chosen & (halves != 0).all(axis=1)
             phase = np.where(loaded, at_held - second_freq * held, phase)
             freq = np.where(loaded, second_freq, freq)
+
+            # A loaded estimate replaces the tracked phase and frequency
+            theta[loaded] = 0.0
+            drift[loaded] = 0.0
 
     return DemodResult(estimate, timing, out, soft, np.broadcast_to(freq, (bursts,)))
 

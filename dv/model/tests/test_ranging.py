@@ -7,6 +7,7 @@ import numpy as np
 import pytest
 
 from ftr_model import burst, expect, farrow, ranging, rrc, ted
+from ftr_model.regs import GAIN_OFF
 from ftr_model.rrc import SAMPLES_PER_SYMBOL
 
 ROLLOFF = 0.25
@@ -199,6 +200,121 @@ def test_second_step_skipped_for_a_grant_of_preamble_only():
         for step in (True, False)
     ]
     assert np.array_equal(results[0].soft, results[1].soft)
+
+
+# ----------------------------------------------------------------------------
+# Tracking of the held preamble
+# ----------------------------------------------------------------------------
+
+# Residual frequency error of a start pass over a long preamble, rad per symbol
+HELD_RESIDUAL = 2.4e-3
+
+
+def long_held_burst(length=256, data_symbols=32):
+    """Noise-free burst of a long reset-store preamble, with its start pass done."""
+    rng = np.random.default_rng(7)
+    reference = burst.qpsk(burst.reset_preamble_store(length))
+    symbols = np.concatenate([reference, burst.qpsk(rng.integers(0, 4, data_symbols))])[None, :]
+    n_samples = 2 * symbols.shape[1] + 120
+    x = burst.burst_waveform(symbols, 40.6, n_samples, ROLLOFF, phase=np.array([2.1]), cfo=np.array([1e-3]))
+    y = rrc.mf_apply_float(x, rrc.mf_coefficients(ROLLOFF))
+    det = ranging.detect(y, reference[:32], 40, 24)
+    start = det.peak + det.refine
+    car = ranging.carrier_start(y, start, reference)
+    start = start + ranging.start_offset(y, start, reference, car, ROLLOFF)
+    return y, start, reference, symbols, car
+
+
+def long_held_soft(phase_gains, second_step=True):
+    y, start, reference, symbols, car = long_held_burst()
+    result = ranging.demodulate(
+        y,
+        start,
+        reference,
+        symbols.shape[1],
+        ROLLOFF,
+        car.phase,
+        car.freq + HELD_RESIDUAL,
+        car.gain,
+        phase_gains=phase_gains,
+        second_step=second_step,
+    )
+    return np.abs(result.soft - symbols)[0], result.soft[0]
+
+
+def test_held_preamble_tracks_a_frequency_error():
+    # Symbols up to the first block's landing still carry the start pass's extrapolation
+    tracked, _ = long_held_soft(RESET_CARRIER_GAINS)
+    extrapolated, _ = long_held_soft(None)
+    assert tracked[64:].max() < SOFT_BOUND
+    assert extrapolated[:256].max() > 3 * SOFT_BOUND
+
+
+def test_first_block_lands_two_blocks_after_symbol_2h():
+    _, tracked = long_held_soft(RESET_CARRIER_GAINS)
+    _, extrapolated = long_held_soft(None)
+    first = ranging.TRACK_BLOCK * (32 // ranging.TRACK_BLOCK + ranging.TRACK_LAG_BLOCKS)
+    assert first == 40
+    assert np.array_equal(tracked[:first], extrapolated[:first])
+    assert tracked[first] != extrapolated[first]
+
+
+@pytest.mark.parametrize("held, landed", [(44, False), (45, True), (60, True)])
+def test_block_reaches_the_data_only_if_it_lands_by_the_first_data_symbol(held, landed):
+    # Block 7 (symbols 35 to 39) lands after the pick of symbol 44 and before symbol 45
+    errors = np.zeros((1, held))
+    errors[0, 37] = 1.0
+    theta, drift = np.zeros(1), np.zeros(1)
+    for n in range(1, held + 1):
+        theta, drift = ranging.held_pick(theta, drift, errors, n, 2.0**-3, 2.0**-8)
+        if n < 45:
+            assert theta[0] == 0.0
+    assert (theta[0] > 0.0) == landed
+    assert (drift[0] > 0.0) == landed
+
+
+def test_no_held_tracking_with_the_phase_term_off():
+    _, tracked = long_held_soft((GAIN_OFF, 8))
+    _, extrapolated = long_held_soft(None)
+    assert np.array_equal(tracked[:256], extrapolated[:256])
+
+
+@pytest.mark.parametrize(
+    "shifts, expected",
+    [((3, 8), (3, 8)), ((0, 8), (3, 8)), ((1, 2), (3, 7)), ((6, 12), (4, 11)), ((4, 15), (4, 11)), ((3, 4), (3, 7))],
+)
+def test_held_gains_are_limited(shifts, expected):
+    assert ranging.held_gains(*shifts) == tuple(2.0**-shift for shift in expected)
+    assert ranging.held_gains(GAIN_OFF, shifts[1]) == (0.0, 0.0)
+
+
+def test_preamble_spanned_by_the_start_pass_is_not_tracked():
+    y, start, reference, symbols, car = held_burst()
+    tracked, extrapolated = (
+        ranging.demodulate(
+            y, start, reference, symbols.shape[1], ROLLOFF, car.phase, car.freq, car.gain, phase_gains=gains
+        )
+        for gains in (RESET_CARRIER_GAINS, None)
+    )
+    assert np.array_equal(tracked.soft[:, :32], extrapolated.soft[:, :32])
+    assert np.array_equal(tracked.estimate, extrapolated.estimate)
+
+
+def test_tracked_phase_carries_into_the_data_without_a_second_estimate():
+    tracked, _ = long_held_soft(RESET_CARRIER_GAINS, second_step=False)
+    assert tracked[256:].max() < SOFT_BOUND
+
+
+def test_held_tracking_leaves_the_second_estimate_alone():
+    y, start, reference, symbols, car = long_held_burst()
+    freq = car.freq + HELD_RESIDUAL
+    tracked, extrapolated = (
+        ranging.demodulate(
+            y, start, reference, symbols.shape[1], ROLLOFF, car.phase, freq, car.gain, phase_gains=gains
+        )
+        for gains in (RESET_CARRIER_GAINS, None)
+    )
+    assert tracked.freq[0] == extrapolated.freq[0]
 
 
 @pytest.mark.parametrize("tau", [40.0, 40.5, 41.25, 47.8])
