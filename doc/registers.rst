@@ -580,7 +580,9 @@ The fields take the following values.
    * - Gains
      - Value n gives 2^-n, and 15 turns the term off (an integral gain of 15 gives a first-order loop).
        KP_PRE and KI_PRE act only when PRE_LENGTH is 1. With a longer preamble a found burst holds its
-       loop over the preamble and loads the ranging estimate after it
+       timing loop over the preamble and loads the ranging estimate after it. KC_PHASE and KC_FREQ also
+       set the carrier tracking over a held preamble, within the limits that doc/design/demod.rst gives
+       under Held preamble tracking
    * - DETECTOR_GAIN, RANGE_GAIN, RANGE_SLOPE, RANGE_OFFSET, START_SLOPE, START_OFFSET
      - Constants of the pulse and the preamble, see the next section. The reset values hold for
        roll-off 0.25 with coefficient set 0, the ZCD detector and the reset preamble store with
