@@ -1164,11 +1164,43 @@ only when the mutant line lies outside it, which the runner checks. M35 keeps th
 (ftr_interp_farrow) and the tag FIFO (ftr_fifo) of ftr_interp. Without them, 8 parts of the unchanged
 Farrow weight code failed at CHANNELS=4.
 
-M35 is proved at the reduced build only (CHANNELS=4, LANE=0 and LANE=1). With both sets side by side
-the proof took 9 min 15 s alone on the shared machine (``make mutants-prove IDS=M35``). At CHANNELS=32
-the partitioning of eqy alone did not finish within 15 minutes, so the full build is not proved. The
-extra loop pass addresses hold_off entry LANE_CHANNELS at every size, one past the array, and that
-write is dropped.
+M35 is proved at the reduced build only (CHANNELS=4, LANE=0 and LANE=1). At CHANNELS=32 the
+partitioning of eqy alone did not finish within 15 minutes, so the full build is not proved. The extra
+loop pass addresses hold_off entry LANE_CHANNELS at every size, one past the array, and that write is
+dropped.
+
+The proof times below were measured by ``make mutants-prove IDS=<row>`` on the shared machine at a
+load average between 10 and 40, with the parameter sets of a row side by side. In ``make mutants`` the M35
+proof is the longest job, so it sets the length of the target.
+
+.. list-table:: Equivalence proof times
+   :header-rows: 1
+   :widths: 12 28 36 24
+
+   * - Row
+     - Top
+     - Parameter sets
+     - Time
+   * - M01
+     - ftr_tlink
+     - 3
+     - 96 s
+   * - M02
+     - ftr_tlink
+     - 3
+     - 85 s
+   * - M17
+     - ftr_pdet_corr
+     - 1
+     - 20 s
+   * - M27
+     - ftr_ted_summary
+     - 1
+     - 202 s
+   * - M35
+     - ftr_interp
+     - 2
+     - 555 s
 
 Tests written for mutants
 -------------------------
