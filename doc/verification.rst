@@ -1169,8 +1169,8 @@ partitioning of eqy alone did not finish within 15 minutes, so the full build is
 loop pass addresses hold_off entry LANE_CHANNELS at every size, one past the array, and that write is
 dropped.
 
-The proof times below were measured by ``make mutants-prove IDS=<row>`` on the shared machine at a
-load average between 10 and 40, with the parameter sets of a row side by side. In ``make mutants`` the M35
+The proof times below were measured by ``make mutants-prove IDS=<row>`` on the shared machine at a load
+average between 10 and 40, with the parameter sets of a row side by side. In ``make mutants`` the M35
 proof is the longest job, so it sets the length of the target.
 
 .. list-table:: Equivalence proof times
