@@ -109,8 +109,8 @@ Missed targets
 Surviving mutants
 =================
 
-Three of the 44 rows of dv/mutants/mutants.tsv survive their tests without an equivalence proof
-(``make mutants``). Two are waived in dv/mutants/survivors.txt, which is the most the requirements
+Two of the 44 rows of dv/mutants/mutants.tsv survive their tests without an equivalence proof
+(``make mutants``). Both are waived in dv/mutants/survivors.txt, which is the most the requirements
 allow, and are argued equivalent, not proved.
 
 - M23 changes the reset value of the interpolator's fetch generation bit. The bit is read only while
@@ -119,15 +119,6 @@ allow, and are argued equivalent, not proved.
 - M30 adds a generate pass for profile PROFILES, one past the profile array, whose assignments the
   simulator drops. The proof of the register file cut it into over 14,000 parts and gave no answer
   within 15 minutes.
-
-One more is open. It still needs a killing test or a proof, and it is listed in dv/mutants/open.txt,
-which the runner prints as OPEN without failing the run.
-
-- M42 lowers the preamble length up to which the detector's start offset takes RANGE_SLOPE and
-  RANGE_OFFSET from 33 to 31, so lengths 32 and 33 take START_SLOPE and START_OFFSET. Every test
-  case writes both pairs equal at those lengths, so none can see the fault. PROF_START is specified
-  as ignored up to a length of 33 (doc/registers.rst, Ranging constants), so a detector case at
-  length 32 with differing pairs would kill it. That case is not written yet.
 
 Not built or not run
 ====================

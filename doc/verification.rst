@@ -1234,6 +1234,10 @@ them, and each names the rows it kills.
        every soft symbol within the specification's 0.1 of its point, and both carrier estimates
        within 0.05 rad and 5 percent of the true phase and gain
      - M34
+   * - top_carrier_start_unused
+     - PROF_START holds 0x7FFF0001 on profiles with 32- and 33-symbol preambles, which the block must
+       ignore, so the start offset comes from PROF_RANGING. Added as a top-level case
+     - M42
 
 Results
 -------
@@ -1247,10 +1251,11 @@ check``), and M40 to M46 were drawn from the lines that those changes added.
 
 All rows except the four proved in the full run (M01, M02, M17 and M27, whose files did not change)
 were then run again on this revision with ``mutate.py run`` and ``MUTANT_JOBS=2``, in four batches. The
-batches without a proof took from 28 s to about 3 min, and the batch with the M35 proof took 7 min 40
-s. Of the 44 rows, 36 are killed, 5 are proved equivalent, 2 are waived and one is open. ted_long now
-passes on the unmodified RTL and kills M34. M42 survives every detector test and is listed in
-dv/mutants/open.txt and doc/known_issues.rst.
+batches without a proof took from 28 s to about 3 min, and the batch with the M35 proof took
+7 min 40 s. ted_long now passes on the unmodified RTL and kills M34. M42 survives every detector test,
+because every detector case writes PROF_START equal to PROF_RANGING up to a 33-symbol preamble. It is
+killed by top_carrier_start_unused, run alone against it afterwards. Of the 44 rows, 37 are killed, 5
+are proved equivalent and 2 are waived, and no row is open.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -1459,8 +1464,8 @@ dv/mutants/open.txt and doc/known_issues.rst.
    * - M42
      - ted
      - data
-     - OPEN
-     - not caught, a case at a 32-symbol preamble with differing PROF_RANGING and PROF_START is owed
+     - KILLED
+     - top_carrier_start_unused
    * - M43
      - servo
      - control
