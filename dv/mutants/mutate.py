@@ -306,7 +306,8 @@ def equivalent_rows():
         if not words:
             continue
         if len(words) < 4:
-            sys.exit(f"{EQUIVALENT}: needs id, top, kept modules and parameter sets: {line.strip()}")
+            sys.exit(f"{EQUIVALENT}: needs id, top, kept modules and parameter sets: "
+                     f"{line.strip()}")
         rows[words[0]] = dict(top=words[1], kept=[m for m in words[2].split(",") if m != "-"],
                               params=words[3:])
     return rows
@@ -332,8 +333,9 @@ def prove(row, spec):
 
     # A kept module is read as the same black box on both sides, so its body is not compared.
     # Only a module that the mutant leaves alone may be kept.
+    mutated = open(os.path.join(ROOT, row["file"])).read()
     for module in spec["kept"]:
-        if re.search(rf"^\s*module\s+{module}\b", open(os.path.join(ROOT, row["file"])).read(), re.M):
+        if re.search(rf"^\s*module\s+{module}\b", mutated, re.M):
             return False, f"{module} holds the mutant line and can't be kept as a black box"
 
     def prove_set(index, params):
