@@ -1164,11 +1164,43 @@ only when the mutant line lies outside it, which the runner checks. M35 keeps th
 (ftr_interp_farrow) and the tag FIFO (ftr_fifo) of ftr_interp. Without them, 8 parts of the unchanged
 Farrow weight code failed at CHANNELS=4.
 
-M35 is proved at the reduced build only (CHANNELS=4, LANE=0 and LANE=1). With both sets side by side
-the proof took 9 min 15 s alone on the shared machine (``make mutants-prove IDS=M35``). At CHANNELS=32
-the partitioning of eqy alone did not finish within 15 minutes, so the full build is not proved. The
-extra loop pass addresses hold_off entry LANE_CHANNELS at every size, one past the array, and that
-write is dropped.
+M35 is proved at the reduced build only (CHANNELS=4, LANE=0 and LANE=1). At CHANNELS=32 the
+partitioning of eqy alone did not finish within 15 minutes, so the full build is not proved. The extra
+loop pass addresses hold_off entry LANE_CHANNELS at every size, one past the array, and that write is
+dropped.
+
+The proof times below were measured by ``make mutants-prove IDS=<row>`` on the shared machine at a load
+average between 10 and 40, with the parameter sets of a row side by side. In ``make mutants`` the M35
+proof is the longest job, so it sets the length of the target.
+
+.. list-table:: Equivalence proof times
+   :header-rows: 1
+   :widths: 12 28 36 24
+
+   * - Row
+     - Top
+     - Parameter sets
+     - Time
+   * - M01
+     - ftr_tlink
+     - 3
+     - 96 s
+   * - M02
+     - ftr_tlink
+     - 3
+     - 85 s
+   * - M17
+     - ftr_pdet_corr
+     - 1
+     - 20 s
+   * - M27
+     - ftr_ted_summary
+     - 1
+     - 202 s
+   * - M35
+     - ftr_interp
+     - 2
+     - 555 s
 
 Tests written for mutants
 -------------------------
@@ -1202,6 +1234,10 @@ them, and each names the rows it kills.
        every soft symbol within the specification's 0.1 of its point, and both carrier estimates
        within 0.05 rad and 5 percent of the true phase and gain
      - M34
+   * - top_carrier_start_unused
+     - PROF_START holds 0x7FFF0001 on profiles with 32- and 33-symbol preambles, which the block must
+       ignore, so the start offset comes from PROF_RANGING. Added as a top-level case
+     - M42
 
 Results
 -------
@@ -1215,10 +1251,11 @@ check``), and M40 to M46 were drawn from the lines that those changes added.
 
 All rows except the four proved in the full run (M01, M02, M17 and M27, whose files did not change)
 were then run again on this revision with ``mutate.py run`` and ``MUTANT_JOBS=2``, in four batches. The
-batches without a proof took from 28 s to about 3 min, and the batch with the M35 proof took 7 min 40
-s. Of the 44 rows, 36 are killed, 5 are proved equivalent, 2 are waived and one is open. ted_long now
-passes on the unmodified RTL and kills M34. M42 survives every detector test and is listed in
-dv/mutants/open.txt and doc/known_issues.rst.
+batches without a proof took from 28 s to about 3 min, and the batch with the M35 proof took
+7 min 40 s. ted_long now passes on the unmodified RTL and kills M34. M42 survives every detector test,
+because every detector case writes PROF_START equal to PROF_RANGING up to a 33-symbol preamble. It is
+killed by top_carrier_start_unused, run alone against it afterwards. Of the 44 rows, 37 are killed, 5
+are proved equivalent and 2 are waived, and no row is open.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -1427,8 +1464,8 @@ dv/mutants/open.txt and doc/known_issues.rst.
    * - M42
      - ted
      - data
-     - OPEN
-     - not caught, a case at a 32-symbol preamble with differing PROF_RANGING and PROF_START is owed
+     - KILLED
+     - top_carrier_start_unused
    * - M43
      - servo
      - control
