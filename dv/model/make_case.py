@@ -24,7 +24,7 @@ import numpy as np  # noqa: E402
 
 from ftr_model import expect, ranging, receiver  # noqa: E402
 from ftr_model.regs import GAIN_OFF  # noqa: E402
-from ftr_model.case import Arrival, Case  # noqa: E402
+from ftr_model.case import UNIT_POINT, Arrival, Case  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
 DATA, INITIAL = expect.CLASS_DATA, expect.CLASS_INITIAL
@@ -232,6 +232,29 @@ def make(name, seed=1, esn0=30.0):
     return case
 
 
+# Distance allowed between an RTL soft symbol and the float receiver's on the same samples, Q2.13
+MODEL_SOFT_TOLERANCE = 246
+
+
+def write_model_soft(case, folder):
+    """Write model_symbols.txt, the float receiver's soft value of every symbol of symbols.txt.
+
+    The last column marks the held preamble symbols, the first min(PRE_LENGTH, length).
+    """
+    listed = list(case.expected_symbols())
+    soft = {}
+    if listed:
+        receiver.receive(case, symbols=soft)
+    scale = np.sqrt(2) * UNIT_POINT
+    lines = [f"# {case.generator} {case.name}", "# channel tag n i q tol held"]
+    for grant, codes in listed:
+        held = min(case.regs.profiles[grant.profile].pre_length, grant.length)
+        for n, value in enumerate(soft[grant.tag][: len(codes)] * scale):
+            lines.append(f"{grant.channel} {grant.tag} {n} {round(value.real)} {round(value.imag)} "
+                         f"{MODEL_SOFT_TOLERANCE} {int(n < held)}")
+    (Path(folder) / "model_symbols.txt").write_text("\n".join(lines) + "\n")
+
+
 def add_ranging_keys(case):
     """Float ranging error on the same streams, for the 1.25 times rule."""
     seen = receiver.receive(case, ranging.RangingConfig())
@@ -254,7 +277,9 @@ def main():
     parser.add_argument("--esn0", type=float, default=30.0)
     args = parser.parse_args()
     folder = args.out or ROOT / "build" / "model" / "cases" / args.name
-    make(args.name, args.seed, args.esn0).write(folder)
+    case = make(args.name, args.seed, args.esn0)
+    case.write(folder)
+    write_model_soft(case, folder)
     print(folder)
     return 0
 

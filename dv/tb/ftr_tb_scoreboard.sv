@@ -40,6 +40,14 @@ module ftr_tb_scoreboard
     int tolerance;
   } symbol_rec_t;
 
+  // Float receiver's soft symbol on the same samples
+  typedef struct {
+    int i;
+    int q;
+    int tolerance;
+    int held;
+  } model_symbol_rec_t;
+
   // Report values of the model, a negative tolerance leaves a value unchecked
   typedef struct {
     int cfo;
@@ -50,42 +58,47 @@ module ftr_tb_scoreboard
     int mer_tolerance;
   } field_rec_t;
 
-  expect_rec_t reports_due                   [       $];
-  expect_rec_t bursts_due                    [       $];
-  symbol_rec_t symbol_values                 [longint];
-  field_rec_t  field_values                  [longint];
+  expect_rec_t       reports_due                   [       $];
+  expect_rec_t       bursts_due                    [       $];
+  symbol_rec_t       symbol_values                 [longint];
+  model_symbol_rec_t model_values                  [longint];
+  field_rec_t        field_values                  [longint];
 
-  int          errors = 0;
-  int          reports_seen = 0;
-  int          symbols_seen = 0;
-  int          bursts_seen = 0;
-  int          offsets_checked = 0;
-  real         offset_error_sum = 0.0;
-  real         offset_error_square_sum = 0.0;
-  bit          verbose = 1'b0;
+  int                errors = 0;
+  int                reports_seen = 0;
+  int                symbols_seen = 0;
+  int                bursts_seen = 0;
+  int                offsets_checked = 0;
+  real               offset_error_sum = 0.0;
+  real               offset_error_square_sum = 0.0;
+  bit                verbose = 1'b0;
+
+  // Largest distance from the model's soft symbols, later symbols [0] and held preamble [1]
+  real               model_largest                 [       2] = '{0.0, 0.0};
+  int                model_checked                 [       2] = '{0, 0};
 
   // Offset RMS limit and the model's RMS, in symbols, for the ranging case
-  real         rms_limit_symbol = -1.0;
-  real         model_rms_symbol = -1.0;
-  real         symbol_ticks = 0.0;
+  real               rms_limit_symbol = -1.0;
+  real               model_rms_symbol = -1.0;
+  real               symbol_ticks = 0.0;
 
   // Report deadlines hold only while the report port is never stalled
-  bit          check_latency = 1'b1;
-  longint      case_origin = 0;
-  longint      cycle_index = 0;
-  longint      latency_margin = 1 << 40;
-  longint      worst_latency = -1;
-  int          worst_channel;
-  int          worst_tag;
-  longint      worst_allowed;
-  longint      tightest_latency;
-  longint      tightest_allowed;
+  bit                check_latency = 1'b1;
+  longint            case_origin = 0;
+  longint            cycle_index = 0;
+  longint            latency_margin = 1 << 40;
+  longint            worst_latency = -1;
+  int                worst_channel;
+  int                worst_tag;
+  longint            worst_allowed;
+  longint            tightest_latency;
+  longint            tightest_allowed;
 
   // Per-channel burst in progress
-  bit          active                        [CHANNELS];
-  int          active_tag                    [CHANNELS];
-  int          active_count                  [CHANNELS];
-  int          active_length                 [CHANNELS];
+  bit                active                        [CHANNELS];
+  int                active_tag                    [CHANNELS];
+  int                active_count                  [CHANNELS];
+  int                active_length                 [CHANNELS];
 
   initial begin
     for (int c = 0; c < CHANNELS; c++) active[c] = 1'b0;
@@ -206,6 +219,40 @@ module ftr_tb_scoreboard
       symbol_values[symbol_key(channel, tag, index)] = record;
       count++;
     end
+    if (path.len() > 11 && path.substr(path.len() - 11, path.len() - 1) == "symbols.txt")
+      load_model_symbols({path.substr(0, path.len() - 12), "model_symbols.txt"});
+  endtask
+
+  // model_symbols.txt lies beside symbols.txt and is optional
+  task automatic load_model_symbols(input string path);
+    string             lines   [$];
+    int                fields;
+    int                channel;
+    int                tag;
+    int                index;
+    model_symbol_rec_t record;
+
+    if (!read_lines(path, lines)) return;
+    foreach (lines[n]) begin
+      fields = $sscanf(
+          lines[n],
+          "%d %d %d %d %d %d %d",
+          channel,
+          tag,
+          index,
+          record.i,
+          record.q,
+          record.tolerance,
+          record.held
+      );
+      if (fields != 7 || record.held < 0 || record.held > 1) begin
+        $error("scoreboard: bad line in %s: %s", path, lines[n]);
+        errors++;
+        continue;
+      end
+      model_values[symbol_key(channel, tag, index)] = record;
+    end
+    $display("scoreboard: %0d soft symbols of the model from %s", model_values.size(), path);
   endtask
 
   task automatic load_fields(input string path, output int count);
@@ -218,9 +265,18 @@ module ftr_tb_scoreboard
     count = 0;
     if (!read_lines(path, lines)) return;
     foreach (lines[n]) begin
-      fields = $sscanf(lines[n], "%d %d %d %d %d %d %d %d", channel, tag, record.cfo,
-                       record.cfo_tolerance, record.power, record.power_tolerance, record.mer,
-                       record.mer_tolerance);
+      fields = $sscanf(
+          lines[n],
+          "%d %d %d %d %d %d %d %d",
+          channel,
+          tag,
+          record.cfo,
+          record.cfo_tolerance,
+          record.power,
+          record.power_tolerance,
+          record.mer,
+          record.mer_tolerance
+      );
       if (fields != 8) begin
         $error("scoreboard: bad line in %s: %s", path, lines[n]);
         errors++;
@@ -365,12 +421,13 @@ module ftr_tb_scoreboard
 
   task automatic check_symbol(input iq_t iq, input logic first, input int channel, input int tag,
                               input logic last);
-    int          position;
-    symbol_rec_t value;
-    longint      key;
-    int          i_value;
-    int          q_value;
-    real         distance;
+    int                position;
+    symbol_rec_t       value;
+    model_symbol_rec_t model_value;
+    longint            key;
+    int                i_value;
+    int                q_value;
+    real               distance;
 
     symbols_seen++;
     if (channel >= CHANNELS) begin
@@ -424,6 +481,23 @@ module ftr_tb_scoreboard
         $error("scoreboard: channel %0d tag %0d symbol %0d is (%0d, %0d), %0.0f from (%0d, %0d)",
                channel, active_tag[channel], active_count[channel], i_value, q_value, distance,
                value.i, value.q);
+        errors++;
+      end
+    end
+
+    if (model_values.exists(key)) begin
+      model_value = model_values[key];
+      i_value = signed_16(iq.i);
+      q_value = signed_16(iq.q);
+      distance =
+          $sqrt(real'((i_value - model_value.i) ** 2) + real'((q_value - model_value.q) ** 2));
+      model_checked[model_value.held]++;
+      if (distance > model_largest[model_value.held]) model_largest[model_value.held] = distance;
+      if (distance > real'(model_value.tolerance)) begin
+        $error(
+            "scoreboard: channel %0d tag %0d symbol %0d is (%0d, %0d), %0.0f from the model's (%0d, %0d)",
+            channel, active_tag[channel], active_count[channel], i_value, q_value, distance,
+            model_value.i, model_value.q);
         errors++;
       end
     end
@@ -484,6 +558,14 @@ module ftr_tb_scoreboard
       $error("scoreboard: offset rms limit given but no offset checked");
       errors++;
     end
+    if (model_checked[0] + model_checked[1] > 0)
+      $display(
+          "scoreboard: model soft symbols, largest distance %0.0f over %0d held and %0.0f over %0d later",
+          model_largest[1],
+          model_checked[1],
+          model_largest[0],
+          model_checked[0]
+      );
     if (latency_margin < (1 << 40))
       $display("scoreboard: smallest report margin %0d cycles", latency_margin);
     if (worst_latency >= 0) begin

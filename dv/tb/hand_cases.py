@@ -22,6 +22,7 @@ from ftr_model import receiver as model_receiver  # noqa: E402
 from ftr_model import regs as model_regs  # noqa: E402
 from ftr_model import rrc as model_rrc  # noqa: E402
 import check_case  # noqa: E402
+import make_case  # noqa: E402
 
 # =============================================================================
 # Block constants
@@ -1451,7 +1452,9 @@ def main():
     options = parser.parse_args()
     for name in options.names:
         if name in MODEL_CASES:
-            MODEL_CASES[name]().write(os.path.join(options.out, name))
+            built = MODEL_CASES[name]()
+            built.write(os.path.join(options.out, name))
+            make_case.write_model_soft(built, os.path.join(options.out, name))
         else:
             case = CASES[name]()
             write_case(case, options.out)
