@@ -638,6 +638,8 @@ match exactly. The other fields must lie within these bounds.
      - within 1 dB of the model
    * - soft symbols, Es/N0 of 30 dB or more
      - within 0.1 of the unit constellation point
+   * - soft symbols against the model's float receiver on the same samples, Es/N0 of 30 dB or more
+     - within 0.03 of the model's soft value (246 in Q2.13)
 
 Registers
 =========

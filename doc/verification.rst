@@ -216,6 +216,10 @@ column says hex, and lines that start with # are comments.
    * - symbols.txt
      - ``<channel> <tag> <n> <i> <q> <tolerance>``, optional expected soft symbols (n from 0), the
        tolerance a distance
+   * - model_symbols.txt
+     - ``<channel> <tag> <n> <i> <q> <tolerance> <held>``, optional soft symbols of the reference
+       model's float receiver on the same samples, for the symbols that symbols.txt lists. held is 1
+       for the first min(PRE_LENGTH, length) symbols of the burst
    * - fields.txt
      - ``<channel> <tag> <cfo> <tolerance> <power> <tolerance> <mer> <tolerance>``, optional expected
        report values of found bursts. cfo is in 2^-20 cycle per symbol, the power and MER tolerances
@@ -418,6 +422,9 @@ Every report and every symbol taken by a sink is checked at once.
   must carry the burst's tag, first must be set on the first symbol only, and tlast must be set on
   exactly the symbol whose count equals the expected number. A symbol listed in symbols.txt must lie
   within its tolerance of the listed point, as a distance in the I/Q plane. A symbol without an open burst is an error.
+- Model soft symbols. A symbol listed in model_symbols.txt must also lie within its tolerance there
+  of the float receiver's soft value. The run prints the largest distance over the held preamble
+  symbols and over the later ones.
 - Report time. Where expect.txt gives a report-by cycle, a later report is an error. The check is
   off when the report sink is throttled, and the run prints the smallest margin seen. Where it also
   gives the last-sample cycle, the run prints the worst report latency (the report cycle less the
@@ -785,6 +792,126 @@ RMS figures.
 ``make model-test`` also runs the float receiver, with both carrier estimates, over every model case
 and compares its soft symbols with symbols.txt, so that a soft-symbol miss of the RTL can be told from
 one that the specified receiver makes on the same samples.
+
+Soft symbols against the model
+------------------------------
+
+The model-built cases (model_*, mu_wrap, contention and carrier_*) carry model_symbols.txt, written
+with the case by make_case.py or hand_cases.py, so every soft symbol that symbols.txt lists is also
+compared with the float receiver's soft value on the same samples. This tells a fault of the block from
+the noise, which at 30 dB takes single symbols of the float receiver past the 0.1 bound as well. The
+tolerance is 246 (0.03 of the unit point) for every symbol. The largest distances measured by make test
+are listed below, in Q2.13, over the held preamble symbols and over the later symbols of each test.
+contention, top_carrier_deadline and model_ir_empty_double list no soft symbols.
+
+.. list-table:: Largest distance from the model's soft symbols (make test)
+   :header-rows: 1
+
+   * - Test
+     - Held, largest
+     - Held, symbols
+     - Later, largest
+     - Later, symbols
+   * - top_mu_wrap
+     - 12
+     - 128
+     - 16
+     - 128
+   * - top_carrier_pre64
+     - 100
+     - 384
+     - 45
+     - 192
+   * - top_carrier_pre256
+     - 450
+     - 1,024
+     - 36
+     - 128
+   * - top_carrier_pre34
+     - 43
+     - 204
+     - 36
+     - 180
+   * - top_carrier_data1
+     - 60
+     - 256
+     - 15
+     - 8
+   * - top_carrier_pre_only
+     - 49
+     - 256
+     - none
+     - 0
+   * - top_carrier_short
+     - 146
+     - 135
+     - none
+     - 0
+   * - top_carrier_miss
+     - 67
+     - 128
+     - 47
+     - 112
+   * - top_carrier_lanes
+     - 73
+     - 2,048
+     - 25
+     - 912
+   * - top_carrier_start_unused
+     - 70
+     - 195
+     - 42
+     - 96
+   * - model_one_k1
+     - 18
+     - 64
+     - 25
+     - 64
+   * - model_one_k6
+     - 23
+     - 32
+     - 41
+     - 32
+   * - model_zero_offset
+     - 23
+     - 64
+     - 20
+     - 64
+   * - model_four_channels
+     - 57
+     - 256
+     - 41
+     - 256
+   * - model_backpressure
+     - 57
+     - 384
+     - 65
+     - 1,152
+   * - model_immediate
+     - 9
+     - 64
+     - 38
+     - 64
+   * - model_wrap
+     - 45
+     - 32
+     - 35
+     - 32
+   * - model_rolloffs
+     - 66
+     - 960
+     - 65
+     - 960
+   * - model_rolloff_bias
+     - 66
+     - 1,536
+     - 24
+     - 1,536
+
+Only top_carrier_pre256 exceeds the tolerance, on 260 of its held preamble symbols (see
+doc/known_issues.rst). The known failures top_carrier_pre64, top_carrier_data1, top_carrier_short and
+model_rolloffs stay within it, so the symbols that miss the 0.1 bound there follow the float receiver
+on the same samples.
 
 Profile registers
 -----------------
