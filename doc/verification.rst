@@ -589,6 +589,10 @@ and one burst carries BPSK data. SYNC_SHIFT is 5 in every case.
      - Channel 0 with PRE_LENGTH 32 and 64-symbol grants, channel 1 with PRE_LENGTH 33 and 33-symbol
        grants, three each. PROF_START of both profiles holds 0x7FFF0001 (START_SLOPE 1/64, START_OFFSET
        nearly 32 samples), which the block must ignore at these lengths
+   * - pre_over256
+     - PRE_LENGTH 300, past the specification's 256, with grants of 320 and 40 symbols. Only the flags of
+       grants reported at once are compared (all clear), because no bound applies to such a grant's
+       values, and no soft symbol or report field is listed
 
 Every hand-made case writes fields.txt for its found bursts of one arrival. A hand-made burst has no
 carrier offset, so cfo must be 0 within 2^-10 cycle per symbol (1,024). The expected power is that
@@ -772,6 +776,9 @@ and top_prof_start_reduced is ftr_tb_apb_regs.
    * - top_carrier_start_unused
      - +case=dv/tests/cases/carrier_start_unused
      - PROF_START ignored for preambles of 32 and 33 symbols, start offset from PROF_RANGING
+   * - top_pre_over256
+     - +case=dv/tests/cases/pre_over256
+     - A PRE_LENGTH over 256 is not invalid, and each grant is reported once with its symbols
 
 The cases that the reference model writes (dv/tests/cases/model_*) run on the same testbench with the
 same line format, one test per case folder. model_rolloffs runs 30 bursts at

@@ -1325,6 +1325,34 @@ def carrier_lanes():
     return built.build()
 
 
+def pre_over256():
+    """PRE_LENGTH 300, past the 256 of the specification.
+
+    Such a grant is not invalid and is reported once with its granted symbols,
+    but no bound applies to its values, so only the immediate flags are
+    compared (all clear) and no soft symbol or report field is listed.
+    """
+    built = carrier_shapes("pre_over256", 300, {0: [320, 40], 1: [40, 320]}, seed=21)
+    plain_reports = built.reports
+    immediate = (model_expect.INVALID | model_expect.LATE | model_expect.EARLY
+                 | model_expect.UNANCHORED)
+
+    def reports():
+        out = plain_reports()
+        for report in out:
+            report.mask = immediate
+        return out
+
+    def no_fields(folder, header):
+        with open(os.path.join(folder, "fields.txt"), "w") as out:
+            out.write(header + "\n")
+
+    built.reports = reports
+    built.expected_symbols = lambda: iter(())
+    built.write_fields = no_fields
+    return built
+
+
 # Symbol of the cut burst from which its channel delivers no more samples, per preamble length
 DEADLINE_CUT_SYMBOL = {32: 44, 64: 48}
 
@@ -1417,6 +1445,7 @@ MODEL_CASES = {
     "carrier_deadline": carrier_deadline,
     "carrier_lanes": carrier_lanes,
     "carrier_start_unused": carrier_start_unused,
+    "pre_over256": pre_over256,
 }
 
 
