@@ -11,6 +11,7 @@ SYNTH_THREADS ?= 4
 SYNTH_RUN = $(SYNTH) $(SYNTH_SCRIPT) \
   "top=$(1)" \
   "out=$(2)" \
+  "stages=$(2)/stages" \
   "sdc=$(3)" \
   "flists=$(4)" \
   "files=$(5)" \

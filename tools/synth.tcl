@@ -20,6 +20,7 @@ array set opt {
   resets   ""
   sdc      ""
   out      ""
+  stages   ""
   threads  1
   paths    10
 }
@@ -120,7 +121,13 @@ read_rtl {*}$read_words {*}$sources
 # =============================================================================
 
 read_sdc $opt(sdc)
-synthesize -removed $opt(out)/removed.txt
+
+# The stage files guide the equivalence checker and leave the netlist as it is.
+set build_words [list -removed $opt(out)/removed.txt]
+if {$opt(stages) ne ""} {
+  lappend build_words -stages $opt(stages)
+}
+synthesize {*}$build_words
 
 write_netlist $opt(out)/netlist.v
 report_results > $opt(out)/results.txt
