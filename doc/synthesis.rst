@@ -120,6 +120,8 @@ listed below.
      - arrays built from flip-flops, cell usage and area
    * - netlist.v, synth.log
      - the gate netlist and the run's messages
+   * - stages/
+     - the design after each inner step of synthesis, with hints for the equivalence check
 
 The unit figures below were measured by ``make synth-units`` on commit ce15585. Areas are in um^2
 and times in ps.
