@@ -123,7 +123,7 @@ listed below.
    * - stages/
      - the design after each inner step of synthesis, with hints for the equivalence check
 
-The unit figures below were measured by ``make synth-units`` on commit ce15585. Areas are in um^2
+The unit figures below were measured by ``make synth-units`` on commit 4176416. Areas are in um^2
 and times in ps.
 
 .. list-table:: Units alone (make synth-units)
@@ -201,12 +201,12 @@ and times in ps.
      - 14.7
      - 769
    * - ftr_carrier
-     - 76,514
-     - 19,759
+     - 81,592
+     - 20,766
      - 0
-     - 11,911
-     - 26.8
-     - 1,154
+     - 12,697
+     - 15.4
+     - 1,115
    * - ftr_ted
      - 65,383
      - 19,603
@@ -215,11 +215,11 @@ and times in ps.
      - 11.9
      - 1,113
    * - ftr_rpt
-     - 102,479
+     - 102,501
      - 28,483
      - 0
-     - 15,064
-     - 280.4
+     - 15,060
+     - 271.5
      - 927
 
 Every unit meets the clock alone.
@@ -234,10 +234,11 @@ ftr_tdelay and 278 to ftr_servo, against ``make synth-units`` on commit a93cdd0.
 Full block
 ==========
 
-The full block was synthesized by ``make synth`` on commit ce15585, at CHANNELS = 32 and LINKS = 2 with
-syn/ftr_top.sdc. That tree includes the demodulator's second carrier estimate from the held preamble,
-the start-pass ranging word in every profile (which widens the grant entry to eight macro columns),
-and the split adds of ftr_tdelay and ftr_servo. Its figures are listed below.
+The full block was synthesized by ``make synth`` on commit 4176416, at CHANNELS = 32 and LINKS = 2 with
+syn/ftr_top.sdc. That tree includes the demodulator's second carrier estimate from the held preamble
+and its data-aided tracking of long held preambles, the start-pass ranging word in every profile
+(which widens the grant entry to eight macro columns), and the split adds of ftr_tdelay and ftr_servo.
+Its figures are listed below.
 
 .. list-table:: Full block (make synth)
    :header-rows: 1
@@ -246,20 +247,19 @@ and the split adds of ftr_tdelay and ftr_servo. Its figures are listed below.
    * - Item
      - Value
    * - Cells
-     - 807,681
+     - 821,063
    * - Flip-flops
-     - 203,568
+     - 205,540
    * - RAM macros
      - 211
    * - Area
-     - 252,792 um^2
+     - 254,622 um^2
    * - Slack before layout
-     - +2.5 ps
+     - +13.9 ps
    * - Slack in a build for speed
      - 710 ps
    * - Worst path
-     - g_lane[0].u_interp.u_farrow.mu_q[3][2] to
-       g_lane[0].u_interp.u_farrow.g_axis[1].mid_term_q[1][31]
+     - g_lane[0].u_interp.issue_lc_q[0] to g_lane[0].u_carrier.issue_phase[413]
 
 The slack is that of the estimate before layout. The block has not been placed and routed, so no
 figure after layout is given.
