@@ -872,47 +872,47 @@ contention, top_carrier_deadline and model_ir_empty_double list no soft symbols.
    * - model_one_k1
      - 18
      - 64
-     - 25
+     - 10
      - 64
    * - model_one_k6
      - 23
      - 32
-     - 41
+     - 10
      - 32
    * - model_zero_offset
      - 23
      - 64
-     - 20
+     - 9
      - 64
    * - model_four_channels
      - 57
      - 256
-     - 41
+     - 21
      - 256
    * - model_backpressure
      - 57
      - 384
-     - 65
+     - 18
      - 1,152
    * - model_immediate
      - 9
      - 64
-     - 38
+     - 10
      - 64
    * - model_wrap
      - 45
      - 32
-     - 35
+     - 16
      - 32
    * - model_rolloffs
      - 66
      - 960
-     - 65
+     - 22
      - 960
    * - model_rolloff_bias
      - 66
      - 1,536
-     - 24
+     - 23
      - 1,536
 
 Only top_carrier_pre256 exceeds the tolerance, on 260 of its held preamble symbols (see
