@@ -138,11 +138,22 @@ module ftr_carrier_chk
       add_valid |-> !(pick_valid && (pick_lc == add_lc)));
 
   // A pick and a block add of two channels in one cycle both land.
+  logic [LC_W-1:0] add_lc_q;
+  logic [LC_W-1:0] pick_lc_q;
+  logic [    31:0] add_expected_q;
+  logic [    31:0] pick_expected_q;
+
+  always_ff @(posedge clk) begin
+    add_lc_q        <= add_lc;
+    pick_lc_q       <= pick_lc;
+    add_expected_q  <= issue_phase[add_lc] + add_phase;
+    pick_expected_q <= issue_phase[pick_lc] + pick_freq;
+  end
+
   a_pick_and_add :
   assert property (@(posedge clk) disable iff (!rst_n)
       add_valid && pick_valid
-      |=> (issue_phase[$past(add_lc)] == $past(issue_phase[add_lc] + add_phase))
-          && (issue_phase[$past(pick_lc)] == $past(issue_phase[pick_lc] + pick_freq)));
+      |=> (issue_phase[add_lc_q] == add_expected_q) && (issue_phase[pick_lc_q] == pick_expected_q));
 
 endmodule
 
