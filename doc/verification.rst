@@ -1296,12 +1296,15 @@ A row may name submodules to be kept. They are read as the same black box in bot
 bodies are not compared, while their inputs are still matched and proved equal. A module can be kept
 only when the mutant line lies outside it, which the runner checks. M35 keeps the Farrow
 (ftr_interp_farrow) and the tag FIFO (ftr_fifo) of ftr_interp. Without them, 8 parts of the unchanged
-Farrow weight code failed at CHANNELS=4.
+Farrow weight code failed at CHANNELS=4. M47 keeps the carrier start (ftr_carrier_start) and the CORDICs
+(ftr_cordic) of ftr_carrier.
 
-M35 is proved at the reduced build only (CHANNELS=4, LANE=0 and LANE=1). At CHANNELS=32 the
-partitioning of eqy alone did not finish within 15 minutes, so the full build is not proved. The extra
-loop pass addresses hold_off entry LANE_CHANNELS at every size, one past the array, and that write is
-dropped.
+M35 and M47 are proved at the reduced build only (CHANNELS=4, LANE=0 and LANE=1). At CHANNELS=32 the
+partitioning of eqy alone did not finish within 15 minutes for M35, and M47 gave no answer within 900 s
+with 1,280 of its 1,562 parts proved, so the full build is not proved. Neither fault depends on the
+size. The extra loop pass of M35 addresses hold_off entry LANE_CHANNELS at every size, one past the
+array, and that write is dropped. M47 changes the lower clamp of the held phase gain from "below 3" to
+"at most 3", which sets a gain of 3 to 3.
 
 The proof times below were measured by ``make mutants-prove IDS=<row>`` on the shared machine at a load
 average between 10 and 40, with the parameter sets of a row side by side. In ``make mutants`` the M35
@@ -1335,6 +1338,10 @@ proof is the longest job, so it sets the length of the target.
      - ftr_interp
      - 2
      - 555 s
+   * - M47
+     - ftr_carrier
+     - 2
+     - 234 s
 
 Tests written for mutants
 -------------------------
@@ -1381,15 +1388,18 @@ with ``MUTANT_JOBS=2`` on a table of 37 rows. M22 and M24 had left the table bec
 gone from the rebuilt interpolator and carrier start, and M31 to M39 were drawn from the RTL that the
 release added. The release since then added the second carrier step, the split adds of the delay unit
 and the servo, and the ninth profile word. Every line of the table was still found (``mutate.py
-check``), and M40 to M46 were drawn from the lines that those changes added.
+check``), and M40 to M46 were drawn from the lines that those changes added. M47 was drawn after the
+held preamble tracking was added to the carrier.
 
 All rows except the four proved in the full run (M01, M02, M17 and M27, whose files did not change)
 were then run again on this revision with ``mutate.py run`` and ``MUTANT_JOBS=2``, in four batches. The
 batches without a proof took from 28 s to about 3 min, and the batch with the M35 proof took
 7 min 40 s. ted_long now passes on the unmodified RTL and kills M34. M42 survives every detector test,
 because every detector case writes PROF_START equal to PROF_RANGING up to a 33-symbol preamble. It is
-killed by top_carrier_start_unused, run alone against it afterwards. Of the 44 rows, 37 are killed, 5
-are proved equivalent and 2 are waived, and no row is open.
+killed by top_carrier_start_unused, run alone against it afterwards. The carrier rows M25, M31, M32 and
+M40 were run again on the carrier with the held preamble tracking and are still killed. M47 survives
+the detector tests and is proved equivalent (section `Equivalence proofs`_). Of the 45 rows, 37 are
+killed, 6 are proved equivalent and 2 are waived, and no row is open.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -1620,6 +1630,11 @@ are proved equivalent and 2 are waived, and no row is open.
      - control
      - KILLED
      - rpt_regs
+   * - M47
+     - carrier
+     - control
+     - EQUIV
+     - equivalence proof for LANE=0,CHANNELS=4 LANE=1,CHANNELS=4
 
 Running
 =======
