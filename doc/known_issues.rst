@@ -11,9 +11,8 @@ in every ``make test`` and its result is printed, but it does not fail the run.
 Failing tests
 =============
 
-The top-level burst tests that fail do so on report latency, on soft symbols or, in
-top_carrier_pre256, on MER. Counts, order, tags, flags and offsets match in them. The tests are listed
-below.
+The top-level burst tests that fail do so on report latency or on single soft symbols. Counts, order,
+tags, flags and offsets match in them. The tests are listed below.
 
 .. list-table:: Known failing tests
    :header-rows: 1
@@ -32,20 +31,19 @@ below.
        model misses the same 2 symbols by 0.101 and 0.113 on the same samples (dv/model/check_case.py,
        and test_model_case_soft_symbols_within_bound below). Offsets, MER and power agree
    * - top_carrier_pre64
-     - Held preamble symbol 41 of burst 0xA00 lies 0.107 from its point at 30 dB, and the float model
-       puts it at 0.099 on the same samples (dv/model/check_case.py). Every data symbol and every MER
-       is within its bound. The held preamble is derotated with the start pass's estimate carried 41
-       symbols past its first half, and the symbol lies on the noise tail as in top_carrier_data1.
-       The same case written at 60 dB passes (make sim-one)
+     - Held preamble symbol 41 of burst 0xA00 lies 0.103 from its point at 30 dB, and the float model
+       puts it at 0.096 on the same samples (dv/model/check_case.py). Every other symbol and every MER
+       is within its bound, and every symbol lies within 66 (0.008) of the float receiver's soft value
+       (make test), so the symbol lies on the noise tail as in top_carrier_data1. The same case written
+       at 60 dB passed before the held preamble was tracked (make sim-one)
    * - top_carrier_pre256
      - 7 of 1,152 soft symbols lie 0.100 to 0.117 from their points at 30 dB (held preamble symbols 7,
-       32, 35, 37, 38, 91 and 135), and the MER of three of the four bursts is 26.0 to 26.8 dB, over
-       the case's expected 10.9 to 18.1 dB, which the float model wrote before it tracked the held
-       preamble. Symbol 7 is not tracked, and symbols 32 to 38 carry the start pass's extrapolation
-       until the first block correction lands at symbol 40. The float model, which tracks the held
-       preamble in the same blocks, misses 5 symbols by 0.100 to 0.115 (7, 32, 37, 91 and 135), all of
-       them among these 7 (dv/model/check_case.py). Before the held preamble was tracked, 518 symbols
-       missed by up to 0.59
+       32, 35, 37, 38, 91 and 135). Symbol 7 is not tracked, and symbols 32 to 38 carry the start
+       pass's extrapolation until the first block correction lands at symbol 40. The float model, which
+       tracks the held preamble in the same blocks, misses 5 of the same symbols by 0.100 to 0.115 (7,
+       32, 37, 91 and 135, dv/model/check_case.py), and every RTL symbol lies within 55 (0.007) of its
+       soft value (make test). Offsets, cfo and MER are within their bounds. Before the held preamble
+       was tracked, 518 symbols missed by up to 0.59
    * - ted_pre256
      - Held symbol 26 of the MELD burst (not tracked) lies 0.106 from its point, and data symbols 290
        and 314 lie 0.100 and 0.101 away, at 30 dB. Every tracked held symbol is within the bound. The

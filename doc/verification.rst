@@ -803,13 +803,14 @@ soft-symbol miss of the RTL can be told from one that the specified receiver mak
 Soft symbols against the model
 ------------------------------
 
-The model-built cases (model_*, mu_wrap, contention and carrier_*) carry model_symbols.txt, written
-with the case by make_case.py or hand_cases.py, so every soft symbol that symbols.txt lists is also
-compared with the float receiver's soft value on the same samples. This tells a fault of the block from
-the noise, which at 30 dB takes single symbols of the float receiver past the 0.1 bound as well. The
-tolerance is 246 (0.03 of the unit point) for every symbol. The largest distances measured by make test
-are listed below, in Q2.13, over the held preamble symbols and over the later symbols of each test.
-contention, top_carrier_deadline and model_ir_empty_double list no soft symbols.
+The model-built cases (model_*, mu_wrap, contention, carrier_* and pre_over256) carry
+model_symbols.txt, written with the case by make_case.py or hand_cases.py, so every soft symbol that
+symbols.txt lists is also compared with the float receiver's soft value on the same samples. This tells
+a fault of the block from the noise, which at 30 dB takes single symbols of the float receiver past the
+0.1 bound as well. The tolerance is 246 (0.03 of the unit point) for every symbol. The largest
+distances measured by make test are listed below, in Q2.13, over the held preamble symbols and over the
+later symbols of each test. The cases contention, carrier_deadline, pre_over256 and
+model_ir_empty_double list no soft symbols.
 
 .. list-table:: Largest distance from the model's soft symbols (make test)
    :header-rows: 1
@@ -822,22 +823,22 @@ contention, top_carrier_deadline and model_ir_empty_double list no soft symbols.
    * - top_mu_wrap
      - 12
      - 128
-     - 16
+     - 10
      - 128
    * - top_carrier_pre64
-     - 100
+     - 66
      - 384
-     - 45
+     - 16
      - 192
    * - top_carrier_pre256
-     - 450
+     - 55
      - 1,024
-     - 36
+     - 13
      - 128
    * - top_carrier_pre34
      - 43
      - 204
-     - 36
+     - 11
      - 180
    * - top_carrier_data1
      - 60
@@ -857,68 +858,67 @@ contention, top_carrier_deadline and model_ir_empty_double list no soft symbols.
    * - top_carrier_miss
      - 67
      - 128
-     - 47
+     - 19
      - 112
    * - top_carrier_lanes
      - 73
      - 2,048
-     - 25
+     - 22
      - 912
    * - top_carrier_start_unused
      - 70
      - 195
-     - 42
+     - 11
      - 96
    * - model_one_k1
      - 18
      - 64
-     - 25
+     - 10
      - 64
    * - model_one_k6
      - 23
      - 32
-     - 41
+     - 10
      - 32
    * - model_zero_offset
      - 23
      - 64
-     - 20
+     - 9
      - 64
    * - model_four_channels
      - 57
      - 256
-     - 41
+     - 21
      - 256
    * - model_backpressure
      - 57
      - 384
-     - 65
+     - 18
      - 1,152
    * - model_immediate
      - 9
      - 64
-     - 38
+     - 10
      - 64
    * - model_wrap
      - 45
      - 32
-     - 35
+     - 16
      - 32
    * - model_rolloffs
      - 66
      - 960
-     - 65
+     - 22
      - 960
    * - model_rolloff_bias
      - 66
      - 1,536
-     - 24
+     - 23
      - 1,536
 
-Only top_carrier_pre256 exceeds the tolerance, on 260 of its held preamble symbols (see
-doc/known_issues.rst). The known failures top_carrier_pre64, top_carrier_data1, top_carrier_short and
-model_rolloffs stay within it, so the symbols that miss the 0.1 bound there follow the float receiver
-on the same samples.
+No test exceeds the tolerance. The known failures top_carrier_pre64, top_carrier_pre256,
+top_carrier_data1, top_carrier_short and model_rolloffs stay within it, so the symbols that miss the
+0.1 bound there follow the float receiver on the same samples.
 
 Profile registers
 -----------------
