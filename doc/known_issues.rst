@@ -35,7 +35,7 @@ tags, flags and offsets match in them. The tests are listed below.
        puts it at 0.096 on the same samples (dv/model/check_case.py). Every other symbol and every MER
        is within its bound, and every symbol lies within 66 (0.008) of the float receiver's soft value
        (make test), so the symbol lies on the noise tail as in top_carrier_data1. The same case written
-       at 60 dB passed before the held preamble was tracked (make sim-one)
+       at 60 dB passes (make sim-one)
    * - top_carrier_pre256
      - 7 of 1,152 soft symbols lie 0.100 to 0.117 from their points at 30 dB (held preamble symbols 7,
        32, 35, 37, 38, 91 and 135). Symbol 7 is not tracked, and symbols 32 to 38 carry the start
