@@ -214,12 +214,11 @@ class Case:
         n_samples = int(max(ends)) + TAIL_SAMPLES
         amplitude = burst.amplitude_for_rms(burst.DEFAULT_RMS)
         wave = burst.noise((n_samples,), amplitude, self.esn0_db, self.rng)
-        store = self.regs.store()
 
         for slot in slots:
             g = slot.grant
             profile = self.regs.profiles[g.profile]
-            pre = store[profile.pre_offset : profile.pre_offset + profile.pre_length]
+            pre = self.regs.preamble_codes(profile)
             for arrival in slot.arrivals:
                 data = self.rng.integers(0, 4, max(g.length - len(pre), 0))
                 codes = np.concatenate([pre, data])[: g.length]

@@ -27,7 +27,6 @@ def receive(case, config=None, fields=False, symbols=None):
     MER (dB) follow the offset.  A dict passed as symbols receives the soft
     symbols of every grant, on the unit constellation.
     """
-    store = case.regs.store()
     filtered = {}
     groups = defaultdict(list)
     for slot in case.slots:
@@ -45,8 +44,8 @@ def receive(case, config=None, fields=False, symbols=None):
     for (number, rolloff, width, length), slots in groups.items():
         profile = case.regs.profiles[number]
         period = 1 << (profile.k - 1)
-        reference = burst.qpsk(store[profile.pre_offset : profile.pre_offset + expect.CORRELATOR_SYMBOLS])
-        preamble = burst.qpsk(store[profile.pre_offset : profile.pre_offset + profile.pre_length])
+        reference = burst.qpsk(case.regs.preamble_codes(profile, expect.CORRELATOR_SYMBOLS))
+        preamble = burst.qpsk(case.regs.preamble_codes(profile))
         size = SEGMENT_LEAD + width + 2 * length + 64
         segments = np.zeros((len(slots), size), dtype=complex)
         for row, slot in enumerate(slots):

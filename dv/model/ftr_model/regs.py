@@ -170,13 +170,17 @@ class RegisterImage:
             out.append((JUMP_CMD, 1))
         return out
 
+    def preamble_codes(self, profile, length=None):
+        """Codes of a profile's preamble, or of its first length symbols, wrapping at the store's end."""
+        count = profile.pre_length if length is None else length
+        return np.take(self.store(), np.arange(profile.pre_offset, profile.pre_offset + count), mode="wrap")
+
     def constant_words(self, profile):
         """The model's detector gain, ranging gain and S and C sums for a profile's set and preamble."""
         from .ranging import profile_constants
 
         rolloff = self.coefficient_sets.get(profile.coef_set, COEF_RESET_ROLLOFFS[profile.coef_set])
-        store = self.store()
-        reference = qpsk(store[profile.pre_offset : profile.pre_offset + profile.pre_length])
+        reference = qpsk(self.preamble_codes(profile))
         constants = profile_constants(profile.detector, rolloff, reference)
         gains, ranging = constants.words()
         return [(PROF_GAINS, gains), (PROF_RANGING, ranging), (PROF_START, constants.start_word())]

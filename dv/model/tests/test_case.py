@@ -134,6 +134,26 @@ def test_edge_and_saturation():
     assert far.flags & expect.OUT_OF_WINDOW and far.offset == (1 << 23) - 1
 
 
+def test_preamble_wraps_at_the_store_end():
+    image = regs.RegisterImage()
+    store = image.store()
+    codes = image.preamble_codes(Profile(pre_offset=1000, pre_length=64))
+    assert len(codes) == 64
+    assert np.array_equal(codes[:24], store[1000:])
+    assert np.array_equal(codes[24:], store[:40])
+
+    # A case sends the wrapped preamble, and its float receiver finds it
+    case = Case("store_wrap")
+    case.profile(0, k=1, pre_offset=1000, pre_length=64)
+    case.grant(0, 1, 200, 96, expect.CLASS_DATA, 0, arrivals=[Arrival(0.7)])
+    case.build()
+    store = case.regs.store()
+    sent = case.slots[0].arrivals[0].codes[:64]
+    assert np.array_equal(sent, np.concatenate([store[1000:], store[:40]]))
+    found, offset = receiver.receive(case)[1]
+    assert found and abs(offset - case.reports()[0].offset) <= case.reports()[0].tolerance
+
+
 def test_profile_reset_words():
     words = dict(Profile().words())
     assert words[regs.PROF_PREAMBLE] == 0x00200000
