@@ -250,6 +250,12 @@ def test_held_preamble_tracks_a_frequency_error():
     assert extrapolated[:256].max() > 3 * SOFT_BOUND
 
 
+@pytest.mark.parametrize("shifts", [(3, 7), (3, 9), (4, 9), (4, 11)])
+def test_held_tracking_settles_at_the_limits_of_the_held_gains(shifts):
+    tracked, _ = long_held_soft(shifts)
+    assert tracked[64:].max() < SOFT_BOUND
+
+
 def test_first_block_lands_two_blocks_after_symbol_2h():
     _, tracked = long_held_soft(RESET_CARRIER_GAINS)
     _, extrapolated = long_held_soft(None)
