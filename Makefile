@@ -129,4 +129,5 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 include syn/syn.mk
+include syn/pnr.mk
 include cov/cov.mk

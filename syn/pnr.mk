@@ -1,0 +1,105 @@
+# =============================================================================
+# pnr.mk
+# Layout of each unit on ASAP7
+# =============================================================================
+
+include tools/pnr.mk
+
+PNR_DIR    ?= $(BUILD_DIR)/pnr
+PNR_UNITS  ?= $(SYN_UNITS)
+PNR_CORES  ?= 3
+PNR_CONFIG  = $(abspath syn/layout/config.mk)
+PNR_SDC     = $(abspath $(SYN_UNIT_SDC))
+
+# Die side in um: the synthesized area at 45% of the die, or one port bit per track on M4 and M5
+# with 25% to spare, whichever is larger. The units carry the whole register bundle as ports, so
+# the pins set the size of most of them.
+PNR_UTILIZATION = 0.45
+PNR_PIN_SIDE    = 0.015
+
+# $(call PNR_DIE_SIDE,netlist,synthesis summary)
+PNR_DIE_SIDE = awk -v util=$(PNR_UTILIZATION) -v per_pin=$(PNR_PIN_SIDE) \
+  'FNR == NR && /^ *(input|output) / { width = 1; \
+     if ($$2 ~ /^\[/) { split(substr($$2, 2, length($$2) - 2), range, ":"); \
+       width = range[1] - range[2] + 1 } pins += width; next } \
+   FNR != NR { area = $$5 } \
+   END { side = sqrt(area / util); if (pins * per_pin > side) side = pins * per_pin; \
+     printf "%d\n", side + 5 }' $(1) $(2)
+
+# clocks that the equivalence proof counts
+PNR_CLOCKS         = clk
+PNR_CLOCKS_ftr_rpt = clk pclk
+
+PNR_RESULTS = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
+PNR_REPORTS = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base
+
+PNR_FORMAT = "%-12s %7s %6s %9s %5s %9s %8s %9s %8s %6s  %-7s %s\n"
+PNR_HEADER = printf $(PNR_FORMAT) unit cells macros unrouted drc setup_wc hold_wc setup_bc hold_bc \
+               ports result equivalence
+
+.PHONY: pnr pnr-platform
+
+pnr-platform:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: no layout flow at FLOW_HOME=$(FLOW_HOME)"; exit 1; }
+
+# =============================================================================
+# One unit
+# =============================================================================
+
+pnr-layout-%: pnr-platform
+	@$(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) synth-unit-$*
+	@rm -rf $(PNR_DIR)/$*
+	@mkdir -p $(PNR_DIR)/$*
+	@echo "pnr $*"
+	@side=$$($(call PNR_DIE_SIDE,$(SYN_DIR)/units/$*/netlist.v,$(SYN_DIR)/units/$*/summary.txt)); \
+	  echo "pnr $*: die $$side um square" > $(PNR_DIR)/$*/flow.log; \
+	  $(call ROUTER_FLOW,$(abspath $(PNR_DIR)/$*),$(PNR_CONFIG),\
+	    PNR_UNIT=$* PNR_NETLIST=$(abspath $(SYN_DIR)/units/$*/netlist.v) PNR_SDC=$(PNR_SDC) \
+	    PNR_DIE_SIDE=$$side NUM_CORES=$(PNR_CORES),finish) >> $(PNR_DIR)/$*/flow.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
+
+# $(call PNR_ROW,unit): one table row from the unit's layout summary
+PNR_ROW = summary=$(call PNR_REPORTS,$(1))/unit_summary.txt; \
+  equiv=$$(sed -n '1s/, exit.*//p' $(PNR_DIR)/$(1)/equiv/result.txt 2>/dev/null); \
+  if [ -f $$summary ]; then \
+    awk -v unit=$(1) -v format=$(PNR_FORMAT) -v equiv="$${equiv:-not run}" \
+      '{ value[$$1] = $$2 } \
+       END { ok = value["unrouted"] == "0" && value["drc"] == "0" && value["port_delay_lines"] == "0"; \
+         split("setup_WC hold_WC setup_BC hold_BC", slacks, " "); \
+         for (i in slacks) if (!(slacks[i] in value) || value[slacks[i]] + 0 < 0) ok = 0; \
+         printf format, unit, value["cells"], value["macros"], value["unrouted"], value["drc"], \
+           value["setup_WC"], value["hold_WC"], value["setup_BC"], value["hold_BC"], \
+           (value["port_delay_lines"] == "0" ? "timed" : "open"), (ok ? "met" : "failed"), equiv; \
+         exit !(ok && equiv ~ /^proved/) }' $$summary; \
+  else \
+    printf "%-12s layout failed, see %s\n" $(1) $(PNR_DIR)/$(1)/flow.log; false; \
+  fi
+
+pnr-equiv-%:
+	@test -f $(call PNR_RESULTS,$*)/6_final.v \
+	  || { echo "pnr $*: no routed netlist in $(call PNR_RESULTS,$*)"; exit 1; }
+	@echo "equivalence $*"
+	@$(call EQUIV_RUN,$*,$(PNR_DIR)/$*/equiv,$(abspath $(call PNR_RESULTS,$*))/6_final.v,\
+	  $(or $(PNR_CLOCKS_$*),$(PNR_CLOCKS)),$(SYN_LIBS),rtl/ftr_if.f,$(SYN_PACKAGES) rtl/$*.sv,\
+	  $(SYN_LIBDIRS)) || { cat $(PNR_DIR)/$*/equiv/result.txt; exit 1; }
+
+pnr-row-%:
+	@$(call PNR_ROW,$*)
+
+# =============================================================================
+# All units
+# =============================================================================
+
+# Units are laid out one after another, and a unit that fails does not stop the others.
+pnr: pnr-platform
+	@mkdir -p $(PNR_DIR)
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-layout-$$unit \
+	    && $(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-equiv-$$unit || status=1; \
+	done; \
+	{ echo "# rtl $(SYN_RTL_STATE)"; echo "# constraints $(SYN_UNIT_SDC), corners WC BC"; \
+	  $(PNR_HEADER); } > $(PNR_DIR)/units.txt; \
+	for unit in $(PNR_UNITS); do \
+	  { $(call PNR_ROW,$$unit); } >> $(PNR_DIR)/units.txt || status=1; \
+	done; \
+	cat $(PNR_DIR)/units.txt; exit $$status
