@@ -12,3 +12,6 @@ ROUTER_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 # $(call EQUIV_RUN,top,out dir,netlist,clocks,libraries,file lists,files,library folders)
 EQUIV_RUN = sh tools/equiv.sh "$(1)" "$(2)" "$(3)" "$(4)" "$(5)" "$(6)" "$(7)" "$(8)"
+
+# simulator option for netlists: cell timing checks and paths off
+SIM_NO_TIMING = -nospecify
