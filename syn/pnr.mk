@@ -90,7 +90,8 @@ pnr-row-%:
 # All units
 # =============================================================================
 
-# Units are laid out one after another, and a unit that fails does not stop the others.
+# Units are laid out one after another, and a unit that fails does not stop the others. The
+# netlist simulation runs last.
 pnr: pnr-platform
 	@mkdir -p $(PNR_DIR)
 	@status=0; for unit in $(PNR_UNITS); do \
@@ -102,4 +103,45 @@ pnr: pnr-platform
 	for unit in $(PNR_UNITS); do \
 	  { $(call PNR_ROW,$$unit); } >> $(PNR_DIR)/units.txt || status=1; \
 	done; \
-	cat $(PNR_DIR)/units.txt; exit $$status
+	cat $(PNR_DIR)/units.txt; \
+	$(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-gate || status=1; \
+	exit $$status
+
+# =============================================================================
+# Netlist simulation
+# =============================================================================
+
+# The reduced build is synthesized whole and runs the register smoke test from X, with every
+# output checked for unknowns out of reset (dv/gate/ftr_gate_xcheck.sv).
+PNR_GATE_DIR      = $(PNR_DIR)/gate
+PNR_GATE_CHANNELS = 4
+PNR_GATE_LINKS    = 1
+PNR_GATE_PARAMS   = CHANNELS=$(PNR_GATE_CHANNELS) LINKS=$(PNR_GATE_LINKS)
+PNR_GATE_SEED     = 3
+
+# The netlist has no parameters, so the testbench's are declared on a copy of it.
+PNR_GATE_HEADER = parameter int CHANNELS = $(PNR_GATE_CHANNELS), parameter int LINKS = $(PNR_GATE_LINKS)
+
+PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+                  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: pnr-gate
+
+pnr-gate: pnr-platform
+	@rm -rf $(PNR_GATE_DIR)
+	@mkdir -p $(PNR_GATE_DIR)/sim
+	@$(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) synth SYN_PARAMS="$(PNR_GATE_PARAMS)" \
+	  SYN_DIR=$(PNR_GATE_DIR)/syn
+	@echo "gate-level ftr_tb_top $(PNR_GATE_PARAMS)"
+	@sed '0,/^module ftr_top(/s//module ftr_top #($(PNR_GATE_HEADER)) (/' \
+	  $(PNR_GATE_DIR)/syn/full/netlist.v > $(PNR_GATE_DIR)/sim/ftr_top_gate.v
+	@$(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) sim-one TOP=ftr_tb_top FLIST=dv/gate/gate.f \
+	  SEED=$(PNR_GATE_SEED) BUILD=$(PNR_GATE_DIR)/sim \
+	  ARGS="$(abspath $(PNR_GATE_DIR)/sim/ftr_top_gate.v) $(PNR_CELL_MODELS) $(SIM_NO_TIMING) \
+	    $(addprefix -G,$(PNR_GATE_PARAMS)) +check_regs +test=gate_smoke" \
+	  > $(PNR_GATE_DIR)/sim.log 2>&1; status=$$?; \
+	grep -E '^(PASS|FAIL) gate_smoke|^xcheck:' $(PNR_GATE_DIR)/sim.log; \
+	if [ $$status -ne 0 ] || ! grep -q '^PASS gate_smoke' $(PNR_GATE_DIR)/sim.log \
+	   || grep -q -E 'FAIL|unknown at' $(PNR_GATE_DIR)/sim.log; then \
+	  echo "gate-level: failed, see $(PNR_GATE_DIR)/sim.log"; exit 1; \
+	fi
