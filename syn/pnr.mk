@@ -37,7 +37,7 @@ PNR_FORMAT = "%-12s %7s %6s %9s %5s %9s %8s %9s %8s %6s  %-7s %s\n"
 PNR_HEADER = printf $(PNR_FORMAT) unit cells macros unrouted drc setup_wc hold_wc setup_bc hold_bc \
                ports result equivalence
 
-.PHONY: pnr pnr-platform
+.PHONY: pnr pnr-platform pnr-table
 
 pnr-platform:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: no layout flow at FLOW_HOME=$(FLOW_HOME)"; exit 1; }
@@ -71,8 +71,10 @@ PNR_ROW = summary=$(call PNR_REPORTS,$(1))/unit_summary.txt; \
            value["setup_WC"], value["hold_WC"], value["setup_BC"], value["hold_BC"], \
            (value["port_delay_lines"] == "0" ? "timed" : "open"), (ok ? "met" : "failed"), equiv; \
          exit !(ok && equiv ~ /^proved/) }' $$summary; \
-  else \
+  elif [ -f $(PNR_DIR)/$(1)/flow.log ]; then \
     printf "%-12s layout failed, see %s\n" $(1) $(PNR_DIR)/$(1)/flow.log; false; \
+  else \
+    printf "%-12s not laid out\n" $(1); false; \
   fi
 
 pnr-equiv-%:
@@ -98,14 +100,19 @@ pnr: pnr-platform
 	  $(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-layout-$$unit \
 	    && $(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-equiv-$$unit || status=1; \
 	done; \
-	{ echo "# rtl $(SYN_RTL_STATE)"; echo "# constraints $(SYN_UNIT_SDC), corners WC BC"; \
-	  $(PNR_HEADER); } > $(PNR_DIR)/units.txt; \
-	for unit in $(PNR_UNITS); do \
-	  { $(call PNR_ROW,$$unit); } >> $(PNR_DIR)/units.txt || status=1; \
-	done; \
-	cat $(PNR_DIR)/units.txt; \
+	$(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-table || status=1; \
 	$(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-gate || status=1; \
 	exit $$status
+
+# table of the units laid out so far
+pnr-table:
+	@mkdir -p $(PNR_DIR)
+	@{ echo "# rtl $(SYN_RTL_STATE)"; echo "# constraints $(SYN_UNIT_SDC), corners WC BC"; \
+	  $(PNR_HEADER); } > $(PNR_DIR)/units.txt; \
+	status=0; for unit in $(PNR_UNITS); do \
+	  { $(call PNR_ROW,$$unit); } >> $(PNR_DIR)/units.txt || status=1; \
+	done; \
+	cat $(PNR_DIR)/units.txt; exit $$status
 
 # =============================================================================
 # Netlist simulation
