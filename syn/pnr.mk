@@ -72,7 +72,11 @@ PNR_ROW = summary=$(call PNR_REPORTS,$(1))/unit_summary.txt; \
            (value["port_delay_lines"] == "0" ? "timed" : "open"), (ok ? "met" : "failed"), equiv; \
          exit !(ok && equiv ~ /^proved/) }' $$summary; \
   elif [ -f $(PNR_DIR)/$(1)/flow.log ]; then \
-    printf "%-12s layout failed, see %s\n" $(1) $(PNR_DIR)/$(1)/flow.log; false; \
+    stage=$$(ls -t $(call PNR_RESULTS,$(1))/*.odb 2>/dev/null | head -1); \
+    drc=$$(grep -c '^violation type' $(call PNR_REPORTS,$(1))/5_route_drc.rpt 2>/dev/null); \
+    printf "%-12s layout stopped after %s, %s DRC violations, %s, see %s\n" $(1) \
+      "$$(basename $${stage:-none} .odb)" "$${drc:-unknown}" "$${equiv:-equivalence not run}" \
+      $(PNR_DIR)/$(1)/flow.log; false; \
   else \
     printf "%-12s not laid out\n" $(1); false; \
   fi
