@@ -122,16 +122,23 @@ pnr-table:
 # Netlist simulation
 # =============================================================================
 
-# The reduced build is synthesized whole and runs the register smoke test from X, with every
-# output checked for unknowns out of reset (dv/gate/ftr_gate_xcheck.sv).
+# The reduced build is synthesized whole and runs two top-level tests from X, with every output
+# checked for unknowns out of reset (dv/gate/ftr_gate_xcheck.sv): the register smoke test and one
+# burst on one channel from grant to report.
 PNR_GATE_DIR      = $(PNR_DIR)/gate
 PNR_GATE_CHANNELS = 4
 PNR_GATE_LINKS    = 1
 PNR_GATE_PARAMS   = CHANNELS=$(PNR_GATE_CHANNELS) LINKS=$(PNR_GATE_LINKS)
-PNR_GATE_SEED     = 3
+PNR_GATE_TESTS    = gate_smoke gate_k1
+
+PNR_GATE_SEED_gate_smoke = 3
+PNR_GATE_ARGS_gate_smoke = +check_regs
+PNR_GATE_SEED_gate_k1    = 11
+PNR_GATE_ARGS_gate_k1    = +case=$(abspath dv/tests/cases/one_k1_jump) +timeout_cycles=300000
 
 # The netlist has no parameters, so the testbench's are declared on a copy of it.
 PNR_GATE_HEADER = parameter int CHANNELS = $(PNR_GATE_CHANNELS), parameter int LINKS = $(PNR_GATE_LINKS)
+PNR_GATE_NETLIST = $(PNR_GATE_DIR)/ftr_top_gate.v
 
 PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
                   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
@@ -140,19 +147,25 @@ PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7s
 
 pnr-gate: pnr-platform
 	@rm -rf $(PNR_GATE_DIR)
-	@mkdir -p $(PNR_GATE_DIR)/sim
+	@mkdir -p $(PNR_GATE_DIR)
 	@$(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) synth SYN_PARAMS="$(PNR_GATE_PARAMS)" \
 	  SYN_DIR=$(PNR_GATE_DIR)/syn
-	@echo "gate-level ftr_tb_top $(PNR_GATE_PARAMS)"
 	@sed '0,/^module ftr_top(/s//module ftr_top #($(PNR_GATE_HEADER)) (/' \
-	  $(PNR_GATE_DIR)/syn/full/netlist.v > $(PNR_GATE_DIR)/sim/ftr_top_gate.v
+	  $(PNR_GATE_DIR)/syn/full/netlist.v > $(PNR_GATE_NETLIST)
+	@status=0; for test in $(PNR_GATE_TESTS); do \
+	  $(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-gate-sim-$$test || status=1; \
+	done; exit $$status
+
+pnr-gate-sim-%:
+	@echo "gate-level $* $(PNR_GATE_PARAMS)"
+	@mkdir -p $(PNR_GATE_DIR)/$*
 	@$(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) sim-one TOP=ftr_tb_top FLIST=dv/gate/gate.f \
-	  SEED=$(PNR_GATE_SEED) BUILD=$(PNR_GATE_DIR)/sim \
-	  ARGS="$(abspath $(PNR_GATE_DIR)/sim/ftr_top_gate.v) $(PNR_CELL_MODELS) $(SIM_NO_TIMING) \
-	    $(addprefix -G,$(PNR_GATE_PARAMS)) +check_regs +test=gate_smoke" \
-	  > $(PNR_GATE_DIR)/sim.log 2>&1; status=$$?; \
-	grep -E '^(PASS|FAIL) gate_smoke|^xcheck:' $(PNR_GATE_DIR)/sim.log; \
-	if [ $$status -ne 0 ] || ! grep -q '^PASS gate_smoke' $(PNR_GATE_DIR)/sim.log \
-	   || grep -q -E 'FAIL|unknown at' $(PNR_GATE_DIR)/sim.log; then \
-	  echo "gate-level: failed, see $(PNR_GATE_DIR)/sim.log"; exit 1; \
+	  SEED=$(PNR_GATE_SEED_$*) BUILD=$(PNR_GATE_DIR)/$* \
+	  ARGS="$(abspath $(PNR_GATE_NETLIST)) $(PNR_CELL_MODELS) $(SIM_NO_TIMING) \
+	    $(addprefix -G,$(PNR_GATE_PARAMS)) $(PNR_GATE_ARGS_$*) +test=$*" \
+	  > $(PNR_GATE_DIR)/$*/sim.log 2>&1; status=$$?; \
+	grep -E '^(PASS|FAIL) $*|^xcheck:' $(PNR_GATE_DIR)/$*/sim.log; \
+	if [ $$status -ne 0 ] || ! grep -q '^PASS $*' $(PNR_GATE_DIR)/$*/sim.log \
+	   || grep -q -E 'FAIL|unknown at' $(PNR_GATE_DIR)/$*/sim.log; then \
+	  echo "gate-level $*: failed, see $(PNR_GATE_DIR)/$*/sim.log"; exit 1; \
 	fi
