@@ -4,7 +4,7 @@
 # Routed unit netlist proved against its RTL
 # =============================================================================
 
-# usage: equiv.sh TOP DIR NETLIST CLOCKS LIBS FLISTS FILES LIBDIRS
+# usage: equiv.sh TOP DIR NETLIST CLOCKS LIBS FLISTS FILES LIBDIRS [STAGES]
 set -eu
 top=$1
 dir=$2
@@ -14,6 +14,7 @@ libs=$5
 flists=$6
 files=$7
 libdirs=$8
+stages=${9:-}
 
 # The checker refuses paths through links and inputs in its own folder.
 rm -rf "$dir"
@@ -42,6 +43,11 @@ if ! gatesyn ref --top "$top" "$@" +libext+.sv > "$dir/ref/ref.log" 2>&1; then
   exit 4
 fi
 cp "$netlist" "$dir/net/netlist.v"
+
+# Synthesis stages, where synthesis kept them, only guide the search.
+if [ -n "$stages" ] && [ -d "$stages" ]; then
+  cp -r "$stages" "$dir/net/stages"
+fi
 
 # =============================================================================
 # Job
@@ -75,6 +81,9 @@ write_job() {
   echo "clock: $(quote_list "$clocks")"
   if [ "$(echo $clocks | wc -w)" -gt 1 ]; then
     echo "control_rule: off"
+  fi
+  if [ -d "$dir/net/stages" ]; then
+    echo "hints: ['net/stages']"
   fi
   echo "budget_wall_s: 1800"
   echo "report_json: 'report.json'"
