@@ -87,7 +87,8 @@ pnr-equiv-%:
 	@echo "equivalence $*"
 	@$(call EQUIV_RUN,$*,$(PNR_DIR)/$*/equiv,$(abspath $(call PNR_RESULTS,$*))/6_final.v,\
 	  $(or $(PNR_CLOCKS_$*),$(PNR_CLOCKS)),$(SYN_LIBS),rtl/ftr_if.f,$(SYN_PACKAGES) rtl/$*.sv,\
-	  $(SYN_LIBDIRS)) || { cat $(PNR_DIR)/$*/equiv/result.txt; exit 1; }
+	  $(SYN_LIBDIRS),$(abspath $(SYN_DIR)/units/$*/stages)) \
+	  || { cat $(PNR_DIR)/$*/equiv/result.txt; exit 1; }
 
 pnr-row-%:
 	@$(call PNR_ROW,$*)
