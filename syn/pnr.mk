@@ -141,6 +141,9 @@ PNR_GATE_ARGS_gate_k1    = +case=$(abspath dv/tests/cases/one_k1_jump) +timeout_
 PNR_GATE_HEADER = parameter int CHANNELS = $(PNR_GATE_CHANNELS), parameter int LINKS = $(PNR_GATE_LINKS)
 PNR_GATE_NETLIST = $(PNR_GATE_DIR)/ftr_top_gate.v
 
+# The testbench files are those of dv/tb/ftr_tb.f, without the RTL and its bound checkers.
+PNR_GATE_FLIST = $(PNR_GATE_DIR)/gate.f
+
 PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
                   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
@@ -153,6 +156,9 @@ pnr-gate: pnr-platform
 	  SYN_DIR=$(PNR_GATE_DIR)/syn
 	@sed '0,/^module ftr_top(/s//module ftr_top #($(PNR_GATE_HEADER)) (/' \
 	  $(PNR_GATE_DIR)/syn/full/netlist.v > $(PNR_GATE_NETLIST)
+	@{ echo $(abspath rtl/ftr_pkg.sv); \
+	   sed -n 's|^\(ftr_tb_[a-z_]*\.sv\)$$|$(abspath dv/tb)/\1|p' dv/tb/ftr_tb.f; \
+	   echo $(abspath dv/gate/ftr_gate_xcheck.sv); } > $(PNR_GATE_FLIST)
 	@status=0; for test in $(PNR_GATE_TESTS); do \
 	  $(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-gate-sim-$$test || status=1; \
 	done; exit $$status
@@ -160,7 +166,7 @@ pnr-gate: pnr-platform
 pnr-gate-sim-%:
 	@echo "gate-level $* $(PNR_GATE_PARAMS)"
 	@mkdir -p $(PNR_GATE_DIR)/$*
-	@$(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) sim-one TOP=ftr_tb_top FLIST=dv/gate/gate.f \
+	@$(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) sim-one TOP=ftr_tb_top FLIST=$(PNR_GATE_FLIST) \
 	  SEED=$(PNR_GATE_SEED_$*) BUILD=$(PNR_GATE_DIR)/$* \
 	  ARGS="$(abspath $(PNR_GATE_NETLIST)) $(PNR_CELL_MODELS) $(SIM_NO_TIMING) \
 	    $(addprefix -G,$(PNR_GATE_PARAMS)) $(PNR_GATE_ARGS_$*) +test=$*" \
