@@ -11,8 +11,15 @@ in every ``make test`` and its result is printed, but it does not fail the run.
 Failing tests
 =============
 
-The top-level burst tests that fail do so on report latency or on single soft symbols. Counts, order,
-tags, flags and offsets match in them. The tests are listed below.
+The burst tests that fail do so on single soft symbols against the specification's bound of 0.1 from
+the unit constellation point at Es/N0 = 30 dB. Counts, order, tags, flags and offsets match in them,
+and where the case carries the float receiver's soft values every symbol lies within their 0.03 bound.
+Note that the bound is a per-symbol one on a noisy value. At 30 dB the noise is 0.0224 RMS per axis, so
+white noise alone puts a symbol outside the 0.1 circle with probability exp(-10), once in 22,026
+symbols, and an ideal receiver fails a 4,096-symbol check on about 17 percent of seeds. The
+specified receiver adds its noise-free error of up to about 0.04 (the six-point soft interpolant near
+mu = 0.5 and the data timing loop's wander), and the float model misses 2 to 4 symbols in 4,096 on the
+same samples. The bound is kept as written, so these tests stay listed. The tests are listed below.
 
 .. list-table:: Known failing tests
    :header-rows: 1
