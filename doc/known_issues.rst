@@ -164,12 +164,6 @@ Not built or not run
        A store write in that time reaches those symbols, so doc/interface.rst (Registers) requires
        software to leave those words alone. A copy of the longest preamble would need 512 bits per
        queue entry, eight times the 64 bits now kept
-   * - Preamble past the end of the store
-     - doc/registers.rst gives the wrap (preamble symbol n is store symbol (PRE_OFFSET + n) mod 1,024),
-       but no test checks it, because the reference model's case builder takes the preamble from the
-       store without the wrap. A probe run by make sim-one with PRE_OFFSET 1000 and PRE_LENGTH 64
-       reported every grant once with its symbol count, without a hang. PRE_LENGTH over 256 is covered
-       by top_pre_over256
    * - Float receiver on cases with register writes during the run
      - The float receiver of check_case.py takes its registers from regs.txt only, so make model-test
        leaves out profile_snapshot and store_snapshot, whose registers are rewritten mid-run. Their

@@ -589,6 +589,10 @@ and one burst carries BPSK data. SYNC_SHIFT is 5 in every case.
      - Channel 0 with PRE_LENGTH 32 and 64-symbol grants, channel 1 with PRE_LENGTH 33 and 33-symbol
        grants, three each. PROF_START of both profiles holds 0x7FFF0001 (START_SLOPE 1/64, START_OFFSET
        nearly 32 samples), which the block must ignore at these lengths
+   * - carrier_store_wrap
+     - Preambles past the end of the store. Channel 0 takes PRE_OFFSET 1000 with PRE_LENGTH 64 and
+       96-symbol grants, so the correlator's reference and the held preamble both continue at store
+       symbol 0, and channel 1 takes PRE_OFFSET 1016 with PRE_LENGTH 32 and 64-symbol grants
    * - pre_over256
      - PRE_LENGTH 300, past the specification's 256, with grants of 320 and 40 symbols. Only the flags of
        grants reported at once are compared (all clear), because no bound applies to such a grant's
@@ -776,6 +780,9 @@ and top_prof_start_reduced is ftr_tb_apb_regs.
    * - top_carrier_start_unused
      - +case=dv/tests/cases/carrier_start_unused
      - PROF_START ignored for preambles of 32 and 33 symbols, start offset from PROF_RANGING
+   * - top_carrier_store_wrap
+     - +case=dv/tests/cases/carrier_store_wrap
+     - Preamble store read modulo 1,024 by the correlator and the held preamble
    * - top_pre_over256
      - +case=dv/tests/cases/pre_over256
      - A PRE_LENGTH over 256 is not invalid, and each grant is reported once with its symbols
@@ -870,6 +877,11 @@ model_ir_empty_double list no soft symbols.
      - 195
      - 11
      - 96
+   * - top_carrier_store_wrap
+     - 32
+     - 288
+     - 13
+     - 192
    * - model_one_k1
      - 18
      - 64

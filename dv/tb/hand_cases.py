@@ -1325,6 +1325,21 @@ def carrier_lanes():
     return built.build()
 
 
+def carrier_store_wrap():
+    """Preambles that run past the end of the 1,024-symbol store and continue at symbol 0.
+
+    Channel 0 takes PRE_OFFSET 1000 with PRE_LENGTH 64, so the correlator's
+    reference and the held preamble both cross the end, and channel 1 takes
+    PRE_OFFSET 1016 with PRE_LENGTH 32.
+    """
+    built = carrier_shapes("carrier_store_wrap", 64, {0: [96] * 3, 1: [64] * 3}, seed=22)
+    built.profile(0, k=1, pre_offset=1000, pre_length=64)
+    built.profile(1, k=1, pre_offset=1016, pre_length=32)
+    for slot in built.slots:
+        slot.grant.profile = slot.grant.channel
+    return built.build()
+
+
 def pre_over256():
     """PRE_LENGTH 300, past the 256 of the specification.
 
@@ -1446,6 +1461,7 @@ MODEL_CASES = {
     "carrier_lanes": carrier_lanes,
     "carrier_start_unused": carrier_start_unused,
     "pre_over256": pre_over256,
+    "carrier_store_wrap": carrier_store_wrap,
 }
 
 
