@@ -97,13 +97,14 @@ pnr-row-%:
 # All units
 # =============================================================================
 
-# Units are laid out one after another, and a unit that fails does not stop the others. The
-# netlist simulation runs last.
+# Units are laid out one after another, and a unit that fails does not stop the others. A layout
+# that stops at its final report still leaves a routed netlist, so the proof runs after a failure
+# too. The netlist simulation runs last.
 pnr: pnr-platform
 	@mkdir -p $(PNR_DIR)
 	@status=0; for unit in $(PNR_UNITS); do \
-	  $(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-layout-$$unit \
-	    && $(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-equiv-$$unit || status=1; \
+	  $(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-layout-$$unit || status=1; \
+	  $(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-equiv-$$unit || status=1; \
 	done; \
 	$(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-table || status=1; \
 	$(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-gate || status=1; \
@@ -138,7 +139,7 @@ PNR_GATE_SEED_gate_k1    = 11
 PNR_GATE_ARGS_gate_k1    = +case=$(abspath dv/tests/cases/one_k1_jump) +timeout_cycles=300000
 
 # The netlist has no parameters, so the testbench's are declared on a copy of it.
-PNR_GATE_HEADER = parameter int CHANNELS = $(PNR_GATE_CHANNELS), parameter int LINKS = $(PNR_GATE_LINKS)
+PNR_GATE_HEADER  = parameter int CHANNELS = $(PNR_GATE_CHANNELS), parameter int LINKS = $(PNR_GATE_LINKS)
 PNR_GATE_NETLIST = $(PNR_GATE_DIR)/ftr_top_gate.v
 
 # The testbench files are those of dv/tb/ftr_tb.f, without the RTL and its bound checkers.
