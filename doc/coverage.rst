@@ -137,12 +137,12 @@ The target writes the files below into build/cov/.
 Results
 =======
 
-The figures below were measured by ``make coverage`` with ``COV_JOBS=2``, and the count was
-repeated by ``make coverage-report`` after the constant functions of ftr_carrier_start were
-excluded. dv/tests.list then held 135 tests in 24 builds. 95 runs passed and were merged, 36
-tests with the status ``known`` were not run, and the 4 tests of ``COV_SKIP`` passed in the
-simulator. No required test failed. The target took 11 min 5 s on the shared 8-core machine with two
-builds or runs at a time. .ci/run runs six at a time.
+The figures below were measured by ``make coverage`` with ``COV_JOBS=2`` on the shared 8-core
+machine, with the second carrier step, the held preamble tracking, the split adds of the delay unit
+and the servo, and the ninth profile word in place. dv/tests.list then held 157 tests in 26 builds.
+145 runs passed and were merged, the 8 tests with the status ``known`` were not run, and the 4 tests
+of ``COV_SKIP`` passed in the simulator just before. No required test failed. The target took about
+19 minutes with two builds or runs at a time. .ci/run runs six at a time.
 
 .. list-table:: Line and branch coverage per file
    :header-rows: 1
@@ -173,12 +173,12 @@ builds or runs at a time. .ci/run runs six at a time.
      - 2/2 (100%)
      - pass
    * - rtl/ftr_carrier.sv
-     - 181/184 (98.4%)
-     - 55/57 (96.5%)
+     - 288/290 (99.3%)
+     - 97/98 (99%)
      - pass
    * - rtl/ftr_carrier_start.sv
-     - 85/85 (100%)
-     - 21/22 (95.5%)
+     - 105/105 (100%)
+     - 23/24 (95.8%)
      - pass
    * - rtl/ftr_cordic.sv
      - 48/48 (100%)
@@ -189,11 +189,11 @@ builds or runs at a time. .ci/run runs six at a time.
      - 113/113 (100%)
      - pass
    * - rtl/ftr_grant_decide.sv
-     - 137/137 (100%)
+     - 138/138 (100%)
      - 25/25 (100%)
      - pass
    * - rtl/ftr_grant_lane.sv
-     - 33/33 (100%)
+     - 34/34 (100%)
      - 25/25 (100%)
      - pass
    * - rtl/ftr_grant_pick.sv
@@ -213,8 +213,8 @@ builds or runs at a time. .ci/run runs six at a time.
      - 25/25 (100%)
      - pass
    * - rtl/ftr_interp.sv
-     - 239/240 (99.6%)
-     - 94/96 (97.9%)
+     - 252/252 (100%)
+     - 101/102 (99%)
      - pass
    * - rtl/ftr_interp_farrow.sv
      - 99/99 (100%)
@@ -249,7 +249,7 @@ builds or runs at a time. .ci/run runs six at a time.
      - 61/61 (100%)
      - pass
    * - rtl/ftr_rpt_cfg.sv
-     - 103/103 (100%)
+     - 130/130 (100%)
      - 48/48 (100%)
      - pass
    * - rtl/ftr_rpt_irq.sv
@@ -273,8 +273,8 @@ builds or runs at a time. .ci/run runs six at a time.
      - 17/17 (100%)
      - pass
    * - rtl/ftr_servo.sv
-     - 257/260 (98.8%)
-     - 121/127 (95.3%)
+     - 313/316 (99.1%)
+     - 136/144 (94.4%)
      - pass
    * - rtl/ftr_sym_merge.sv
      - 19/19 (100%)
@@ -285,16 +285,20 @@ builds or runs at a time. .ci/run runs six at a time.
      - 77/78 (98.7%)
      - pass
    * - rtl/ftr_tdelay.sv
-     - 124/124 (100%)
-     - 58/59 (98.3%)
+     - 147/147 (100%)
+     - 62/63 (98.4%)
      - pass
    * - rtl/ftr_ted.sv
-     - 276/276 (100%)
-     - 76/76 (100%)
+     - 289/289 (100%)
+     - 84/84 (100%)
      - pass
    * - rtl/ftr_ted_error.sv
      - 43/43 (100%)
      - 26/26 (100%)
+     - pass
+   * - rtl/ftr_ted_fifo.sv
+     - 13/13 (100%)
+     - 6/6 (100%)
      - pass
    * - rtl/ftr_ted_summary.sv
      - 64/64 (100%)
@@ -309,15 +313,16 @@ builds or runs at a time. .ci/run runs six at a time.
      - none
      - pass
    * - Total
-     - 3,620/3,630 (99.7%)
-     - 1,265/1,280 (98.8%)
+     - 3,894/3,902 (99.8%)
+     - 1,349/1,364 (98.9%)
      - pass
 
 The package, the interfaces, rtl/ftr_grant_pkg.sv and rtl/ftr_rpt.sv hold no procedural code and have
-no points. Every file meets 90% of its lines and branches. The table was measured before the last
-changes of this release (the preamble reference in the job and the long-preamble case). The last run
-of ``make coverage`` on this release gave 3,646 of 3,654 lines (99.8%) and 1,277 of 1,290 branches
-(99.0%) in all, with every file at 90% or more.
+no points. Every file meets 90% of its lines and branches, the lowest being the branches of ftr_servo
+(94.4%). The known tests that are left out include ted_pre256, ted_pre256_wide and
+top_carrier_pre256, which exercise the held preamble tracking. ftr_carrier still reaches 99.3% of its
+lines and 99.0% of its branches from the passing tests alone. All 27 cover points of the test plan are
+reached by passing tests.
 
 The unreached points after exclusions are listed below by unit.
 
@@ -329,10 +334,10 @@ The unreached points after exclusions are listed below by unit.
      - Not reached
    * - ftr_servo
      - A zero BIAS_MAX, a jump while in frequency acquisition, an abort of the update sequence, failover
-       without a fresh bias candidate, and the frequency term switched off
+       without a fresh bias candidate, the frequency term switched off, and the arms of the split
+       multiply for a negative ERROR_SCALE, which is a constant
    * - ftr_carrier, ftr_interp
-     - A grant shorter than its profile's preamble, a preamble of fewer than two symbols, and a start
-       request held while the start pass is busy
+     - A preamble of fewer than two symbols, and a start request held while the start pass is busy
    * - ftr_tbase
      - A sync beat while an anchor change is pending
    * - ftr_tdelay
