@@ -1340,6 +1340,18 @@ def carrier_store_wrap():
     return built.build()
 
 
+def without_values(built):
+    """Drop a model-built case's soft symbols and report fields, keeping its reports."""
+
+    def header_only(folder, header):
+        with open(os.path.join(folder, "fields.txt"), "w") as out:
+            out.write(header + "\n")
+
+    built.expected_symbols = lambda: iter(())
+    built.write_fields = header_only
+    return built
+
+
 def pre_over256():
     """PRE_LENGTH 300, past the 256 of the specification.
 
@@ -1358,14 +1370,8 @@ def pre_over256():
             report.mask = immediate
         return out
 
-    def no_fields(folder, header):
-        with open(os.path.join(folder, "fields.txt"), "w") as out:
-            out.write(header + "\n")
-
     built.reports = reports
-    built.expected_symbols = lambda: iter(())
-    built.write_fields = no_fields
-    return built
+    return without_values(built)
 
 
 # Symbol of the cut burst from which its channel delivers no more samples, per preamble length
@@ -1437,14 +1443,8 @@ def carrier_deadline():
                                                          | model_expect.OUT_OF_WINDOW)
         return out
 
-    def no_fields(folder, header):
-        with open(os.path.join(folder, "fields.txt"), "w") as out:
-            out.write(header + "\n")
-
     built.reports = reports
-    built.expected_symbols = lambda: iter(())
-    built.write_fields = no_fields
-    return built
+    return without_values(built)
 
 
 MODEL_CASES = {
