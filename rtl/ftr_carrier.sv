@@ -72,63 +72,63 @@ module ftr_carrier
   // Context
   // ===========================================================================
 
-  logic [LANE_CHANNELS-1:0][      TURN_W-1:0] theta;
-  logic [LANE_CHANNELS-1:0][      TURN_W-1:0] freq;
-  logic [LANE_CHANNELS-1:0][     SCALE_W-1:0] scale;
-  logic [LANE_CHANNELS-1:0][     SHIFT_W-1:0] shift;
-  iq_t  [LANE_CHANNELS-1:0]                   phasor;
-  logic [LANE_CHANNELS-1:0]                   track;
-  logic [LANE_CHANNELS-1:0][GAIN_SHIFT_W-1:0] kc_phase;
-  logic [LANE_CHANNELS-1:0][GAIN_SHIFT_W-1:0] kc_freq;
-  logic [LANE_CHANNELS-1:0][GAIN_SHIFT_W-1:0] held_kc_phase;
-  logic [LANE_CHANNELS-1:0][GAIN_SHIFT_W-1:0] held_kc_freq;
-  logic [LANE_CHANNELS-1:0][PASS_INDEX_W-1:0] held_index;
-  logic [LANE_CHANNELS-1:0][  BLOCK_SLOT_W-1:0] derot_slot;
-  logic [LANE_CHANNELS-1:0]                   derot_parity;
-  logic [LANE_CHANNELS-1:0][  BLOCK_SLOT_W-1:0] pick_slot;
-  logic [LANE_CHANNELS-1:0]                   pick_parity;
-  logic signed [LANE_CHANNELS-1:0][1:0][BLOCK_SUM_W-1:0] block_sum;
-  logic [LANE_CHANNELS-1:0][      TURN_W-1:0] issue_phase;
-  logic [LANE_CHANNELS-1:0][      HALF_W-1:0] half;
-  logic [LANE_CHANNELS-1:0]                   preset;
-  logic [LANE_CHANNELS-1:0][   PRE_LEN_W-1:0] pre_length;
-  logic signed [LANE_CHANNELS-1:0][START_SUM_W-1:0] slope_first_i;
-  logic signed [LANE_CHANNELS-1:0][START_SUM_W-1:0] slope_first_q;
-  logic signed [LANE_CHANNELS-1:0][START_SUM_W-1:0] slope_second_i;
-  logic signed [LANE_CHANNELS-1:0][START_SUM_W-1:0] slope_second_q;
-  logic [LANE_CHANNELS-1:0]                   first_present;
-  logic [LANE_CHANNELS-1:0]                   second_present;
-  logic [LANE_CHANNELS-1:0][PASS_INDEX_W-1:0] pass_index;
-  logic signed [LANE_CHANNELS-1:0][START_SUM_W-1:0] first_i;
-  logic signed [LANE_CHANNELS-1:0][START_SUM_W-1:0] first_q;
-  logic signed [LANE_CHANNELS-1:0][START_SUM_W-1:0] second_i;
-  logic signed [LANE_CHANNELS-1:0][START_SUM_W-1:0] second_q;
+  logic        [LANE_CHANNELS-1:0][      TURN_W-1:0]                  theta;
+  logic        [LANE_CHANNELS-1:0][      TURN_W-1:0]                  freq;
+  logic        [LANE_CHANNELS-1:0][     SCALE_W-1:0]                  scale;
+  logic        [LANE_CHANNELS-1:0][     SHIFT_W-1:0]                  shift;
+  iq_t         [LANE_CHANNELS-1:0]                                    phasor;
+  logic        [LANE_CHANNELS-1:0]                                    track;
+  logic        [LANE_CHANNELS-1:0][GAIN_SHIFT_W-1:0]                  kc_phase;
+  logic        [LANE_CHANNELS-1:0][GAIN_SHIFT_W-1:0]                  kc_freq;
+  logic        [LANE_CHANNELS-1:0][GAIN_SHIFT_W-1:0]                  held_kc_phase;
+  logic        [LANE_CHANNELS-1:0][GAIN_SHIFT_W-1:0]                  held_kc_freq;
+  logic        [LANE_CHANNELS-1:0][PASS_INDEX_W-1:0]                  held_index;
+  logic        [LANE_CHANNELS-1:0][BLOCK_SLOT_W-1:0]                  derot_slot;
+  logic        [LANE_CHANNELS-1:0]                                    derot_parity;
+  logic        [LANE_CHANNELS-1:0][BLOCK_SLOT_W-1:0]                  pick_slot;
+  logic        [LANE_CHANNELS-1:0]                                    pick_parity;
+  logic signed [LANE_CHANNELS-1:0][             1:0][BLOCK_SUM_W-1:0] block_sum;
+  logic        [LANE_CHANNELS-1:0][      TURN_W-1:0]                  issue_phase;
+  logic        [LANE_CHANNELS-1:0][      HALF_W-1:0]                  half;
+  logic        [LANE_CHANNELS-1:0]                                    preset;
+  logic        [LANE_CHANNELS-1:0][   PRE_LEN_W-1:0]                  pre_length;
+  logic signed [LANE_CHANNELS-1:0][ START_SUM_W-1:0]                  slope_first_i;
+  logic signed [LANE_CHANNELS-1:0][ START_SUM_W-1:0]                  slope_first_q;
+  logic signed [LANE_CHANNELS-1:0][ START_SUM_W-1:0]                  slope_second_i;
+  logic signed [LANE_CHANNELS-1:0][ START_SUM_W-1:0]                  slope_second_q;
+  logic        [LANE_CHANNELS-1:0]                                    first_present;
+  logic        [LANE_CHANNELS-1:0]                                    second_present;
+  logic        [LANE_CHANNELS-1:0][PASS_INDEX_W-1:0]                  pass_index;
+  logic signed [LANE_CHANNELS-1:0][ START_SUM_W-1:0]                  first_i;
+  logic signed [LANE_CHANNELS-1:0][ START_SUM_W-1:0]                  first_q;
+  logic signed [LANE_CHANNELS-1:0][ START_SUM_W-1:0]                  second_i;
+  logic signed [LANE_CHANNELS-1:0][ START_SUM_W-1:0]                  second_q;
 
   // ===========================================================================
   // Job start
   // ===========================================================================
 
-  logic                                       start_take;
-  logic [         LC_W-1:0]                   start_lc;
-  logic                                       estimate_valid;
+  logic                                                               start_take;
+  logic        [         LC_W-1:0]                                    start_lc;
+  logic                                                               estimate_valid;
   // The lane bit of a channel is implied by the lane.
   // verilator lint_off UNUSEDSIGNAL
-  logic [    CHANNEL_W-1:0]                   estimate_channel;
+  logic        [    CHANNEL_W-1:0]                                    estimate_channel;
   // verilator lint_on UNUSEDSIGNAL
-  logic [       TURN_W-1:0]                   estimate_phase;
-  logic [       TURN_W-1:0]                   estimate_freq;
-  logic [      SCALE_W-1:0]                   estimate_scale;
-  logic [      SHIFT_W-1:0]                   estimate_shift;
-  iq_t                                        estimate_phasor;
-  logic                                       second_valid;
+  logic        [       TURN_W-1:0]                                    estimate_phase;
+  logic        [       TURN_W-1:0]                                    estimate_freq;
+  logic        [      SCALE_W-1:0]                                    estimate_scale;
+  logic        [      SHIFT_W-1:0]                                    estimate_shift;
+  iq_t                                                                estimate_phasor;
+  logic                                                               second_valid;
   // The lane bit of a channel is implied by the lane.
   // verilator lint_off UNUSEDSIGNAL
-  logic [    CHANNEL_W-1:0]                   second_channel;
+  logic        [    CHANNEL_W-1:0]                                    second_channel;
   // verilator lint_on UNUSEDSIGNAL
-  logic [       TURN_W-1:0]                   second_phase;
-  logic [       TURN_W-1:0]                   second_freq;
-  logic                                       second_complete;
-  logic [         LC_W-1:0]                   estimate_lc;
+  logic        [       TURN_W-1:0]                                    second_phase;
+  logic        [       TURN_W-1:0]                                    second_freq;
+  logic                                                               second_complete;
+  logic        [         LC_W-1:0]                                    estimate_lc;
 
   assign farrow.start_ready = 1'b1;
   assign start_take = farrow.start_valid && !farrow.start_job.skip;
@@ -139,9 +139,9 @@ module ftr_carrier
   // A job without preamble symbols takes the detection record's half sums as
   // its start sums, as halves of 16 symbols, and its one start symbol adds
   // nothing.
-  logic [LENGTH_W-1:0] start_pre_symbols;
-  logic [  HALF_W-1:0] start_half;
-  logic                start_preset;
+  logic [    LENGTH_W-1:0] start_pre_symbols;
+  logic [      HALF_W-1:0] start_half;
+  logic                    start_preset;
   logic [GAIN_SHIFT_W-1:0] start_held_phase;
   logic [GAIN_SHIFT_W-1:0] start_held_freq;
 
@@ -193,13 +193,13 @@ module ftr_carrier
     end
   end
 
-  logic                       launch_valid;
-  logic [      CHANNEL_W-1:0] launch_channel;
-  logic [         HALF_W-1:0] launch_half;
-  logic                       launch_second;
-  logic signed [    WALK_W-1:0] launch_walk;
-  logic                       launch_first_present;
-  logic                       launch_second_present;
+  logic                          launch_valid;
+  logic        [  CHANNEL_W-1:0] launch_channel;
+  logic        [     HALF_W-1:0] launch_half;
+  logic                          launch_second;
+  logic signed [     WALK_W-1:0] launch_walk;
+  logic                          launch_first_present;
+  logic                          launch_second_present;
   logic signed [START_SUM_W-1:0] launch_first_i;
   logic signed [START_SUM_W-1:0] launch_first_q;
   logic signed [START_SUM_W-1:0] launch_second_i;
@@ -209,8 +209,8 @@ module ftr_carrier
   logic signed [START_SUM_W-1:0] launch_slope_second_i;
   logic signed [START_SUM_W-1:0] launch_slope_second_q;
   logic                          range_valid;
-  logic [      CHANNEL_W-1:0]    range_channel;
-  logic signed [  RANGE_SUM_W-1:0] range_sum;
+  logic        [  CHANNEL_W-1:0] range_channel;
+  logic signed [RANGE_SUM_W-1:0] range_sum;
 
   ftr_carrier_start #(
       .SUM_W      (START_SUM_W),
@@ -218,38 +218,38 @@ module ftr_carrier
       .WALK_W     (WALK_W),
       .RANGE_SUM_W(RANGE_SUM_W)
   ) u_start (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (launch_valid),
-      .in_channel (launch_channel),
-      .in_half    (launch_half),
-      .in_second  (launch_second),
-      .in_walk    (launch_walk),
-      .in_first_present(launch_first_present),
-      .in_second_present(launch_second_present),
-      .in_first_i (launch_first_i),
-      .in_first_q (launch_first_q),
-      .in_second_i(launch_second_i),
-      .in_second_q(launch_second_q),
-      .in_slope_first_i(launch_slope_first_i),
-      .in_slope_first_q(launch_slope_first_q),
-      .in_slope_second_i(launch_slope_second_i),
-      .in_slope_second_q(launch_slope_second_q),
-      .out_valid  (estimate_valid),
-      .out_channel(estimate_channel),
-      .out_phase  (estimate_phase),
-      .out_freq   (estimate_freq),
-      .out_scale  (estimate_scale),
-      .out_shift  (estimate_shift),
-      .out_phasor (estimate_phasor),
-      .out_second_valid(second_valid),
-      .out_second_channel(second_channel),
-      .out_second_phase(second_phase),
-      .out_second_freq(second_freq),
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .in_valid           (launch_valid),
+      .in_channel         (launch_channel),
+      .in_half            (launch_half),
+      .in_second          (launch_second),
+      .in_walk            (launch_walk),
+      .in_first_present   (launch_first_present),
+      .in_second_present  (launch_second_present),
+      .in_first_i         (launch_first_i),
+      .in_first_q         (launch_first_q),
+      .in_second_i        (launch_second_i),
+      .in_second_q        (launch_second_q),
+      .in_slope_first_i   (launch_slope_first_i),
+      .in_slope_first_q   (launch_slope_first_q),
+      .in_slope_second_i  (launch_slope_second_i),
+      .in_slope_second_q  (launch_slope_second_q),
+      .out_valid          (estimate_valid),
+      .out_channel        (estimate_channel),
+      .out_phase          (estimate_phase),
+      .out_freq           (estimate_freq),
+      .out_scale          (estimate_scale),
+      .out_shift          (estimate_shift),
+      .out_phasor         (estimate_phasor),
+      .out_second_valid   (second_valid),
+      .out_second_channel (second_channel),
+      .out_second_phase   (second_phase),
+      .out_second_freq    (second_freq),
       .out_second_complete(second_complete),
-      .out_range_valid(range_valid),
-      .out_range_channel(range_channel),
-      .out_range_sum(range_sum)
+      .out_range_valid    (range_valid),
+      .out_range_channel  (range_channel),
+      .out_range_sum      (range_sum)
   );
 
   // The detector learns of the job at once, long before its first symbol.
@@ -327,12 +327,12 @@ module ftr_carrier
 
   // Held phasor: -theta_n of the channel's issue phase, turned while the Farrow
   // runs, with theta_n carried along for the phase update
-  logic [LC_W-1:0] held_lc;
+  logic        [   LC_W-1:0] held_lc;
   // Read only by the bound checker, which holds it in step with the Farrow.
   // verilator lint_off UNUSEDSIGNAL
-  logic            held_out_valid;
+  logic                      held_out_valid;
   // verilator lint_on UNUSEDSIGNAL
-  logic [TURN_W-1:0] held_theta;
+  logic        [ TURN_W-1:0] held_theta;
   // Growth bits stay clear because the scale stays below 11,586.
   // verilator lint_off UNUSEDSIGNAL
   logic signed [SCALE_W+1:0] held_i;
@@ -374,34 +374,33 @@ module ftr_carrier
   iq_t c1_phasor;
 
   always_ff @(posedge clk) begin
-    stage_token[1].channel    <= farrow.channel;
-    stage_token[1].first      <= farrow.first;
-    stage_token[1].last       <= farrow.last;
-    stage_token[1].preamble   <= farrow.preamble;
-    stage_token[1].pre_last   <= farrow.pre_last;
-    stage_token[1].zero       <= farrow.zero;
+    stage_token[1].channel <= farrow.channel;
+    stage_token[1].first <= farrow.first;
+    stage_token[1].last <= farrow.last;
+    stage_token[1].preamble <= farrow.preamble;
+    stage_token[1].pre_last <= farrow.pre_last;
+    stage_token[1].zero <= farrow.zero;
     stage_token[1].pre_symbol <= farrow.pre_symbol;
-    stage_token[1].flags      <= farrow.flags;
-    stage_token[1].held       <= farrow.held;
-    stage_token[1].free       <= farrow.free;
+    stage_token[1].flags <= farrow.flags;
+    stage_token[1].held <= farrow.held;
+    stage_token[1].free <= farrow.free;
     stage_token[1].start_pass <= farrow.start_pass;
     stage_token[1].start_last <= farrow.start_last;
-    stage_token[1].second     <= farrow.second;
+    stage_token[1].second <= farrow.second;
     stage_token[1].second_last <= farrow.second_last;
-    stage_token[1].raw        <= farrow.on_time;
-    stage_state[1].theta      <= farrow.held ? held_theta : theta[farrow_lc];
-    stage_state[1].freq       <= freq[farrow_lc];
-    stage_state[1].scale      <= scale[farrow_lc];
-    stage_track[1]            <= track[farrow_lc];
-    stage_state[1].kc_phase   <= kc_phase[farrow_lc];
-    stage_state[1].kc_freq    <= kc_freq[farrow_lc];
-    stage_shift[1]            <= shift[farrow_lc];
-    c1_on                     <= farrow.on_time;
-    c1_mid                    <= farrow.mid;
-    c1_der                    <= farrow.derivative;
-    c1_soft                   <= farrow.soft_symbol;
-    c1_phasor                 <= farrow.held ? '{q: SAMPLE_W'(held_q), i: SAMPLE_W'(held_i)}
-        : phasor[farrow_lc];
+    stage_token[1].raw <= farrow.on_time;
+    stage_state[1].theta <= farrow.held ? held_theta : theta[farrow_lc];
+    stage_state[1].freq <= freq[farrow_lc];
+    stage_state[1].scale <= scale[farrow_lc];
+    stage_track[1] <= track[farrow_lc];
+    stage_state[1].kc_phase <= kc_phase[farrow_lc];
+    stage_state[1].kc_freq <= kc_freq[farrow_lc];
+    stage_shift[1] <= shift[farrow_lc];
+    c1_on <= farrow.on_time;
+    c1_mid <= farrow.mid;
+    c1_der <= farrow.derivative;
+    c1_soft <= farrow.soft_symbol;
+    c1_phasor <= farrow.held ? '{q: SAMPLE_W'(held_q), i: SAMPLE_W'(held_i)} : phasor[farrow_lc];
   end
 
   for (genvar stage = 2; stage <= 4; stage++) begin : g_carry
@@ -517,16 +516,16 @@ module ftr_carrier
     logic signed [START_TERM_W-1:0] soft_q;
     logic signed [START_TERM_W-1:0] slope_i;
     logic signed [START_TERM_W-1:0] slope_q;
-    soft_i = START_TERM_W'(c1_soft.i);
-    soft_q = START_TERM_W'(c1_soft.q);
+    soft_i  = START_TERM_W'(c1_soft.i);
+    soft_q  = START_TERM_W'(c1_soft.q);
     slope_i = START_TERM_W'(c1_der.i);
     slope_q = START_TERM_W'(c1_der.q);
-    term_add    <= stage_token[1].start_pass || stage_token[1].second;
-    term_start  <= stage_token[1].start_pass;
+    term_add <= stage_token[1].start_pass || stage_token[1].second;
+    term_start <= stage_token[1].start_pass;
     term_launch <= stage_token[1].start_last || stage_token[1].second_last;
     term_second <= stage_token[1].second_last;
-    term_zero   <= stage_token[1].zero;
-    term_lc     <= stage_token[1].channel[LC_W:1];
+    term_zero <= stage_token[1].zero;
+    term_lc <= stage_token[1].channel[LC_W:1];
     term_i      <= (stage_token[1].pre_symbol[0] ? -soft_i : soft_i)
         + (stage_token[1].pre_symbol[1] ? -soft_q : soft_q);
     term_q      <= (stage_token[1].pre_symbol[0] ? -soft_q : soft_q)
@@ -588,19 +587,19 @@ module ftr_carrier
   // the loaded phase on the first symbol of the start pass (h - 1), or on the
   // first symbol after the last 2h held ones (-(3h + 1)).
   always_ff @(posedge clk) begin
-    launch_channel  <= CHANNEL_W'({term_lc, LANE[0]});
-    launch_half     <= half[term_lc];
-    launch_second   <= term_second;
+    launch_channel <= CHANNEL_W'({term_lc, LANE[0]});
+    launch_half <= half[term_lc];
+    launch_second <= term_second;
     launch_walk     <= term_second ? -WALK_W'(3 * half[term_lc] + HALF_W'(1))
         : WALK_W'(half[term_lc] - HALF_W'(1));
     launch_first_present <= first_present[term_lc] || (in_first && !term_zero);
     launch_second_present <= second_present[term_lc] || (in_second && !term_zero);
-    launch_first_i  <= first_i_next;
-    launch_first_q  <= first_q_next;
+    launch_first_i <= first_i_next;
+    launch_first_q <= first_q_next;
     launch_second_i <= second_i_next;
     launch_second_q <= second_q_next;
-    launch_slope_first_i  <= slope_first_i_next;
-    launch_slope_first_q  <= slope_first_q_next;
+    launch_slope_first_i <= slope_first_i_next;
+    launch_slope_first_q <= slope_first_q_next;
     launch_slope_second_i <= slope_second_i_next;
     launch_slope_second_q <= slope_second_q_next;
   end
@@ -619,12 +618,12 @@ module ftr_carrier
     logic [TURN_W-1:0] freq;
   } turn_t;
 
-  logic [LC_W-1:0] second_lc;
-  turn_t           turn_in;
-  turn_t           turn_out;
-  logic            turn_valid;
-  logic            second_load;
-  logic [LC_W-1:0] turn_lc;
+  logic        [   LC_W-1:0] second_lc;
+  turn_t                     turn_in;
+  turn_t                     turn_out;
+  logic                      turn_valid;
+  logic                      second_load;
+  logic        [   LC_W-1:0] turn_lc;
   // Growth bits stay clear because the scale stays below 11,586.
   // verilator lint_off UNUSEDSIGNAL
   logic signed [SCALE_W+1:0] turn_i;
@@ -706,9 +705,9 @@ module ftr_carrier
   // Im(y * conj(d)), with d the hard decision on each axis, or on a held
   // symbol its known preamble symbol. Held symbols below 2h give no error,
   // because the start pass already spans them.
-  qpsk_t           reference;
-  logic [LC_W-1:0] derot_lc;
-  logic            held_tracked;
+  qpsk_t            reference;
+  logic  [LC_W-1:0] derot_lc;
+  logic             held_tracked;
 
   assign reference = stage_token[4].held ? stage_token[4].pre_symbol
       : {decided.q[SAMPLE_W-1], decided.i[SAMPLE_W-1]};
@@ -747,12 +746,12 @@ module ftr_carrier
 
   // Held preamble block apply (A1 read and shift, A2 add)
   logic                     apply_valid;
-  logic [         LC_W-1:0] apply_lc;
+  logic        [  LC_W-1:0] apply_lc;
   logic                     apply_parity;
   logic                     add_valid;
-  logic [         LC_W-1:0] add_lc;
-  logic [       TURN_W-1:0] add_phase;
-  logic [       TURN_W-1:0] add_freq;
+  logic        [  LC_W-1:0] add_lc;
+  logic        [TURN_W-1:0] add_phase;
+  logic        [TURN_W-1:0] add_freq;
   logic signed [TURN_W-1:0] apply_error;
 
   always_ff @(posedge clk) begin
@@ -836,8 +835,8 @@ module ftr_carrier
 
   always_ff @(posedge clk) begin
     if (start_take) begin
-      half[start_lc]       <= start_half;
-      preset[start_lc]     <= start_preset;
+      half[start_lc] <= start_half;
+      preset[start_lc] <= start_preset;
       first_present[start_lc] <= start_preset;
       pre_length[start_lc] <= farrow.start_job.profile.pre_length;
       slope_first_i[start_lc] <= '0;
@@ -846,15 +845,15 @@ module ftr_carrier
       slope_second_q[start_lc] <= '0;
       second_present[start_lc] <= start_preset;
       pass_index[start_lc] <= '0;
-      first_i[start_lc]    <= start_preset ? START_SUM_W'(farrow.start_job.det.corr_first.i) : '0;
-      first_q[start_lc]    <= start_preset ? START_SUM_W'(farrow.start_job.det.corr_first.q) : '0;
-      second_i[start_lc]   <= start_preset ? START_SUM_W'(farrow.start_job.det.corr_second.i) : '0;
-      second_q[start_lc]   <= start_preset ? START_SUM_W'(farrow.start_job.det.corr_second.q) : '0;
-      track[start_lc]    <= (farrow.start_job.profile.modulation == MOD_QPSK);
+      first_i[start_lc] <= start_preset ? START_SUM_W'(farrow.start_job.det.corr_first.i) : '0;
+      first_q[start_lc] <= start_preset ? START_SUM_W'(farrow.start_job.det.corr_first.q) : '0;
+      second_i[start_lc] <= start_preset ? START_SUM_W'(farrow.start_job.det.corr_second.i) : '0;
+      second_q[start_lc] <= start_preset ? START_SUM_W'(farrow.start_job.det.corr_second.q) : '0;
+      track[start_lc] <= (farrow.start_job.profile.modulation == MOD_QPSK);
       kc_phase[start_lc] <= farrow.start_job.profile.kc_phase;
-      kc_freq[start_lc]  <= farrow.start_job.profile.kc_freq;
+      kc_freq[start_lc] <= farrow.start_job.profile.kc_freq;
       held_kc_phase[start_lc] <= start_held_phase;
-      held_kc_freq[start_lc]  <= start_held_freq;
+      held_kc_freq[start_lc] <= start_held_freq;
     end
 
     // The start pass hands its sums over with its last symbol and clears them
@@ -930,10 +929,10 @@ module ftr_carrier
 
     if (estimate_valid) begin
       issue_phase[estimate_lc] <= estimate_phase;
-      theta[estimate_lc]  <= estimate_phase;
-      freq[estimate_lc]   <= estimate_freq;
-      scale[estimate_lc]  <= estimate_scale;
-      shift[estimate_lc]  <= estimate_shift;
+      theta[estimate_lc] <= estimate_phase;
+      freq[estimate_lc] <= estimate_freq;
+      scale[estimate_lc] <= estimate_scale;
+      shift[estimate_lc] <= estimate_shift;
       phasor[estimate_lc] <= estimate_phasor;
     end
 

@@ -11,38 +11,38 @@ module ftr_carrier_start
     parameter int WALK_W      = 7,
     parameter int RANGE_SUM_W = 26
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              in_valid,
-    input  logic               [CHANNEL_W-1:0] in_channel,
-    input  logic               [   HALF_W-1:0] in_half,
-    input  logic                              in_second,
-    input  logic signed        [   WALK_W-1:0] in_walk,
-    input  logic                              in_first_present,
-    input  logic                              in_second_present,
-    input  logic signed        [    SUM_W-1:0] in_first_i,
-    input  logic signed        [    SUM_W-1:0] in_first_q,
-    input  logic signed        [    SUM_W-1:0] in_second_i,
-    input  logic signed        [    SUM_W-1:0] in_second_q,
-    input  logic signed        [    SUM_W-1:0] in_slope_first_i,
-    input  logic signed        [    SUM_W-1:0] in_slope_first_q,
-    input  logic signed        [    SUM_W-1:0] in_slope_second_i,
-    input  logic signed        [    SUM_W-1:0] in_slope_second_q,
-    output logic                              out_valid,
-    output logic               [CHANNEL_W-1:0] out_channel,
-    output logic               [         31:0] out_phase,
-    output logic               [         31:0] out_freq,
-    output logic               [         15:0] out_scale,
-    output logic               [          4:0] out_shift,
-    output iq_t                               out_phasor,
-    output logic                              out_second_valid,
-    output logic               [CHANNEL_W-1:0] out_second_channel,
-    output logic               [         31:0] out_second_phase,
-    output logic               [         31:0] out_second_freq,
-    output logic                              out_second_complete,
-    output logic                              out_range_valid,
-    output logic               [CHANNEL_W-1:0] out_range_channel,
-    output logic signed        [RANGE_SUM_W-1:0] out_range_sum
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          in_valid,
+    input  logic        [  CHANNEL_W-1:0] in_channel,
+    input  logic        [     HALF_W-1:0] in_half,
+    input  logic                          in_second,
+    input  logic signed [     WALK_W-1:0] in_walk,
+    input  logic                          in_first_present,
+    input  logic                          in_second_present,
+    input  logic signed [      SUM_W-1:0] in_first_i,
+    input  logic signed [      SUM_W-1:0] in_first_q,
+    input  logic signed [      SUM_W-1:0] in_second_i,
+    input  logic signed [      SUM_W-1:0] in_second_q,
+    input  logic signed [      SUM_W-1:0] in_slope_first_i,
+    input  logic signed [      SUM_W-1:0] in_slope_first_q,
+    input  logic signed [      SUM_W-1:0] in_slope_second_i,
+    input  logic signed [      SUM_W-1:0] in_slope_second_q,
+    output logic                          out_valid,
+    output logic        [  CHANNEL_W-1:0] out_channel,
+    output logic        [           31:0] out_phase,
+    output logic        [           31:0] out_freq,
+    output logic        [           15:0] out_scale,
+    output logic        [            4:0] out_shift,
+    output iq_t                           out_phasor,
+    output logic                          out_second_valid,
+    output logic        [  CHANNEL_W-1:0] out_second_channel,
+    output logic        [           31:0] out_second_phase,
+    output logic        [           31:0] out_second_freq,
+    output logic                          out_second_complete,
+    output logic                          out_range_valid,
+    output logic        [  CHANNEL_W-1:0] out_range_channel,
+    output logic signed [RANGE_SUM_W-1:0] out_range_sum
 );
 
   // ===========================================================================
@@ -134,10 +134,10 @@ module ftr_carrier_start
   logic signed [    SUM_W-1:0] vector_slope_first_q;
   logic signed [    SUM_W-1:0] vector_slope_second_i;
   logic signed [    SUM_W-1:0] vector_slope_second_q;
-  logic signed [      MAG_W-1:0] first_magnitude;
-  logic signed [      MAG_W-1:0] second_magnitude;
-  logic        [    ANGLE_W-1:0] first_angle;
-  logic        [    ANGLE_W-1:0] second_angle;
+  logic signed [    MAG_W-1:0] first_magnitude;
+  logic signed [    MAG_W-1:0] second_magnitude;
+  logic        [  ANGLE_W-1:0] first_angle;
+  logic        [  ANGLE_W-1:0] second_angle;
 
   // Vectoring leaves y near zero, and the second CORDIC runs in step with the first.
   // verilator lint_off PINCONNECTEMPTY
@@ -149,13 +149,13 @@ module ftr_carrier_start
       .PER_STAGE (1),
       .USER_W    (CHANNEL_W + HALF_W + 3 + WALK_W + 4 * SUM_W)
   ) u_first (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (in_valid),
-      .in_x     (in_first_i),
-      .in_y     (in_first_q),
-      .in_angle ('0),
-      .in_user  ({
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(in_valid),
+      .in_x(in_first_i),
+      .in_y(in_first_q),
+      .in_angle('0),
+      .in_user({
         in_channel,
         in_half,
         in_second,
@@ -168,10 +168,10 @@ module ftr_carrier_start
         in_slope_second_q
       }),
       .out_valid(vector_valid),
-      .out_x    (first_magnitude),
-      .out_y    (),
+      .out_x(first_magnitude),
+      .out_y(),
       .out_angle(first_angle),
-      .out_user ({
+      .out_user({
         vector_channel,
         vector_half,
         vector_second,
@@ -217,7 +217,7 @@ module ftr_carrier_start
   logic signed [SLOPE_W-1:0] first_real;
   logic signed [SLOPE_W-1:0] second_real;
   logic signed [ REAL_W-1:0] slope_real_q;
-  logic signed [ REAL_W-1:0] real_delay_q[REAL_DELAY];
+  logic signed [ REAL_W-1:0] real_delay_q [REAL_DELAY];
 
   // Only the real parts are read; the second rotation runs in step with the first.
   // verilator lint_off PINCONNECTEMPTY
@@ -278,15 +278,15 @@ module ftr_carrier_start
   // Angle step and magnitude sum (stage A)
   // ===========================================================================
 
-  logic                 a_valid;
-  logic [CHANNEL_W-1:0] a_channel;
-  logic [   HALF_W-1:0] a_half;
-  logic                 a_second;
-  logic                 a_complete;
-  logic signed [WALK_W-1:0] a_walk;
-  logic [  ANGLE_W-1:0] a_phi;
-  logic [  ANGLE_W-1:0] a_delta;
-  logic [   GAIN_W-1:0] a_gain;
+  logic                        a_valid;
+  logic        [CHANNEL_W-1:0] a_channel;
+  logic        [   HALF_W-1:0] a_half;
+  logic                        a_second;
+  logic                        a_complete;
+  logic signed [   WALK_W-1:0] a_walk;
+  logic        [  ANGLE_W-1:0] a_phi;
+  logic        [  ANGLE_W-1:0] a_delta;
+  logic        [   GAIN_W-1:0] a_gain;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -300,31 +300,31 @@ module ftr_carrier_start
   // A half whose symbols all missed the ring has no angle, so the other half
   // gives the phase and the frequency is taken as zero.
   always_ff @(posedge clk) begin
-    a_channel <= vector_channel;
-    a_half    <= vector_half;
-    a_second  <= vector_second;
+    a_channel  <= vector_channel;
+    a_half     <= vector_half;
+    a_second   <= vector_second;
     a_complete <= vector_first_present && vector_second_present;
-    a_walk    <= vector_walk;
-    a_phi     <= vector_first_present ? first_angle : second_angle;
-    a_delta   <= (vector_first_present && vector_second_present) ? second_angle - first_angle : '0;
-    a_gain    <= GAIN_W'(first_magnitude) + GAIN_W'(second_magnitude);
+    a_walk     <= vector_walk;
+    a_phi      <= vector_first_present ? first_angle : second_angle;
+    a_delta    <= (vector_first_present && vector_second_present) ? second_angle - first_angle : '0;
+    a_gain     <= GAIN_W'(first_magnitude) + GAIN_W'(second_magnitude);
   end
 
   // ===========================================================================
   // Frequency product, leading zeros (stage B)
   // ===========================================================================
 
-  logic                                b_valid;
-  logic        [       CHANNEL_W-1:0] b_channel;
-  logic        [          HALF_W-1:0] b_half;
-  logic                              b_second;
-  logic                              b_complete;
-  logic signed [          WALK_W-1:0] b_walk;
-  logic        [         ANGLE_W-1:0] b_phi;
+  logic                            b_valid;
+  logic        [    CHANNEL_W-1:0] b_channel;
+  logic        [       HALF_W-1:0] b_half;
+  logic                            b_second;
+  logic                            b_complete;
+  logic signed [       WALK_W-1:0] b_walk;
+  logic        [      ANGLE_W-1:0] b_phi;
   logic signed [ANGLE_W+RECIP_W:0] b_product;
-  logic        [          GAIN_W-1:0] b_gain;
-  logic        [            LZ_W-1:0] b_zeros;
-  logic        [            LZ_W-1:0] leading_zeros;
+  logic        [       GAIN_W-1:0] b_gain;
+  logic        [         LZ_W-1:0] b_zeros;
+  logic        [         LZ_W-1:0] leading_zeros;
 
   always_comb begin
     leading_zeros = LZ_W'(GAIN_W);
@@ -344,32 +344,32 @@ module ftr_carrier_start
   end
 
   always_ff @(posedge clk) begin
-    b_channel <= a_channel;
-    b_half    <= a_half;
-    b_second  <= a_second;
+    b_channel  <= a_channel;
+    b_half     <= a_half;
+    b_second   <= a_second;
     b_complete <= a_complete;
-    b_walk    <= a_walk;
-    b_phi     <= a_phi;
-    b_product <= $signed(a_delta) * $signed({1'b0, HALF_TABLE[a_half].reciprocal});
-    b_gain    <= a_gain;
-    b_zeros   <= leading_zeros;
+    b_walk     <= a_walk;
+    b_phi      <= a_phi;
+    b_product  <= $signed(a_delta) * $signed({1'b0, HALF_TABLE[a_half].reciprocal});
+    b_gain     <= a_gain;
+    b_zeros    <= leading_zeros;
   end
 
   // ===========================================================================
   // Frequency, normalized gain, shift (stage C)
   // ===========================================================================
 
-  logic                 c_valid;
-  logic [CHANNEL_W-1:0] c_channel;
-  logic                 c_second;
-  logic                 c_complete;
-  logic signed [WALK_W-1:0] c_walk;
-  logic [  ANGLE_W-1:0] c_phi;
-  logic [   TURN_W-1:0] c_freq;
-  logic [   GAIN_W-1:0] c_gain;
-  logic [          4:0] c_shift;
-  logic [    NUM_W-1:0] c_numerator;
-  logic signed [    7:0] shift_signed;
+  logic                        c_valid;
+  logic        [CHANNEL_W-1:0] c_channel;
+  logic                        c_second;
+  logic                        c_complete;
+  logic signed [   WALK_W-1:0] c_walk;
+  logic        [  ANGLE_W-1:0] c_phi;
+  logic        [   TURN_W-1:0] c_freq;
+  logic        [   GAIN_W-1:0] c_gain;
+  logic        [          4:0] c_shift;
+  logic        [    NUM_W-1:0] c_numerator;
+  logic signed [          7:0] shift_signed;
 
   // f = delta / h, from 2^-40 turn to 2^-32 turn
   localparam int FREQ_DROP = ANGLE_W + RECIP_FRAC_W - TURN_W;
@@ -400,16 +400,16 @@ module ftr_carrier_start
   // Phase walk to the symbol of the load (stage D)
   // ===========================================================================
 
-  logic                   d_valid;
-  logic [  CHANNEL_W-1:0] d_channel;
-  logic [  ANGLE_W-1:0]   d_phi;
-  logic [     TURN_W-1:0] d_freq;
-  logic                   d_second;
-  logic                   d_complete;
+  logic                            d_valid;
+  logic        [    CHANNEL_W-1:0] d_channel;
+  logic        [      ANGLE_W-1:0] d_phi;
+  logic        [       TURN_W-1:0] d_freq;
+  logic                            d_second;
+  logic                            d_complete;
   logic signed [TURN_W+WALK_W-1:0] d_walk;
-  logic [     GAIN_W-1:0] d_gain;
-  logic [            4:0] d_shift;
-  logic [      NUM_W-1:0] d_numerator;
+  logic        [       GAIN_W-1:0] d_gain;
+  logic        [              4:0] d_shift;
+  logic        [        NUM_W-1:0] d_numerator;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -9,17 +9,17 @@ interface ftr_cfg_if #(
 );
   import ftr_pkg::*;
 
-  servo_cfg_t                                           servo;
-  burst_cfg_t                                           burst;
-  link_cfg_t [LINKS-1:0]                                link;
-  chan_cfg_t [CHANNELS-1:0]                             chan;
-  profile_t [PROFILES-1:0]                              profile;
-  logic [COEF_SETS-1:0][MF_UNIQUE-1:0][COEF_W-1:0]      coef;
-  logic [PRE_STORE_SYMS-1:0][1:0]                       preamble;
+  servo_cfg_t                                                 servo;
+  burst_cfg_t                                                 burst;
+  link_cfg_t  [         LINKS-1:0]                            link;
+  chan_cfg_t  [      CHANNELS-1:0]                            chan;
+  profile_t   [      PROFILES-1:0]                            profile;
+  logic       [     COEF_SETS-1:0][MF_UNIQUE-1:0][COEF_W-1:0] coef;
+  logic       [PRE_STORE_SYMS-1:0][          1:0]             preamble;
 
   // software jump command
-  logic                                                 jump_valid;
-  ts_t                                                  jump_amount;
+  logic                                                       jump_valid;
+  ts_t                                                        jump_amount;
 
   modport regs(
       output servo,

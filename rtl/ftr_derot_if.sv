@@ -40,10 +40,10 @@ interface ftr_derot_if;
   // counted start symbols of Re(conj(c) D), D the derotated derivative (Q2.13)
   localparam int RANGE_SUM_W = 26;
 
-  logic                        started_valid;
+  logic                          started_valid;
   // The lane bit of a channel is implied by the lane.
   // verilator lint_off UNUSEDSIGNAL
-  logic        [CHANNEL_W-1:0] started_channel;
+  logic        [  CHANNEL_W-1:0] started_channel;
   // verilator lint_on UNUSEDSIGNAL
   logic signed [RANGE_SUM_W-1:0] started_range;
 

@@ -202,13 +202,13 @@ module ftr_grant_decide
   // Positions count filtered samples, which carry the raw index, so the
   // matched filter delay is added to both bounds.
   always_ff @(posedge clk) begin
-    s3_channel   <= s2_channel;
-    s3_slot      <= s2_slot;
-    s3_entry     <= s2_entry;
-    s3_anchored  <= s2_anchored;
-    s3_start     <= s2_first + IDX_W'(MF_DELAY) - IDX_W'(s2_pre_samples);
-    s3_stop      <= s2_first + IDX_W'(MF_DELAY) + IDX_W'(s2_post_samples);
-    s3_span      <= TICK_W'(TICKS_W'(s2_syms) << s2_entry.grant.k);
+    s3_channel <= s2_channel;
+    s3_slot <= s2_slot;
+    s3_entry <= s2_entry;
+    s3_anchored <= s2_anchored;
+    s3_start <= s2_first + IDX_W'(MF_DELAY) - IDX_W'(s2_pre_samples);
+    s3_stop <= s2_first + IDX_W'(MF_DELAY) + IDX_W'(s2_post_samples);
+    s3_span <= TICK_W'(TICKS_W'(s2_syms) << s2_entry.grant.k);
     s3_lead      <= TICK_W'(TICKS_W'(s2_pre_samples) << (s2_entry.grant.k - 1'b1))
                     + TICK_W'(OPEN_LEAD_TICKS);
     s3_reference <= reference;

@@ -183,14 +183,14 @@ module ftr_grant_rate
   // rounds it up.
   localparam int FRACTION_W = 18;
 
-  logic                  s4_valid;
-  logic [      CH_W-1:0] s4_channel;
-  logic                  s4_request;
-  logic [       K_W-1:0] s4_k;
-  logic [COEF_SET_W-1:0] s4_coef_set;
-  logic [    TICK_W-1:0] s4_base;
-  logic [    TICK_W-1:0] s4_half;
-  logic [    TICK_W-1:0] s4_mask;
+  logic                         s4_valid;
+  logic        [      CH_W-1:0] s4_channel;
+  logic                         s4_request;
+  logic        [       K_W-1:0] s4_k;
+  logic        [COEF_SET_W-1:0] s4_coef_set;
+  logic        [    TICK_W-1:0] s4_base;
+  logic        [    TICK_W-1:0] s4_half;
+  logic        [    TICK_W-1:0] s4_mask;
   logic signed [FRACTION_W-1:0] s4_fraction;
 
   always_ff @(posedge clk) begin
@@ -202,24 +202,25 @@ module ftr_grant_rate
   end
 
   always_ff @(posedge clk) begin
-    s4_channel  <= s3_channel;
-    s4_request  <= s3_request;
-    s4_k        <= s3_k;
+    s4_channel <= s3_channel;
+    s4_request <= s3_request;
+    s4_k <= s3_k;
     s4_coef_set <= s3_coef_set;
-    s4_base     <= s3_base;
-    s4_half     <= {s3_gap[TICK_W-1], s3_gap[TICK_W-1:1]};
-    s4_mask     <= (TICK_W'(1) << (s3_k_max - K_W'(1))) - TICK_W'(1);
-    s4_fraction <= FRACTION_W'($signed(calibration[s3_channel]))
-                   + (s3_gap[0] ? FRACTION_W'(128) : FRACTION_W'(0));
+    s4_base <= s3_base;
+    s4_half <= {s3_gap[TICK_W-1], s3_gap[TICK_W-1:1]};
+    s4_mask <= (TICK_W'(1) << (s3_k_max - K_W'(1))) - TICK_W'(1);
+    s4_fraction <= FRACTION_W'($signed(
+        calibration[s3_channel]
+    )) + (s3_gap[0] ? FRACTION_W'(128) : FRACTION_W'(0));
   end
 
-  logic                  s5_valid;
-  logic [      CH_W-1:0] s5_channel;
-  logic                  s5_request;
-  logic [       K_W-1:0] s5_k;
-  logic [COEF_SET_W-1:0] s5_coef_set;
-  logic [    TICK_W-1:0] s5_middle;
-  logic [    TICK_W-1:0] s5_mask;
+  logic                         s5_valid;
+  logic        [      CH_W-1:0] s5_channel;
+  logic                         s5_request;
+  logic        [       K_W-1:0] s5_k;
+  logic        [COEF_SET_W-1:0] s5_coef_set;
+  logic        [    TICK_W-1:0] s5_middle;
+  logic        [    TICK_W-1:0] s5_mask;
   logic signed [FRACTION_W-9:0] s5_whole;
 
   always_ff @(posedge clk) begin

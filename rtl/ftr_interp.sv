@@ -167,10 +167,10 @@ module ftr_interp
   always_comb begin
     if (job.desc.det.found) begin
       job_base = job.desc.det.peak_index + {IDX_W{job.desc.det.refine[REFINE_W-1]}};
-      job_mu = {job.desc.det.refine[IDX_FRAC_W-1:0], {(POS_FRAC_W - IDX_FRAC_W) {1'b0}}};
+      job_mu   = {job.desc.det.refine[IDX_FRAC_W-1:0], {(POS_FRAC_W - IDX_FRAC_W) {1'b0}}};
     end else begin
       job_base = job.desc.expected[IDX_FIX_W-1:IDX_FRAC_W] + IDX_W'(MF_DELAY);
-      job_mu = {job.desc.expected[IDX_FRAC_W-1:0], {(POS_FRAC_W - IDX_FRAC_W) {1'b0}}};
+      job_mu   = {job.desc.expected[IDX_FRAC_W-1:0], {(POS_FRAC_W - IDX_FRAC_W) {1'b0}}};
     end
     job_first_sample = job_base - IDX_W'(SPAN_BEFORE + OFFSET_REACH);
   end
@@ -179,11 +179,11 @@ module ftr_interp
   // and a single symbol for L' of 0 or 1. The preamble issues held at its start
   // when the loop holds it (a found burst with L >= 2) or never runs (no
   // detection).
-  logic [    LENGTH_W-1:0] job_pre_symbols;
-  logic [      PASS_W-1:0] job_pass_length;
-  logic [    LENGTH_W-1:0] job_held_count;
-  logic                    job_held;
-  logic                    job_second;
+  logic [LENGTH_W-1:0] job_pre_symbols;
+  logic [  PASS_W-1:0] job_pass_length;
+  logic [LENGTH_W-1:0] job_held_count;
+  logic                job_held;
+  logic                job_second;
 
   always_comb begin
     job_pre_symbols = LENGTH_W'(job.desc.profile.pre_length);
@@ -270,13 +270,13 @@ module ftr_interp
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        fetch_want_q[lc]  <= 1'b0;
-        issue_ready_q[lc] <= 1'b0;
-        expire_q[lc]      <= 1'b0;
-        next_last_q[lc]   <= 1'b0;
+        fetch_want_q[lc]   <= 1'b0;
+        issue_ready_q[lc]  <= 1'b0;
+        expire_q[lc]       <= 1'b0;
+        next_last_q[lc]    <= 1'b0;
         next_tracked_q[lc] <= 1'b0;
-        free_q[lc]        <= 1'b0;
-        start_q[lc]       <= 1'b0;
+        free_q[lc]         <= 1'b0;
+        start_q[lc]        <= 1'b0;
       end else begin
         fetch_want_q[lc] <= active[lc] && !zero_mode[lc] && !fetch_room[IDX_W-1]
             && !written_room[IDX_W-1];
@@ -415,11 +415,11 @@ module ftr_interp
   // full load. Start-pass symbols fill the gaps, one channel's pass at a time
   // in turn, so that estimates land early and one by one instead of all at the
   // end of every pass.
-  assign output_pick = rr_pick(issue_request & ~start_q, issue_lc_q);
-  assign start_pick = rr_pick(issue_request & start_q, start_head_q);
-  assign issue_pick = output_pick[LC_W] ? output_pick : start_pick;
-  assign issue_take = issue_pick[LC_W];
-  assign issue_last = next_last_q[issue_pick[LC_W-1:0]];
+  assign output_pick  = rr_pick(issue_request & ~start_q, issue_lc_q);
+  assign start_pick   = rr_pick(issue_request & start_q, start_head_q);
+  assign issue_pick   = output_pick[LC_W] ? output_pick : start_pick;
+  assign issue_take   = issue_pick[LC_W];
+  assign issue_last   = next_last_q[issue_pick[LC_W-1:0]];
   assign issue_output = issue_take && !start_q[issue_pick[LC_W-1:0]];
 
   always_ff @(posedge clk) begin
@@ -531,8 +531,8 @@ module ftr_interp
 
   // Preamble symbols 0 to 31 come from the copy taken at the window head, so a
   // store write after that point does not reach them. Later symbols read the store.
-  assign read_ref_index  = pre_offset[issue_lc_q] + PRE_OFFSET_W'(count[issue_lc_q]);
-  assign read_ref_held   = (count[issue_lc_q] < LENGTH_W'(PDET_SYMS));
+  assign read_ref_index = pre_offset[issue_lc_q] + PRE_OFFSET_W'(count[issue_lc_q]);
+  assign read_ref_held = (count[issue_lc_q] < LENGTH_W'(PDET_SYMS));
   assign read_ref_symbol = read_ref_held
       ? pre_reference[issue_lc_q][count[issue_lc_q][REF_INDEX_W-1:0]]
       : cfg.preamble[read_ref_index];
@@ -541,8 +541,7 @@ module ftr_interp
     read_token.channel = global_channel(issue_lc_q);
     read_token.first = !read_pass && (count[issue_lc_q] == '0);
     read_token.last = !read_pass && (count[issue_lc_q] == length[issue_lc_q] - LENGTH_W'(1));
-    read_token.preamble = !read_pass
-        && (count[issue_lc_q] < LENGTH_W'(pre_length[issue_lc_q]));
+    read_token.preamble = !read_pass && (count[issue_lc_q] < LENGTH_W'(pre_length[issue_lc_q]));
     read_token.pre_last = !read_pass
         && (count[issue_lc_q] == LENGTH_W'(pre_length[issue_lc_q]) - LENGTH_W'(1))
         && (pre_length[issue_lc_q] != '0);
@@ -603,21 +602,21 @@ module ftr_interp
       .out_user      (farrow_out_token)
   );
 
-  assign farrow.valid      = farrow_out_valid;
-  assign farrow.channel    = farrow_out_token.channel;
-  assign farrow.first      = farrow_out_token.first;
-  assign farrow.last       = farrow_out_token.last;
-  assign farrow.preamble   = farrow_out_token.preamble;
-  assign farrow.pre_last   = farrow_out_token.pre_last;
-  assign farrow.zero       = farrow_out_token.zero;
-  assign farrow.pre_symbol = farrow_out_token.pre_symbol;
-  assign farrow.flags      = farrow_out_token.flags;
-  assign farrow.held       = farrow_out_token.held;
-  assign farrow.free       = farrow_out_token.free;
-  assign farrow.start_pass = farrow_out_token.start_pass;
-  assign farrow.start_last = farrow_out_token.start_last;
-  assign farrow.second     = farrow_out_token.second;
-  assign farrow.second_last = farrow_out_token.second_last;
+  assign farrow.valid        = farrow_out_valid;
+  assign farrow.channel      = farrow_out_token.channel;
+  assign farrow.first        = farrow_out_token.first;
+  assign farrow.last         = farrow_out_token.last;
+  assign farrow.preamble     = farrow_out_token.preamble;
+  assign farrow.pre_last     = farrow_out_token.pre_last;
+  assign farrow.zero         = farrow_out_token.zero;
+  assign farrow.pre_symbol   = farrow_out_token.pre_symbol;
+  assign farrow.flags        = farrow_out_token.flags;
+  assign farrow.held         = farrow_out_token.held;
+  assign farrow.free         = farrow_out_token.free;
+  assign farrow.start_pass   = farrow_out_token.start_pass;
+  assign farrow.start_last   = farrow_out_token.start_last;
+  assign farrow.second       = farrow_out_token.second;
+  assign farrow.second_last  = farrow_out_token.second_last;
 
   // The carrier turns the phasor of a held symbol while the Farrow runs.
   assign farrow.held_valid   = issue_valid_q && read_held;
@@ -655,10 +654,10 @@ module ftr_interp
 
   // The output pass starts at t0 plus the start pass timing estimate, and its
   // symbols may issue from the next cycle.
-  logic                offset_valid_q;
-  logic [    LC_W-1:0] offset_lc_q;
-  logic [  STEP_W:0]   offset_sum_q;
-  logic [    LC_W-1:0] offset_lc;
+  logic            offset_valid_q;
+  logic [LC_W-1:0] offset_lc_q;
+  logic [STEP_W:0] offset_sum_q;
+  logic [LC_W-1:0] offset_lc;
 
   assign offset_lc = loop.start_channel[LC_W:1];
 
@@ -671,8 +670,10 @@ module ftr_interp
   end
 
   always_ff @(posedge clk) begin
-    offset_lc_q  <= offset_lc;
-    offset_sum_q <= (STEP_W + 1)'({1'b0, mu[offset_lc]}) + (STEP_W + 1)'($signed(loop.start_offset));
+    offset_lc_q <= offset_lc;
+    offset_sum_q <= (STEP_W + 1)'({1'b0, mu[offset_lc]}) + (STEP_W + 1)'($signed(
+        loop.start_offset
+    ));
   end
 
   // ===========================================================================
@@ -758,20 +759,20 @@ module ftr_interp
   // Context fields in flops without reset; active qualifies every use.
   always_ff @(posedge clk) begin
     if (job_take && !job_skip) begin
-      base[job_lc]       <= job_base;
-      mu[job_lc]         <= job_mu;
-      count[job_lc]      <= '0;
-      length[job_lc]     <= job.desc.length;
-      pass_length[job_lc] <= job_pass_length;
-      held_count[job_lc] <= job_held_count;
-      second_step[job_lc] <= job_second;
-      start_base[job_lc] <= job_base;
-      pre_length[job_lc] <= job.desc.profile.pre_length;
-      pre_offset[job_lc] <= job.desc.profile.pre_offset;
+      base[job_lc]          <= job_base;
+      mu[job_lc]            <= job_mu;
+      count[job_lc]         <= '0;
+      length[job_lc]        <= job.desc.length;
+      pass_length[job_lc]   <= job_pass_length;
+      held_count[job_lc]    <= job_held_count;
+      second_step[job_lc]   <= job_second;
+      start_base[job_lc]    <= job_base;
+      pre_length[job_lc]    <= job.desc.profile.pre_length;
+      pre_offset[job_lc]    <= job.desc.profile.pre_offset;
       pre_reference[job_lc] <= job.desc.pre_reference;
-      deadline[job_lc]   <= job.desc.deadline;
-      req_word[job_lc]   <= word_of(job_first_sample);
-      rcv_word[job_lc]   <= word_of(job_first_sample);
+      deadline[job_lc]      <= job.desc.deadline;
+      req_word[job_lc]      <= word_of(job_first_sample);
+      rcv_word[job_lc]      <= word_of(job_first_sample);
     end
 
     if (fetch_request) begin
@@ -801,8 +802,7 @@ module ftr_interp
 
     if (offset_valid_q) begin
       mu[offset_lc_q]   <= offset_sum_q[POS_FRAC_W-1:0];
-      base[offset_lc_q] <= base[offset_lc_q]
-          + IDX_W'($signed(offset_sum_q[STEP_W:POS_FRAC_W]));
+      base[offset_lc_q] <= base[offset_lc_q] + IDX_W'($signed(offset_sum_q[STEP_W:POS_FRAC_W]));
     end
 
     if (back_valid_q) begin

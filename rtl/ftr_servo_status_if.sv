@@ -6,15 +6,15 @@
 interface ftr_servo_status_if;
   import ftr_pkg::*;
 
-  servo_state_e                 state;
-  logic                         locked;
-  logic                         holdover;
-  logic [LINK_W-1:0]            active_link;
-  logic                         failover;
-  logic                         jumped;
-  logic signed [TS_W-1:0]       offset;
-  logic [TS_W-1:0]              delay;
-  logic signed [NCO_CORR_W-1:0] correction;
+  servo_state_e                  state;
+  logic                          locked;
+  logic                          holdover;
+  logic         [    LINK_W-1:0] active_link;
+  logic                          failover;
+  logic                          jumped;
+  logic signed  [      TS_W-1:0] offset;
+  logic         [      TS_W-1:0] delay;
+  logic signed  [NCO_CORR_W-1:0] correction;
 
   modport servo(
       output state,

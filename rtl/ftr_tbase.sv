@@ -188,26 +188,26 @@ module ftr_tbase
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      now_b         <= '0;
-      jump_total_b  <= '0;
-      jump_b        <= 1'b0;
-      jump_amount_b <= '0;
-      now_c         <= '0;
-      jump_tick_c   <= '0;
+      now_b           <= '0;
+      jump_total_b    <= '0;
+      jump_b          <= 1'b0;
+      jump_amount_b   <= '0;
+      now_c           <= '0;
+      jump_tick_c     <= '0;
       jump_frac_neg_c <= '0;
-      jump_c        <= 1'b0;
-      jump_amount_c <= '0;
-      epoch_c       <= '0;
-      time_set      <= 1'b0;
+      jump_c          <= 1'b0;
+      jump_amount_c   <= '0;
+      epoch_c         <= '0;
+      time_set        <= 1'b0;
     end else begin
-      now_b         <= {out_frac_sum[FRAC_W] ? out_tick_more : out_tick, out_frac_sum[FRAC_W-1:0]};
-      jump_total_b  <= jump_total;
-      jump_b        <= jump_a;
+      now_b <= {out_frac_sum[FRAC_W] ? out_tick_more : out_tick, out_frac_sum[FRAC_W-1:0]};
+      jump_total_b <= jump_total;
+      jump_b <= jump_a;
       jump_amount_b <= jump_amount_a;
-      now_c         <= now_b;
-      jump_tick_c   <= jump_total_b[FRAC_W+:TICK_W] + TICK_W'(|jump_total_b[FRAC_W-1:0]);
+      now_c <= now_b;
+      jump_tick_c <= jump_total_b[FRAC_W+:TICK_W] + TICK_W'(|jump_total_b[FRAC_W-1:0]);
       jump_frac_neg_c <= FRAC_W'(0) - jump_total_b[FRAC_W-1:0];
-      jump_c        <= jump_b;
+      jump_c <= jump_b;
       jump_amount_c <= jump_amount_b;
       if (jump_b) begin
         epoch_c  <= epoch_c + 1'b1;
@@ -254,8 +254,8 @@ module ftr_tbase
         logic [TICK_W-1:0] tick_diff;
         logic              tick_equal;
         logic              frac_behind;
-        tick_diff = nco_time[FRAC_W+:TICK_W] - pend_bound[c][FRAC_W+:TICK_W];
-        tick_equal = nco_time[FRAC_W+:TICK_W] == pend_bound[c][FRAC_W+:TICK_W];
+        tick_diff   = nco_time[FRAC_W+:TICK_W] - pend_bound[c][FRAC_W+:TICK_W];
+        tick_equal  = nco_time[FRAC_W+:TICK_W] == pend_bound[c][FRAC_W+:TICK_W];
         frac_behind = nco_time[FRAC_W-1:0] < pend_bound[c][FRAC_W-1:0];
         switch_reached[c] <= pend_valid[c] && !tick_diff[TICK_W-1] && !(tick_equal && frac_behind);
       end
@@ -426,14 +426,16 @@ module ftr_tbase
   // one either way. They are chosen from precomputed steps by the carry of the lower sum.
   localparam int CAL_TOP = 24;
 
-  logic [        CAL_TOP:0] calibrated_low;
+  logic [       CAL_TOP:0] calibrated_low;
   logic [TS_W-CAL_TOP-1:0] calibrated_high;
 
   assign calibrated_low = {1'b0, grant_time_1[CAL_TOP-1:0]}
       + {1'b0, grant_calibration_1[CAL_TOP-1:0]};
 
   always_comb begin
-    case ({grant_calibration_1[TS_W-1], calibrated_low[CAL_TOP]})
+    case ({
+      grant_calibration_1[TS_W-1], calibrated_low[CAL_TOP]
+    })
       2'b01:   calibrated_high = grant_time_1[TS_W-1:CAL_TOP] + 1'b1;
       2'b10:   calibrated_high = grant_time_1[TS_W-1:CAL_TOP] - 1'b1;
       default: calibrated_high = grant_time_1[TS_W-1:CAL_TOP];
@@ -468,25 +470,25 @@ module ftr_tbase
 
   localparam int SYNC_STAGES = 7;
 
-  logic  [SYNC_STAGES:1]            sync_valid;
-  logic  [SYNC_STAGES:1][ CH_W-1:0] sync_channel;
-  logic  [SYNC_STAGES:1][IDX_W-1:0] sync_index;
-  time_t                            sync_time_1;
-  logic  [   TICK_W-1:0]            sync_time_2;
-  logic  [   LATENCY_TOP:0]         sync_low;
-  logic  [TS_W-LATENCY_TOP-1:0]     sync_high;
-  time_t                            sync_jump_1;
-  time_t                            sync_jump_2;
-  time_t [SYNC_STAGES:3]            sync_bound;
-  logic  [   TICK_W-1:0]            sync_mask;
-  time_t                            sync_half;
-  logic  [LATENCY_TOP-1:0]          sync_latency_1;
-  logic  [    IDX_W-1:0]            sync_rounded;
-  logic                             sync_anchored;
-  logic                             sync_pending;
-  logic                             sync_write;
-  logic                             sync_to_pending;
-  logic                             sync_slip;
+  logic  [       SYNC_STAGES:1]            sync_valid;
+  logic  [       SYNC_STAGES:1][ CH_W-1:0] sync_channel;
+  logic  [       SYNC_STAGES:1][IDX_W-1:0] sync_index;
+  time_t                                   sync_time_1;
+  logic  [          TICK_W-1:0]            sync_time_2;
+  logic  [       LATENCY_TOP:0]            sync_low;
+  logic  [TS_W-LATENCY_TOP-1:0]            sync_high;
+  time_t                                   sync_jump_1;
+  time_t                                   sync_jump_2;
+  time_t [       SYNC_STAGES:3]            sync_bound;
+  logic  [          TICK_W-1:0]            sync_mask;
+  time_t                                   sync_half;
+  logic  [     LATENCY_TOP-1:0]            sync_latency_1;
+  logic  [           IDX_W-1:0]            sync_rounded;
+  logic                                    sync_anchored;
+  logic                                    sync_pending;
+  logic                                    sync_write;
+  logic                                    sync_to_pending;
+  logic                                    sync_slip;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -517,8 +519,9 @@ module ftr_tbase
 
   always_ff @(posedge clk) begin
     sync_time_1 <= stamp_pipe[SYNC_STAMP_DELAY-1] + sync_half;
-    sync_latency_1 <= LATENCY_TOP'({cfg.chan[CH_W'(anchor.sync_channel)].latency,
-                                   LATENCY_FRAC_W'(0)});
+    sync_latency_1 <= LATENCY_TOP'({
+      cfg.chan[CH_W'(anchor.sync_channel)].latency, LATENCY_FRAC_W'(0)
+    });
     sync_jump_1 <= stamp_jump_pipe[SYNC_STAMP_DELAY-1];
     sync_time_2 <= {sync_high, sync_low[LATENCY_TOP-1:FRAC_W]};
     sync_jump_2 <= sync_jump_1;
@@ -559,18 +562,18 @@ module ftr_tbase
 
   localparam int RATE_STAGES = 5;
 
-  logic  [RATE_STAGES:1]                 rate_valid;
-  logic  [RATE_STAGES:1][      CH_W-1:0] rate_channel;
-  logic  [RATE_STAGES:1][       K_W-1:0] rate_k;
-  logic  [RATE_STAGES:1][COEF_SET_W-1:0] rate_coef;
-  time_t [RATE_STAGES:1]                 rate_bound;
-  logic  [LATENCY_TOP-1:0]               rate_latency_1;
-  logic  [  LATENCY_TOP:0]               rate_low;
-  logic  [TS_W-LATENCY_TOP-1:0]          rate_high;
-  logic  [   TICK_W-1:0]                 rate_late;
-  logic  [RATE_STAGES:3][    TICK_W-1:0] rate_install;
-  logic  [    IDX_W-1:0]                 rate_switch_index;
-  logic                                  rate_anchored;
+  logic  [       RATE_STAGES:1]                 rate_valid;
+  logic  [       RATE_STAGES:1][      CH_W-1:0] rate_channel;
+  logic  [       RATE_STAGES:1][       K_W-1:0] rate_k;
+  logic  [       RATE_STAGES:1][COEF_SET_W-1:0] rate_coef;
+  time_t [       RATE_STAGES:1]                 rate_bound;
+  logic  [     LATENCY_TOP-1:0]                 rate_latency_1;
+  logic  [       LATENCY_TOP:0]                 rate_low;
+  logic  [TS_W-LATENCY_TOP-1:0]                 rate_high;
+  logic  [          TICK_W-1:0]                 rate_late;
+  logic  [       RATE_STAGES:3][    TICK_W-1:0] rate_install;
+  logic  [           IDX_W-1:0]                 rate_switch_index;
+  logic                                         rate_anchored;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -585,20 +588,19 @@ module ftr_tbase
     rate_k <= {rate_k[RATE_STAGES-1:1], rate.req_k};
     rate_coef <= {rate_coef[RATE_STAGES-1:1], rate.req_coef_set};
     rate_bound <= {rate_bound[RATE_STAGES-1:1], {rate.req_boundary - jump_tick_c, jump_frac_neg_c}};
-    rate_latency_1 <= LATENCY_TOP'({cfg.chan[CH_W'(rate.req_channel)].latency,
-                                   LATENCY_FRAC_W'(0)});
+    rate_latency_1 <= LATENCY_TOP'({cfg.chan[CH_W'(rate.req_channel)].latency, LATENCY_FRAC_W'(0)});
     rate_late <= {rate_high, rate_low[LATENCY_TOP-1:FRAC_W]};
     rate_install <= {rate_install[RATE_STAGES-1:3], rate_late + TICK_W'(INSTALL_MARGIN_TICKS)};
   end
 
   // boundary plus latency, the upper bits taking only the carry
-  assign rate_low  = {1'b0, rate_bound[1][LATENCY_TOP-1:0]} + {1'b0, rate_latency_1};
+  assign rate_low = {1'b0, rate_bound[1][LATENCY_TOP-1:0]} + {1'b0, rate_latency_1};
   assign rate_high = rate_low[LATENCY_TOP] ? rate_bound[1][TS_W-1:LATENCY_TOP] + 1'b1
                                            : rate_bound[1][TS_W-1:LATENCY_TOP];
 
-  assign core_valid[USE_RATE]   = rate_valid[1];
+  assign core_valid[USE_RATE] = rate_valid[1];
   assign core_channel[USE_RATE] = rate_channel[1];
-  assign core_time[USE_RATE]    = rate_bound[1];
+  assign core_time[USE_RATE] = rate_bound[1];
 
   always_ff @(posedge clk) begin
     rate_switch_index <= IDX_W'((core_out_index[USE_RATE] + IDX_FIX_W'(HALF_SAMPLE)) >> IDX_FRAC_W);

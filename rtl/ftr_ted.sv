@@ -137,7 +137,7 @@ module ftr_ted
   job_t                                      start_job;
 
   assign start_job = derot.start_job;
-  assign start_lc  = start_job.channel[LC_W:1];
+  assign start_lc = start_job.channel[LC_W:1];
   // verilator lint_on UNUSEDSIGNAL
 
   // Up to 33 preamble symbols the start pass covers the whole ranging set, so
@@ -320,16 +320,16 @@ module ftr_ted
   end
 
   always_ff @(posedge clk) begin
-    stage_token[1].lc            <= derot_lc;
-    stage_token[1].last          <= derot.last;
-    stage_token[1].preamble      <= derot.preamble;
-    stage_token[1].pre_last      <= derot.pre_last;
-    stage_token[1].hold          <= derot_burst.hold && derot.preamble;
-    stage_token[1].zero          <= derot.zero;
-    stage_token[1].free          <= derot.free;
-    stage_token[1].flags         <= derot.flags;
-    stage_token[1].cfo           <= derot.cfo;
-    stage_token[1].kp            <= derot.preamble ? derot_burst.kp_pre : derot_burst.kp_data;
+    stage_token[1].lc <= derot_lc;
+    stage_token[1].last <= derot.last;
+    stage_token[1].preamble <= derot.preamble;
+    stage_token[1].pre_last <= derot.pre_last;
+    stage_token[1].hold <= derot_burst.hold && derot.preamble;
+    stage_token[1].zero <= derot.zero;
+    stage_token[1].free <= derot.free;
+    stage_token[1].flags <= derot.flags;
+    stage_token[1].cfo <= derot.cfo;
+    stage_token[1].kp <= derot.preamble ? derot_burst.kp_pre : derot_burst.kp_data;
     stage_token[1].ki            <= (derot_burst.hold && derot.preamble) ? GAIN_OFF
         : (derot.preamble ? derot_burst.ki_pre : derot_burst.ki_data);
     stage_token[1].detector_gain <= derot_burst.detector_gain;
@@ -537,17 +537,17 @@ module ftr_ted
     return part.base + part.term + SUM_HIGH_W'(part.carry);
   endfunction
 
-  logic             sum_low_enable;
-  logic             sum_low_ranging;
-  logic [SUM_W-1:0] late_term_wide;
-  logic [SUM_W-1:0] drift_term_wide;
-  logic [SUM_W-1:0] power_term_wide;
-  logic [SUM_W-1:0] error_term_wide;
-  logic [SUM_LOW_W:0] late_low;
-  logic [SUM_LOW_W:0] drift_low;
-  logic [SUM_LOW_W:0] power_low;
-  logic [SUM_LOW_W:0] error_low;
-  high_t            high_q;
+  logic                sum_low_enable;
+  logic                sum_low_ranging;
+  logic  [  SUM_W-1:0] late_term_wide;
+  logic  [  SUM_W-1:0] drift_term_wide;
+  logic  [  SUM_W-1:0] power_term_wide;
+  logic  [  SUM_W-1:0] error_term_wide;
+  logic  [SUM_LOW_W:0] late_low;
+  logic  [SUM_LOW_W:0] drift_low;
+  logic  [SUM_LOW_W:0] power_low;
+  logic  [SUM_LOW_W:0] error_low;
+  high_t               high_q;
 
   assign sum_low_enable = stage_valid[4] && stage_token[4].preamble && !stage_token[4].zero;
   assign sum_low_ranging = !stage_token[4].pre_last;
@@ -604,70 +604,71 @@ module ftr_ted
   // estimate. A burst without a detection or a ranging preamble starts at t0.
   localparam int RANGE_SUM_W = 26;
 
-  logic                                        o0_valid;
-  logic        [                   LC_W-1:0] o0_lc;
-  logic                                        o0_ranged;
-  logic signed [            RANGE_SUM_W-1:0] o0_range;
-  logic        [           RANGE_GAIN_W-1:0] o0_gain;
-  logic signed [         RANGE_OFFSET_W-1:0] o0_offset;
-  logic                                        o1_valid;
-  logic        [                   LC_W-1:0] o1_lc;
-  logic                                        o1_ranged;
-  logic signed [RANGE_SUM_W+RANGE_GAIN_W:0]    o1_product;
-  logic signed [         RANGE_OFFSET_W-1:0] o1_offset;
-  logic        [              INVERSE_W-1:0] o1_inverse;
-  logic                                        o2_valid;
-  logic        [                   LC_W-1:0] o2_lc;
-  logic                                        o2_ranged;
-  logic signed [                  GAP_W-1:0] o2_gap;
-  logic        [              INVERSE_W-1:0] o2_inverse;
-  logic                                        o3_valid;
-  logic        [                   LC_W-1:0] o3_lc;
-  logic                                        o3_ranged;
-  logic signed [          GAP_W+INVERSE_W:0] o3_scaled;
-  logic signed [                 LOOP_W-1:0] start_offset;
-  logic        [                   LC_W-1:0] started_lc;
+  logic                                     o0_valid;
+  logic        [                  LC_W-1:0] o0_lc;
+  logic                                     o0_ranged;
+  logic signed [           RANGE_SUM_W-1:0] o0_range;
+  logic        [          RANGE_GAIN_W-1:0] o0_gain;
+  logic signed [        RANGE_OFFSET_W-1:0] o0_offset;
+  logic                                     o1_valid;
+  logic        [                  LC_W-1:0] o1_lc;
+  logic                                     o1_ranged;
+  logic signed [RANGE_SUM_W+RANGE_GAIN_W:0] o1_product;
+  logic signed [        RANGE_OFFSET_W-1:0] o1_offset;
+  logic        [             INVERSE_W-1:0] o1_inverse;
+  logic                                     o2_valid;
+  logic        [                  LC_W-1:0] o2_lc;
+  logic                                     o2_ranged;
+  logic signed [                 GAP_W-1:0] o2_gap;
+  logic        [             INVERSE_W-1:0] o2_inverse;
+  logic                                     o3_valid;
+  logic        [                  LC_W-1:0] o3_lc;
+  logic                                     o3_ranged;
+  logic signed [         GAP_W+INVERSE_W:0] o3_scaled;
+  logic signed [                LOOP_W-1:0] start_offset;
+  logic        [                  LC_W-1:0] started_lc;
 
   assign started_lc = derot.started_channel[LC_W:1];
-  assign start_offset = o3_ranged
-      ? clamp((LOOP_W + 1)'(o3_scaled >>> (INVERSE_FRAC_W - GAP_DROP)), CORRECTION_MAX) : '0;
+  assign start_offset = o3_ranged ? clamp(
+      (LOOP_W + 1)'(o3_scaled >>> (INVERSE_FRAC_W - GAP_DROP)), CORRECTION_MAX
+  ) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      o0_valid          <= 1'b0;
-      o1_valid          <= 1'b0;
-      o2_valid          <= 1'b0;
-      o3_valid          <= 1'b0;
-      loop.start_valid  <= 1'b0;
+      o0_valid         <= 1'b0;
+      o1_valid         <= 1'b0;
+      o2_valid         <= 1'b0;
+      o3_valid         <= 1'b0;
+      loop.start_valid <= 1'b0;
     end else begin
-      o0_valid          <= derot.started_valid;
-      o1_valid          <= o0_valid;
-      o2_valid          <= o1_valid;
-      o3_valid          <= o2_valid;
-      loop.start_valid  <= o3_valid;
+      o0_valid         <= derot.started_valid;
+      o1_valid         <= o0_valid;
+      o2_valid         <= o1_valid;
+      o3_valid         <= o2_valid;
+      loop.start_valid <= o3_valid;
     end
   end
 
   // C - E with E = -(sum of s) x range gain / 16, then times 1 / S, all over
   // the start pass's own set
   always_ff @(posedge clk) begin
-    o0_lc         <= started_lc;
-    o0_ranged     <= burst[started_lc].ranged;
-    o0_range      <= derot.started_range;
-    o0_gain       <= burst[started_lc].range_gain;
-    o0_offset     <= burst[started_lc].start_offset;
-    o1_lc         <= o0_lc;
-    o1_ranged     <= o0_ranged;
-    o1_product    <= o0_range * $signed({1'b0, o0_gain});
-    o1_offset     <= o0_offset;
-    o1_inverse    <= start_inverse[o0_lc];
-    o2_lc         <= o1_lc;
-    o2_ranged     <= o1_ranged;
-    o2_gap        <= GAP_W'(o1_offset) + GAP_W'(o1_product >>> (GAIN_FRAC_W + GAP_DROP));
-    o2_inverse    <= o1_inverse;
-    o3_lc         <= o2_lc;
-    o3_ranged     <= o2_ranged;
-    o3_scaled     <= o2_gap * $signed({1'b0, o2_inverse});
+    o0_lc              <= started_lc;
+    o0_ranged          <= burst[started_lc].ranged;
+    o0_range           <= derot.started_range;
+    o0_gain            <= burst[started_lc].range_gain;
+    o0_offset          <= burst[started_lc].start_offset;
+    o1_lc              <= o0_lc;
+    o1_ranged          <= o0_ranged;
+    o1_product         <= o0_range * $signed({1'b0, o0_gain});
+    o1_offset          <= o0_offset;
+    o1_inverse         <= start_inverse[o0_lc];
+    o2_lc              <= o1_lc;
+    o2_ranged          <= o1_ranged;
+    o2_gap             <= GAP_W'(o1_offset) + GAP_W'(o1_product >>> (GAIN_FRAC_W + GAP_DROP));
+    o2_inverse         <= o1_inverse;
+    o3_lc              <= o2_lc;
+    o3_ranged          <= o2_ranged;
+    o3_scaled          <= o2_gap * $signed({1'b0, o2_inverse});
     loop.start_channel <= CHANNEL_W'({o3_lc, LANE[0]});
     loop.start_offset  <= start_offset;
   end

@@ -30,16 +30,16 @@ module ftr_ted_fifo #(
   // Body in RAM
   // ===========================================================================
 
-  logic [ ADDR_W-1:0] write_address;
-  logic [ ADDR_W-1:0] read_address;
-  logic [COUNT_W-1:0] body_count;
-  logic               push;
-  logic               fetch;
-  logic               fetch_q;
-  logic [  WIDTH-1:0] fetch_data;
+  logic [      ADDR_W-1:0] write_address;
+  logic [      ADDR_W-1:0] read_address;
+  logic [     COUNT_W-1:0] body_count;
+  logic                    push;
+  logic                    fetch;
+  logic                    fetch_q;
+  logic [       WIDTH-1:0] fetch_data;
 
   logic [HEAD_COUNT_W-1:0] head_count;
-  logic [COUNT_W-1:0] total_count;
+  logic [     COUNT_W-1:0] total_count;
 
   assign total_count = body_count + COUNT_W'(fetch_q) + COUNT_W'(head_count);
   assign in_ready = (total_count < COUNT_W'(DEPTH));

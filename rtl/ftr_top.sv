@@ -18,18 +18,18 @@ module ftr_top
     input logic presetn,
 
     // timing links
-    input  logic [      LINKS-1:0] link_rx_strobe,
-    input  logic [      LINKS-1:0] link_rx_bit,
+    input  logic [             LINKS-1:0] link_rx_strobe,
+    input  logic [             LINKS-1:0] link_rx_bit,
     input  logic [LINKS*LINK_PHASE_W-1:0] link_rx_phase,
-    input  logic [      LINKS-1:0] link_tx_strobe,
-    output logic [      LINKS-1:0] link_tx_bit,
+    input  logic [             LINKS-1:0] link_tx_strobe,
+    output logic [             LINKS-1:0] link_tx_bit,
     input  logic [LINKS*LINK_PHASE_W-1:0] link_tx_phase,
 
     // samples
-    input  logic                 s_sample_tvalid,
-    output logic                 s_sample_tready,
-    input  logic [ 2*SAMPLE_W-1:0] s_sample_tdata,
-    input  logic [  CHANNEL_W:0] s_sample_tuser,
+    input  logic                  s_sample_tvalid,
+    output logic                  s_sample_tready,
+    input  logic [2*SAMPLE_W-1:0] s_sample_tdata,
+    input  logic [   CHANNEL_W:0] s_sample_tuser,
 
     // grants
     input  logic                     s_grant_tvalid,
@@ -37,11 +37,11 @@ module ftr_top
     input  logic [GRANT_TDATA_W-1:0] s_grant_tdata,
 
     // soft symbols
-    output logic                                  m_sym_tvalid,
-    input  logic                                  m_sym_tready,
-    output logic [                2*SAMPLE_W-1:0] m_sym_tdata,
-    output logic [TAG_W+CHANNEL_FIELD_W:0]        m_sym_tuser,
-    output logic                                  m_sym_tlast,
+    output logic                           m_sym_tvalid,
+    input  logic                           m_sym_tready,
+    output logic [         2*SAMPLE_W-1:0] m_sym_tdata,
+    output logic [TAG_W+CHANNEL_FIELD_W:0] m_sym_tuser,
+    output logic                           m_sym_tlast,
 
     // reports
     output logic                m_rpt_tvalid,
@@ -140,11 +140,11 @@ module ftr_top
 
   // Absent second link reads as down and idle.
   for (genvar link = LINKS; link < LINKS_MAX; link++) begin : g_no_link
-    assign xchg[link].valid             = 1'b0;
-    assign xchg[link].offset            = '0;
-    assign xchg[link].delay             = '0;
-    assign xchg[link].clean             = 1'b0;
-    assign xchg[link].link_up           = 1'b0;
+    assign xchg[link].valid                 = 1'b0;
+    assign xchg[link].offset                = '0;
+    assign xchg[link].delay                 = '0;
+    assign xchg[link].clean                 = 1'b0;
+    assign xchg[link].link_up               = 1'b0;
     assign link_status[link].up             = 1'b0;
     assign link_status[link].frames         = '0;
     assign link_status[link].crc_errors     = '0;

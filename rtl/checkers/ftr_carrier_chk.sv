@@ -9,37 +9,37 @@ module ftr_carrier_chk
     parameter int LANE_CHANNELS = 16,
     parameter int LC_W          = 4
 ) (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            start_take,
-    input logic [LC_W-1:0] start_lc,
-    input logic            start_second,
-    input logic            estimate_valid,
-    input logic [LC_W-1:0] estimate_lc,
-    input logic            second_valid,
-    input logic [LC_W-1:0] second_lc,
-    input logic            symbol_valid,
-    input logic [LC_W-1:0] symbol_lc,
-    input logic            symbol_start,
-    input logic            symbol_held,
-    input logic            held_phasor_valid,
-    input logic            update_valid,
-    input logic [LC_W-1:0] update_lc,
-    input logic            rotate_valid,
-    input logic [LC_W-1:0] rotate_lc,
-    input logic            pick_valid,
-    input logic [LC_W-1:0] pick_lc,
-    input logic            pick_parity,
-    input logic [    31:0] pick_freq,
-    input logic            sum_valid,
-    input logic [LC_W-1:0] sum_lc,
-    input logic            sum_parity,
-    input logic            apply_valid,
-    input logic [LC_W-1:0] apply_lc,
-    input logic            apply_parity,
-    input logic            add_valid,
-    input logic [LC_W-1:0] add_lc,
-    input logic [    31:0] add_phase,
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           start_take,
+    input logic [         LC_W-1:0]       start_lc,
+    input logic                           start_second,
+    input logic                           estimate_valid,
+    input logic [         LC_W-1:0]       estimate_lc,
+    input logic                           second_valid,
+    input logic [         LC_W-1:0]       second_lc,
+    input logic                           symbol_valid,
+    input logic [         LC_W-1:0]       symbol_lc,
+    input logic                           symbol_start,
+    input logic                           symbol_held,
+    input logic                           held_phasor_valid,
+    input logic                           update_valid,
+    input logic [         LC_W-1:0]       update_lc,
+    input logic                           rotate_valid,
+    input logic [         LC_W-1:0]       rotate_lc,
+    input logic                           pick_valid,
+    input logic [         LC_W-1:0]       pick_lc,
+    input logic                           pick_parity,
+    input logic [             31:0]       pick_freq,
+    input logic                           sum_valid,
+    input logic [         LC_W-1:0]       sum_lc,
+    input logic                           sum_parity,
+    input logic                           apply_valid,
+    input logic [         LC_W-1:0]       apply_lc,
+    input logic                           apply_parity,
+    input logic                           add_valid,
+    input logic [         LC_W-1:0]       add_lc,
+    input logic [             31:0]       add_phase,
     input logic [LANE_CHANNELS-1:0][31:0] issue_phase
 );
 
@@ -52,7 +52,7 @@ module ftr_carrier_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      loaded   <= '0;
+      loaded <= '0;
       awaiting <= '0;
       updating <= '0;
       second_landed <= '0;
@@ -65,7 +65,7 @@ module ftr_carrier_chk
         block_pending[sum_lc][sum_parity] <= block_pending[sum_lc][sum_parity] - 4'd1;
       end
       if (start_take) begin
-        loaded[start_lc]   <= 1'b0;
+        loaded[start_lc] <= 1'b0;
         awaiting[start_lc] <= start_second;
         second_landed[start_lc] <= 1'b0;
       end
@@ -126,8 +126,7 @@ module ftr_carrier_chk
   // cycle of the job's second estimate, and never in the cycle of a held pick
   // of the same channel.
   a_add_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      add_valid |-> loaded[add_lc]);
+  assert property (@(posedge clk) disable iff (!rst_n) add_valid |-> loaded[add_lc]);
 
   a_add_before_second :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -161,37 +160,37 @@ bind ftr_carrier ftr_carrier_chk #(
     .LANE_CHANNELS(LANE_CHANNELS),
     .LC_W         (LC_W)
 ) u_carrier_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .start_take    (start_take),
-    .start_lc      (start_lc),
+    .clk(clk),
+    .rst_n(rst_n),
+    .start_take(start_take),
+    .start_lc(start_lc),
     .start_second  (farrow.start_job.det.found && (start_pre_symbols >= LENGTH_W'(2))
         && (farrow.start_job.length > start_pre_symbols)),
     .estimate_valid(estimate_valid),
-    .estimate_lc   (estimate_lc),
-    .second_valid  (turn_valid),
-    .second_lc     (turn_lc),
-    .symbol_valid  (farrow.valid),
-    .symbol_lc     (farrow_lc),
-    .symbol_start  (farrow.start_pass),
-    .symbol_held   (farrow.held),
+    .estimate_lc(estimate_lc),
+    .second_valid(turn_valid),
+    .second_lc(turn_lc),
+    .symbol_valid(farrow.valid),
+    .symbol_lc(farrow_lc),
+    .symbol_start(farrow.start_pass),
+    .symbol_held(farrow.held),
     .held_phasor_valid(held_out_valid),
-    .update_valid  (u2_valid),
-    .update_lc     (u2_lc),
-    .rotate_valid  (rotate_valid),
-    .rotate_lc     (rotate_lc),
-    .pick_valid    (farrow.held_valid),
-    .pick_lc       (held_lc),
-    .pick_parity   (pick_parity[held_lc]),
-    .pick_freq     (freq[held_lc]),
-    .sum_valid     (u1_valid && u1_held),
-    .sum_lc        (u1_lc),
-    .sum_parity    (u1_parity),
-    .apply_valid   (apply_valid),
-    .apply_lc      (apply_lc),
-    .apply_parity  (apply_parity),
-    .add_valid     (add_valid),
-    .add_lc        (add_lc),
-    .add_phase     (add_phase),
-    .issue_phase   (issue_phase)
+    .update_valid(u2_valid),
+    .update_lc(u2_lc),
+    .rotate_valid(rotate_valid),
+    .rotate_lc(rotate_lc),
+    .pick_valid(farrow.held_valid),
+    .pick_lc(held_lc),
+    .pick_parity(pick_parity[held_lc]),
+    .pick_freq(freq[held_lc]),
+    .sum_valid(u1_valid && u1_held),
+    .sum_lc(u1_lc),
+    .sum_parity(u1_parity),
+    .apply_valid(apply_valid),
+    .apply_lc(apply_lc),
+    .apply_parity(apply_parity),
+    .add_valid(add_valid),
+    .add_lc(add_lc),
+    .add_phase(add_phase),
+    .issue_phase(issue_phase)
 );

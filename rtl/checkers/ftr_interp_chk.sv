@@ -21,7 +21,7 @@ module ftr_interp_chk
     input logic [         LC_W-1:0]               issue_lc,
     input logic                                   loop_valid,
     input logic                                   loop_free,
-    input logic [                  31:0]          loop_step,
+    input logic [             31:0]               loop_step,
     input logic [    CHANNEL_W-1:0]               loop_channel,
     input logic [              7:0]               loop_advance,
     input logic                                   ring_req_valid,
