@@ -20,7 +20,7 @@ PARAMS_reduced     := -GCHANNELS=4 -GLINKS=2
 RTL_FLIST := rtl/ftr_top.f
 SIM_MODELS := rtl/common/sim/fakeram_256x64.sv rtl/common/sim/fakeregfile_128x64.sv
 
-.PHONY: all lint elab test sim sim-one build-one lint-one model-test model-budget model-cases ranging-bias \
+.PHONY: all lint lint-format elab test sim sim-one build-one lint-one model-test model-budget model-cases ranging-bias \
         ted-ndv ted-ndv-gen mutants mutants-prove load-cases clean
 
 all: lint elab test
@@ -29,11 +29,22 @@ all: lint elab test
 # Lint
 # =============================================================================
 
-lint:
+# every RTL and checker file must be as the formatter writes it
+FORMAT_FILES := $(sort $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*/*.sv))
+VERIBLE_FORMAT ?= verible-verilog-format
+
+lint: lint-format
 	@set -e; for b in $(BUILDS); do \
 	  echo "lint $$b"; \
 	  $(MAKE) -s lint-one FLIST=$(RTL_FLIST) TOP=ftr_top LINT_PARAMS="$$($(MAKE) -s params-$$b)"; \
 	done
+
+lint-format:
+	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "lint: no $(VERIBLE_FORMAT) on PATH"; exit 1; }
+	@status=0; for file in $(FORMAT_FILES); do \
+	  $(VERIBLE_FORMAT) --verify $$file > /dev/null 2>&1 \
+	    || { echo "lint: $$file differs from the formatter's output"; status=1; }; \
+	done; exit $$status
 
 params-%:
 	@echo "$(PARAMS_$*)"
