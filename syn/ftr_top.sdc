@@ -8,7 +8,22 @@ set clk_period  2604
 set pclk_period 10000
 create_clock -name clk  -period $clk_period  [get_ports clk]
 create_clock -name pclk -period $pclk_period [get_ports pclk]
-set_clock_groups -asynchronous -group {clk} -group {pclk}
+
+# =============================================================================
+# Register bridge crossing
+# =============================================================================
+
+# clk and pclk have no phase relation, and every path between their registers runs through the
+# register bridge, whose address, data and response are held while the request or acknowledge passes
+# a synchronizer. Each such path is bounded to one clk period without clock latency, so that a held
+# word settles well before the strobe that releases it. Asynchronous clock groups would leave these
+# paths untimed, and -ignore_clock_latency is the SDC form of a datapath-only bound.
+set_max_delay -ignore_clock_latency -from [get_clocks clk]  -to [get_clocks pclk] $clk_period
+set_max_delay -ignore_clock_latency -from [get_clocks pclk] -to [get_clocks clk]  $clk_period
+
+# Hold is not checked across the crossing, because the edges of the two clocks drift freely.
+set_false_path -hold -from [get_clocks clk]  -to [get_clocks pclk]
+set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
 
 # port budgets: 30% of the period outside the block at most, none at least
 set clk_inputs  [list link_rx_strobe* link_rx_bit* link_rx_phase* link_tx_strobe* link_tx_phase* \

@@ -17,7 +17,17 @@ set resets       [get_ports -quiet {rst_n presetn}]
 
 if {[llength [get_ports -quiet pclk]] > 0} {
   create_clock -name pclk -period $pclk_period [get_ports pclk]
-  set_clock_groups -asynchronous -group {clk} -group {pclk}
+
+  # The register bridge holds address, data and response while its request or acknowledge passes a
+  # synchronizer. Paths between clk and pclk registers are bounded to one clk period without clock
+  # latency, so that a held word settles before the strobe that releases it, and hold is not
+  # checked there because the two clocks drift freely. -ignore_clock_latency is the SDC form of a
+  # datapath-only bound.
+  set_max_delay -ignore_clock_latency -from [get_clocks clk]  -to [get_clocks pclk] $clk_period
+  set_max_delay -ignore_clock_latency -from [get_clocks pclk] -to [get_clocks clk]  $clk_period
+  set_false_path -hold -from [get_clocks clk]  -to [get_clocks pclk]
+  set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
+
   set_input_delay  -clock pclk -max [expr {0.3 * $pclk_period}] $pclk_inputs
   set_input_delay  -clock pclk -min 0.0 $pclk_inputs
   set_output_delay -clock pclk -max [expr {0.3 * $pclk_period}] $pclk_outputs
