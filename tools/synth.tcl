@@ -158,6 +158,22 @@ if {[llength $registers] > 0} {
   report_checks -path_count 4 -from $registers -to [all_outputs] > $opt(out)/timing_outputs.txt
 }
 
+# paths between clocks
+set clock_list [all_clocks]
+if {[llength $clock_list] > 1} {
+  set crossing_path $opt(out)/timing_crossing.txt
+  close [open $crossing_path w]
+  foreach launch $clock_list {
+    foreach capture $clock_list {
+      if {[get_property $launch name] eq [get_property $capture name]} {
+        continue
+      }
+      report_checks -path_count 1000 -format end -from $launch -to $capture >> $crossing_path
+      report_checks -path_count 1 -from $launch -to $capture >> $crossing_path
+    }
+  }
+}
+
 # =============================================================================
 # Summary line
 # =============================================================================
