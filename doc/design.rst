@@ -118,8 +118,9 @@ denominator, saturates to all ones and sets the saturated output.
 Budgets
 =======
 
-The budgets below hold at full load: 32 channels at 5.12 Msym/s, 64-symbol grants with 8-symbol guards,
-aligned on all channels, with windows of plus or minus 4 symbols. They are design figures. Measured
+The budgets below hold at full load: 32 channels at 5.12 Msym/s, one 64-symbol grant per 72 symbols
+(guards of 0, 0, 0 and 32 symbols in turn, because a minislot is 32 symbols at k = 1), aligned on all
+channels, with windows of plus or minus 4 symbols. They are design figures. Measured
 figures are in the README with the make target that measured them.
 
 .. list-table:: Load and latency budgets

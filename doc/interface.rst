@@ -578,7 +578,10 @@ window is counted from its own last sample. The window's close is the cycle in w
 ceil(x + post) + 8 - 1 + 62 is presented, the last sample that the last window position needs. The
 bounds below hold with the symbol and report ports ready. A stall on either port adds its length.
 
-The latency of each grant shape is listed below. Full load is the shape of the requirements.
+The latency of each grant shape is listed below. Full load is the requirements' load of one grant per
+72 symbols on every channel. At k = 1 a minislot is 32 symbols, so a channel's grants can't start 72
+symbols apart, and full load spaces them by guards of 0, 0, 0 and 32 symbols in turn. This keeps the
+grant rate and symbol load of 8-symbol guards and includes back-to-back grants.
 
 .. list-table:: Report latency
    :header-rows: 1
@@ -586,8 +589,8 @@ The latency of each grant shape is listed below. Full load is the shape of the r
 
    * - Grant
      - The report leaves within
-   * - Full load: all 32 channels at k = 1, 64-symbol data grants with 8-symbol guards, windows of
-       plus or minus 4 symbols, 32-symbol preambles
+   * - Full load: all 32 channels at k = 1, 64-symbol data grants spaced by guards of 0, 0, 0 and 32
+       symbols in turn, windows of plus or minus 4 symbols, 32-symbol preambles
      - 512 cycles of the burst's last sample
    * - Data or periodic ranging of at least PRE_LENGTH symbols, k = 1 or 2, any other load
      - the later of the window's close plus T_close and 512 cycles after the burst's last sample

@@ -150,9 +150,6 @@ Not built or not run
        N = 31, against 0.0014 for a full preamble (make model-test,
        test_grant_shorter_than_the_preamble_ranges_within_bound). This is inside the report's 0.05
        symbol bound, and shorter grants were not measured
-   * - Full load with an 8-symbol guard after every grant
-     - A minislot is 32 symbols at k = 1, so grants of one channel can't start 72 symbols apart. The
-       full-load tests keep the rate of one grant per 72 symbols with guards of 0, 0, 0 and 32 symbols
    * - Coverage of the long top-level runs
      - top_link_stress, top_link_stress_18, top_failover and model_ranging are not run under
        Verilator, to keep .ci/run within half an hour. Their lines are not counted, and their cover
