@@ -5,7 +5,7 @@
 
 SYNTH         ?= gatesyn
 SYNTH_SCRIPT  ?= tools/synth.tcl
-SYNTH_THREADS ?= 4
+SYNTH_THREADS ?= 3
 
 # $(call SYNTH_RUN,top,out dir,sdc,file lists,files,parameters,resets)
 SYNTH_RUN = $(SYNTH) $(SYNTH_SCRIPT) \
