@@ -636,10 +636,75 @@ match exactly. The other fields must lie within these bounds.
      - within 0.5 dB of the model
    * - mer, model MER from 10 to 30 dB
      - within 1 dB of the model
-   * - soft symbols, Es/N0 of 30 dB or more
+   * - soft symbols, Es/N0 of 60 dB or more
      - within 0.1 of the unit constellation point
    * - soft symbols against the model's float receiver on the same samples, Es/N0 of 30 dB or more
      - within 0.03 of the model's soft value (246 in Q2.13)
+   * - RMS distance of the N soft symbols of a burst from their unit constellation points, Es/N0 of
+       30 dB or more and below 60 dB
+     - at most B(N), below
+
+Below 60 dB a bound on single noisy symbols can't be met even by an ideal receiver. At 30 dB the noise
+alone puts a soft symbol more than 0.1 from its point with probability exp(-10), once in 22,026
+symbols. Each burst is therefore held to a bound on its RMS error instead. After the receiver's unit
+gain the noise has the variance sigma^2 = 10^(-Es/N0 / 10) per complex symbol, so the mean square of
+the noise over N symbols is sigma^2 chi^2(2N) / 2N. The receiver's own error, whose RMS over a
+noise-free burst is at most e0, adds at most e0 to the RMS of the sum whatever its correlation with
+the noise. The bound is::
+
+   B(N) = e0 + sigma sqrt(q(N))
+   q(N) = (1 - 1/(9N) + z / (3 sqrt(N)))^3
+   z    = 4.753, the standard normal quantile of 10^-6
+
+q(N) is the Wilson-Hilferty form of the 10^-6 upper quantile of chi^2(2N) / 2N, so a burst of an
+ideal receiver fails the bound with a probability of about 10^-6. It lies at most 1.5 percent above
+the exact quantile for N of 8 or more. e0 bounds the noise-free RMS error of the float receiver over a
+burst, at roll-offs 0.25, 0.5 and 1.0, preambles of 32 to 256 symbols, carrier offsets up to 2.5 x
+10^-3 cycle per symbol and a KP_DATA of 4 or more. It depends on the burst as listed below, and make
+model-test checks it on noise-free bursts at 16 values of mu for every detector and roll-off.
+
+.. list-table:: Noise-free error e0 of the float receiver
+   :header-rows: 1
+
+   * - Burst
+     - e0
+   * - Grant of PRE_LENGTH symbols or more, data tracked by ZCD, MZCD or MMD
+     - 0.03
+   * - Grant of PRE_LENGTH symbols or more, data tracked by ELD or MELD
+     - 0.05
+   * - Grant shorter than PRE_LENGTH
+     - 0.05
+
+A case whose bursts fall in more than one row takes the largest e0 of them. The bound at 30 dB is
+listed below for the grant lengths of the tests.
+
+.. list-table:: B(N) at Es/N0 = 30 dB
+   :header-rows: 1
+
+   * - N
+     - q(N)
+     - B(N), e0 = 0.03
+     - B(N), e0 = 0.05
+   * - 21
+     - 2.408
+     - 0.0791
+     - 0.0991
+   * - 33
+     - 2.060
+     - 0.0754
+     - 0.0954
+   * - 64
+     - 1.712
+     - 0.0714
+     - 0.0914
+   * - 96
+     - 1.563
+     - 0.0695
+     - 0.0895
+   * - 288
+     - 1.306
+     - 0.0661
+     - 0.0861
 
 Registers
 =========
