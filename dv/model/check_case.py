@@ -12,8 +12,9 @@ of events.txt, places each grant from the channel's sync beats as the anchor
 rule does (a minislot named after a jump is taken in the jumped scale), and
 prints the found flag, offset and preamble MER (dB) of every grant that
 expects a burst, and the soft symbols of symbols.txt that the receiver puts
-beyond their bound.  Exits 1 when a found flag differs or an offset misses
-its tolerance.
+beyond their bound: per symbol at Es/N0 of 60 dB or more, and as the RMS of
+each burst below.  Exits 1 when a found flag differs or an offset misses its
+tolerance.
 """
 
 import math
@@ -198,25 +199,55 @@ def load(folder):
     return case, expected
 
 
-def soft_symbol_misses(folder, soft):
-    """Symbols of symbols.txt that the float receiver's soft values miss by more than their bound.
+def soft_distances(folder, soft):
+    """Distance of every symbol of symbols.txt from its point, per tag, on the unit constellation.
 
-    Returns the misses as (tag, n, distance on the unit constellation) and the number of symbols
-    compared.
+    Each entry is (n, distance, tolerance), the tolerance also on the unit constellation.
     """
     path = Path(folder) / "symbols.txt"
     if not path.exists():
-        return [], 0
+        return {}
     scale = np.sqrt(2) * UNIT_POINT
-    misses, total = [], 0
+    out = {}
     for _, tag, n, i, q, tolerance in ((int(v) for v in r[:6]) for r in rows(path)):
-        if tag not in soft:
-            continue
-        total += 1
-        distance = abs(soft[tag][n] * scale - complex(i, q))
-        if distance > tolerance:
-            misses.append((tag, n, distance / scale))
-    return misses, total
+        if tag in soft:
+            distance = abs(soft[tag][n] * scale - complex(i, q)) / scale
+            out.setdefault(tag, []).append((n, distance, tolerance / scale))
+    return out
+
+
+def soft_symbol_misses(folder, soft):
+    """Symbols of symbols.txt that the float receiver's soft values miss by more than their tolerance.
+
+    Returns the misses as (tag, n, distance) and the number of symbols compared.
+    """
+    bursts = soft_distances(folder, soft)
+    misses = [(tag, n, d) for tag, items in bursts.items() for n, d, limit in items if d > limit]
+    return misses, sum(len(items) for items in bursts.values())
+
+
+def soft_burst_misses(folder, soft):
+    """Bursts whose RMS soft-symbol error exceeds the bound of their case's Es/N0, N and e0.
+
+    Returns the misses and every burst as (tag, N, RMS, bound).
+    """
+    distances = soft_distances(folder, soft)
+    if not distances:
+        return [], []
+    settings = keys(Path(folder) / "case.txt")
+    if "soft_e0" not in settings:
+        raise ValueError(f"{folder}: soft symbols below 60 dB but no soft_e0 in case.txt")
+    esn0_db, e0 = float(settings["esn0_db"]), float(settings["soft_e0"])
+    bursts = []
+    for tag, items in distances.items():
+        rms = math.sqrt(sum(d * d for _, d, _ in items) / len(items))
+        bursts.append((tag, len(items), rms, expect.soft_rms_bound(esn0_db, len(items), e0)))
+    return [b for b in bursts if b[2] > b[3]], bursts
+
+
+def point_bound_applies(folder):
+    """True where the case's Es/N0 puts each soft symbol under the per-symbol bound."""
+    return float(keys(Path(folder) / "case.txt").get("esn0_db", "inf")) >= expect.SOFT_POINT_ESN0_DB
 
 
 def check(folder):
@@ -238,11 +269,18 @@ def check(folder):
         status = f"found {int(found)}/{int(want)} offset {measured:8d} {offset:8d} +-{tolerance} mer {mer:5.1f}"
         print(f"{g.channel:3d} {g.tag:6d} {status} {mark}")
 
-    # Soft symbols are reported only, because the bound is held against the block
-    soft_misses, compared = soft_symbol_misses(folder, soft)
-    for tag, n, distance in soft_misses:
-        print(f"    {tag:6d} symbol {n:3d} soft distance {distance:.3f} over the bound")
-    soft_count = f"soft symbols {len(soft_misses)} of {compared} over the bound"
+    # Soft symbols are reported only, because the bounds are held against the block
+    if point_bound_applies(folder):
+        soft_misses, compared = soft_symbol_misses(folder, soft)
+        for tag, n, distance in soft_misses:
+            print(f"    {tag:6d} symbol {n:3d} soft distance {distance:.3f} over the bound")
+        soft_count = f"soft symbols {len(soft_misses)} of {compared} over the bound"
+    else:
+        soft_misses, bursts = soft_burst_misses(folder, soft)
+        for tag, count, rms, bound in soft_misses:
+            print(f"    {tag:6d} soft RMS {rms:.4f} over {count} symbols, bound {bound:.4f}")
+        worst = max((rms / bound for _, _, rms, bound in bursts), default=0.0)
+        soft_count = f"soft bursts {len(soft_misses)} of {len(bursts)} over the RMS bound, largest ratio {worst:.3f}"
     print(f"check_case {Path(folder).name}: {misses} misses, {soft_count}")
     return 1 if misses else 0
 

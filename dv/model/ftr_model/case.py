@@ -287,6 +287,9 @@ class Case:
         lines += [f"k_{number} {self.rate(number)}" for number in used]
         lines += [f"ts_start {self.ts_start % WRAP}"]
         lines += [f"{key} {value}" for key, value in self.keys.items()]
+        e0 = self.soft_e0()
+        if e0 is not None:
+            lines.append(f"soft_e0 {e0}")
         (folder / "case.txt").write_text("\n".join(lines) + "\n")
 
         (folder / "regs.txt").write_text(self.regs.text(f"{self.generator} {self.name}"))
@@ -333,6 +336,17 @@ class Case:
                 f"{round(power)} {power_tol} {round(mer * 256)} {mer_tol}"
             )
         (Path(folder) / "fields.txt").write_text("\n".join(lines) + "\n")
+
+    def soft_e0(self):
+        """Noise-free error for the burst RMS bound, the largest of the listed grants, None at 60 dB or more."""
+        if self.esn0_db >= expect.SOFT_POINT_ESN0_DB:
+            return None
+        grants = [g for g, _ in self.expected_symbols()]
+        if not grants:
+            return None
+        profiles = self.regs.profiles
+        return max(expect.soft_e0(profiles[g.profile].detector, profiles[g.profile].pre_length, g.length)
+                   for g in grants)
 
     def expected_symbols(self):
         """Sent symbols of each found burst with one arrival, at high Es/N0 only."""

@@ -23,6 +23,13 @@ OFFSET_MAX = (1 << 23) - 1
 OFFSET_MIN = -(1 << 23)
 BOUND_SYMBOL = 0.05  # offset bound at Es/N0 of 20 dB or more
 
+# Soft-symbol bounds of the specification: per symbol at 60 dB or more, per burst below
+SOFT_POINT_BOUND = 0.1
+SOFT_POINT_ESN0_DB = 60.0
+SOFT_E0 = 0.03  # noise-free RMS error of a burst, ZCD, MZCD or MMD on the data
+SOFT_E0_WIDE = 0.05  # ELD or MELD on the data, or a grant shorter than its preamble
+SOFT_FALSE_Z = 4.753  # standard normal quantile of 1e-6
+
 # Preamble symbols the correlator takes from PRE_OFFSET, and how near PEAK_THR a detection may come
 CORRELATOR_SYMBOLS = 32
 DETECTION_MARGIN = 0.25
@@ -138,3 +145,21 @@ def report(grant, profile, channels, span=None, arrivals=(), k=1):
     return Report(
         grant.channel, grant.tag, flags, ALL_FLAGS, saturate(offset), offset_tolerance(k), grant.length
     )
+
+
+def soft_e0(detector, pre_length, length):
+    """Noise-free RMS soft-symbol error allowed for a grant."""
+    if length < pre_length or detector in ("eld", "meld"):
+        return SOFT_E0_WIDE
+    return SOFT_E0
+
+
+def soft_rms_bound(esn0_db, count, e0):
+    """Largest RMS distance of a burst's count soft symbols from their points.
+
+    The noise mean square over the burst is sigma^2 chi2(2N) / 2N, and its
+    1e-6 quantile is taken in the Wilson-Hilferty form. The receiver's own
+    error adds at most e0 to the RMS, whatever its correlation with the noise.
+    """
+    quantile = (1 - 1 / (9 * count) + SOFT_FALSE_Z / (3 * math.sqrt(count))) ** 3
+    return e0 + math.sqrt(10 ** (-esn0_db / 10) * quantile)

@@ -242,24 +242,28 @@ def test_cases_left_out_of_the_float_receiver():
     assert left_out == ["profile_snapshot", "store_snapshot"]
 
 
-def model_soft_param(folder):
-    if folder in SOFT_MISS_CASES:
-        return pytest.param(folder, marks=pytest.mark.xfail(strict=True, reason=SOFT_MISS_REASON))
-    return folder
-
-
-# At 30 dB the float receiver itself puts a few soft symbols of these cases past the 0.1 bound
-SOFT_MISS_CASES = ("model_backpressure", "model_rolloffs")
-SOFT_MISS_REASON = "noise at 30 dB takes single soft symbols past the bound, listed in doc/known_issues.rst"
-
-
-@pytest.mark.parametrize("folder", [model_soft_param(p.name) for p in sorted(CASES_DIR.glob("model_*"))])
+@pytest.mark.parametrize("folder", sorted(p.name for p in CASES_DIR.glob("model_*")))
 def test_model_case_soft_symbols_within_bound(folder):
     case, _ = check_case.load(CASES_DIR / folder)
     soft = {}
     receiver.receive(case, symbols=soft)
-    misses, compared = check_case.soft_symbol_misses(CASES_DIR / folder, soft)
-    assert not misses, f"{len(misses)} of {compared}"
+    if check_case.point_bound_applies(CASES_DIR / folder):
+        misses, compared = check_case.soft_symbol_misses(CASES_DIR / folder, soft)
+        assert not misses, f"{len(misses)} of {compared}"
+    else:
+        misses, bursts = check_case.soft_burst_misses(CASES_DIR / folder, soft)
+        assert not misses, f"{len(misses)} of {len(bursts)} bursts"
+
+
+def test_sixty_db_cases_repeat_their_stimulus():
+    # Only the noise level differs from the 30 dB case
+    for folder in CASES_DIR.glob("*_60db"):
+        base = CASES_DIR / folder.name[: -len("_60db")]
+        for name in ("grants.txt", "expect.txt", "symbols.txt", "regs.txt"):
+            text = [line for line in (folder / name).read_text().splitlines() if not line.startswith("#")]
+            assert text == [line for line in (base / name).read_text().splitlines() if not line.startswith("#")]
+        assert check_case.keys(folder / "case.txt")["esn0_db"] == "60.0"
+        assert check_case.keys(base / "case.txt")["seed"] == check_case.keys(folder / "case.txt")["seed"]
 
 
 @pytest.mark.parametrize("folder", sorted(p.name for p in CASES_DIR.glob("model_*")))

@@ -358,14 +358,15 @@ def test_grant_shorter_than_the_preamble_ranges_within_bound(length):
     assert np.abs(errors).max() < expect.BOUND_SYMBOL
 
 
-NOISE_MISS = pytest.mark.xfail(
-    strict=True, reason="noise alone breaks a per-symbol bound, listed in doc/known_issues.rst"
-)
-
-
-@NOISE_MISS
 def test_data_soft_symbols_at_30db():
-    errors = soft_errors(1.0, esn0_db=30.0, repeats=4)[:, 32:]
+    # Each burst's RMS over all of its symbols, the specification's bound below 60 dB
+    errors = soft_errors(1.0, esn0_db=30.0, repeats=4)
+    rms = np.sqrt(np.mean(errors**2, axis=1))
+    assert rms.max() < expect.soft_rms_bound(30.0, errors.shape[1], expect.SOFT_E0)
+
+
+def test_data_soft_symbols_at_60db():
+    errors = soft_errors(1.0, esn0_db=60.0, repeats=4)[:, 32:]
     assert errors.max() < SOFT_BOUND
 
 

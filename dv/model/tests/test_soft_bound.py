@@ -1,0 +1,77 @@
+# =============================================================================
+# test_soft_bound.py
+# Noise-free soft error and the burst RMS bound
+# =============================================================================
+
+import math
+
+import numpy as np
+import pytest
+
+from ftr_model import burst, expect, receiver
+from ftr_model.case import Arrival, Case
+
+DETECTORS = ("zcd", "mzcd", "eld", "meld", "mmd")
+# Grant shapes as (PRE_LENGTH, grant length)
+SHAPES = [(32, 96), (256, 288), (32, 24)]
+BURSTS = 32
+LARGEST_CFO = 2.5e-3
+# The widest data loop the e0 figures hold for, one step above the reset KP_DATA of 5
+KP_DATA = 4
+
+
+def sweep_case(esn0_db, coef_set, detector, pre_length, length, bursts=BURSTS):
+    """Bursts peaking n/16 sample past the grid, random phase and carrier offset."""
+    case = Case("sweep", seed=5, esn0_db=esn0_db)
+    case.profile(0, k=1, pre_length=pre_length, coef_set=coef_set, detector=detector, kp_data=KP_DATA)
+    rng = np.random.default_rng(6)
+    for n in range(bursts):
+        channel, row = n % 32, n // 32
+        offset = rng.integers(-3, 3) * 2 + (n % 16) / 16
+        arrival = Arrival(offset, phase=rng.uniform(-3, 3), cfo=rng.uniform(-LARGEST_CFO, LARGEST_CFO))
+        case.grant(channel, 0x100 + n, 200 + row * (2 * length + 120), length, expect.CLASS_DATA, 0,
+                   arrivals=[arrival])
+    return case.build()
+
+
+def burst_rms(case):
+    soft = {}
+    receiver.receive(case, symbols=soft)
+    out = {}
+    for slot in case.slots:
+        codes = slot.arrivals[0].codes
+        errors = np.abs(soft[slot.grant.tag][: len(codes)] - burst.qpsk(codes))
+        out[slot.grant.tag] = math.sqrt(np.mean(errors**2))
+    return out
+
+
+@pytest.mark.parametrize("coef_set", [0, 1, 2])
+@pytest.mark.parametrize("detector", DETECTORS)
+@pytest.mark.parametrize("pre_length, length", SHAPES)
+def test_noise_free_burst_error_within_e0(coef_set, detector, pre_length, length):
+    rms = burst_rms(sweep_case(math.inf, coef_set, detector, pre_length, length))
+    assert max(rms.values()) < expect.soft_e0(detector, pre_length, length)
+
+
+# The worst shapes of the noise-free sweep, at roll-off 0.25
+@pytest.mark.parametrize("detector, pre_length, length", [("zcd", 32, 96), ("meld", 32, 96), ("zcd", 256, 288),
+                                                          ("zcd", 32, 24)])
+def test_burst_rms_within_bound_at_30db(detector, pre_length, length):
+    rms = burst_rms(sweep_case(30.0, 0, detector, pre_length, length, bursts=64))
+    bound = expect.soft_rms_bound(30.0, length, expect.soft_e0(detector, pre_length, length))
+    assert max(rms.values()) < bound
+
+
+def test_bound_figures():
+    assert expect.soft_rms_bound(30.0, 64, expect.SOFT_E0) == pytest.approx(0.0714, abs=1e-4)
+    assert expect.soft_rms_bound(30.0, 21, expect.SOFT_E0_WIDE) == pytest.approx(0.0991, abs=1e-4)
+    assert expect.soft_rms_bound(30.0, 288, expect.SOFT_E0) == pytest.approx(0.0661, abs=1e-4)
+
+
+@pytest.mark.parametrize("count", [8, 21, 33, 64, 288, 1024])
+def test_quantile_form_at_or_above_the_chi_square_quantile(count):
+    from scipy.stats import chi2
+
+    exact = chi2.isf(1e-6, 2 * count) / (2 * count)
+    quantile = expect.soft_rms_bound(0.0, count, 0.0) ** 2
+    assert exact <= quantile < 1.015 * exact
