@@ -77,6 +77,25 @@ module ftr_tb_scoreboard
   real               model_largest                 [       2] = '{0.0, 0.0};
   int                model_checked                 [       2] = '{0, 0};
 
+  // Soft-symbol bounds. Below 60 dB each burst's RMS distance from the points is
+  // held against soft_e0 + sqrt(q(N) / Es/N0), from 60 dB on each symbol against
+  // its tolerance. A case without esn0_db is noise-free.
+  localparam real POINT_ESN0_DB = 60.0;
+  localparam real NOISE_FREE_DB = 1.0e9;
+  localparam real FALSE_FAIL_Z = 4.753;
+  localparam real UNIT_ONE = 8192.0;
+  real               esn0_db = NOISE_FREE_DB;
+  real               soft_e0 = -1.0;
+  real               burst_square                  [CHANNELS];
+  int                burst_listed                  [CHANNELS];
+  real               point_largest = 0.0;
+  int                rms_bursts = 0;
+  real               rms_ratio = 0.0;
+  real               rms_largest;
+  real               rms_bound_largest;
+  int                rms_channel;
+  int                rms_tag;
+
   // Offset RMS limit and the model's RMS, in symbols, for the ranging case
   real               rms_limit_symbol = -1.0;
   real               model_rms_symbol = -1.0;
@@ -117,6 +136,43 @@ module ftr_tb_scoreboard
   function automatic longint symbol_key(input int channel, input int tag, input int index);
     return (longint'(channel) << 48) | (longint'(tag) << 32) | longint'(index);
   endfunction
+
+  function automatic bit burst_rms_checked();
+    return esn0_db < POINT_ESN0_DB;
+  endfunction
+
+  // Noise quantile in the Wilson-Hilferty form of chi-square, 2N degrees, 1e-6
+  function automatic real soft_rms_bound(input int count);
+    real quantile;
+    quantile = (1.0 - 1.0 / (9.0 * count) + FALSE_FAIL_Z / (3.0 * $sqrt(real'(count)))) ** 3;
+    return soft_e0 + $sqrt(quantile * 10.0 ** (-esn0_db / 10.0));
+  endfunction
+
+  task automatic check_burst_rms(input int channel, input int tag);
+    real rms;
+    real bound;
+    if (!burst_rms_checked() || burst_listed[channel] == 0) return;
+    if (soft_e0 < 0.0) begin
+      $error("scoreboard: case at %0.1f dB lists soft symbols but no soft_e0", esn0_db);
+      errors++;
+      return;
+    end
+    rms   = $sqrt(burst_square[channel] / burst_listed[channel]);
+    bound = soft_rms_bound(burst_listed[channel]);
+    rms_bursts++;
+    if (rms / bound > rms_ratio) begin
+      rms_ratio         = rms / bound;
+      rms_largest       = rms;
+      rms_bound_largest = bound;
+      rms_channel       = channel;
+      rms_tag           = tag;
+    end
+    if (rms > bound) begin
+      $error("scoreboard: channel %0d tag %0d soft RMS %0.4f over %0d symbols, bound %0.4f",
+             channel, tag, rms, burst_listed[channel], bound);
+      errors++;
+    end
+  endtask
 
   // ===========================================================================
   // Expected records
@@ -458,6 +514,8 @@ module ftr_tb_scoreboard
       active_tag[channel]    = bursts_due[position].tag;
       active_count[channel]  = 0;
       active_length[channel] = bursts_due[position].symbols;
+      burst_square[channel]  = 0.0;
+      burst_listed[channel]  = 0;
       bursts_due.delete(position);
     end else if (!active[channel]) begin
       $error("scoreboard: channel %0d symbol of tag %0d without a first symbol", channel, tag);
@@ -477,7 +535,11 @@ module ftr_tb_scoreboard
       i_value  = signed_16(iq.i);
       q_value  = signed_16(iq.q);
       distance = $sqrt(real'((i_value - value.i) ** 2) + real'((q_value - value.q) ** 2));
-      if (distance > real'(value.tolerance)) begin
+      if (distance > point_largest) point_largest = distance;
+      if (burst_rms_checked()) begin
+        burst_square[channel] += (distance / UNIT_ONE) ** 2;
+        burst_listed[channel]++;
+      end else if (distance > real'(value.tolerance)) begin
         $error("scoreboard: channel %0d tag %0d symbol %0d is (%0d, %0d), %0.0f from (%0d, %0d)",
                channel, active_tag[channel], active_count[channel], i_value, q_value, distance,
                value.i, value.q);
@@ -509,6 +571,7 @@ module ftr_tb_scoreboard
                active_tag[channel], active_count[channel], active_length[channel]);
         errors++;
       end
+      check_burst_rms(channel, active_tag[channel]);
       active[channel] = 1'b0;
       bursts_seen++;
     end else if (active_count[channel] >= active_length[channel]) begin
@@ -566,6 +629,13 @@ module ftr_tb_scoreboard
           model_largest[0],
           model_checked[0]
       );
+    if (symbol_values.size() > 0)
+      $display("scoreboard: soft symbols, largest distance %0.0f from the point (%0.4f)",
+               point_largest, point_largest / UNIT_ONE);
+    if (rms_bursts > 0)
+      $display(
+          "scoreboard: soft RMS of %0d bursts at %0.1f dB, largest %0.4f of bound %0.4f (channel %0d tag %0d)",
+          rms_bursts, esn0_db, rms_largest, rms_bound_largest, rms_channel, rms_tag);
     if (latency_margin < (1 << 40))
       $display("scoreboard: smallest report margin %0d cycles", latency_margin);
     if (worst_latency >= 0) begin

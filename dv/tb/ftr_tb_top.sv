@@ -1177,6 +1177,9 @@ module ftr_tb_top
     u_board.rms_limit_symbol = key_real("rms_limit_symbol", -1.0);
     u_board.model_rms_symbol = key_real("model_rms_symbol", -1.0);
     u_board.symbol_ticks     = key_real("symbol_ticks", 0.0);
+    u_board.soft_e0          = key_real("soft_e0", -1.0);
+    if (case_keys.exists("esn0_db") && case_keys["esn0_db"] != "inf")
+      u_board.esn0_db = key_real("esn0_db", 0.0);
     if (u_board.rms_limit_symbol >= 0.0 && u_board.symbol_ticks <= 0.0) begin
       $error("case: rms_limit_symbol needs symbol_ticks");
       errors++;
