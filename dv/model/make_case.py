@@ -8,7 +8,7 @@
   make_case.py NAME [--out DIR] [--seed N] [--esn0 DB]
 
 Names: one_k1, one_k6, zero_offset, four_channels, ir_empty_double,
-backpressure, immediate, ranging, wrap, rolloffs, rolloff_bias.  The ranging case (2,000 bursts at
+backpressure, immediate, ranging, wrap, rolloffs, rolloffs_60db, rolloff_bias.  The ranging case (2,000 bursts at
 10 dB on 32 channels) also stores the float model's RMS error on its own
 streams and the resulting limit.  The folder defaults to build/model/cases/NAME.
 """
@@ -171,6 +171,12 @@ def rolloffs(case):
             )
 
 
+def rolloffs_60db(case):
+    # The stimulus of rolloffs with the noise 30 dB down, for the per-symbol soft bound
+    case.esn0_db = expect.SOFT_POINT_ESN0_DB
+    rolloffs(case)
+
+
 def rolloff_bias(case):
     # Noise-free bursts peaking n/16 sample past the grid, loop held over the preamble
     case.esn0_db = math.inf
@@ -207,6 +213,7 @@ CASES = {
     "ranging": ranging_case,
     "wrap": wrap,
     "rolloffs": rolloffs,
+    "rolloffs_60db": rolloffs_60db,
     "rolloff_bias": rolloff_bias,
 }
 

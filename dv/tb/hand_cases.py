@@ -1199,7 +1199,8 @@ SHAPE_GAP_SAMPLES = 120
 SHAPE_CFO = 2e-3
 
 
-def carrier_shapes(name, pre_length, lengths, seed, misses=(), energy_thr=0x0100, cfo=SHAPE_CFO):
+def carrier_shapes(name, pre_length, lengths, seed, misses=(), energy_thr=0x0100, cfo=SHAPE_CFO,
+                   esn0_db=model_case.SYMBOL_ESN0_DB):
     """Bursts at k = 1 and Es/N0 30 dB on channels 0 and 1 (one per lane).
 
     lengths gives the grant lengths of each channel in order, and misses the
@@ -1208,7 +1209,7 @@ def carrier_shapes(name, pre_length, lengths, seed, misses=(), energy_thr=0x0100
     has its own carrier phase and a frequency offset drawn from plus or minus
     cfo cycle per symbol.
     """
-    built = model_built(name, seed=seed, esn0_db=model_case.SYMBOL_ESN0_DB)
+    built = model_built(name, seed=seed, esn0_db=esn0_db)
     built.profile(0, k=1, pre_length=pre_length, energy_thr=energy_thr)
     rng = np.random.default_rng(seed)
     for channel in (0, 1):
@@ -1225,15 +1226,15 @@ def carrier_shapes(name, pre_length, lengths, seed, misses=(), energy_thr=0x0100
     return built.build()
 
 
-def carrier_pre64():
+def carrier_pre64(name="carrier_pre64", esn0_db=model_case.SYMBOL_ESN0_DB):
     """64-symbol preamble, so PROF_START and PROF_RANGING differ, with 32 data symbols."""
-    return carrier_shapes("carrier_pre64", 64, {0: [96] * 3, 1: [96] * 3}, seed=11)
+    return carrier_shapes(name, 64, {0: [96] * 3, 1: [96] * 3}, seed=11, esn0_db=esn0_db)
 
 
-def carrier_pre256():
+def carrier_pre256(name="carrier_pre256", esn0_db=model_case.SYMBOL_ESN0_DB):
     """The longest preamble, 256 symbols, with 32 data symbols and the largest carrier offsets."""
-    return carrier_shapes("carrier_pre256", 256, {0: [288] * 2, 1: [288] * 2}, seed=18,
-                          cfo=2.5e-3)
+    return carrier_shapes(name, 256, {0: [288] * 2, 1: [288] * 2}, seed=18, cfo=2.5e-3,
+                          esn0_db=esn0_db)
 
 
 def carrier_pre34():
@@ -1241,9 +1242,9 @@ def carrier_pre34():
     return carrier_shapes("carrier_pre34", 34, {0: [64] * 3, 1: [64] * 3}, seed=12)
 
 
-def carrier_data1():
+def carrier_data1(name="carrier_data1", esn0_db=model_case.SYMBOL_ESN0_DB):
     """One data symbol after a 32-symbol preamble (length L + 1)."""
-    return carrier_shapes("carrier_data1", 32, {0: [33] * 4, 1: [33] * 4}, seed=13)
+    return carrier_shapes(name, 32, {0: [33] * 4, 1: [33] * 4}, seed=13, esn0_db=esn0_db)
 
 
 def carrier_pre_only():
@@ -1251,9 +1252,9 @@ def carrier_pre_only():
     return carrier_shapes("carrier_pre_only", 32, {0: [32] * 4, 1: [32] * 4}, seed=14)
 
 
-def carrier_short():
+def carrier_short(name="carrier_short", esn0_db=model_case.SYMBOL_ESN0_DB):
     """Grants shorter than the 32-symbol preamble, with even and odd lengths."""
-    return carrier_shapes("carrier_short", 32, {0: [24, 21, 24], 1: [21, 24, 21]}, seed=15)
+    return carrier_shapes(name, 32, {0: [24, 21, 24], 1: [21, 24, 21]}, seed=15, esn0_db=esn0_db)
 
 
 def carrier_miss():
@@ -1463,6 +1464,15 @@ MODEL_CASES = {
     "pre_over256": pre_over256,
     "carrier_store_wrap": carrier_store_wrap,
 }
+
+# The same stimulus with the noise 30 dB down, for the per-symbol soft bound
+POINT_ESN0_DB = 60.0
+MODEL_CASES.update({
+    "carrier_pre64_60db": lambda: carrier_pre64("carrier_pre64_60db", POINT_ESN0_DB),
+    "carrier_pre256_60db": lambda: carrier_pre256("carrier_pre256_60db", POINT_ESN0_DB),
+    "carrier_data1_60db": lambda: carrier_data1("carrier_data1_60db", POINT_ESN0_DB),
+    "carrier_short_60db": lambda: carrier_short("carrier_short_60db", POINT_ESN0_DB),
+})
 
 
 CASES = {
