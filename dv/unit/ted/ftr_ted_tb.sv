@@ -24,6 +24,13 @@ module ftr_ted_tb;
   localparam real UNIT_ONE = 8192.0;
   localparam int SOFT_REPORTS = 8;
 
+  // Soft-symbol bounds. Below 60 dB each burst's RMS distance from the points is
+  // held against soft_e0 + sqrt(q(N) / Es/N0) and every symbol against the float
+  // model's, from 60 dB on each symbol against +soft_bound.
+  localparam real POINT_ESN0_DB = 60.0;
+  localparam real NOISE_FREE_DB = 1.0e9;
+  localparam real FALSE_FAIL_Z = 4.753;
+
   // Detector gains (ZCD, MZCD, ELD, MELD, MMD) and ranging gains at roll-offs
   // 0.25, 0.5 and 1.0, from doc/registers.rst
   localparam logic [15:0] DETECTOR_GAIN_25[8] = '{19036, 38072, 19034, 39361, 24742, 0, 0, 0};
@@ -152,10 +159,16 @@ module ftr_ted_tb;
   int                sent_code    [int]            [int];
   logic        [1:0] preamble_code[PRE_STORE_SYMS];
   int                jobs_refine  [int];
+  real               esn0_db = NOISE_FREE_DB;
+  real               soft_e0 = -1.0;
+  int                model_i      [int]            [int];
+  int                model_q      [int]            [int];
+  int                model_tolerance[int]          [int];
+  int                model_held   [int]            [int];
 
   // The case path is relative to the build folder, whose depth varies, so a
   // missing file is looked for one and two folders further up.
-  function automatic int open_case(string file);
+  function automatic int find_case_file(string file);
     int    handle;
     string prefix;
     prefix = "";
@@ -164,6 +177,12 @@ module ftr_ted_tb;
       handle = $fopen({prefix, case_dir, "/", file}, "r");
       prefix = {prefix, "../"};
     end
+    return handle;
+  endfunction
+
+  function automatic int open_case(string file);
+    int handle;
+    handle = find_case_file(file);
     if (handle == 0) begin
       $error("cannot open %s/%s", case_dir, file);
       $display("FAIL %s missing case file %s", name, file);
@@ -341,6 +360,41 @@ module ftr_ted_tb;
       sent_code[channel][n] = code;
     end
     $fclose(handle);
+
+    // case.txt is optional, without it the case is noise-free
+    handle = find_case_file("case.txt");
+    if (handle != 0) begin
+      while (next_line(
+          handle, line
+      )) begin
+        string key;
+        string value;
+        void'($sscanf(line, "%s %s", key, value));
+        if (key == "esn0_db" && value != "inf") void'($sscanf(value, "%f", esn0_db));
+        if (key == "soft_e0") void'($sscanf(value, "%f", soft_e0));
+      end
+      $fclose(handle);
+    end
+
+    if (esn0_db < POINT_ESN0_DB && soft_bound > 0.0) begin
+      handle = open_case($sformatf("model_symbols_%0d_%0d.txt", kc_phase, kc_freq));
+      while (next_line(
+          handle, line
+      )) begin
+        int channel;
+        int n;
+        int i;
+        int q;
+        int tolerance;
+        int held;
+        void'($sscanf(line, "%d %d %d %d %d %d", channel, n, i, q, tolerance, held));
+        model_i[channel][n] = i;
+        model_q[channel][n] = q;
+        model_tolerance[channel][n] = tolerance;
+        model_held[channel][n] = held;
+      end
+      $fclose(handle);
+    end
 
     handle = open_case("samples.txt");
     while (next_line(
@@ -654,6 +708,8 @@ module ftr_ted_tb;
   summary_t summaries   [int];
   real      soft_worst  [int];
   real      soft_power  [int];
+  real      model_worst [2] = '{0.0, 0.0};
+  int       model_checked[2] = '{0, 0};
   real      soft_size   [int];
   real      soft_angle  [int];
   int       soft_over   [int];
@@ -678,6 +734,34 @@ module ftr_ted_tb;
     across = (real'(iq.q) * expected_i - real'(iq.i) * expected_q) / UNIT_ONE;
     size = $sqrt(along * along + across * across);
     angle = $atan2(across, along);
+  endfunction
+
+  // Distance from the float model's soft symbol on the same samples, in Q2.13
+  task automatic check_model_soft(input int channel, input int n, input iq_t iq);
+    real distance;
+    int  held;
+    if (!model_i.exists(channel) || !model_i[channel].exists(n)) begin
+      $error("channel %0d symbol %0d has no soft symbol of the model", channel, n);
+      errors++;
+      return;
+    end
+    distance = $sqrt(real'((int'($signed(iq.i)) - model_i[channel][n]) ** 2)
+                     + real'((int'($signed(iq.q)) - model_q[channel][n]) ** 2));
+    held = model_held[channel][n];
+    model_checked[held]++;
+    if (distance > model_worst[held]) model_worst[held] = distance;
+    if (distance > real'(model_tolerance[channel][n])) begin
+      $error("channel %0d symbol %0d soft symbol %0d %0d is %0.0f from the model's %0d %0d",
+             channel, n, iq.i, iq.q, distance, model_i[channel][n], model_q[channel][n]);
+      errors++;
+    end
+  endtask
+
+  // Noise quantile in the Wilson-Hilferty form of chi-square, 2N degrees, 1e-6
+  function automatic real soft_rms_bound(input int count);
+    real quantile;
+    quantile = (1.0 - 1.0 / (9.0 * count) + FALSE_FAIL_Z / (3.0 * $sqrt(real'(count)))) ** 3;
+    return soft_e0 + $sqrt(quantile * 10.0 ** (-esn0_db / 10.0));
   endfunction
 
   always @(posedge clk) begin
@@ -744,13 +828,14 @@ module ftr_ted_tb;
           soft_worst[channel] = distance;
         end
         if (distance > soft_bound) begin
-          if (soft_over[channel] < SOFT_REPORTS) begin
+          if (soft_over[channel] < SOFT_REPORTS && esn0_db >= POINT_ESN0_DB) begin
             $error("channel %0d symbol %0d soft symbol %0d %0d is %0.4f from its point", channel,
                    n, sym.symbol.iq.i, sym.symbol.iq.q, distance);
           end
           soft_over[channel]++;
-          errors++;
+          if (esn0_db >= POINT_ESN0_DB) errors++;
         end
+        if (esn0_db < POINT_ESN0_DB) check_model_soft(channel, n, sym.symbol.iq);
       end
       symbol_count[channel] = n + 1;
     end
@@ -872,6 +957,32 @@ module ftr_ted_tb;
     check_estimate("second", second_phase_error, second_gain_error, second_freq_error);
   endtask
 
+  real rms_ratio = 0.0;
+  real rms_largest;
+  real rms_bound_largest;
+
+  task automatic check_burst_rms(input int channel, input int count);
+    real rms;
+    real bound;
+    if (soft_e0 < 0.0 || count == 0) begin
+      $error("channel %0d: case at %0.1f dB without soft_e0 or symbols", channel, esn0_db);
+      errors++;
+      return;
+    end
+    rms   = $sqrt(soft_power[channel] / real'(count));
+    bound = soft_rms_bound(count);
+    if (rms / bound > rms_ratio) begin
+      rms_ratio         = rms / bound;
+      rms_largest       = rms;
+      rms_bound_largest = bound;
+    end
+    if (rms > bound) begin
+      $error("channel %0d soft RMS %0.4f over %0d symbols, bound %0.4f", channel, rms, count,
+             bound);
+      errors++;
+    end
+  endtask
+
   task automatic check_results();
     foreach (bursts[channel]) begin
       real      estimate;
@@ -911,6 +1022,7 @@ module ftr_ted_tb;
         $display("channel %0d soft magnitude worst %0.4f angle worst %0.4f rad, data worst %0.4f",
                  channel, soft_size[channel], soft_angle[channel],
                  data_worst.exists(channel) ? data_worst[channel] : 0.0);
+        if (esn0_db < POINT_ESN0_DB) check_burst_rms(channel, count);
       end else if (soft_bound > 0.0 && bursts[channel].mode == BURST_NORMAL) begin
         $error("channel %0d has no checked soft symbols", channel);
         errors++;
@@ -1055,6 +1167,12 @@ module ftr_ted_tb;
     check_results();
     if (start_check) begin
       check_start();
+    end
+    if (esn0_db < POINT_ESN0_DB && soft_bound > 0.0) begin
+      $display("soft RMS at %0.1f dB, largest %0.4f of bound %0.4f", esn0_db, rms_largest,
+               rms_bound_largest);
+      $display("model soft symbols, largest distance %0.0f over %0d held and %0.0f over %0d later",
+               model_worst[1], model_checked[1], model_worst[0], model_checked[0]);
     end
     if (issued_symbols > 1) begin
       $display("lane issue rate %0.3f symbols per cycle over %0d symbols",

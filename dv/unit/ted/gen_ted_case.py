@@ -27,6 +27,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 
 from ftr_model import burst, farrow, ranging, rrc  # noqa: E402
+from ftr_model.expect import SOFT_POINT_ESN0_DB, soft_e0  # noqa: E402
 
 MF_DELAY = 8
 PDET_SYMBOLS = 32
@@ -34,6 +35,9 @@ REFINE_ONE = 8192
 DETECTORS = {"zcd": 0, "mzcd": 1, "eld": 2, "meld": 3, "mmd": 4}
 GAIN_SHIFTS = {"kp_pre": 15, "ki_pre": 15, "kp_data": 4, "ki_data": 9}
 CARRIER_SHIFTS = (3, 8)
+# Distance allowed between the block's soft symbol and the float model's, Q2.13
+MODEL_SOFT_TOLERANCE = 246
+UNIT_ONE = 8192
 
 
 def pdet_record(filtered, codes, pdet_shift, around):
@@ -148,6 +152,21 @@ def soft_check(filtered, start, reference, codes, rolloff, detector, gain, truth
             np.abs(loop_time - true_time).max(), misses)
 
 
+def model_soft(filtered, start, reference, length, rolloff, detector, carrier, phase_gains):
+    """Float soft symbols of one burst as the testbench runs it.
+
+    The loop gains are the job's, the ranging sums S = L - 1 and C = 0 as the
+    testbench writes them, and the data take the second carrier estimate.
+    """
+    phase, freq, gain = carrier
+    gains = ranging.LoopGains.from_shifts(*(GAIN_SHIFTS[k] for k in GAIN_SHIFTS))
+    result = ranging.demodulate(
+        filtered[None, :].astype(complex), np.array([start]), reference, length, rolloff,
+        phase, freq, gain, detector=detector, ranging=ranging.RangingConfig(nominal=True),
+        gains=gains, phase_gains=phase_gains, second_step=True, preamble=reference)
+    return result.soft[0]
+
+
 def unit_amplitude(rolloff, coefficients):
     """Filtered peak of one unit symbol on the sample grid, in sample units."""
     single = burst.amplitude_for_rms(burst.DEFAULT_RMS) * burst.shape(
@@ -174,6 +193,9 @@ def main():
                         help="print the float model's data soft symbols against their points")
     parser.add_argument("--fractions", default=None,
                         help="comma-separated peak fractions, one burst each")
+    parser.add_argument("--carrier-gains", nargs="*", default=[],
+                        help="KC_PHASE,KC_FREQ pairs, one model_symbols_P_F.txt of float soft "
+                             "symbols each")
     options = parser.parse_args()
 
     rng = np.random.default_rng(options.seed)
@@ -193,10 +215,13 @@ def main():
 
     os.makedirs(options.out, exist_ok=True)
     origin = f"--seed {options.seed} --esn0 {options.esn0} --rolloff {options.rolloff}"
-    for option in ("data", "preamble", "detectors", "pdet_shift", "fractions", "noise_free", "cfo"):
+    for option in ("data", "preamble", "detectors", "pdet_shift", "fractions", "noise_free", "cfo",
+                   "carrier_gains"):
         value = getattr(options, option)
         if value is True:
             origin += f" --{option.replace('_', '-')}"
+        elif isinstance(value, list):
+            origin += f" --{option.replace('_', '-')} {' '.join(value)}" if value else ""
         elif value != parser.get_default(option):
             origin += f" --{option.replace('_', '-')} {value}"
     origin = f"# written by dv/unit/ted/gen_ted_case.py {origin}\n"
@@ -205,8 +230,23 @@ def main():
     expect = open(os.path.join(options.out, "expect.txt"), "w")
     symbols_out = open(os.path.join(options.out, "symbols.txt"), "w")
     start_out = open(os.path.join(options.out, "start.txt"), "w")
-    for out in (jobs, samples, expect, symbols_out, start_out):
+    carrier_gains = [tuple(int(v) for v in pair.split(",")) for pair in options.carrier_gains]
+    soft_out = {gains: open(os.path.join(options.out, "model_symbols_%d_%d.txt" % gains), "w")
+                for gains in carrier_gains}
+    for out in (jobs, samples, expect, symbols_out, start_out, *soft_out.values()):
         out.write(origin)
+    for out in soft_out.values():
+        out.write("# channel n i q tolerance held (float soft symbols, Q2.13)\n")
+
+    # Es/N0 and the noise-free error of the burst RMS bound, which applies below 60 dB
+    esn0_db = "inf" if options.noise_free else options.esn0
+    with open(os.path.join(options.out, "case.txt"), "w") as out:
+        out.write(origin)
+        out.write(f"esn0_db {esn0_db}\n")
+        if not options.noise_free and options.esn0 < SOFT_POINT_ESN0_DB:
+            e0 = max(soft_e0(name, options.preamble, options.preamble + options.data)
+                     for name in detectors)
+            out.write(f"soft_e0 {e0}\n")
     jobs.write("# channel tag length pre_length detector kp_pre ki_pre kp_data ki_data found "
                "peak refine corr_i corr_q first_i first_q second_i second_q pdet_shift "
                "start_slope start_offset\n")
@@ -282,6 +322,12 @@ def main():
                         f"{4 * np.pi * cfo:.7f}\n")
         for n, code in enumerate(codes):
             symbols_out.write(f"{channel} {n} {int(code)}\n")
+        for gains, out in soft_out.items():
+            soft = model_soft(filtered, start, reference, length, options.rolloff, name,
+                              (phase, freq, gain), gains)
+            for n, value in enumerate(soft * UNIT_ONE):
+                out.write(f"{channel} {n} {round(value.real)} {round(value.imag)} "
+                          f"{MODEL_SOFT_TOLERANCE} {int(n < options.preamble)}\n")
         for k in range(span):
             samples.write(f"{channel} {k} {int(filtered[k].real)} {int(filtered[k].imag)}\n")
         print(f"{name}: channel {channel} true {true_peak:.4f} start "
