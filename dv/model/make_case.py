@@ -8,9 +8,10 @@
   make_case.py NAME [--out DIR] [--seed N] [--esn0 DB]
 
 Names: one_k1, one_k6, zero_offset, four_channels, ir_empty_double,
-backpressure, immediate, ranging, wrap, rolloffs, rolloffs_60db, rolloff_bias.  The ranging case (2,000 bursts at
-10 dB on 32 channels) also stores the float model's RMS error on its own
-streams and the resulting limit.  The folder defaults to build/model/cases/NAME.
+backpressure, backpressure_60db, immediate, ranging, wrap, rolloffs,
+rolloffs_60db, rolloff_bias.  The ranging case (2,000 bursts at 10 dB on 32
+channels) also stores the float model's RMS error on its own streams and the
+resulting limit.  The folder defaults to build/model/cases/NAME.
 """
 
 import argparse
@@ -171,10 +172,15 @@ def rolloffs(case):
             )
 
 
+# The stimulus of a 30 dB case with the noise 30 dB down, for the per-symbol soft bound
 def rolloffs_60db(case):
-    # The stimulus of rolloffs with the noise 30 dB down, for the per-symbol soft bound
     case.esn0_db = expect.SOFT_POINT_ESN0_DB
     rolloffs(case)
+
+
+def backpressure_60db(case):
+    case.esn0_db = expect.SOFT_POINT_ESN0_DB
+    backpressure(case)
 
 
 def rolloff_bias(case):
@@ -214,6 +220,7 @@ CASES = {
     "wrap": wrap,
     "rolloffs": rolloffs,
     "rolloffs_60db": rolloffs_60db,
+    "backpressure_60db": backpressure_60db,
     "rolloff_bias": rolloff_bias,
 }
 
