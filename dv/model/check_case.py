@@ -280,7 +280,9 @@ def check(folder):
         for tag, count, rms, bound in soft_misses:
             print(f"    {tag:6d} soft RMS {rms:.4f} over {count} symbols, bound {bound:.4f}")
         worst = max((rms / bound for _, _, rms, bound in bursts), default=0.0)
-        soft_count = f"soft bursts {len(soft_misses)} of {len(bursts)} over the RMS bound, largest ratio {worst:.3f}"
+        past, compared = soft_symbol_misses(folder, soft)
+        soft_count = (f"soft bursts {len(soft_misses)} of {len(bursts)} over the RMS bound, largest ratio "
+                      f"{worst:.3f}, {len(past)} of {compared} symbols past their 60 dB tolerance")
     print(f"check_case {Path(folder).name}: {misses} misses, {soft_count}")
     return 1 if misses else 0
 
