@@ -11,85 +11,34 @@ in every ``make test`` and its result is printed, but it does not fail the run.
 Failing tests
 =============
 
-The burst tests that fail do so on single soft symbols against the specification's bound of 0.1 from
-the unit constellation point at Es/N0 = 30 dB. Counts, order, tags, flags and offsets match in them,
-and where the case carries the float receiver's soft values every symbol lies within their 0.03 bound.
-Note that the bound is a per-symbol one on a noisy value. At 30 dB the noise is 0.0224 RMS per axis, so
-white noise alone puts a symbol outside the 0.1 circle with probability exp(-10), once in 22,026
-symbols, and an ideal receiver fails a 4,096-symbol check on about 17 percent of seeds. The
-specified receiver adds its noise-free error of up to about 0.04 (the six-point soft interpolant near
-mu = 0.5 and the data timing loop's wander), and the float model misses 2 to 4 symbols in 4,096 on the
-same samples. The bound is kept as written, so these tests stay listed. The tests are listed below.
+The specification's soft-symbol bound was restated (doc/interface.rst, Verification bounds). It used to
+require every soft symbol within 0.1 of its unit constellation point at Es/N0 of 30 dB or more. At 30
+dB white noise alone puts a symbol of an ideal receiver outside that circle once in about 22,000
+symbols (exp(-10)), so the bound failed on noise and could not be a pass criterion. The 0.1 bound now
+applies per symbol from 60 dB on. Below 60 dB every soft symbol is held within 0.03 of the float
+receiver's soft value on the same samples, and the RMS error of each burst within a bound derived from
+the noise and the float receiver's noise-free error.
+
+Under these checks ted_soft, ted_pre256, ted_pre256_wide, top_carrier_pre64, top_carrier_pre256,
+top_carrier_data1, top_carrier_short and model_rolloffs pass (make test), and so do the model's own
+tests test_data_soft_symbols_at_30db and test_model_case_soft_symbols_within_bound for model_rolloffs
+and model_backpressure (make model-test). Each of these runs again at 60 dB with the same seed,
+lengths, offsets and profiles. The test that still fails is listed below.
 
 .. list-table:: Known failing tests
    :header-rows: 1
 
    * - Test
      - Reason
-   * - ted_soft
-     - 4 of 1,536 data symbols lie 0.100 to 0.153 from their points at 30 dB. Every preamble symbol is
-       within the bound, and every burst's estimate is within 0.0002 sample of the model. The float
-       model, with the case's loop gains (KP_DATA 4, twice the reset proportional gain) and the same
-       second carrier estimate, misses these 4 symbols and one more on the same samples
-       (dv/unit/ted/gen_ted_case.py --soft-check). The misses come from the data timing loop's
-       self-noise on top of the noise, not from the carrier
-   * - model_rolloffs
-     - 2 data symbols lie 0.101 and 0.113 from their points at Es/N0 = 30 dB (make test). The float
-       model misses the same 2 symbols by 0.101 and 0.113 on the same samples (dv/model/check_case.py,
-       and test_model_case_soft_symbols_within_bound below). Offsets, MER and power agree
-   * - top_carrier_pre64
-     - Held preamble symbol 41 of burst 0xA00 lies 0.103 from its point at 30 dB, and the float model
-       puts it at 0.096 on the same samples (dv/model/check_case.py). Every other symbol and every MER
-       is within its bound, and every symbol lies within 66 (0.008) of the float receiver's soft value
-       (make test), so the symbol lies on the noise tail as in top_carrier_data1. The same case written
-       at 60 dB passes (make sim-one)
-   * - top_carrier_pre256
-     - 7 of 1,152 soft symbols lie 0.100 to 0.117 from their points at 30 dB (held preamble symbols 7,
-       32, 35, 37, 38, 91 and 135). Symbol 7 is not tracked, and symbols 32 to 38 carry the start
-       pass's extrapolation until the first block correction lands at symbol 40. The float model, which
-       tracks the held preamble in the same blocks, misses 5 of the same symbols by 0.100 to 0.115 (7,
-       32, 37, 91 and 135, dv/model/check_case.py), and every RTL symbol lies within 55 (0.007) of its
-       soft value (make test). Offsets, cfo and MER are within their bounds. Before the held preamble
-       was tracked, 518 symbols missed by up to 0.59
-   * - ted_pre256
-     - Held symbol 26 of the MELD burst (not tracked) lies 0.106 from its point, and data symbols 290
-       and 314 lie 0.100 and 0.101 away, at 30 dB. Every tracked held symbol is within the bound. The
-       float model puts symbol 26 at 0.109, and the data misses are those of ted_soft
-   * - ted_pre256_wide
-     - The pre256_r25 case with KC_PHASE 0. Held symbol 26 misses as in ted_pre256, and data symbol
-       290 of the MELD burst lies 0.104 from its point under the wide data loop. Every tracked held
-       symbol is within the bound
-   * - top_carrier_data1
-     - Held preamble symbol 2 of burst 0xA02 lies 0.111 from its point at 30 dB, and the float model
-       misses the same symbol by 0.110 on the same samples (dv/model/check_case.py). The same case
-       written at 60 dB passes in the RTL (make sim-one) and in the float model, so the miss is the
-       noise at 30 dB, as in model_rolloffs
-   * - top_carrier_short
-     - Held preamble symbol 2 of burst 0xA41 (24 symbols) lies 0.112 from its point at 30 dB, and the
-       float model misses it by 0.104. At 60 dB both pass, as for top_carrier_data1
-
-The reference model's own tests that fail are marked as expected failures in dv/model/tests, so
-``make model-test`` prints them as xfailed and still passes. They are listed below.
-
-.. list-table:: Known failing model tests
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - test_data_soft_symbols_at_30db
-     - Noise-free, the float model's data symbols already lie up to 0.04 from their points (the
-       six-point interpolant near mu = 0.5 and the loop's wander, make model-test). At Es/N0 = 30 dB
-       the noise is 0.022 RMS on each axis, so noise of about 2.7 times that on one axis crosses the
-       bound, and the float model puts 3 of 4,096 data symbols 0.102 to 0.113 from their points (make
-       model-test). White noise alone would put about one in 22,000 there
-   * - test_model_case_soft_symbols_within_bound[model_rolloffs]
-     - The float receiver puts 2 of the case's 1,920 soft symbols, both data symbols, 0.101 and 0.113
-       from their points (make model-test)
-   * - test_model_case_soft_symbols_within_bound[model_backpressure]
-     - The float receiver puts data symbol 106 of burst 0x502 at 0.1005 from its point at 30 dB, 1 of
-       the case's 1,536 soft symbols (make model-test). The test passed while the model's carrier loop
-       took its error against the unit decision, which gave sqrt(2) less loop gain than the block's
-       sign decision. The RTL passes model_backpressure on the same samples (make test)
+   * - ted_soft_60db
+     - Data symbols 78 and 81 of the MELD burst on channel 26 (mu = 0.8125) lie 0.102 and 0.111 from
+       their points at 60 dB. The float model puts the same two symbols 0.101 and 0.110 away on the
+       same samples (dv/unit/ted/gen_ted_case.py --soft-check), so the specified receiver itself misses
+       the bound here. The case runs the data loop at KP_DATA 4, twice the reset proportional gain, and
+       the MELD loop's self-noise takes its timing up to 0.109 sample off the true instants. With the
+       true timing the same symbols lie within 0.018 of their points. Every other burst of the case
+       is within the bound, and at 30 dB every RTL soft symbol of the case lies within 11 (in Q2.13) of
+       the float model's (ted_soft)
 
 Missed targets
 ==============
@@ -112,8 +61,9 @@ Missed targets
        e0, and the second reading also gives the second carrier estimate. At k >= 3 the last symbol needs ring samples up
        to four samples past the burst's last sample, 600 cycles at k = 3, so the bound can't be met
        there at any issue rate
-   * - Soft symbols within 0.1 of the unit point at 30 dB
-     - See ted_soft
+   * - Soft symbols within 0.1 of the unit point at Es/N0 of 60 dB or more
+     - Missed by the MELD burst of ted_soft_60db, whose data loop runs at KP_DATA 4, by the float
+       model as well (section `Failing tests`_). Met by every other 60 dB test
 
 Surviving mutants
 =================
