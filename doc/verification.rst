@@ -231,8 +231,8 @@ column says hex, and lines that start with # are comments.
      - ``<cycle> <event> [<value> ...]``, optional timing and reset events in case cycle order (section
        `Timing and reset events`_)
 
-The keys of case.txt are listed below. Keys that the testbench does not use (channels, seed, esn0_db,
-rolloff, k_<ch>) describe the case for the reader and the model. The model's ranging case adds
+The keys of case.txt are listed below. Keys that the testbench does not use (channels, seed, rolloff,
+k_<ch>) describe the case for the reader and the model. The model's ranging case adds
 rms_limit_symbol, model_rms_symbol and symbol_ticks (ticks per symbol of its one rate).
 
 .. list-table:: case.txt keys
@@ -293,6 +293,13 @@ rms_limit_symbol, model_rms_symbol and symbol_ticks (ticks per symbol of its one
    * - reset_length
      - 16
      - Cycles that rst_n stays low
+   * - esn0_db
+     - noise-free
+     - Es/N0 of the case in dB, or inf. Below 60 dB the soft symbols are checked per burst
+   * - soft_e0
+     - none
+     - e0 of the burst RMS bound, the largest of the case's bursts, written by the model's case
+       builder. A case below 60 dB that lists soft symbols must give it
 
 Every case places its timestamps on one timeline. The timestamp in case cycle c is
 
@@ -420,8 +427,14 @@ Every report and every symbol taken by a sink is checked at once.
 - Symbols. A symbol with first set opens a burst, which is matched to the oldest outstanding expected
   burst of its channel (expected reports with a nonzero symbol count, in the same order). Every symbol
   must carry the burst's tag, first must be set on the first symbol only, and tlast must be set on
-  exactly the symbol whose count equals the expected number. A symbol listed in symbols.txt must lie
-  within its tolerance of the listed point, as a distance in the I/Q plane. A symbol without an open burst is an error.
+  exactly the symbol whose count equals the expected number. A symbol without an open burst is an
+  error.
+- Soft symbols. From 60 dB on, and in a case without esn0_db, a symbol listed in symbols.txt must lie
+  within its tolerance of the listed point, as a distance in the I/Q plane. Below 60 dB the tolerance
+  is not applied. The RMS distance of a burst's listed symbols from their points must instead be at
+  most the bound B(N) of doc/interface.rst (Verification bounds), computed from esn0_db, soft_e0 and
+  the number N of listed symbols. The run prints the largest distance from a point and the burst
+  with the largest ratio of RMS to bound.
 - Model soft symbols. A symbol listed in model_symbols.txt must also lie within its tolerance there
   of the float receiver's soft value. The run prints the largest distance over the held preamble
   symbols and over the later ones.
@@ -583,8 +596,7 @@ and one burst carries BPSK data. SYNC_SHIFT is 5 in every case.
    * - carrier_lanes
      - All 32 channels, two grants each with aligned windows. Grant lengths cycle through 33, 40, 48
        and 64 symbols with the channel number, so the held preambles of the 16 channels of a lane end
-       at different times while other channels are still in their start pass. Es/N0 is 40 dB, so that
-       noise alone does not take one of the 2,960 soft symbols past the bound
+       at different times while other channels are still in their start pass. Es/N0 is 40 dB
    * - carrier_start_unused
      - Channel 0 with PRE_LENGTH 32 and 64-symbol grants, channel 1 with PRE_LENGTH 33 and 33-symbol
        grants, three each. PROF_START of both profiles holds 0x7FFF0001 (START_SLOPE 1/64, START_OFFSET
@@ -749,6 +761,11 @@ and top_prof_start_reduced is ftr_tb_apb_regs.
    * - top_carrier_pre64
      - +case=dv/tests/cases/carrier_pre64
      - 64-symbol preamble, start offset from PROF_START and the ranging load from PROF_RANGING
+   * - top_carrier_pre64_60db, top_carrier_pre256_60db, top_carrier_data1_60db,
+       top_carrier_short_60db
+     - +case=dv/tests/cases/<case>_60db
+     - The cases carrier_pre64, carrier_pre256, carrier_data1 and carrier_short at Es/N0 = 60 dB, with
+       the same seed, grants, offsets and carrier offsets, every soft symbol within 0.1 of its point
    * - top_carrier_pre256
      - +case=dv/tests/cases/carrier_pre256
      - 256-symbol preamble, held preamble symbols 32 to 255 read from the live store
@@ -792,7 +809,9 @@ same line format, one test per case folder. model_rolloffs runs 30 bursts at
 Es/N0 = 30 dB and k = 1 over coefficient sets 0, 1 and 2 (roll-offs 0.25, 0.5 and 1.0), with profile
 5s + d using set s and detector d (ZCD, MZCD, ELD, MELD, MMD), two bursts per profile at offsets within
 plus or minus 3 symbols and a cfo of 0.001 cycle per symbol. Its offsets, cfo, power, MER and soft symbols
-are checked. model_rolloff_bias runs 48 noise-free bursts at k = 4 over the same profiles with the loop
+are checked. model_rolloffs_60db and model_backpressure_60db run the cases of model_rolloffs and
+model_backpressure at Es/N0 = 60 dB, with the same seed and otherwise the same stimulus, under the
+per-symbol bound. model_rolloff_bias runs 48 noise-free bursts at k = 4 over the same profiles with the loop
 held, 16 per roll-off at n/16 sample past the grid, and ``make ranging-bias`` prints the RTL's
 noise-free ranging bias from its reports. model_ranging runs the model's ranging case, which
 ``make model-cases`` writes into build/model/cases/ranging before ``make test`` (9 MB of samples, so
@@ -804,8 +823,9 @@ smaller of 0.025 symbol and 1.25 times the float model's RMS on the same samples
 RMS figures.
 
 ``make model-test`` also runs the float receiver, with both carrier estimates and the tracking of the
-held preamble, over every model case and compares its soft symbols with symbols.txt, so that a
-soft-symbol miss of the RTL can be told from one that the specified receiver makes on the same samples.
+held preamble, over every model case and checks its soft symbols against symbols.txt under the same
+bounds as the scoreboard, so that a soft-symbol miss of the RTL can be told from one that the specified
+receiver makes on the same samples.
 
 Soft symbols against the model
 ------------------------------
@@ -813,10 +833,9 @@ Soft symbols against the model
 The model-built cases (model_*, mu_wrap, contention, carrier_* and pre_over256) carry
 model_symbols.txt, written with the case by make_case.py or hand_cases.py, so every soft symbol that
 symbols.txt lists is also compared with the float receiver's soft value on the same samples. This tells
-a fault of the block from the noise, which at 30 dB takes single symbols of the float receiver past the
-0.1 bound as well. The tolerance is 246 (0.03 of the unit point) for every symbol. The largest
-distances measured by make test are listed below, in Q2.13, over the held preamble symbols and over the
-later symbols of each test. The cases contention, carrier_deadline, pre_over256 and
+a fault of the block from the noise. The tolerance is 246 (0.03 of the unit point) for every symbol.
+The largest distances measured by make test are listed below, in Q2.13, over the held preamble symbols
+and over the later symbols of each test. The cases contention, carrier_deadline, pre_over256 and
 model_ir_empty_double list no soft symbols.
 
 .. list-table:: Largest distance from the model's soft symbols (make test)
@@ -837,10 +856,20 @@ model_ir_empty_double list no soft symbols.
      - 384
      - 16
      - 192
+   * - top_carrier_pre64_60db
+     - 74
+     - 384
+     - 18
+     - 192
    * - top_carrier_pre256
      - 55
      - 1,024
      - 13
+     - 128
+   * - top_carrier_pre256_60db
+     - 53
+     - 1,024
+     - 12
      - 128
    * - top_carrier_pre34
      - 43
@@ -852,6 +881,11 @@ model_ir_empty_double list no soft symbols.
      - 256
      - 15
      - 8
+   * - top_carrier_data1_60db
+     - 60
+     - 256
+     - 16
+     - 8
    * - top_carrier_pre_only
      - 49
      - 256
@@ -859,6 +893,11 @@ model_ir_empty_double list no soft symbols.
      - 0
    * - top_carrier_short
      - 146
+     - 135
+     - none
+     - 0
+   * - top_carrier_short_60db
+     - 130
      - 135
      - none
      - 0
@@ -907,6 +946,11 @@ model_ir_empty_double list no soft symbols.
      - 384
      - 18
      - 1,152
+   * - model_backpressure_60db
+     - 61
+     - 384
+     - 20
+     - 1,152
    * - model_immediate
      - 9
      - 64
@@ -922,15 +966,100 @@ model_ir_empty_double list no soft symbols.
      - 960
      - 22
      - 960
+   * - model_rolloffs_60db
+     - 70
+     - 960
+     - 22
+     - 960
    * - model_rolloff_bias
      - 66
      - 1,536
      - 23
      - 1,536
 
-No test exceeds the tolerance. The known failures top_carrier_pre64, top_carrier_pre256,
-top_carrier_data1, top_carrier_short and model_rolloffs stay within it, so the symbols that miss the
-0.1 bound there follow the float receiver on the same samples.
+No test exceeds the tolerance.
+
+The detector-loop testbench (dv/unit/ted/ftr_ted_tb.sv) applies the same soft-symbol rules. Its case
+folder may hold case.txt with esn0_db and soft_e0, and below 60 dB it reads the float model's soft
+symbols from model_symbols_<KC_PHASE>_<KC_FREQ>.txt, written by gen_ted_case.py with the carrier gains
+that the test programs, and requires one for every symbol. The burst RMS is taken over all symbols of a
+burst. The 60 dB copies of its cases are in dv/tests/cases/ted/.
+
+The soft-symbol results of the tests that were written for the per-symbol bound at 30 dB, and of their
+60 dB copies, are listed below (make test). The RMS column gives the burst with the largest ratio of
+RMS error to its bound.
+
+.. list-table:: Soft-symbol results (make test)
+   :header-rows: 1
+   :widths: 24 10 26 20 20
+
+   * - Test
+     - Es/N0
+     - Burst RMS, largest ratio to B(N)
+     - Farthest from a point
+     - Farthest from the model (Q2.13)
+   * - ted_soft
+     - 30 dB
+     - 0.0476 of 0.0895
+     - 0.153
+     - 11
+   * - ted_soft_60db
+     - 60 dB
+     - not applied
+     - 0.111, fails
+     - not applied
+   * - ted_pre256
+     - 30 dB
+     - 0.0383 of 0.0859
+     - 0.106
+     - 12
+   * - ted_pre256_60db
+     - 60 dB
+     - not applied
+     - 0.077
+     - not applied
+   * - ted_pre256_wide
+     - 30 dB
+     - 0.0395 of 0.0859
+     - 0.106
+     - 12
+   * - ted_pre256_wide_60db
+     - 60 dB
+     - not applied
+     - 0.081
+     - not applied
+   * - top_carrier_pre64, _60db
+     - 30, 60 dB
+     - 0.0404 of 0.0695
+     - 0.103, 0.052
+     - 66, 74
+   * - top_carrier_pre256, _60db
+     - 30, 60 dB
+     - 0.0410 of 0.0661
+     - 0.117, 0.050
+     - 55, 53
+   * - top_carrier_data1, _60db
+     - 30, 60 dB
+     - 0.0403 of 0.0754
+     - 0.111, 0.043
+     - 60, 60
+   * - top_carrier_short, _60db
+     - 30, 60 dB
+     - 0.0485 of 0.0979
+     - 0.112, 0.067
+     - 146, 130
+   * - model_rolloffs, _60db
+     - 30, 60 dB
+     - 0.0393 of 0.0914
+     - 0.113, 0.050
+     - 66, 70
+   * - model_backpressure, _60db
+     - 30, 60 dB
+     - 0.0384 of 0.0684
+     - 0.099, 0.048
+     - 57, 61
+
+Only ted_soft_60db fails (doc/known_issues.rst). A distance past 0.1 at 30 dB is not an error.
 
 Profile registers
 -----------------
