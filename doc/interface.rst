@@ -413,9 +413,9 @@ Search window
 
 The search window is the half-open range of preamble start instants [x - pre, x + post) in samples.
 For data and periodic ranging pre and post are the profile's WINDOW_PRE and WINDOW_POST in symbols,
-times 2. For initial ranging they are 2W samples each. The correlator searches the positions
-[ceil(x - pre) + 8, ceil(x + post) + 8) in filtered-sample indices, because the matched filter delays the
-preamble by 8 samples. Windows of one channel must not overlap. A window that would overlap its
+times 2. For initial ranging they are W samples each, so the window is W symbols wide and centred on
+x. The correlator searches the positions [ceil(x - pre) + 8, ceil(x + post) + 8) in filtered-sample
+indices, because the matched filter delays the preamble by 8 samples. Windows of one channel must not overlap. A window that would overlap its
 predecessor's is started at the predecessor's window end.
 
 A grant with a channel of CHANNELS or more is queued and reported on channel number modulo CHANNELS,

@@ -94,7 +94,7 @@ def window(grant, profile, x):
     The block keeps it in filtered-sample positions, 8 higher.
     """
     if grant.grant_class == CLASS_INITIAL:
-        pre = post = 2 * grant.ir_window
+        pre = post = grant.ir_window
     else:
         pre, post = 2 * profile.window_pre, 2 * profile.window_post
     return math.ceil(x) - pre, math.ceil(x) + post
