@@ -7,10 +7,10 @@
 
   make_case.py NAME [--out DIR] [--seed N] [--esn0 DB]
 
-Names: one_k1, one_k6, zero_offset, four_channels, ir_empty_double,
-backpressure, immediate, ranging, wrap, rolloffs, rolloff_bias.  The ranging case (2,000 bursts at
-10 dB on 32 channels) also stores the float model's RMS error on its own
-streams and the resulting limit.  The folder defaults to build/model/cases/NAME.
+Names: one_k1, one_k6, zero_offset, four_channels, ir_empty_double, ir_wide,
+short_grants, backpressure, immediate, ranging, wrap, rolloffs, rolloff_bias.
+The ranging case (2,000 bursts at 10 dB on 32 channels) also stores the float
+model's RMS error on its own streams and the resulting limit.  The folder defaults to build/model/cases/NAME.
 """
 
 import argparse
@@ -88,6 +88,20 @@ def ir_empty_double(case):
         ir_window=64,
         arrivals=[Arrival(-40 * 4.0 + 1.3, 0.0), Arrival(25 * 4.0 + 0.7, -1.5, phase=2.0)],
     )
+
+
+def ir_wide(case):
+    # Widest initial-ranging window, the burst near its first position
+    case.profile(0, k=1)
+    case.grant(0, 0x221, 2400, 64, INITIAL, 0, ir_window=1024, arrivals=[Arrival(-1900.3, phase=0.4)])
+
+
+def short_grants(case):
+    # Grants of one to three symbols, each followed by a full one on its channel
+    case.profile(0, k=1)
+    for channel, length in enumerate((1, 2, 3)):
+        case.grant(channel, 0x231 + 16 * channel, 200, length, DATA, 0, arrivals=[Arrival(1.2, phase=0.3)])
+        case.grant(channel, 0x232 + 16 * channel, 400, 64, DATA, 0, arrivals=[Arrival(-0.7, phase=1.0)])
 
 
 def backpressure(case):
@@ -202,6 +216,8 @@ CASES = {
     "zero_offset": zero_offset,
     "four_channels": four_channels,
     "ir_empty_double": ir_empty_double,
+    "ir_wide": ir_wide,
+    "short_grants": short_grants,
     "backpressure": backpressure,
     "immediate": immediate,
     "ranging": ranging_case,
