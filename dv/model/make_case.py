@@ -8,7 +8,7 @@
   make_case.py NAME [--out DIR] [--seed N] [--esn0 DB]
 
 Names: one_k1, one_k6, zero_offset, four_channels, ir_empty_double, ir_wide,
-short_grants, backpressure, immediate, ranging, wrap, rolloffs, rolloff_bias.
+short_grants, long_grant, backpressure, immediate, ranging, wrap, rolloffs, rolloff_bias.
 The ranging case (2,000 bursts at 10 dB on 32 channels) also stores the float
 model's RMS error on its own streams and the resulting limit.  The folder defaults to build/model/cases/NAME.
 """
@@ -102,6 +102,13 @@ def short_grants(case):
     for channel, length in enumerate((1, 2, 3)):
         case.grant(channel, 0x231 + 16 * channel, 200, length, DATA, 0, arrivals=[Arrival(1.2, phase=0.3)])
         case.grant(channel, 0x232 + 16 * channel, 400, 64, DATA, 0, arrivals=[Arrival(-0.7, phase=1.0)])
+
+
+def long_grant(case):
+    # A burst longer than the ring, then a short one on the same channel
+    case.profile(0, k=1)
+    case.grant(0, 0x241, 200, 1500, DATA, 0, arrivals=[Arrival(2.3, phase=-0.5)])
+    case.grant(0, 0x242, 3300, 64, DATA, 0, arrivals=[Arrival(-1.1, phase=0.8)])
 
 
 def backpressure(case):
@@ -218,6 +225,7 @@ CASES = {
     "ir_empty_double": ir_empty_double,
     "ir_wide": ir_wide,
     "short_grants": short_grants,
+    "long_grant": long_grant,
     "backpressure": backpressure,
     "immediate": immediate,
     "ranging": ranging_case,
