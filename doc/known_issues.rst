@@ -139,6 +139,37 @@ allow, and are argued equivalent, not proved.
   simulator drops. The proof of the register file cut it into over 14,000 parts and gave no answer
   within 15 minutes.
 
+Weaknesses
+==========
+
+The cases below follow from the RTL as written but have no failing test. Each is a line of reasoning,
+not a measurement.
+
+.. list-table:: Weaknesses
+   :header-rows: 1
+
+   * - Case
+     - Reason
+   * - Forward jump while a window is open or a burst is demodulated
+     - A window that is already open keeps its sample positions, but its deadline and the job's
+       deadline are held in ticks and compared with the jumped timestamp. A forward jump larger
+       than the slack after the burst's last sample, 40 symbols plus DEADLINE_MARGIN less the
+       channelizer latency (about 330 ticks at k = 1 with the reset margin), closes the window early
+       and zeroes every symbol whose samples have not arrived, with truncated and deadline set.
+       Adding the jump amount to the deadlines of open windows and active jobs would remove it
+   * - Peak refinement next to a position below the peak threshold
+     - The neighbours of the best position enter the parabola whatever their own normalized
+       correlation. When a neighbour's magnitude is larger than the peak but its energy keeps it
+       under PEAK_THR, 2b - l - r can turn negative, wraps in the unsigned denominator, and the
+       refinement comes out near zero instead of at the half-sample clamp
+   * - Statistics read while one counter takes an event every cycle
+     - A counter read is served only in a cycle without an event for that counter. Overflow events
+       can arrive every cycle while many channels of both lanes read lost ring words, and a read of
+       that counter, with the APB transfer behind it, then waits until the overflow stops
+   * - Sync beat in the cycle of a rate switch install
+     - ftr_tbase drops a sync beat of the channel whose pending switch is installed in the same
+       cycle. A slip that only this beat would show is corrected at the channel's next sync beat
+
 Not built or not run
 ====================
 
