@@ -9,7 +9,8 @@ requirements and the plan. They worked concrete cases through the plan and repor
 could show. A second reading of the plan and the requirements added the cases R2-1 to R2-6. The
 change that added the second carrier estimate and the start-pass ranging constants (DR-20 and DR-21)
 was reviewed in the same way, and its findings are S2-1 to S2-11. The change that tracks the held
-preamble against its known symbols was reviewed in the same way, and its findings are S3-1 to S3-7. Each fault,
+preamble against its known symbols was reviewed in the same way, and its findings are S3-1 to S3-7. A
+reading of the burst half's RTL and the report path before release found RL-1. Each fault,
 its fix and the test or run that covers it are listed below. Severity is high where a report, a symbol
 count or a target would be wrong in normal operation, medium where it would be wrong after an error or a
 reconfiguration, and low where it needs a rare edge case.
@@ -392,3 +393,13 @@ reconfiguration, and low where it needs a rare edge case.
      - low
      - The delay is fixed by the blocks, and the detector gain is given in the demodulator document
      - Document change only
+   * - RL-1
+     - An initial-ranging grant with W = 1,024 and its burst 1,900 samples before x. The window spans
+       4W samples and is searched to its end before the burst is demodulated, so the preamble has
+       left the 2,240 readable samples of the ring. The report has found and truncated set and every
+       symbol is zero
+     - high
+     - Open. The specification's W (2W samples each side) is twice the 1,024-symbol window that the
+       ring was sized for. W can be limited to 512 or read as the whole window, or the ring can grow
+       to 4,608 samples per channel, with which the test passes
+     - model_ir_wide (known)
