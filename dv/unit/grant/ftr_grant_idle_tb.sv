@@ -1,0 +1,281 @@
+// =============================================================================
+// ftr_grant_idle_tb.sv
+// Grant unit windows after a long idle channel
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module ftr_grant_idle_tb;
+
+  import ftr_pkg::*;
+
+  localparam int CHANNELS = 4;
+  localparam int WINDOW_SYMS = 4;
+  localparam int HORIZON = 8192;
+  localparam int SAMPLE_LAG = 50;
+  localparam int GRANT_LEAD = 2000;
+  localparam int DONE_DELAY = 20;
+  localparam int IDLE_STEP = 1 << 24;
+  localparam int WATCHDOG = 200_000;
+
+  // ===========================================================================
+  // Clock, reset and neighbours
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1.302 clk = !clk;
+
+  logic                     s_tvalid;
+  logic                     s_tready;
+  logic [GRANT_TDATA_W-1:0] s_tdata;
+
+  ftr_cfg_if #(.CHANNELS(CHANNELS)) cfg ();
+  ftr_ts_if ts ();
+  ftr_anchor_if #(.CHANNELS(CHANNELS)) anchor ();
+  ftr_conv_if conv ();
+  ftr_rate_if #(.CHANNELS(CHANNELS)) rate ();
+  ftr_level_if #(.CHANNELS(CHANNELS)) level ();
+  ftr_win_if win ();
+  ftr_job_if job0 ();
+  ftr_job_if job1 ();
+  ftr_done_if done ();
+
+  ftr_grant #(
+      .CHANNELS(CHANNELS)
+  ) dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .s_tvalid(s_tvalid),
+      .s_tready(s_tready),
+      .s_tdata (s_tdata),
+      .cfg     (cfg),
+      .ts      (ts),
+      .anchor  (anchor),
+      .conv    (conv),
+      .rate    (rate),
+      .level   (level),
+      .win     (win),
+      .job0    (job0),
+      .job1    (job1),
+      .done    (done)
+  );
+
+  // Time runs one tick per cycle, and every channel's sample index follows it at k = 1 with a
+  // fixed lag. The anchor puts sample t at tick t, so x = t_start.
+  logic [TICK_W-1:0] tick;
+  logic [TICK_W-1:0] idle_skip;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tick <= 32'h0100_0000;
+    end else begin
+      tick <= tick + 1'b1 + idle_skip;
+    end
+  end
+
+  assign ts.now.tick    = tick;
+  assign ts.now.frac    = '0;
+  assign ts.jump        = 1'b0;
+  assign ts.jump_amount = '0;
+  assign ts.epoch       = '0;
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      level.write_index[c] = tick - IDX_W'(SAMPLE_LAG);
+    end
+  end
+
+  assign anchor.anchored       = '1;
+  assign anchor.change         = 1'b0;
+  assign anchor.change_channel = '0;
+
+  always_ff @(posedge clk) begin
+    conv.resp_valid    <= rst_n && conv.req_valid;
+    conv.resp_channel  <= conv.req_channel;
+    conv.resp_index    <= {conv.req_tick, IDX_FRAC_W'(0)};
+    conv.resp_anchored <= 1'b1;
+  end
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      rate.k_now[c]          = 3'd1;
+      rate.coef_now[c]       = '0;
+      rate.coef_next[c]      = '0;
+      rate.switch_pending[c] = 1'b0;
+      rate.switch_index[c]   = '0;
+    end
+  end
+
+  // ===========================================================================
+  // Correlator: a record with nothing found once the window's last beat has passed
+  // ===========================================================================
+
+  logic                 open_pending;
+  logic [CHANNEL_W-1:0] open_channel;
+  logic [IDX_W-1:0]     open_last;
+  logic [IDX_W-1:0]     beyond;
+
+  assign beyond = level.write_index[0] - open_last;
+
+  always_ff @(posedge clk) begin
+    win.det_valid <= 1'b0;
+    if (!rst_n) begin
+      open_pending <= 1'b0;
+    end else if (win.open_valid) begin
+      open_pending <= 1'b1;
+      open_channel <= win.open_channel;
+      open_last    <= win.open_stop + IDX_W'(2 * PDET_SYMS);
+    end else if (open_pending && !beyond[IDX_W-1]) begin
+      open_pending    <= 1'b0;
+      win.det_valid   <= 1'b1;
+      win.det_channel <= open_channel;
+    end
+  end
+
+  assign win.det = '0;
+
+  // ===========================================================================
+  // Lanes and reports: every job is reported a few cycles after it is taken
+  // ===========================================================================
+
+  assign job0.ready = 1'b1;
+  assign job1.ready = 1'b1;
+
+  job_t        taken_job;
+  int          taken_count = 0;
+  int unsigned done_wait = 0;
+
+  always_ff @(posedge clk) begin
+    done.valid <= 1'b0;
+    if (job0.valid && job0.ready) begin
+      taken_job <= job0.desc;
+      taken_count <= taken_count + 1;
+      done_wait <= DONE_DELAY;
+    end else if (done_wait == 1) begin
+      done.valid   <= 1'b1;
+      done.channel <= taken_job.channel;
+      done_wait    <= 0;
+    end else if (done_wait != 0) begin
+      done_wait <= done_wait - 1;
+    end
+  end
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  initial begin
+    cfg.servo                 = '0;
+    cfg.burst                 = '0;
+    cfg.burst.horizon         = 16'(HORIZON);
+    cfg.burst.deadline_margin = 16'd256;
+    cfg.link                  = '0;
+    cfg.coef                  = '0;
+    cfg.preamble              = '0;
+    cfg.jump_valid            = 1'b0;
+    cfg.jump_amount           = '0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      cfg.chan[c]        = '0;
+      cfg.chan[c].enable = 1'b1;
+    end
+    for (int p = 0; p < PROFILES; p++) begin
+      cfg.profile[p]             = '0;
+      cfg.profile[p].k           = 3'd1;
+      cfg.profile[p].pre_length  = PRE_LEN_W'(PDET_SYMS);
+      cfg.profile[p].window_pre  = WINDOW_SYM_W'(WINDOW_SYMS);
+      cfg.profile[p].window_post = WINDOW_SYM_W'(WINDOW_SYMS);
+    end
+  end
+
+  // ===========================================================================
+  // Steps
+  // ===========================================================================
+
+  int errors = 0;
+
+  // One data grant on channel 0, GRANT_LEAD ticks ahead. Its window must open and its job must
+  // carry no flags, because nothing is late, early or overlapping.
+  task automatic grant_once(input string what, input logic [15:0] tag);
+    grant_t grant;
+    int     jobs_before;
+    int     cycles;
+
+    grant             = '0;
+    grant.tag         = tag;
+    grant.length      = 16'd64;
+    grant.minislot    = (tick + TICK_W'(GRANT_LEAD)) >> 6;
+    grant.channel     = '0;
+    grant.grant_class = CLASS_DATA;
+    jobs_before       = taken_count;
+
+    @(negedge clk);
+    s_tvalid = 1'b1;
+    s_tdata  = GRANT_TDATA_W'(grant);
+    do @(negedge clk); while (!s_tready);
+    s_tvalid = 1'b0;
+
+    cycles = 0;
+    while (taken_count == jobs_before || done_wait != 0) begin
+      @(negedge clk);
+      cycles++;
+      if (cycles > WATCHDOG) begin
+        $error("%s: no job within %0d cycles", what, WATCHDOG);
+        errors++;
+        return;
+      end
+    end
+    if (taken_job.tag != tag) begin
+      $error("%s: job for tag 0x%04h, expected 0x%04h", what, taken_job.tag, tag);
+      errors++;
+    end else if (taken_job.skip) begin
+      $error("%s: reported at once with flags 0x%04h, expected a window", what, taken_job.flags);
+      errors++;
+    end else begin
+      $display("%s: tag 0x%04h demodulated after its window", what, tag);
+    end
+  endtask
+
+  // Samples and time run ahead by IDLE_STEP per cycle, as a channel left without grants sees them.
+  task automatic idle(input longint unsigned samples);
+    longint unsigned passed = 0;
+    @(negedge clk);
+    while (passed < samples) begin
+      idle_skip = TICK_W'(IDLE_STEP);
+      passed += IDLE_STEP;
+      @(negedge clk);
+    end
+    idle_skip = '0;
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    string name;
+    if (!$value$plusargs("name=%s", name)) name = "grant_idle";
+    s_tvalid  = 1'b0;
+    s_tdata   = '0;
+    idle_skip = '0;
+    repeat (8) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    grant_once("first grant", 16'h0E01);
+    idle(64'd100_000_000);
+    grant_once("grant after 2^27 idle samples", 16'h0E02);
+    idle(64'h8000_0000 + 64'd10_000_000);
+    grant_once("grant after 2^31 idle samples", 16'h0E03);
+    grant_once("next grant", 16'h0E04);
+
+    if (errors == 0) begin
+      $display("PASS %s", name);
+    end else begin
+      $display("FAIL %s %0d errors", name, errors);
+    end
+    $finish;
+  end
+
+endmodule
