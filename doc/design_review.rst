@@ -10,7 +10,7 @@ could show. A second reading of the plan and the requirements added the cases R2
 change that added the second carrier estimate and the start-pass ranging constants (DR-20 and DR-21)
 was reviewed in the same way, and its findings are S2-1 to S2-11. The change that tracks the held
 preamble against its known symbols was reviewed in the same way, and its findings are S3-1 to S3-7. A
-reading of the burst half's RTL and the report path before release found RL-1. Each fault,
+reading of the burst half's RTL and the report path before release found RL-1 and RL-2. Each fault,
 its fix and the test or run that covers it are listed below. Severity is high where a report, a symbol
 count or a target would be wrong in normal operation, medium where it would be wrong after an error or a
 reconfiguration, and low where it needs a rare edge case.
@@ -403,3 +403,11 @@ reconfiguration, and low where it needs a rare edge case.
        ring was sized for. W can be limited to 512 or read as the whole window, or the ring can grow
        to 4,608 samples per channel, with which the test passes
      - model_ir_wide (known)
+   * - RL-2
+     - A channel whose last window ended 2^31 samples ago (210 s at k = 1) is granted again. The
+       decision compares the new start with the old stop in modular indices, takes the old window
+       for an overlapping one, moves the start back to its stop and reports the grant early with no
+       symbols, and every later grant of the channel as well for another 2^31 samples
+     - high
+     - The deadline scan forgets a channel's last window 2^30 samples after its stop
+     - grant_idle

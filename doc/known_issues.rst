@@ -67,11 +67,6 @@ same samples. The bound is kept as written, so these tests stay listed. The test
    * - top_carrier_short
      - Held preamble symbol 2 of burst 0xA41 (24 symbols) lies 0.112 from its point at 30 dB, and the
        float model misses it by 0.104. At 60 dB both pass, as for top_carrier_data1
-   * - grant_idle
-     - A channel whose last window ended 2^31 samples or more ago (210 s at k = 1) has its next
-       windows taken as overlapping that one, because the window stop is compared in modular
-       32-bit sample indices. The window is moved back to the old stop and the grant is reported at
-       once as early with no symbols, and so is every grant after it until 2^32 samples have passed
    * - model_ir_wide
      - An initial-ranging grant with W = 1,024 and its burst 1,900 samples before x, on one channel at
        k = 1, is reported found and truncated with all 64 symbols zero, power 0 and MER 0 (make sim

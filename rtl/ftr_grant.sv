@@ -643,6 +643,7 @@ module ftr_grant
       .clk               (clk),
       .rst_n             (rst_n),
       .now               (ts.now.tick),
+      .write_index       (level.write_index),
       .open              (commit_open),
       .open_channel      (decided_channel),
       .open_slot         (decided_slot),

@@ -13,6 +13,7 @@ module ftr_grant_window
     input  logic                                         clk,
     input  logic                                         rst_n,
     input  logic            [     TICK_W-1:0]            now,
+    input  logic            [   CHANNELS-1:0][IDX_W-1:0] write_index,
     input  logic                                         open,
     input  logic            [       CH_W-1:0]            open_channel,
     input  logic            [     SLOT_W-1:0]            open_slot,
@@ -75,14 +76,6 @@ module ftr_grant_window
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      last_valid <= '0;
-    end else if (open) begin
-      last_valid[open_channel] <= 1'b1;
-    end
-  end
-
   // ===========================================================================
   // Deadline scan
   // ===========================================================================
@@ -100,6 +93,25 @@ module ftr_grant_window
       scan <= '0;
     end else begin
       scan <= (int'(scan) == CHANNELS - 1) ? '0 : scan + 1'b1;
+    end
+  end
+
+  // Forget a channel's last window 2^30 samples after its stop. From 2^31 on, the decision's
+  // modular compare would take the old stop for one ahead of a new window.
+  logic [IDX_W-1:0] last_age;
+
+  assign last_age = write_index[scan] - last_stop[scan];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_valid <= '0;
+    end else begin
+      if (last_valid[scan] && !last_age[IDX_W-1] && last_age[IDX_W-2]) begin
+        last_valid[scan] <= 1'b0;
+      end
+      if (open) begin
+        last_valid[open_channel] <= 1'b1;
+      end
     end
   end
 

@@ -182,8 +182,11 @@ first preamble position of a burst expected at x is therefore ceil(x) + 8 (MF_DE
    \mathrm{post} + 8
 
 in samples (pre and post as in the specification). If start lies before the stop of the channel's
-previous window, start is moved to that stop, and stop is raised to start if it is lower. With w the
-channel's level.write_index when the decision is made, the outcome is chosen in this order.
+previous window, start is moved to that stop, and stop is raised to start if it is lower. The stops
+are compared as modular 32-bit indices, so the deadline scan also forgets a channel's last window once
+level.write_index is 2^30 samples past its stop. An old stop is then never taken for one ahead of a
+new window, however long the channel stays idle. With w the channel's level.write_index when the
+decision is made, the outcome is chosen in this order.
 
 .. list-table:: Decision outcomes
    :header-rows: 1
@@ -339,3 +342,7 @@ read for a decision before its opening time. The unit tests are listed below.
        backpressure
    * - grant_random_small, grant_skip_small
      - grant_random and grant_skip with CHANNELS = 4
+   * - grant_idle
+     - A channel left without windows for 2^27 and for 2^31 samples, time and index stepping 2^24
+       per cycle, then granted again. Every grant must open its window (own testbench with a
+       one-channel correlator and report model)
