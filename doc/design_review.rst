@@ -10,7 +10,7 @@ could show. A second reading of the plan and the requirements added the cases R2
 change that added the second carrier estimate and the start-pass ranging constants (DR-20 and DR-21)
 was reviewed in the same way, and its findings are S2-1 to S2-11. The change that tracks the held
 preamble against its known symbols was reviewed in the same way, and its findings are S3-1 to S3-7. A
-reading of the burst half's RTL and the report path before release found RL-1 and RL-2. Each fault,
+reading of the burst half's RTL and the report path before release found RL-1 to RL-3. Each fault,
 its fix and the test or run that covers it are listed below. Severity is high where a report, a symbol
 count or a target would be wrong in normal operation, medium where it would be wrong after an error or a
 reconfiguration, and low where it needs a rare edge case.
@@ -411,3 +411,15 @@ reconfiguration, and low where it needs a rare edge case.
      - high
      - The deadline scan forgets a channel's last window 2^30 samples after its stop
      - grant_idle
+   * - RL-3
+     - Grant B with another rate 200,000 ticks ahead, beyond the horizon, queued between grants A and
+       C of one channel. The rate stage schedules B's switch about 100,000 ticks ahead and holds C
+       until it is installed, so C is reported late with no symbols. Further grants of the channel
+       fill its queue and block the grant port for every channel. A far-late B instead gets a
+       boundary in the past and switches the channel during A's burst
+     - high
+     - Open. A grant that will be reported at once should take no part in rate boundaries. The rate
+       stage can mark a grant whose window start lies beyond the horizon or behind the timestamp,
+       request no switch for it and keep the previous grant as the reference, and the decision then
+       reports the marked grant early or late whatever its own compare gives
+     - grant_early_rate (known)

@@ -67,6 +67,15 @@ same samples. The bound is kept as written, so these tests stay listed. The test
    * - top_carrier_short
      - Held preamble symbol 2 of burst 0xA41 (24 symbols) lies 0.112 from its point at 30 dB, and the
        float model misses it by 0.104. At 60 dB both pass, as for top_carrier_data1
+   * - grant_early_rate
+     - Grant B at k = 2, 200,000 ticks ahead and so beyond the horizon, sits between two k = 1 grants
+       A and C of channel 0, C expected 400 ticks after A. B is reported early as specified, but its
+       rate switch, due about 100,000 ticks ahead, stays pending in the rate stage, and C waits
+       behind it until the switch is installed. C is then reported late with no symbols, although
+       both boundaries that the specification places around B lie after C's burst. A channel that is
+       granted on meanwhile fills its queue, and s_grant_tready then stays low for every channel
+       until the switch. A far-late B with another coefficient set has the opposite effect, a
+       boundary already passed, so the switch is installed at once during A's burst
    * - model_ir_wide
      - An initial-ranging grant with W = 1,024 and its burst 1,900 samples before x, on one channel at
        k = 1, is reported found and truncated with all 64 symbols zero, power 0 and MER 0 (make sim

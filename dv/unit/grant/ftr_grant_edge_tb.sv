@@ -1,11 +1,11 @@
 // =============================================================================
-// ftr_grant_idle_tb.sv
-// Grant unit windows after a long idle channel
+// ftr_grant_edge_tb.sv
+// Grant unit after long idle and far-off grants
 // =============================================================================
 
 `timescale 1ns / 1ps
 
-module ftr_grant_idle_tb;
+module ftr_grant_edge_tb;
 
   import ftr_pkg::*;
 
@@ -16,10 +16,14 @@ module ftr_grant_idle_tb;
   localparam int GRANT_LEAD = 2000;
   localparam int DONE_DELAY = 20;
   localparam int IDLE_STEP = 1 << 24;
-  localparam int WATCHDOG = 200_000;
+  localparam int INSTALL_MARGIN = 4;
+  localparam int WATCHDOG = 400_000;
+  localparam int FAR_LEAD = 200_000;
+  localparam int PROFILE_K1 = 0;
+  localparam int PROFILE_K2 = 1;
 
   // ===========================================================================
-  // Clock, reset and neighbours
+  // Clock, reset and DUT
   // ===========================================================================
 
   logic clk = 1'b0;
@@ -62,8 +66,12 @@ module ftr_grant_idle_tb;
       .done    (done)
   );
 
-  // Time runs one tick per cycle, and every channel's sample index follows it at k = 1 with a
-  // fixed lag. The anchor puts sample t at tick t, so x = t_start.
+  // ===========================================================================
+  // Timebase and ring models
+  // ===========================================================================
+
+  // Time runs one tick per cycle, and every channel's sample index follows it with a fixed lag.
+  // The anchor puts sample t at tick t whatever the rate, so x = t_start.
   logic [TICK_W-1:0] tick;
   logic [TICK_W-1:0] idle_skip;
 
@@ -98,15 +106,34 @@ module ftr_grant_idle_tb;
     conv.resp_anchored <= 1'b1;
   end
 
-  always_comb begin
-    for (int c = 0; c < CHANNELS; c++) begin
-      rate.k_now[c]          = 3'd1;
-      rate.coef_now[c]       = '0;
-      rate.coef_next[c]      = '0;
-      rate.switch_pending[c] = 1'b0;
-      rate.switch_index[c]   = '0;
+  // A requested switch stays pending until its boundary has passed.
+  logic [CHANNELS-1:0][TICK_W-1:0] boundary;
+  logic [CHANNELS-1:0][   K_W-1:0] next_k;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rate.switch_pending <= '0;
+      for (int c = 0; c < CHANNELS; c++) begin
+        rate.k_now[c] <= 3'd1;
+      end
+    end else begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (rate.switch_pending[c] && $signed(tick - boundary[c] - INSTALL_MARGIN) >= 0) begin
+          rate.switch_pending[c] <= 1'b0;
+          rate.k_now[c]          <= next_k[c];
+        end
+      end
+      if (rate.req_valid) begin
+        rate.switch_pending[rate.req_channel] <= 1'b1;
+        boundary[rate.req_channel]            <= rate.req_boundary;
+        next_k[rate.req_channel]              <= rate.req_k;
+      end
     end
   end
+
+  assign rate.coef_now     = '0;
+  assign rate.coef_next    = '0;
+  assign rate.switch_index = '0;
 
   // ===========================================================================
   // Correlator: a record with nothing found once the window's last beat has passed
@@ -114,8 +141,8 @@ module ftr_grant_idle_tb;
 
   logic                 open_pending;
   logic [CHANNEL_W-1:0] open_channel;
-  logic [IDX_W-1:0]     open_last;
-  logic [IDX_W-1:0]     beyond;
+  logic [    IDX_W-1:0] open_last;
+  logic [    IDX_W-1:0] beyond;
 
   assign beyond = level.write_index[0] - open_last;
 
@@ -143,20 +170,18 @@ module ftr_grant_idle_tb;
   assign job0.ready = 1'b1;
   assign job1.ready = 1'b1;
 
-  job_t        taken_job;
-  int          taken_count = 0;
+  job_t        taken[$];
   int unsigned done_wait = 0;
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     done.valid <= 1'b0;
     if (job0.valid && job0.ready) begin
-      taken_job <= job0.desc;
-      taken_count <= taken_count + 1;
-      done_wait <= DONE_DELAY;
+      taken.push_back(job0.desc);
+      done_wait    <= DONE_DELAY;
+      done.channel <= job0.desc.channel;
     end else if (done_wait == 1) begin
-      done.valid   <= 1'b1;
-      done.channel <= taken_job.channel;
-      done_wait    <= 0;
+      done.valid <= 1'b1;
+      done_wait  <= 0;
     end else if (done_wait != 0) begin
       done_wait <= done_wait - 1;
     end
@@ -182,7 +207,7 @@ module ftr_grant_idle_tb;
     end
     for (int p = 0; p < PROFILES; p++) begin
       cfg.profile[p]             = '0;
-      cfg.profile[p].k           = 3'd1;
+      cfg.profile[p].k           = (p == PROFILE_K2) ? 3'd2 : 3'd1;
       cfg.profile[p].pre_length  = PRE_LEN_W'(PDET_SYMS);
       cfg.profile[p].window_pre  = WINDOW_SYM_W'(WINDOW_SYMS);
       cfg.profile[p].window_post = WINDOW_SYM_W'(WINDOW_SYMS);
@@ -195,45 +220,50 @@ module ftr_grant_idle_tb;
 
   int errors = 0;
 
-  // One data grant on channel 0, GRANT_LEAD ticks ahead. Its window must open and its job must
-  // carry no flags, because nothing is late, early or overlapping.
-  task automatic grant_once(input string what, input logic [15:0] tag);
+  // One data grant on channel 0, lead ticks ahead of now
+  task automatic offer(input logic [15:0] tag, input int profile, input int lead);
     grant_t grant;
-    int     jobs_before;
-    int     cycles;
-
     grant             = '0;
     grant.tag         = tag;
     grant.length      = 16'd64;
-    grant.minislot    = (tick + TICK_W'(GRANT_LEAD)) >> 6;
+    grant.minislot    = (tick + TICK_W'(lead)) >> 6;
     grant.channel     = '0;
     grant.grant_class = CLASS_DATA;
-    jobs_before       = taken_count;
-
+    grant.profile     = PROFILE_W'(profile);
     @(negedge clk);
     s_tvalid = 1'b1;
     s_tdata  = GRANT_TDATA_W'(grant);
     do @(negedge clk); while (!s_tready);
     s_tvalid = 1'b0;
+  endtask
 
-    cycles = 0;
-    while (taken_count == jobs_before || done_wait != 0) begin
+  // Next job in grant order. flags 0 expects an opened window, any other value a grant reported
+  // at once with exactly those flags.
+  task automatic expect_job(input string what, input logic [15:0] tag,
+                            input logic [FLAGS_W-1:0] flags);
+    job_t job;
+    int   cycles = 0;
+    while (taken.size() == 0) begin
       @(negedge clk);
       cycles++;
       if (cycles > WATCHDOG) begin
-        $error("%s: no job within %0d cycles", what, WATCHDOG);
+        $error("%s: no job for tag 0x%04h within %0d cycles", what, tag, WATCHDOG);
         errors++;
         return;
       end
     end
-    if (taken_job.tag != tag) begin
-      $error("%s: job for tag 0x%04h, expected 0x%04h", what, taken_job.tag, tag);
+    job = taken.pop_front();
+    if (job.tag != tag) begin
+      $error("%s: job for tag 0x%04h, expected 0x%04h", what, job.tag, tag);
       errors++;
-    end else if (taken_job.skip) begin
-      $error("%s: reported at once with flags 0x%04h, expected a window", what, taken_job.flags);
+    end else if (flags == '0 && job.skip) begin
+      $error("%s: reported at once with flags 0x%04h, expected a window", what, job.flags);
+      errors++;
+    end else if (flags != '0 && (!job.skip || job.flags != flags)) begin
+      $error("%s: skip %0d flags 0x%04h, expected flags 0x%04h", what, job.skip, job.flags, flags);
       errors++;
     end else begin
-      $display("%s: tag 0x%04h demodulated after its window", what, tag);
+      $display("%s: tag 0x%04h as expected", what, tag);
     end
   endtask
 
@@ -249,13 +279,40 @@ module ftr_grant_idle_tb;
     idle_skip = '0;
   endtask
 
+  // A channel left without windows for 2^27 and for 2^31 samples is granted again.
+  task automatic run_idle();
+    offer(16'h0E01, PROFILE_K1, GRANT_LEAD);
+    expect_job("first grant", 16'h0E01, '0);
+    idle(64'd100_000_000);
+    offer(16'h0E02, PROFILE_K1, GRANT_LEAD);
+    expect_job("grant after 2^27 idle samples", 16'h0E02, '0);
+    idle(64'h8000_0000 + 64'd10_000_000);
+    offer(16'h0E03, PROFILE_K1, GRANT_LEAD);
+    expect_job("grant after 2^31 idle samples", 16'h0E03, '0);
+    offer(16'h0E04, PROFILE_K1, GRANT_LEAD);
+    expect_job("next grant", 16'h0E04, '0);
+  endtask
+
+  // A grant at another rate 200,000 ticks ahead, beyond the horizon, sits between two grants
+  // of the channel. It is reported early, and the rate boundaries either side of it lie about
+  // 100,000 ticks ahead, after the third grant's burst, so that grant keeps the channel's rate
+  // and is searched as usual.
+  task automatic run_early_rate();
+    offer(16'h0F01, PROFILE_K1, GRANT_LEAD);
+    offer(16'h0F02, PROFILE_K2, FAR_LEAD);
+    offer(16'h0F03, PROFILE_K1, GRANT_LEAD + 400);
+    expect_job("grant before the far one", 16'h0F01, '0);
+    expect_job("far grant at another rate", 16'h0F02, FLAGS_W'(1 << FLAG_EARLY));
+    expect_job("grant after the far one", 16'h0F03, '0);
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
 
   initial begin
-    string name;
-    if (!$value$plusargs("name=%s", name)) name = "grant_idle";
+    string test;
+    if (!$value$plusargs("test=%s", test)) test = "grant_idle";
     s_tvalid  = 1'b0;
     s_tdata   = '0;
     idle_skip = '0;
@@ -263,17 +320,19 @@ module ftr_grant_idle_tb;
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
 
-    grant_once("first grant", 16'h0E01);
-    idle(64'd100_000_000);
-    grant_once("grant after 2^27 idle samples", 16'h0E02);
-    idle(64'h8000_0000 + 64'd10_000_000);
-    grant_once("grant after 2^31 idle samples", 16'h0E03);
-    grant_once("next grant", 16'h0E04);
+    case (test)
+      "grant_idle":       run_idle();
+      "grant_early_rate": run_early_rate();
+      default: begin
+        $error("no test %s", test);
+        errors++;
+      end
+    endcase
 
     if (errors == 0) begin
-      $display("PASS %s", name);
+      $display("PASS %s", test);
     end else begin
-      $display("FAIL %s %0d errors", name, errors);
+      $display("FAIL %s %0d errors", test, errors);
     end
     $finish;
   end
