@@ -344,5 +344,8 @@ read for a decision before its opening time. The unit tests are listed below.
      - grant_random and grant_skip with CHANNELS = 4
    * - grant_idle
      - A channel left without windows for 2^27 and for 2^31 samples, time and index stepping 2^24
-       per cycle, then granted again. Every grant must open its window (own testbench with a
-       one-channel correlator and report model)
+       per cycle, then granted again. Every grant must open its window. The testbench
+       (dv/unit/grant/ftr_grant_edge_tb.sv) models one channel's correlator, reports and switches
+   * - grant_early_rate
+     - A grant at another rate far beyond the horizon between two grants of one channel. It is
+       reported early and the next grant must still open its window (same testbench, known to fail)
