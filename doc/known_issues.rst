@@ -175,6 +175,13 @@ not a measurement.
      - A counter read is served only in a cycle without an event for that counter. Overflow events
        can arrive every cycle while many channels of both lanes read lost ring words, and a read of
        that counter, with the APB transfer behind it, then waits until the overflow stops
+   * - Rate change after a long idle channel
+     - The rate stage takes the gap between the last grant's end and the new window start as a
+       signed 32-bit tick difference, and keeps the last grant as its reference however old it is.
+       After 2^31 ticks or more (210 s) the boundary lands 2^31 ticks from the midpoint. After
+       shorter idle gaps the specified midpoint already lies in the past when the grant arrives, so
+       the switch is installed at once from an anchor taken at that past instant, which a
+       channelizer told of the grant only then cannot match
    * - Sync beat in the cycle of a rate switch install
      - ftr_tbase drops a sync beat of the channel whose pending switch is installed in the same
        cycle. A slip that only this beat would show is corrected at the channel's next sync beat
