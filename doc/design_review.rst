@@ -9,7 +9,8 @@ requirements and the plan. They worked concrete cases through the plan and repor
 could show. A second reading of the plan and the requirements added the cases R2-1 to R2-6. The
 change that added the second carrier estimate and the start-pass ranging constants (DR-20 and DR-21)
 was reviewed in the same way, and its findings are S2-1 to S2-11. The change that tracks the held
-preamble against its known symbols was reviewed in the same way, and its findings are S3-1 to S3-7. Each fault,
+preamble against its known symbols was reviewed in the same way, and its findings are S3-1 to S3-7. A
+reading of the burst half's RTL and the report path before release found RL-1 to RL-3. Each fault,
 its fix and the test or run that covers it are listed below. Severity is high where a report, a symbol
 count or a target would be wrong in normal operation, medium where it would be wrong after an error or a
 reconfiguration, and low where it needs a rare edge case.
@@ -392,3 +393,33 @@ reconfiguration, and low where it needs a rare edge case.
      - low
      - The delay is fixed by the blocks, and the detector gain is given in the demodulator document
      - Document change only
+   * - RL-1
+     - An initial-ranging grant with W = 1,024 and its burst 1,900 samples before x. The window spans
+       4W samples and is searched to its end before the burst is demodulated, so the preamble has
+       left the 2,240 readable samples of the ring. The report has found and truncated set and every
+       symbol is zero
+     - high
+     - Open. The specification's W (2W samples each side) is twice the 1,024-symbol window that the
+       ring was sized for. W can be limited to 512 or read as the whole window, or the ring can grow
+       to 4,608 samples per channel, with which the test passes
+     - model_ir_wide (known)
+   * - RL-2
+     - A channel whose last window ended 2^31 samples ago (210 s at k = 1) is granted again. The
+       decision compares the new start with the old stop in modular indices, takes the old window
+       for an overlapping one, moves the start back to its stop and reports the grant early with no
+       symbols, and every later grant of the channel as well for another 2^31 samples
+     - high
+     - The deadline scan forgets a channel's last window 2^30 samples after its stop
+     - grant_idle
+   * - RL-3
+     - Grant B with another rate 200,000 ticks ahead, beyond the horizon, queued between grants A and
+       C of one channel. The rate stage schedules B's switch about 100,000 ticks ahead and holds C
+       until it is installed, so C is reported late with no symbols. Further grants of the channel
+       fill its queue and block the grant port for every channel. A far-late B instead gets a
+       boundary in the past and switches the channel during A's burst
+     - high
+     - Open. A grant that will be reported at once should take no part in rate boundaries. The rate
+       stage can mark a grant whose window start lies beyond the horizon or behind the timestamp,
+       request no switch for it and keep the previous grant as the reference, and the decision then
+       reports the marked grant early or late whatever its own compare gives
+     - grant_early_rate (known)
