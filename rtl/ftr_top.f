@@ -30,6 +30,8 @@ ftr_cordic.sv
 ftr_interp_farrow.sv
 ftr_interp.sv
 ftr_carrier_start.sv
+ftr_carrier_sums.sv
+ftr_carrier_track.sv
 ftr_carrier.sv
 ftr_ted_error.sv
 ftr_ted_summary.sv

@@ -15,6 +15,7 @@
 ../../rtl/checkers/ftr_grant_chk.sv
 ../../rtl/checkers/ftr_interp_chk.sv
 ../../rtl/checkers/ftr_carrier_chk.sv
+../../rtl/checkers/ftr_carrier_track_chk.sv
 ../../rtl/checkers/ftr_ted_chk.sv
 ../../rtl/checkers/ftr_rpt_chk.sv
 

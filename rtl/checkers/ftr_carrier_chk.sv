@@ -29,14 +29,7 @@ module ftr_carrier_chk
     input logic [         LC_W-1:0]       rotate_lc,
     input logic                           pick_valid,
     input logic [         LC_W-1:0]       pick_lc,
-    input logic                           pick_parity,
     input logic [             31:0]       pick_freq,
-    input logic                           sum_valid,
-    input logic [         LC_W-1:0]       sum_lc,
-    input logic                           sum_parity,
-    input logic                           apply_valid,
-    input logic [         LC_W-1:0]       apply_lc,
-    input logic                           apply_parity,
     input logic                           add_valid,
     input logic [         LC_W-1:0]       add_lc,
     input logic [             31:0]       add_phase,
@@ -48,7 +41,22 @@ module ftr_carrier_chk
   logic [LANE_CHANNELS-1:0] awaiting;
   logic [LANE_CHANNELS-1:0] updating;
   logic [LANE_CHANNELS-1:0] second_landed;
-  logic [LANE_CHANNELS-1:0][1:0][3:0] block_pending;
+
+  // The phasor rotation starts one cycle after the phase update (stage U2).
+  logic                     rotate_start_valid;
+  logic [         LC_W-1:0] rotate_start_lc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rotate_start_valid <= 1'b0;
+    end else begin
+      rotate_start_valid <= update_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rotate_start_lc <= update_lc;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -56,14 +64,7 @@ module ftr_carrier_chk
       awaiting <= '0;
       updating <= '0;
       second_landed <= '0;
-      block_pending <= '0;
     end else begin
-      if (pick_valid && !(sum_valid && (sum_lc == pick_lc) && (sum_parity == pick_parity))) begin
-        block_pending[pick_lc][pick_parity] <= block_pending[pick_lc][pick_parity] + 4'd1;
-      end
-      if (sum_valid && !(pick_valid && (sum_lc == pick_lc) && (sum_parity == pick_parity))) begin
-        block_pending[sum_lc][sum_parity] <= block_pending[sum_lc][sum_parity] - 4'd1;
-      end
       if (start_take) begin
         loaded[start_lc] <= 1'b0;
         awaiting[start_lc] <= start_second;
@@ -76,8 +77,8 @@ module ftr_carrier_chk
         awaiting[second_lc] <= 1'b0;
         second_landed[second_lc] <= 1'b1;
       end
-      if (update_valid) begin
-        updating[update_lc] <= 1'b1;
+      if (rotate_start_valid) begin
+        updating[rotate_start_lc] <= 1'b1;
       end
       if (rotate_valid) begin
         updating[rotate_lc] <= 1'b0;
@@ -113,14 +114,7 @@ module ftr_carrier_chk
   a_second_after_update :
   assert property (@(posedge clk) disable iff (!rst_n)
       second_valid |-> awaiting[second_lc] && !updating[second_lc]
-      && !(update_valid && (update_lc == second_lc)));
-
-  // Every error of a block is summed before the block is read, and no error
-  // lands in the block in the cycle of its read.
-  a_block_complete :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      apply_valid |-> (block_pending[apply_lc][apply_parity] == '0)
-      && !(sum_valid && (sum_lc == apply_lc) && (sum_parity == apply_parity)));
+      && !(rotate_start_valid && (rotate_start_lc == second_lc)));
 
   // Held preamble tracking writes only a loaded context, never in or after the
   // cycle of the job's second estimate, and never in the cycle of a held pick
@@ -175,20 +169,13 @@ bind ftr_carrier ftr_carrier_chk #(
     .symbol_start(farrow.start_pass),
     .symbol_held(farrow.held),
     .held_phasor_valid(held_out_valid),
-    .update_valid(u2_valid),
-    .update_lc(u2_lc),
+    .update_valid(update_valid),
+    .update_lc(update_lc),
     .rotate_valid(rotate_valid),
     .rotate_lc(rotate_lc),
     .pick_valid(farrow.held_valid),
     .pick_lc(held_lc),
-    .pick_parity(pick_parity[held_lc]),
     .pick_freq(freq[held_lc]),
-    .sum_valid(u1_valid && u1_held),
-    .sum_lc(u1_lc),
-    .sum_parity(u1_parity),
-    .apply_valid(apply_valid),
-    .apply_lc(apply_lc),
-    .apply_parity(apply_parity),
     .add_valid(add_valid),
     .add_lc(add_lc),
     .add_phase(add_phase),
