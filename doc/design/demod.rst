@@ -16,8 +16,12 @@ The lane modules are listed below.
      - Cubic Farrow for the on-time and mid-symbol points, quintic soft value and quintic
        interpolation of the derivative
    * - ftr_carrier
-     - Derotation and gain, decision-directed phase tracking of the data, data-aided tracking of the
-       held preamble, carrier context
+     - Carrier context, derotation and gain, held symbol phasor, second estimate phasor
+   * - ftr_carrier_sums
+     - Start pass and second estimate sums, launch of each estimate
+   * - ftr_carrier_track
+     - Decision-directed phase tracking of the data, block tracking of the held preamble, the next
+       phasor
    * - ftr_carrier_start
      - Phase, frequency and gain from two half sums of preamble terms
    * - ftr_cordic
@@ -292,6 +296,20 @@ estimate on the held preamble (section `Start pass and held preamble`_). Every d
 (y x P) >> shift, with P the stored phasor, or for a held symbol the phasor turned for that symbol.
 One estimate can enter ftr_carrier_start every cycle. A start pass takes 48 cycles there and a second
 estimate 24.
+
+ftr_carrier keeps the carrier context of every channel and the derotation stages. Two submodules work
+beside the stages. ftr_carrier_sums forms the preamble sums from the interpolants after the context
+read (C2 and C3) and launches each estimate into ftr_carrier_start. ftr_carrier_track takes the
+derotated on-time point (C4) and returns the phase and frequency update, the held block corrections
+and the next phasor. Every context write is made in ftr_carrier, so writes of one channel that meet in
+a cycle keep a fixed order: a second estimate's load over a phase update, a phase update over a start
+pass load, and a start pass load over a block add or a held pick.
+
+The three modules replaced a single ftr_carrier, and the ports of ftr_carrier behave as before, cycle for
+cycle. An equivalence check at full size (CHANNELS = 32, LANE = 0) proved the synthesized netlist of the
+split RTL equal to the former RTL and to the split RTL, and the netlist of the former RTL equal to both
+as well. For the checks across the two versions the flip-flops of a netlist were renamed to the register
+names of the other version. The names only guide the matching of registers and do not enter the proof.
 
 Each symbol is derotated in four stages: context read, sixteen 16 x 16 products, complex sums, and the
 shift with saturation to Q2.13. On QPSK data outside the preamble the phase error
@@ -664,8 +682,12 @@ before. Its sums take the raw Farrow output, so the tracking does not enter them
 detection and bursts with N <= L track in the same way. A held preamble of 2h symbols or fewer gives no
 error.
 
-With the block sums, counters and gains, ftr_carrier alone synthesizes to 81,592 cells, 20,766 of them flip-flops, in 12,697 um^2, and meets the clock at the
-slow corner with its worst path in ftr_carrier_start (make synth-unit-ftr_carrier).
+With the block sums, counters and gains, ftr_carrier alone (with ftr_carrier_sums, ftr_carrier_track and
+ftr_carrier_start) synthesizes to 81,214 cells, 20,766 of them flip-flops, in 12,676 um^2, and meets
+the clock at the slow corner by 0.5 ps (make synth-unit-ftr_carrier). Its worst path is a stage of the
+phasor rotation in ftr_carrier_track. Synthesis gives up spare time for area on this unit, and a build
+for speed would leave about 1.1 ns. The same logic in one module gave 81,592 cells and 15.4 ps, with
+its worst path in ftr_carrier_start.
 
 Back-to-back hazards
 ~~~~~~~~~~~~~~~~~~~~
@@ -969,10 +991,12 @@ The bound checkers assert the properties below.
        last update landed, and a held symbol's phasor leaves its rotation in the cycle the symbol
        leaves the Farrow. No symbol after the held ones of a job with a second estimate reaches the
        carrier before that estimate, a second estimate finds no phase update of its channel pending,
-       and a job starts only when no second estimate of its channel is due. A block of held errors is
-       read only when all its errors are summed, a block add writes only a loaded context, never in or
-       after the cycle of the job's second estimate and never in the cycle of a held pick of its
-       channel, and a block add and a pick of two channels in one cycle both land
+       and a job starts only when no second estimate of its channel is due. A block add writes only a
+       loaded context, never in or after the cycle of the job's second estimate and never in the cycle
+       of a held pick of its channel, and a block add and a pick of two channels in one cycle both land
+   * - ftr_carrier_track_chk
+     - A block of held errors is read only when all its errors are summed, and no error lands in the
+       block in the cycle of its read
    * - ftr_ted_chk
      - No push into a full FIFO, symbol and summary streams hold until ready, no start or last symbol
        while the channel's summary is pending, no read of a channel's preamble sums or ranging sum
