@@ -17,6 +17,7 @@ module ftr_tb_sink #(
   int               errors = 0;
   int               beats = 0;
   int               ready_percent = 100;
+  longint           hold_cycles = 0;
 
   logic             in_reset_q = 1'b1;
   bit               armed = 1'b0;
@@ -33,12 +34,20 @@ module ftr_tb_sink #(
     ready_percent = percent;
   endtask
 
+  // tready stays low for the given number of cycles from the next edge
+  task automatic hold(input longint cycles);
+    hold_cycles = cycles;
+  endtask
+
   // ===========================================================================
   // Ready generation
   // ===========================================================================
 
   always @(posedge clk) begin
-    if (ready_percent >= 100) begin
+    if (hold_cycles > 0) begin
+      tready <= 1'b0;
+      hold_cycles <= hold_cycles - 1;
+    end else if (ready_percent >= 100) begin
       tready <= 1'b1;
     end else begin
       tready <= ($urandom_range(99) < ready_percent);

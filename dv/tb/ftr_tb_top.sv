@@ -723,6 +723,10 @@ module ftr_tb_top
       "pclk_jump_sweep": pclk_jump_sweep(int'(record.values[0]), record.values[1]);
       "clk_apb_sweep": clk_apb_sweep(int'(record.values[0]));
       "link_check": check_link(int'(record.values[0]));
+      "stall": begin
+        if (record.values[0] == 0) u_sym_sink.hold(record.values[1]);
+        else u_rpt_sink.hold(record.values[1]);
+      end
       "write": begin
         text = $sformatf("case: cycle %0d, write 0x%08h to 0x%04h", record.at,
                          APB_DATA_W'(record.values[1]), APB_ADDR_W'(record.values[0]));
