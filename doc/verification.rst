@@ -356,6 +356,9 @@ The events of events.txt run in their case cycle, one after another. The events 
    * - write a d
      - APB write of d to address a, both in hex, which must be answered without PSLVERR. Writes of
        one cycle run in file order
+   * - stall s n
+     - Holds tready of the symbol sink (s = 0) or the report sink (s = 1) low for n cycles from the
+       next clock edge. The event does not wait for the stall to end
 
 The scratch register is CHAN_CALIBRATION of the last channel, which the hand-made cases do not use.
 The reset events check the outcomes of doc/interface.rst and doc/registers.rst as follows.
@@ -786,6 +789,119 @@ and top_prof_start_reduced is ftr_tb_apb_regs.
    * - top_pre_over256
      - +case=dv/tests/cases/pre_over256
      - A PRE_LENGTH over 256 is not invalid, and each grant is reported once with its symbols
+
+Random traffic and stall cases
+------------------------------
+
+dv/tb/stress_cases.py writes the cases below with the reference model's case builder, on fixed
+seeds, at Es/N0 = 40 dB, so the streams, expected reports, report fields and soft symbols are the
+model's. A grant is drawn from these shapes: data and periodic ranging of 33 to 130 symbols, grants
+of 20 to 31 symbols (found) and of 4 to 11 symbols (not found, since fewer than 16 of the 32
+correlator symbols are sent), initial ranging with windows of 40 to 300 symbols, grants of 256 to 299
+symbols on a 256-symbol preamble, and empty windows. Profiles differ in detector, coefficient set,
+preamble length (32, 48, 64 and 256) and window, and each channel keeps one rate. Grants of one
+channel are spaced by 8 to 40 symbols after the latest end of the previous burst, counted from its
+expected start.
+
+The flags of an empty window and the collision flag of a slot with two bursts are computed from
+doc/interface.rst over the case's own samples, as in the contention case: every window position is
+correlated after the matched filter and the PDET_SHIFT narrowing. The generator refuses a window
+whose energy lies within a factor of 2 of ENERGY_THR, whose noise correlates within a factor of 2
+of PEAK_THR, or whose second peak lies within 0.1 of COLLISION_THR. Out of window is not compared
+on empty windows, because the specification does not say where the peak of a window without a
+detection lies.
+
+Grants reported at once are placed as follows. Invalid grants have class 3, length 0, an
+initial-ranging window of 0, 1,025 or 2,047 symbols, or a profile with K = 0, K = 7 or PRE_LENGTH 0
+(profiles 13 to 15). A late grant is offered 400 samples after its window start. An early grant's
+window starts HORIZON plus 4,000 samples after its offer, so waiting behind the channel's other
+grants cannot bring it inside. Unanchored grants go to a channel that gets no samples.
+
+.. list-table:: Random traffic and stall cases
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Content
+   * - stress_mix
+     - 164 grants on channels 0 to 9 at k = 1, 1, 2, 2, 3, 1, 4, 5, 1 and 6, every shape and class
+       above, 23 grants reported at once (16 invalid, 2 late, 2 early, and 3 unanchored on channel
+       12). pclk
+       resets cut 12 scratch writes at case cycle 120,000 and 8 JUMP_CMD writes of a zero jump at
+       240,000
+   * - stress_channel_range
+     - Channels 8 (k = 1) and 9 (k = 2) with random traffic, and grants of channels 40 and 255,
+       which are invalid and must be reported with channel 40 and 255 in the report
+   * - stress_overrun
+     - Channels 0 to 3 at k = 1 and channel 4 at k = 3, grants of 64 to 100 symbols offered up to
+       4,500 samples ahead, so every grant queue fills and s_grant_tready is low for about 86,000
+       cycles. The symbol port stalls for 130,000 cycles (3,467 samples) from case cycle 60,000,
+       long enough to overrun the rings, and the report port for 60,000 cycles inside it. Grants whose window or burst meets the
+       stall or the 120,000 cycles after it are compared only in tag, order, symbol count and the
+       flags of grants reported at once. The 50 later grants are compared in full
+   * - stress_reset
+     - Channels 0 to 3 at k = 1, 1, 2 and 3. Both output ports stall at case cycle 120,000 with
+       three grants of each channel queued or in their windows, and a 24-cycle clk reset comes
+       15,000 cycles later (moved past any sync beat of channel 0). A grant in the first cycle after
+       the reset is reported unanchored, the queued grants are dropped, and the grants offered
+       80,000 cycles after the reset are compared in full
+   * - stress_jump
+     - Random traffic on channels 0 to 3 at k = 1, 1, 2 and 3 across the 2^32 tick wrap (case
+       cycle 225,000), with commanded jumps of +4,096 ticks at case cycle 140,000 and -2,560 ticks
+       at 300,000. A grant whose window opens after a jump gives its minislot in the new time scale.
+       Grants whose window starts within 256 plus 150 ticks before a jump to 150 ticks after it are
+       left out, and grants after the backward jump are offered after it
+   * - stall_short
+     - Channels 0 and 1 at k = 1 with five 64-symbol grants each, 400 samples apart. The symbol
+       port stalls for 20,000 cycles from the first window and the report port for 20,000 cycles
+       from the third. No sample is lost, so every grant is compared in full
+   * - stall_report
+     - As stall_short with the report port alone stalled for 40,000 cycles (1,067 samples) from the
+       third window, still far fewer samples than a ring holds
+   * - jump_in_burst
+     - Reduced from stress_jump. A jump of +4,096 ticks in the middle of a 400-symbol burst on
+       channel 0 whose window has closed. Every grant is expected found without truncation
+   * - jump_coef_boundary
+     - Reduced from stress_jump. Grants of coefficient sets 0 and then 1 on channel 0, both
+       accepted before a jump of +4,096 ticks that comes between the first burst and the second
+       window, then a third grant of set 1. Channel 1 has the same grants with set 0 throughout
+
+The tests of these cases are listed below.
+
+.. list-table:: Random traffic and stall tests
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Test
+     - Plusargs
+     - Checks
+   * - stress_mix
+     - +case=dv/tests/cases/stress_mix
+     - Every grant class, length, profile and rate at once, grants reported at once in order with
+       the others, pclk resets in mid-traffic
+   * - stress_mix_bp
+     - As stress_mix, +sym_ready=30 +rpt_ready=20
+     - The same with random backpressure on both output ports
+   * - stress_channel_range
+     - +case=dv/tests/cases/stress_channel_range
+     - Grants of a channel number of CHANNELS or more
+   * - stress_overrun
+     - +case=dv/tests/cases/stress_overrun
+     - Full grant queues, long stalls of both output ports, ring overrun and the recovery after it
+   * - stress_reset
+     - +case=dv/tests/cases/stress_reset
+     - clk reset with both output ports stalled and grants in flight, grant and APB read in the
+       first cycle after it
+   * - stress_jump
+     - +case=dv/tests/cases/stress_jump
+     - Forward and backward commanded jumps under traffic, grants queued across a jump, windows
+       across the wrap
+   * - jump_in_burst, jump_coef_boundary
+     - +case=dv/tests/cases/<name>
+     - The two faults found by stress_jump, one each
+   * - stall_short, stall_report
+     - +case=dv/tests/cases/<name>
+     - Stalls of the output ports that lose no sample only delay the reports and symbols
 
 The cases that the reference model writes (dv/tests/cases/model_*) run on the same testbench with the
 same line format, one test per case folder. model_rolloffs runs 30 bursts at
