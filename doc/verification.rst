@@ -847,10 +847,12 @@ grants cannot bring it inside. Unanchored grants go to a channel that gets no sa
        80,000 cycles after the reset are compared in full
    * - stress_jump
      - Random traffic on channels 0 to 3 at k = 1, 1, 2 and 3 across the 2^32 tick wrap (case
-       cycle 225,000), with commanded jumps of +4,096 ticks at case cycle 140,000 and -2,560 ticks
+       cycle 225,000), with commanded jumps of +4,096 ticks at case cycle 140,000 and -512 ticks
        at 300,000. A grant whose window opens after a jump gives its minislot in the new time scale.
        Grants whose window starts within 256 plus 150 ticks before a jump to 150 ticks after it are
-       left out, and grants after the backward jump are offered after it
+       left out, and so are those that start within 512 plus 150 ticks before the backward jump,
+       whose minislots the new scale would name again. Grants after the backward jump are offered
+       after it
    * - stall_short
      - Channels 0 and 1 at k = 1 with five 64-symbol grants each, 400 samples apart. The symbol
        port stalls for 20,000 cycles from the first window and the report port for 20,000 cycles

@@ -547,7 +547,6 @@ def stress_overrun():
 
 
 def mask_to_immediate(report):
-    report.flags = 0
     report.mask = IMMEDIATE
 
 
@@ -633,7 +632,7 @@ def stress_reset():
 # are multiples of the minislot and of the sync period, so minislots move by
 # whole numbers and no sync beat slips.
 JUMP_TS_START = (1 << 32) - 6000
-JUMPS = ((140_000, 4096), (300_000, -2560))
+JUMPS = ((140_000, 4096), (300_000, -512))
 JUMP_END_CYCLE = 420_000
 JUMP_TAIL_CYCLES = 1000
 OPEN_BEFORE_TICKS = 256
@@ -647,7 +646,8 @@ def stress_jump():
     A grant whose window opens after a jump gives its minislot in the new time
     scale, and one whose window opened before it keeps its sample positions,
     so every burst arrives at the sample where its expected position lies. No
-    window start lies within the specification's opening time of a jump.
+    window start lies within the specification's opening time of a jump, nor
+    within the amount of the backward jump before it.
     Grants placed after the backward jump are offered after it, because in the
     old time scale their windows would already have passed.
     """
@@ -679,6 +679,11 @@ def stress_jump():
                                             cycle + 3000)
                     slot.offer = max(slot.offer, offer)
             elif start + JUMP_MARGIN_TICKS > tick:
+                clear = False
+
+            # After a backward jump the new scale names these instants again, so a minislot
+            # there would be ambiguous
+            elif amount < 0 and start - amount + JUMP_MARGIN_TICKS > tick:
                 clear = False
         if clear:
             shift[g.tag] = moved
