@@ -860,6 +860,10 @@ grants cannot bring it inside. Unanchored grants go to a channel that gets no sa
    * - stall_report
      - As stall_short with the report port alone stalled for 40,000 cycles (1,067 samples) from the
        third window, still far fewer samples than a ring holds
+   * - ir_max_window
+     - Channels 0 to 3 at k = 1, two initial-ranging grants each with W = 1,024, the widest, on the
+       same minislots. Bursts lie 2.2 samples after the first and 3.3 samples before the last window
+       position or in the middle, and one window is empty with ENERGY_THR 20,000
    * - jump_in_burst
      - Reduced from stress_jump. A jump of +4,096 ticks in the middle of a 400-symbol burst on
        channel 0 whose window has closed. Every grant is expected found without truncation
@@ -904,6 +908,10 @@ The tests of these cases are listed below.
    * - stall_short, stall_report
      - +case=dv/tests/cases/<name>
      - Stalls of the output ports that lose no sample only delay the reports and symbols
+   * - ir_max_window
+     - +case=dv/tests/cases/ir_max_window
+     - Bursts at both ends of the widest initial-ranging window, read from the ring after the whole
+       window has been searched
 
 The cases that the reference model writes (dv/tests/cases/model_*) run on the same testbench with the
 same line format, one test per case folder. model_rolloffs runs 30 bursts at

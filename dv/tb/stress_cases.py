@@ -747,6 +747,51 @@ def stall_report():
     return built
 
 
+# =============================================================================
+# Widest initial-ranging windows
+# =============================================================================
+
+IR_MAX_WINDOW = 1024
+
+
+def ir_max_window():
+    """Initial-ranging windows of 1,024 symbols on four channels at k = 1 at once.
+
+    Bursts lie two samples inside the first and three inside the last window
+    position, or in the middle, so the burst nearest the window start is read
+    from the ring 4,096 samples after it arrived. Channel 3's first window is
+    empty with ENERGY_THR 20,000 and is reported no energy.
+    """
+    built, rng = stalled_case("ir_max_window", 71, {0: 1, 1: 1, 2: 1, 3: 1})
+    places = {0: ("start", "end"), 1: ("end", "middle"), 2: ("middle", "start"), 3: (None, "end")}
+    overrides = {}
+    slots = []
+    for channel, where in places.items():
+        sample = 2200
+        for n, place in enumerate(where):
+            profile = 3 if place is None else 0
+            slot = built.grant(channel, 0x0D01 + 0x10 * channel + n, sample, 48, INITIAL, profile,
+                               ir_window=IR_MAX_WINDOW, offer=sample - 2100)
+            slots.append((slot, place))
+            sample += 4 * IR_MAX_WINDOW + 2 * 48 + 200
+    built.place()
+    for slot, place in slots:
+        start, stop = slot.span
+        if place is None:
+            continue
+        position = {"start": start + 2.2, "end": stop - 3.3,
+                    "middle": rng.uniform(start + 100, stop - 100)}[place]
+        slot.arrivals = [model_case.Arrival(position - slot.x, phase=rng.uniform(-3, 3),
+                                            cfo=rng.uniform(-1e-3, 1e-3))]
+    built.build()
+    for slot, place in slots:
+        if place is None:
+            overrides[slot.grant.tag] = (empty_flags(built, slot),
+                                         expect.ALL_FLAGS & ~expect.OUT_OF_WINDOW)
+    finish_reports(built, overrides)
+    return built
+
+
 # Directed cases reduced from stress_jump
 DIRECTED_JUMP_CYCLE = 24_000
 DIRECTED_JUMP_TICKS = 4096
@@ -833,6 +878,7 @@ CASES = {
     "jump_coef_boundary": jump_coef_boundary,
     "stall_short": stall_short,
     "stall_report": stall_report,
+    "ir_max_window": ir_max_window,
 }
 
 
