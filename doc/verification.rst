@@ -845,6 +845,17 @@ grants cannot bring it inside. Unanchored grants go to a channel that gets no sa
        15,000 cycles later (moved past any sync beat of channel 0). A grant in the first cycle after
        the reset is reported unanchored, the queued grants are dropped, and the grants offered
        80,000 cycles after the reset are compared in full
+   * - stress_reset_full
+     - Channels 0 (k = 1) and 1 (k = 2) with random traffic. Channel 0 is offered 19 grants at once
+       6,000 cycles before a 24-cycle clk reset, so 16 are queued and the 17th holds s_grant_tready
+       low, and channel 1's four grants wait behind it. The reset drops the 16 queued grants. The
+       seven waiting grants are taken as the reset ends, before either channel's next sync beat, and
+       are reported unanchored. They use profile k - 1, which runs at the channel's own rate with
+       the registers at their reset values. Grants offered 130,000 cycles after the reset are
+       compared in full
+   * - reset_coef_boundary
+     - Channel 0 at k = 1 with an unanchored grant in the first cycle after a clk reset, then two
+       grants of coefficient set 1 once the registers are written again. Channel 1 keeps set 0
    * - stress_jump
      - Random traffic on channels 0 to 3 at k = 1, 1, 2 and 3 across the 2^32 tick wrap (case
        cycle 225,000), with commanded jumps of +4,096 ticks at case cycle 140,000 and -512 ticks
@@ -898,6 +909,10 @@ The tests of these cases are listed below.
      - +case=dv/tests/cases/stress_reset
      - clk reset with both output ports stalled and grants in flight, grant and APB read in the
        first cycle after it
+   * - stress_reset_full, reset_coef_boundary
+     - +case=dv/tests/cases/<name>
+     - clk reset with a full grant queue and the grant port blocked, grants taken as the reset ends,
+       and a coefficient set change after a grant reported unanchored
    * - stress_jump
      - +case=dv/tests/cases/stress_jump
      - Forward and backward commanded jumps under traffic, grants queued across a jump, windows

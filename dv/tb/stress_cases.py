@@ -747,6 +747,104 @@ def stall_report():
     return built
 
 
+RESET_FULL_QUEUED = 19
+RESET_FULL_OTHER = 4
+RESET_FULL_CLEAR = 500
+RESET_FULL_RESUME = 130_000
+
+
+def stress_reset_full():
+    """clk reset while channel 0's grant queue is full and the grant port is blocked.
+
+    Channel 0 is offered 19 grants at once, so 16 are queued and the 17th
+    holds s_grant_tready low, and channel 1's four grants wait behind it. The
+    reset drops the 16 queued grants. The waiting grants are taken as the
+    reset ends, before either channel has a sync beat, and are reported
+    unanchored. Grants before and long after the reset are reported exactly.
+    """
+    channels = {0: 1, 1: 2}
+    built, rng = stalled_case("stress_reset_full", 72, channels)
+    reset_cycle = RESET_HOLD_CYCLE
+    plans, overrides = [], {}
+    for channel, k in channels.items():
+        traffic = Traffic(built, rng, channel, k, 100, 0, 0x1000 * (channel + 1))
+        quiet = sample_estimate(built, channel, k, reset_cycle - RESET_QUIET)
+        while True:
+            length = int(rng.integers(33, 100))
+            if traffic.sample + 2 * length + 40 > quiet:
+                break
+            traffic.add(length, DATA, int(rng.choice(MIX_RATE_PROFILES[k])))
+        plans += traffic.plans
+
+        # Offered together before the reset, with windows after it, channel 1 behind channel 0
+        offer = sample_estimate(built, channel, k, reset_cycle - 6000 + 3000 * channel)
+        first = sample_estimate(built, channel, k, reset_cycle + 20_000)
+        count = RESET_FULL_QUEUED if channel == 0 else RESET_FULL_OTHER
+        for n in range(count):
+            tag = traffic.next_tag()
+            if channel == 0 and n < 16:
+                slot = built.grant(channel, tag, first + 180 * n, 64, DATA, 0, offer=offer)
+                overrides[tag] = DROPPED
+            else:
+                # Taken with the registers at reset, where profile p runs at K = p mod 6 + 1,
+                # so the profile number gives the channel's own rate
+                built.forced_grant(channel, tag, first + 180 * n, 64, DATA, k - 1,
+                                   expect.UNANCHORED, offer=offer)
+        traffic.plans = []
+        # The model keeps the dropped windows, so later windows must not overlap them
+        traffic.sample = sample_estimate(built, channel, k, reset_cycle + RESET_FULL_RESUME) + 200
+        traffic.stop = sample_estimate(built, channel, k, reset_cycle + RESET_FULL_RESUME + 70_000)
+
+        while traffic.sample < traffic.stop:
+            traffic.add(int(rng.integers(33, 100)), DATA, int(rng.choice(MIX_RATE_PROFILES[k])),
+                        lead=150)
+        plans += traffic.plans
+
+    built.place()
+    place_arrivals(built, rng, plans)
+    built.build()
+
+    # The waiting grants reach the head of their queues before any sync beat
+    syncs = [b[0] for b in built.beats if b[4]]
+    while any(0 <= c - (reset_cycle + RESET_LENGTH) < RESET_FULL_CLEAR for c in syncs):
+        reset_cycle += 10
+    built.keys.update(reset_cycle=reset_cycle, reset_length=RESET_LENGTH)
+    overrides.update(resolve_windows(built, plans))
+    finish_reports(built, overrides)
+    return built
+
+
+def reset_coef_boundary():
+    """Coefficient set change after a grant reported unanchored in the first cycle
+    after a clk reset.
+
+    The unanchored grant 0x0E02 takes profile 0 at its reset values (K = 1,
+    coefficient set 0). Once the registers are written again, channel 0's next
+    grants use profile 11 (set 1) and channel 1's use profile 0, so only
+    channel 0 changes its coefficient set after the unanchored grant.
+    """
+    built, rng = directed_jump_case("reset_coef_boundary", 73)
+    reset_cycle = 40_000
+    prompt = None
+    for channel, profile in ((0, 11), (1, 0)):
+        tag = 0x0E01 + 0x10 * channel
+        arrive(built.grant(channel, tag, 300, 64, DATA, 0, offer=250), rng.uniform(-5, 5))
+        if channel == 0:
+            prompt = built.forced_grant(0, tag + 1, 3000, 64, DATA, 0, expect.UNANCHORED)
+        resume = sample_estimate(built, channel, 1, reset_cycle + RESET_RESUME)
+        for n in range(2):
+            slot = built.grant(channel, tag + 2 + n, resume + 300 + 300 * n, 64, DATA, profile,
+                               offer=resume + 150 + 300 * n)
+            arrive(slot, rng.uniform(-5, 5))
+    built.build()
+    syncs = [b[0] for b in built.beats if b[1] == 0 and b[4]]
+    while any(0 <= c - (reset_cycle + RESET_LENGTH) < RESET_FULL_CLEAR for c in syncs):
+        reset_cycle += 10
+    prompt.grant.cycle = reset_cycle + RESET_LENGTH
+    built.keys.update(reset_cycle=reset_cycle, reset_length=RESET_LENGTH)
+    return built
+
+
 # =============================================================================
 # Widest initial-ranging windows
 # =============================================================================
@@ -879,6 +977,8 @@ CASES = {
     "stall_short": stall_short,
     "stall_report": stall_report,
     "ir_max_window": ir_max_window,
+    "stress_reset_full": stress_reset_full,
+    "reset_coef_boundary": reset_coef_boundary,
 }
 
 
