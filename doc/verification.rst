@@ -826,9 +826,8 @@ grants cannot bring it inside. Unanchored grants go to a channel that gets no sa
    * - stress_mix
      - 164 grants on channels 0 to 9 at k = 1, 1, 2, 2, 3, 1, 4, 5, 1 and 6, every shape and class
        above, 23 grants reported at once (16 invalid, 2 late, 2 early, and 3 unanchored on channel
-       12). pclk
-       resets cut 12 scratch writes at case cycle 120,000 and 8 JUMP_CMD writes of a zero jump at
-       240,000
+       12). pclk resets cut 12 scratch writes at case cycle 120,000 and 8 JUMP_CMD writes of a zero
+       jump at 240,000
    * - stress_channel_range
      - Channels 8 (k = 1) and 9 (k = 2) with random traffic, and grants of channels 40 and 255,
        which are invalid and must be reported with channel 40 and 255 in the report
@@ -836,9 +835,10 @@ grants cannot bring it inside. Unanchored grants go to a channel that gets no sa
      - Channels 0 to 3 at k = 1 and channel 4 at k = 3, grants of 64 to 100 symbols offered up to
        4,500 samples ahead, so every grant queue fills and s_grant_tready is low for about 86,000
        cycles. The symbol port stalls for 130,000 cycles (3,467 samples) from case cycle 60,000,
-       long enough to overrun the rings, and the report port for 60,000 cycles inside it. Grants whose window or burst meets the
-       stall or the 120,000 cycles after it are compared only in tag, order, symbol count and the
-       flags of grants reported at once. The 50 later grants are compared in full
+       long enough to overrun the rings, and the report port for 60,000 cycles inside it. Grants
+       whose window or burst meets the stall or the 120,000 cycles after it are compared only in
+       tag, order, symbol count and the flags of grants reported at once. The 50 later grants are
+       compared in full
    * - stress_reset
      - Channels 0 to 3 at k = 1, 1, 2 and 3. Both output ports stall at case cycle 120,000 with
        three grants of each channel queued or in their windows, and a 24-cycle clk reset comes
@@ -872,8 +872,8 @@ grants cannot bring it inside. Unanchored grants go to a channel that gets no sa
      - As stall_short with the report port alone stalled for 40,000 cycles (1,067 samples) from the
        third window, still far fewer samples than a ring holds
    * - ir_max_window
-     - Channels 0 to 3 at k = 1, two initial-ranging grants each with W = 1,024, the widest, on the
-       same minislots. Bursts lie 2.2 samples after the first and 3.3 samples before the last window
+     - Channels 0 to 3 at k = 1, two initial-ranging grants each with W = 1,024, the widest, whose
+       windows are open at the same time. Bursts lie 2.2 samples after the first and 3.3 samples before the last window
        position or in the middle, and one window is empty with ENERGY_THR 20,000
    * - jump_in_burst
      - Reduced from stress_jump. A jump of +4,096 ticks in the middle of a 400-symbol burst on
@@ -927,6 +927,11 @@ The tests of these cases are listed below.
      - +case=dv/tests/cases/ir_max_window
      - Bursts at both ends of the widest initial-ranging window, read from the ring after the whole
        window has been searched
+
+stress_mix, stress_mix_bp, stress_overrun, stress_reset, stall_short and reset_coef_boundary pass.
+The other seven fail and are listed in doc/known_issues.rst. Because the cases sit in
+dv/tests/cases/, ``make model-test`` also runs the float receiver over them (check_case.py), and it
+agrees with every found flag and offset of their expect.txt.
 
 The cases that the reference model writes (dv/tests/cases/model_*) run on the same testbench with the
 same line format, one test per case folder. model_rolloffs runs 30 bursts at
