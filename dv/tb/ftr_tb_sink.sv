@@ -46,7 +46,7 @@ module ftr_tb_sink #(
   always @(posedge clk) begin
     if (hold_cycles > 0) begin
       tready <= 1'b0;
-      hold_cycles <= hold_cycles - 1;
+      hold_cycles = hold_cycles - 1;
     end else if (ready_percent >= 100) begin
       tready <= 1'b1;
     end else begin
