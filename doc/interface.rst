@@ -419,7 +419,7 @@ indices, because the matched filter delays the preamble by 8 samples. Windows of
 predecessor's is started at the predecessor's window end.
 
 A grant with a channel of CHANNELS or more is queued and reported on channel number modulo CHANNELS,
-and its report carries that channel number. A grant is reported at once, in order, with no symbols, in
+and its report carries the channel number modulo CHANNELS, not the grant's. A grant is reported at once, in order, with no symbols, in
 these cases:
 
 .. list-table:: Grants reported without a burst
@@ -504,7 +504,7 @@ Each report is one 128-bit beat.
      - The grant's tag
    * - 23:16
      - channel
-     - The grant's channel
+     - The grant's channel modulo CHANNELS
    * - 39:24
      - flags
      - See the flag table

@@ -119,7 +119,7 @@ def report(grant, profile, channels, span=None, arrivals=(), k=1):
     of the bursts sent on this channel.
     """
     if invalid(grant, profile, channels):
-        return Report(grant.channel, grant.tag, INVALID, ALL_FLAGS)
+        return Report(grant.channel % channels, grant.tag, INVALID, ALL_FLAGS)
 
     start, stop = span
     inside = [a for a in arrivals if start <= round(a[0]) < stop]
