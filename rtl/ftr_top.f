@@ -34,6 +34,7 @@ ftr_carrier.sv
 ftr_ted_error.sv
 ftr_ted_summary.sv
 ftr_ted_fifo.sv
+ftr_ted_range.sv
 ftr_ted.sv
 ftr_sym_merge.sv
 ftr_rpt_apb.sv

@@ -114,8 +114,8 @@ bind ftr_ted ftr_ted_chk #(
     .sum_read_lc     (stage_token[3].lc),
     .load_read_valid (stage_valid[1] && stage_token[1].pre_last),
     .load_read_lc    (stage_token[1].lc),
-    .low_write_valid (sum_low_enable),
+    .low_write_valid (u_range.sum_low_enable),
     .low_write_lc    (stage_token[4].lc),
-    .high_write_valid(high_q.enable),
-    .high_write_lc   (high_q.lc)
+    .high_write_valid(u_range.high_q.enable),
+    .high_write_lc   (u_range.high_q.lc)
 );

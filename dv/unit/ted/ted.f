@@ -11,6 +11,7 @@
 ../../../rtl/ftr_ted.sv
 ../../../rtl/ftr_ted_error.sv
 ../../../rtl/ftr_ted_summary.sv
+../../../rtl/ftr_ted_range.sv
 ../../../rtl/checkers/ftr_interp_chk.sv
 ../../../rtl/checkers/ftr_carrier_chk.sv
 ../../../rtl/checkers/ftr_ted_chk.sv
