@@ -105,7 +105,6 @@ module ftr_ted
   logic   [         LC_W-1:0]                start_lc;
   burst_t                                    start_burst;
   logic                                      start_short;
-  logic   [RANGE_SLOPE_W-1:0]                start_slope;
   // Only some fields of the job reach the detector's context.
   // verilator lint_off UNUSEDSIGNAL
   job_t                                      start_job;
@@ -118,7 +117,6 @@ module ftr_ted
   // its constants are RANGE_SLOPE and RANGE_OFFSET. Taking them from there
   // keeps PROF_START out of every profile that does not need it.
   assign start_short = (start_job.profile.pre_length <= PRE_LEN_W'(PDET_SYMS + 1));
-  assign start_slope = start_short ? start_job.profile.range_slope : start_job.profile.start_slope;
 
   always_comb begin
     logic [IDX_FRAC_W-1:0] fraction;
@@ -511,7 +509,7 @@ module ftr_ted
       .clk               (clk),
       .rst_n             (rst_n),
       .derot             (derot),
-      .start_slope       (start_slope),
+      .start_short       (start_short),
       .range_gain        (derot_burst.range_gain),
       .range_offset      (derot_burst.range_offset),
       .started_ranged    (burst[started_lc].ranged),

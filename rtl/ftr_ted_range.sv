@@ -14,7 +14,7 @@ module ftr_ted_range
     input  logic                                        clk,
     input  logic                                        rst_n,
            ftr_derot_if.ted                             derot,
-    input  logic            [        RANGE_SLOPE_W-1:0] start_slope,
+    input  logic                                        start_short,
     input  logic            [         RANGE_GAIN_W-1:0] range_gain,
     input  logic signed     [       RANGE_OFFSET_W-1:0] range_offset,
     input  logic                                        started_ranged,
@@ -99,12 +99,59 @@ module ftr_ted_range
   assign start_lc   = derot.start_job.channel[LC_W:1];
 
   // ===========================================================================
-  // 1 / S for the load and for the start offset
+  // 1 / S for the load and 1 / S0 for the start offset
   // ===========================================================================
 
-  logic                 inverse_valid;
-  logic [INVERSE_W-1:0] inverse_value;
-  logic [     LC_W-1:0] inverse_lc;
+  // A job asks for 1 / S in its start cycle and, from L = 34 on, for 1 / S0 in
+  // the next. Up to L = 33 S0 is S, so the first quotient serves both. Jobs
+  // start two cycles apart or more, so the second request never meets a job.
+  typedef struct packed {
+    logic [LC_W-1:0] lc;
+    logic            range;
+    logic            start;
+  } inverse_user_t;
+
+  logic                              first_valid;
+  logic                              second_valid;
+  logic          [RANGE_SLOPE_W-1:0] second_slope;
+  logic          [         LC_W-1:0] second_lc;
+  logic                              divide_valid;
+  logic          [RANGE_SLOPE_W-1:0] divide_slope;
+  inverse_user_t                     divide_user;
+  logic                              inverse_valid;
+  logic          [    INVERSE_W-1:0] inverse_value;
+  inverse_user_t                     inverse_user;
+
+  assign first_valid = derot.start_valid && !derot.start_job.skip;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      second_valid <= 1'b0;
+    end else begin
+      second_valid <= first_valid && !start_short;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    second_slope <= derot.start_job.profile.start_slope;
+    second_lc    <= start_lc;
+  end
+
+  assign divide_valid = first_valid || second_valid;
+
+  always_comb begin
+    if (second_valid) begin
+      divide_slope      = second_slope;
+      divide_user.lc    = second_lc;
+      divide_user.range = 1'b0;
+      divide_user.start = 1'b1;
+    end else begin
+      divide_slope      = derot.start_job.profile.range_slope;
+      divide_user.lc    = start_lc;
+      divide_user.range = 1'b1;
+      divide_user.start = start_short;
+    end
+  end
 
   // The remainder is not needed, and a zero slope saturates the inverse.
   // verilator lint_off PINCONNECTEMPTY
@@ -112,44 +159,19 @@ module ftr_ted_range
       .NUM_W (INVERSE_NUM_W),
       .DEN_W (RANGE_SLOPE_W),
       .QUO_W (INVERSE_W),
-      .USER_W(LC_W)
+      .USER_W($bits(inverse_user_t))
   ) u_inverse (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (derot.start_valid && !derot.start_job.skip),
+      .in_valid   (divide_valid),
       .numerator  (INVERSE_NUM_W'(1) << (INVERSE_FRAC_W + RANGE_SLOPE_FRAC_W)),
-      .denominator(derot.start_job.profile.range_slope),
-      .in_user    (start_lc),
+      .denominator(divide_slope),
+      .in_user    (divide_user),
       .out_valid  (inverse_valid),
       .quotient   (inverse_value),
       .remainder  (),
       .saturated  (),
-      .out_user   (inverse_lc)
-  );
-
-  // The start pass sums at most 32 symbols, so its offset divides by the
-  // profile's own slope over that set.
-  logic                 start_inverse_valid;
-  logic [INVERSE_W-1:0] start_inverse_value;
-  logic [     LC_W-1:0] start_inverse_lc;
-
-  ftr_div #(
-      .NUM_W (INVERSE_NUM_W),
-      .DEN_W (RANGE_SLOPE_W),
-      .QUO_W (INVERSE_W),
-      .USER_W(LC_W)
-  ) u_start_inverse (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (derot.start_valid && !derot.start_job.skip),
-      .numerator  (INVERSE_NUM_W'(1) << (INVERSE_FRAC_W + RANGE_SLOPE_FRAC_W)),
-      .denominator(start_slope),
-      .in_user    (start_lc),
-      .out_valid  (start_inverse_valid),
-      .quotient   (start_inverse_value),
-      .remainder  (),
-      .saturated  (),
-      .out_user   (start_inverse_lc)
+      .out_user   (inverse_user)
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -451,12 +473,12 @@ module ftr_ted_range
       pre_count[start_lc]   <= '0;
     end
 
-    if (inverse_valid) begin
-      inverse[inverse_lc] <= inverse_value;
+    if (inverse_valid && inverse_user.range) begin
+      inverse[inverse_user.lc] <= inverse_value;
     end
 
-    if (start_inverse_valid) begin
-      start_inverse[start_inverse_lc] <= start_inverse_value;
+    if (inverse_valid && inverse_user.start) begin
+      start_inverse[inverse_user.lc] <= inverse_value;
     end
 
     // T5: low parts of the preamble sums; the last preamble symbol is left out of
