@@ -23,9 +23,11 @@ The lane modules are listed below.
    * - ftr_cordic
      - Pipelined CORDIC, vectoring or rotation
    * - ftr_ted
-     - Detector context, loop filter, ranging sums, symbol and summary FIFOs
+     - Detector context, loop filter, symbol and summary FIFOs
    * - ftr_ted_error
      - ZCD, MZCD, ELD, MELD and MMD errors
+   * - ftr_ted_range
+     - Preamble sums, ranging load, start offset and the inverses 1 / S and 1 / S0
    * - ftr_ted_summary
      - Ranging correction, power and MER of a burst
    * - ftr_sym_merge
@@ -514,12 +516,15 @@ The carrier loads theta0, f, q, the shift and P0 into its context and passes the
 which forms the start offset e0 = (C0 - E0) / S0 from it with the arithmetic of the ranging load
 (E0 = -(sum) x range gain / 16). S0 and C0 are the sums S and C taken over the start pass's ranging
 set n < min(L - 1, 32) alone. Up to L = 33 that set is the whole ranging set, and ted takes
-RANGE_SLOPE and RANGE_OFFSET. From L = 34 on it takes START_SLOPE and START_OFFSET (PROF_START), and it
-divides by S0 with a second pipelined divider started with the job. ted returns e0 on ftr_loop_if,
-and interp moves the channel to t0 + e0 and lets its output symbols issue. e0 is 0 for a burst without
-a detection or with L < 2, and is limited to plus or minus one sample. ted starts drift at e0, so D0,
-and with it the ranging estimate, carries the offset. By the stage count, the first output pick can
-follow the last start pick by about 75 cycles.
+RANGE_SLOPE and RANGE_OFFSET. From L = 34 on it takes START_SLOPE and START_OFFSET (PROF_START). One
+pipelined divider serves both inverses. It takes S in the job's start cycle and S0 in the cycle after,
+which is free because jobs start two cycles apart or more. Up to L = 33 the quotient of S is written as
+both inverses. Both are written within 20 cycles of the start, long before the start pass ends, and
+the checker asserts the order. ted returns e0 on ftr_loop_if, and interp moves the channel to t0 + e0
+and lets its output symbols issue. e0 is 0 for a burst without a detection or with L < 2, and is
+limited to plus or minus one sample. ted starts drift at e0, so D0, and with it the ranging estimate,
+carries the offset. By the stage count, the first output pick can follow the last start pick by about
+75 cycles.
 
 At t0 the interpolants sample the combined pulse close to the symbol instants, so conj(c[n]) s[n] is
 free of the integer-peak bias of the correlator sums whatever the position of t0 on the sample grid.
@@ -976,7 +981,8 @@ The bound checkers assert the properties below.
    * - ftr_ted_chk
      - No push into a full FIFO, symbol and summary streams hold until ready, no start or last symbol
        while the channel's summary is pending, no read of a channel's preamble sums or ranging sum
-       while a write of that channel is pending
+       while a write of that channel is pending, no job start in the cycle after a job start, and
+       1 / S and 1 / S0 of a job written before the ranging load and the start offset read them
 
 Verification
 ------------
