@@ -1154,15 +1154,15 @@ reference of every channel (1,024 flops per lane). The results are listed below.
      - 0
      - 26.8
    * - ftr_ted
-     - 65,383
-     - 19,603
+     - 63,425
+     - 18,991
      - 4
-     - 11.9
+     - 1.9
 
 The slack is that of the synthesis estimate of the layout. The latest paths are the start offset into
 the base in ftr_interp, the frequency product (the angle step times 2^16 / h) in ftr_carrier_start, and
-the drift update in ftr_ted. The full block has not been synthesized with these units, and layout was
-not run.
+in ftr_ted the channel select of the previous symbol's points from the input into the detector error.
+The full block has not been synthesized with these units, and layout was not run.
 
 The delay variance runs use ftr_ted_ndv_tb, with one lane per roll-off (0.25, 0.5, 1.0) and each
 job's DETECTOR_GAIN set for a first-order loop at B_L T = 0.01 (K = 0.04 / 1.02 over each detector's
