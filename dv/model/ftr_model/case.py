@@ -247,11 +247,12 @@ class Case:
 
     def reports(self):
         out = []
-        for slot in self.slots:
+        # grant port order, which is the queue order of every channel
+        for slot in sorted(self.slots, key=lambda s: s.grant.cycle):
             g = slot.grant
             profile = self.regs.profiles[g.profile]
             if slot.immediate:
-                out.append(expect.Report(g.channel, g.tag, slot.immediate, expect.ALL_FLAGS))
+                out.append(expect.Report(g.channel % self.channels, g.tag, slot.immediate, expect.ALL_FLAGS))
                 continue
             if slot.span[0] < GRANT_LEAD_SAMPLES + 70:
                 raise ValueError(f"grant {g.tag} window starts too close to the stream start")
