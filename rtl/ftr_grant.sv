@@ -369,6 +369,8 @@ module ftr_grant
 
   logic                           rate_advance;
   logic [     CH_W-1:0]           rate_advance_channel;
+  logic                           rate_advance_early;
+  logic                           rate_advance_late;
   logic [RATE_HOLD-1:0]           hold_valid;
   logic [RATE_HOLD-1:0][CH_W-1:0] hold_channel;
   logic [ CHANNELS-1:0][ K_W-1:0] k_now;
@@ -394,8 +396,12 @@ module ftr_grant
       .in_grant       (read_grant),
       .k_now          (k_now),
       .calibration    (calibration),
+      .now            (ts.now.tick),
+      .horizon        (cfg.burst.horizon),
       .advance_valid  (rate_advance),
       .advance_channel(rate_advance_channel),
+      .advance_early  (rate_advance_early),
+      .advance_late   (rate_advance_late),
       .req_valid      (rate.req_valid),
       .req_channel    (rate_req_channel),
       .req_boundary   (rate.req_boundary),
@@ -404,6 +410,23 @@ module ftr_grant
   );
 
   assign rate.req_channel = rate_req_channel;
+
+  // marks kept beside each entry
+  logic [CHANNELS-1:0][GRANT_DEPTH-1:0] marked_early;
+  logic [CHANNELS-1:0][GRANT_DEPTH-1:0] marked_late;
+  logic [  SLOT_W-1:0]                  rate_slot;
+
+  assign rate_slot = rate_ptr[rate_advance_channel][SLOT_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      marked_early <= '0;
+      marked_late  <= '0;
+    end else if (rate_advance) begin
+      marked_early[rate_advance_channel][rate_slot] <= rate_advance_early;
+      marked_late[rate_advance_channel][rate_slot]  <= rate_advance_late;
+    end
+  end
 
   // Keep the channel busy until a scheduled switch shows as pending, so that
   // neither a further request nor a conversion overtakes it.
@@ -480,6 +503,8 @@ module ftr_grant
       .in_grant       (read_grant),
       .in_expected    (expected[read_channel]),
       .in_anchored    (anchored[read_channel]),
+      .in_early       (marked_early[read_channel][read_slot]),
+      .in_late        (marked_late[read_channel][read_slot]),
       .profiles       (cfg.profile),
       .preamble       (cfg.preamble),
       .write_index    (level.write_index),

@@ -18,6 +18,8 @@ module ftr_grant_decide
     input  queued_t                                  in_grant,
     input  idx_fix_t                                 in_expected,
     input  logic                                     in_anchored,
+    input  logic                                     in_early,
+    input  logic                                     in_late,
     input  profile_t [      PROFILES-1:0]            profiles,
     input  logic     [PRE_STORE_SYMS-1:0][      1:0] preamble,
     input  logic     [      CHANNELS-1:0][IDX_W-1:0] write_index,
@@ -98,11 +100,14 @@ module ftr_grant_decide
   entry_t placed;
 
   always_comb begin
-    placed               = '0;
-    placed.grant         = in_grant;
-    placed.grant.invalid = in_grant.invalid || (live.pre_length == '0);
-    placed.profile       = snapshot;
-    placed.expected      = in_anchored ? in_expected : '0;
+    placed                   = '0;
+    placed.grant             = in_grant;
+    placed.grant.invalid     = in_grant.invalid || (live.pre_length == '0);
+    placed.profile           = snapshot;
+    placed.expected          = in_anchored ? in_expected : '0;
+    // marks from the rate stage ride in the flags until the decision
+    placed.flags[FLAG_EARLY] = in_early;
+    placed.flags[FLAG_LATE]  = in_late;
   end
 
   always_ff @(posedge clk) begin
@@ -310,8 +315,10 @@ module ftr_grant_decide
   logic early;
   logic [FLAGS_W-1:0] flags;
 
-  assign late  = $signed(s5_lead) < LATE_LIMIT;
-  assign early = $signed(s5_lead) > $signed({16'd0, horizon});
+  // A grant marked when it passed the rate stage keeps its mark whatever its window start has
+  // become, because no rate boundary was planned for it.
+  assign late  = ($signed(s5_lead) < LATE_LIMIT) || s5_entry.flags[FLAG_LATE];
+  assign early = ($signed(s5_lead) > $signed({16'd0, horizon})) || s5_entry.flags[FLAG_EARLY];
 
   always_comb begin
     flags = '0;

@@ -17,8 +17,12 @@ module ftr_grant_rate
     input  queued_t                           in_grant,
     input  logic    [  CHANNELS-1:0][K_W-1:0] k_now,
     input  logic    [  CHANNELS-1:0][   15:0] calibration,
+    input  logic    [    TICK_W-1:0]          now,
+    input  logic    [          15:0]          horizon,
     output logic                              advance_valid,
     output logic    [      CH_W-1:0]          advance_channel,
+    output logic                              advance_early,
+    output logic                              advance_late,
     output logic                              req_valid,
     output logic    [ CHANNEL_W-1:0]          req_channel,
     output logic    [    TICK_W-1:0]          req_boundary,
@@ -87,6 +91,8 @@ module ftr_grant_rate
   logic [COEF_SET_W-1:0] s2_coef_set;
   logic [    TICK_W-1:0] s2_start;
   logic [    TICK_W-1:0] s2_end;
+  logic [    TICK_W-1:0] s2_lead;
+  logic [    TICK_W-1:0] s2_reach;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -103,6 +109,8 @@ module ftr_grant_rate
     s2_coef_set <= s1_coef_set;
     s2_start    <= s1_t_start - TICK_W'(TICKS_W'(s1_pre_syms) << s1_k);
     s2_end      <= s1_t_start + TICK_W'(TICKS_W'(s1_late_syms) << s1_k);
+    s2_lead     <= s1_t_start - now - TICK_W'(TICKS_W'(s1_pre_syms) << s1_k);
+    s2_reach    <= TICK_W'(horizon) << (s1_k - K_W'(1));
   end
 
   // ===========================================================================
@@ -117,6 +125,15 @@ module ftr_grant_rate
   logic [  TICK_W-1:0]                 previous_end;
   logic [     K_W-1:0]                 previous_k;
   logic                                change;
+  logic                                early;
+  logic                                late;
+  logic                                plan;
+
+  // A grant beyond the horizon or already late will be reported at once, so it plans no
+  // boundary and is not kept as the previous grant of its channel.
+  assign late  = s2_lead[TICK_W-1];
+  assign early = !late && (s2_lead > s2_reach);
+  assign plan  = !s2_skip && !early && !late;
 
   always_comb begin
     if (last_valid[s2_channel]) begin
@@ -133,13 +150,13 @@ module ftr_grant_rate
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_valid <= '0;
-    end else if (s2_valid && !s2_skip) begin
+    end else if (s2_valid && plan) begin
       last_valid[s2_channel] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s2_valid && !s2_skip) begin
+    if (s2_valid && plan) begin
       last_end[s2_channel]      <= s2_end;
       last_k[s2_channel]        <= s2_k;
       last_coef_set[s2_channel] <= s2_coef_set;
@@ -149,6 +166,8 @@ module ftr_grant_rate
   logic                  s3_valid;
   logic [      CH_W-1:0] s3_channel;
   logic                  s3_request;
+  logic                  s3_early;
+  logic                  s3_late;
   logic [       K_W-1:0] s3_k;
   logic [       K_W-1:0] s3_k_max;
   logic [COEF_SET_W-1:0] s3_coef_set;
@@ -165,7 +184,9 @@ module ftr_grant_rate
 
   always_ff @(posedge clk) begin
     s3_channel  <= s2_channel;
-    s3_request  <= !s2_skip && change;
+    s3_request  <= plan && change;
+    s3_early    <= early;
+    s3_late     <= late;
     s3_k        <= s2_k;
     s3_k_max    <= (previous_k > s2_k) ? previous_k : s2_k;
     s3_coef_set <= s2_coef_set;
@@ -186,6 +207,8 @@ module ftr_grant_rate
   logic                         s4_valid;
   logic        [      CH_W-1:0] s4_channel;
   logic                         s4_request;
+  logic                         s4_early;
+  logic                         s4_late;
   logic        [       K_W-1:0] s4_k;
   logic        [COEF_SET_W-1:0] s4_coef_set;
   logic        [    TICK_W-1:0] s4_base;
@@ -204,6 +227,8 @@ module ftr_grant_rate
   always_ff @(posedge clk) begin
     s4_channel <= s3_channel;
     s4_request <= s3_request;
+    s4_early <= s3_early;
+    s4_late <= s3_late;
     s4_k <= s3_k;
     s4_coef_set <= s3_coef_set;
     s4_base <= s3_base;
@@ -217,6 +242,8 @@ module ftr_grant_rate
   logic                         s5_valid;
   logic        [      CH_W-1:0] s5_channel;
   logic                         s5_request;
+  logic                         s5_early;
+  logic                         s5_late;
   logic        [       K_W-1:0] s5_k;
   logic        [COEF_SET_W-1:0] s5_coef_set;
   logic        [    TICK_W-1:0] s5_middle;
@@ -234,6 +261,8 @@ module ftr_grant_rate
   always_ff @(posedge clk) begin
     s5_channel  <= s4_channel;
     s5_request  <= s4_request;
+    s5_early    <= s4_early;
+    s5_late     <= s4_late;
     s5_k        <= s4_k;
     s5_coef_set <= s4_coef_set;
     s5_middle   <= s4_base + s4_half;
@@ -245,6 +274,8 @@ module ftr_grant_rate
   logic                  s6_valid;
   logic [      CH_W-1:0] s6_channel;
   logic                  s6_request;
+  logic                  s6_early;
+  logic                  s6_late;
   logic [       K_W-1:0] s6_k;
   logic [COEF_SET_W-1:0] s6_coef_set;
   logic [    TICK_W-1:0] s6_middle;
@@ -261,6 +292,8 @@ module ftr_grant_rate
   always_ff @(posedge clk) begin
     s6_channel  <= s5_channel;
     s6_request  <= s5_request;
+    s6_early    <= s5_early;
+    s6_late     <= s5_late;
     s6_k        <= s5_k;
     s6_coef_set <= s5_coef_set;
     s6_middle   <= s5_middle + TICK_W'(s5_whole);
@@ -279,6 +312,8 @@ module ftr_grant_rate
 
   always_ff @(posedge clk) begin
     advance_channel <= s6_channel;
+    advance_early   <= s6_early;
+    advance_late    <= s6_late;
     req_channel     <= CHANNEL_W'(s6_channel);
     req_k           <= s6_k;
     req_coef_set    <= s6_coef_set;
