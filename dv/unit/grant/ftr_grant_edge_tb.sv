@@ -19,8 +19,10 @@ module ftr_grant_edge_tb;
   localparam int INSTALL_MARGIN = 4;
   localparam int WATCHDOG = 400_000;
   localparam int FAR_LEAD = 200_000;
+  localparam int FAR_LAG = -20_000;
   localparam int PROFILE_K1 = 0;
   localparam int PROFILE_K2 = 1;
+  localparam int PROFILE_SET1 = 2;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -131,6 +133,14 @@ module ftr_grant_edge_tb;
     end
   end
 
+  int rate_requests = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rate.req_valid) begin
+      rate_requests++;
+    end
+  end
+
   assign rate.coef_now     = '0;
   assign rate.coef_next    = '0;
   assign rate.switch_index = '0;
@@ -208,6 +218,7 @@ module ftr_grant_edge_tb;
     for (int p = 0; p < PROFILES; p++) begin
       cfg.profile[p]             = '0;
       cfg.profile[p].k           = (p == PROFILE_K2) ? 3'd2 : 3'd1;
+      cfg.profile[p].coef_set    = (p == PROFILE_SET1) ? COEF_SET_W'(1) : '0;
       cfg.profile[p].pre_length  = PRE_LEN_W'(PDET_SYMS);
       cfg.profile[p].window_pre  = WINDOW_SYM_W'(WINDOW_SYMS);
       cfg.profile[p].window_post = WINDOW_SYM_W'(WINDOW_SYMS);
@@ -304,6 +315,28 @@ module ftr_grant_edge_tb;
     expect_job("grant before the far one", 16'h0F01, '0);
     expect_job("far grant at another rate", 16'h0F02, FLAGS_W'(1 << FLAG_EARLY));
     expect_job("grant after the far one", 16'h0F03, '0);
+    expect_no_switch();
+  endtask
+
+  // A grant with another coefficient set whose window started 20,000 ticks ago sits between two
+  // grants of the channel. It is reported late and plans no boundary, so the channel keeps its
+  // profile through both bursts.
+  task automatic run_late_rate();
+    offer(16'h1001, PROFILE_K1, GRANT_LEAD);
+    offer(16'h1002, PROFILE_SET1, FAR_LAG);
+    offer(16'h1003, PROFILE_K1, GRANT_LEAD + 400);
+    expect_job("grant before the late one", 16'h1001, '0);
+    expect_job("late grant with another set", 16'h1002, FLAGS_W'(1 << FLAG_LATE));
+    expect_job("grant after the late one", 16'h1003, '0);
+    expect_no_switch();
+  endtask
+
+  // Every grant of these cases runs at the profile in effect, so no switch is requested.
+  task automatic expect_no_switch();
+    if (rate_requests != 0) begin
+      $error("%0d rate switches requested, expected none", rate_requests);
+      errors++;
+    end
   endtask
 
   // ===========================================================================
@@ -323,6 +356,7 @@ module ftr_grant_edge_tb;
     case (test)
       "grant_idle":       run_idle();
       "grant_early_rate": run_early_rate();
+      "grant_late_rate":  run_late_rate();
       default: begin
         $error("no test %s", test);
         errors++;

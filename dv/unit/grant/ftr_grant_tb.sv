@@ -520,11 +520,17 @@ module ftr_grant_tb
     longint half;
     longint middle;
     longint step;
+    longint lead;
     rate_rec_t r;
     k = int'(profiles[g.profile].k);
     coef = int'(profiles[g.profile].coef_set);
     b_start = g.t_start - 32'(longint'(pre_syms(g)) << k);
     b_end = g.t_start + 32'(longint'(post_syms(g) + g.length) << k);
+    // a window start behind the timestamp or beyond the horizon plans nothing
+    lead = longint'($signed(b_start - tick));
+    if (lead < 0 || lead > (longint'(horizon_samples) << (k - 1))) begin
+      return;
+    end
     if (last_valid[c]) begin
       a_end  = last_end[c];
       change = (k != last_k[c]) || (coef != last_coef[c]);
