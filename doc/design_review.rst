@@ -418,8 +418,9 @@ reconfiguration, and low where it needs a rare edge case.
        fill its queue and block the grant port for every channel. A far-late B instead gets a
        boundary in the past and switches the channel during A's burst
      - high
-     - Open. A grant that will be reported at once should take no part in rate boundaries. The rate
-       stage can mark a grant whose window start lies beyond the horizon or behind the timestamp,
-       request no switch for it and keep the previous grant as the reference, and the decision then
-       reports the marked grant early or late whatever its own compare gives
-     - grant_early_rate (known)
+     - The rate stage marks a grant whose earliest window start lies behind the timestamp, or more
+       than HORIZON samples at the grant's rate ahead of it. A marked grant requests no switch and
+       is not kept as the channel's previous grant, and the decision reports it late or early
+       wherever its window has moved by then (interface specification, Search window and Rate
+       changes)
+     - grant_early_rate, grant_late_rate

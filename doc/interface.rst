@@ -432,11 +432,24 @@ these cases:
      - invalid
    * - Channel without a valid anchor when the grant reaches the head of the window queue
      - unanchored
+   * - Earliest window start, t_start - pre x 2^(k-1) ticks at the grant's own rate, behind ts_tick
+       when the grant is taken for rate planning
+     - late
    * - First window position can no longer be searched: the first position plus 62 is below the
        channel's write index plus 8 when the window would open
      - late
+   * - Earliest window start more than HORIZON x 2^(k-1) ticks ahead of ts_tick when the grant is
+       taken for rate planning
+     - early
    * - Window start beyond the channel's write index plus HORIZON samples
      - early
+
+Where several cases apply, the flag of the first one in the table is reported. A grant is taken for
+rate planning after its acceptance, after the earlier grants of its channel, and after the boundary of
+a rate switch pending on its channel. This happens within 64 ticks of the latest of these events, so
+the outcome of a grant whose earliest window start lies within 64 ticks of either limit is free. A
+grant that is late or early when taken for rate planning is reported with that flag when it reaches
+the head of the window queue, even if its window has come within reach by then.
 
 Deadline
 --------
@@ -457,6 +470,11 @@ multiple of 2^(max(kA, kB) - 1) ticks at or after the midpoint between A's lates
 (x_A + post_A + 2 x length_A samples, in A's ticks) and B's earliest window start (x_B - pre_B, in ticks).
 The channelizer must switch at the same boundary and flag the first new-rate sample with sync. The block
 derives B's anchor from the boundary: idx(boundary) under A's anchor becomes n, the boundary becomes B.
+
+An invalid grant, and a grant that is late or early when taken for rate planning (section `Search
+window`_), takes no part in rate changes. It has no boundary, and the next grant's boundary is placed
+from the last grant of the channel before it that took part. A grant that turns late or early only
+at the head of the window queue keeps the boundary planned for it.
 
 Bursts and symbols
 ==================

@@ -39,15 +39,6 @@ lengths, offsets and profiles. The test that still fails is listed below.
        true timing the same symbols lie within 0.018 of their points. Every other burst of the case
        is within the bound, and at 30 dB every RTL soft symbol of the case lies within 11 (in Q2.13) of
        the float model's (ted_soft)
-   * - grant_early_rate
-     - Grant B at k = 2, 200,000 ticks ahead and so beyond the horizon, sits between two k = 1 grants
-       A and C of channel 0, C expected 400 ticks after A. B is reported early as specified, but its
-       rate switch, due about 100,000 ticks ahead, stays pending in the rate stage, and C waits
-       behind it until the switch is installed. C is then reported late with no symbols, although
-       both boundaries that the specification places around B lie after C's burst. A channel that is
-       granted on meanwhile fills its queue, and s_grant_tready then stays low for every channel
-       until the switch. A far-late B with another coefficient set has the opposite effect, a
-       boundary already passed, so the switch is installed at once during A's burst
    * - model_ir_wide
      - An initial-ranging grant with W = 1,024 and its burst 1,900 samples before x, on one channel at
        k = 1, is reported found and truncated with all 64 symbols zero, power 0 and MER 0 (make sim
@@ -155,6 +146,13 @@ not a measurement.
        shorter idle gaps the specified midpoint already lies in the past when the grant arrives, so
        the switch is installed at once from an anchor taken at that past instant, which a
        channelizer told of the grant only then cannot match
+   * - Grant just inside the horizon at rate planning
+     - The rate stage measures the horizon in ticks from the timestamp, and the decision in samples
+       from the write index, which lags the timestamp by the channelizer latency. A grant whose
+       window start lies within that latency, the calibration and 8 samples of the horizon when it
+       is planned can plan a boundary and then be reported early, if it reaches the head of the
+       window queue at once. Its switch then stays pending for at most about the horizon, which
+       holds the channel's later grants in the rate stage for that long
    * - Sync beat in the cycle of a rate switch install
      - ftr_tbase drops a sync beat of the channel whose pending switch is installed in the same
        cycle. A slip that only this beat would show is corrected at the channel's next sync beat

@@ -390,7 +390,8 @@ The burst registers apply to every channel and are listed below.
 
 SYNC_SHIFT is the S of the anchor rule and must match the channelizer, so it is written before samples
 flow. PDET_SHIFT is the right shift that takes matched-filter samples to the correlator's 8-bit samples,
-with saturation. HORIZON and DEADLINE_MARGIN are read when a grant reaches the head of the window queue.
+with saturation. HORIZON is read when a grant is taken for rate planning and again when it reaches
+the head of the window queue. DEADLINE_MARGIN is read at the head.
 
 Links
 =====

@@ -149,6 +149,13 @@ boundary is exact. The first valid grant after a clk reset has no predecessor. I
 rate.k_now, and when the rate differs the boundary is s_B + c/256 rounded up to a multiple of
 2^(kB-1).
 
+The stage also marks a grant early or late for the specification's rule at rate planning. It
+compares s_B with ts.now.tick as a signed difference. A negative lead marks the grant late, and a
+lead above HORIZON x 2^(kB-1) ticks marks it early. A marked grant is handled like an invalid one. It
+sends no request and does not replace the last grant of the channel, so the grant after it is
+compared with the grant before it. The marks are kept in two flop bits per entry, written when the
+rate pointer moves, and travel into the decision in the flags field of the entry.
+
 The stage handles a channel only while rate.switch_pending is low, and holds the channel for 8 cycles
 after each request. The next request of that channel therefore never replaces a switch before it shows
 as pending, which the timebase does within 6 cycles. The entry's conversion also waits for the hold, so
@@ -201,10 +208,10 @@ decision is made, the outcome is chosen in this order.
    * - resp_anchored low
      - unanchored
      - Skip job, expected index 0
-   * - start + 62 < w + 8 (signed)
+   * - Marked late, or start + 62 < w + 8 (signed)
      - late
      - Skip job
-   * - start - w > HORIZON (signed)
+   * - Marked early, or start - w > HORIZON (signed)
      - early
      - Skip job
    * - Otherwise
@@ -348,4 +355,9 @@ read for a decision before its opening time. The unit tests are listed below.
        (dv/unit/grant/ftr_grant_edge_tb.sv) models one channel's correlator, reports and switches
    * - grant_early_rate
      - A grant at another rate far beyond the horizon between two grants of one channel. It is
-       reported early and the next grant must still open its window (same testbench, known to fail)
+       reported early, no switch is requested and the next grant must still open its window (same
+       testbench)
+   * - grant_late_rate
+     - A grant with another coefficient set whose window started 20,000 ticks before acceptance,
+       between two grants of one channel. It is reported late, no switch is requested and both
+       other grants open their windows (same testbench)
