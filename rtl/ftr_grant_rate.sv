@@ -32,6 +32,9 @@ module ftr_grant_rate
 
   localparam int TICKS_W = SYM_TOTAL_W + K_MAX;
 
+  // k_now of a channel that has had no rate since reset
+  localparam logic [K_W-1:0] K_UNSET = '0;
+
   logic unused_grant_bits;
 
   assign unused_grant_bits = ^{in_grant.tag, in_grant.profile};
@@ -128,12 +131,17 @@ module ftr_grant_rate
   logic                                early;
   logic                                late;
   logic                                plan;
+  logic                                unset;
 
   // A grant beyond the horizon or already late will be reported at once, so it plans no
   // boundary and is not kept as the previous grant of its channel.
   assign late  = s2_lead[TICK_W-1];
   assign early = !late && (s2_lead > s2_reach);
   assign plan  = !s2_skip && !early && !late;
+
+  // The first grant still gives a channel without a rate its rate, which the timebase installs at
+  // once, so a marked grant then needs no boundary either.
+  assign unset = !last_valid[s2_channel] && (k_now[s2_channel] == K_UNSET);
 
   always_comb begin
     if (last_valid[s2_channel]) begin
@@ -184,7 +192,7 @@ module ftr_grant_rate
 
   always_ff @(posedge clk) begin
     s3_channel  <= s2_channel;
-    s3_request  <= plan && change;
+    s3_request  <= (plan && change) || (!s2_skip && unset);
     s3_early    <= early;
     s3_late     <= late;
     s3_k        <= s2_k;
