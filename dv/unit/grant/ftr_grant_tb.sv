@@ -521,14 +521,17 @@ module ftr_grant_tb
     longint middle;
     longint step;
     longint lead;
+    bit marked;
     rate_rec_t r;
     k = int'(profiles[g.profile].k);
     coef = int'(profiles[g.profile].coef_set);
     b_start = g.t_start - 32'(longint'(pre_syms(g)) << k);
     b_end = g.t_start + 32'(longint'(post_syms(g) + g.length) << k);
-    // a window start behind the timestamp or beyond the horizon plans nothing
+    // A window start behind the timestamp or beyond the horizon plans nothing, but the first grant
+    // still gives a channel without a rate its rate at once.
     lead = longint'($signed(b_start - tick));
-    if (lead < 0 || lead > (longint'(horizon_samples) << (k - 1))) begin
+    marked = (lead < 0) || (lead > (longint'(horizon_samples) << (k - 1)));
+    if (marked && (last_valid[c] || k_initial[c] != 0)) begin
       return;
     end
     if (last_valid[c]) begin
@@ -551,6 +554,10 @@ module ftr_grant_tb
       r.k = k;
       r.coef_set = coef;
       expected_rates[c].push_back(r);
+    end
+    if (marked) begin
+      k_initial[c] = k;
+      return;
     end
     last_valid[c] = 1'b1;
     last_end[c] = b_end;
