@@ -474,7 +474,8 @@ derives B's anchor from the boundary: idx(boundary) under A's anchor becomes n, 
 An invalid grant, and a grant that is late or early when taken for rate planning (section `Search
 window`_), takes no part in rate changes. It has no boundary, and the next grant's boundary is placed
 from the last grant of the channel before it that took part. A grant that turns late or early only
-at the head of the window queue keeps the boundary planned for it.
+at the head of the window queue keeps the boundary planned for it. A channel without a rate still
+takes the rate and coefficient set of its first valid grant at once when that grant is late or early.
 
 Bursts and symbols
 ==================

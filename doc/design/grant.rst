@@ -153,8 +153,10 @@ The stage also marks a grant early or late for the specification's rule at rate 
 compares s_B with ts.now.tick as a signed difference. A negative lead marks the grant late, and a
 lead above HORIZON x 2^(kB-1) ticks marks it early. A marked grant is handled like an invalid one. It
 sends no request and does not replace the last grant of the channel, so the grant after it is
-compared with the grant before it. The marks are kept in two flop bits per entry, written when the
-rate pointer moves, and travel into the decision in the flags field of the entry.
+compared with the grant before it. The one exception is the first valid grant after a clk reset on a
+channel whose rate.k_now is still 0. It still sends its request, which the timebase installs at
+once, but is not kept as the last grant either. The marks are kept in two flop bits per entry,
+written when the rate pointer moves, and travel into the decision in the flags field of the entry.
 
 The stage handles a channel only while rate.switch_pending is low, and holds the channel for 8 cycles
 after each request. The next request of that channel therefore never replaces a switch before it shows
