@@ -17,6 +17,7 @@ WRAP = 1 << 32
 GRANT_LEAD_SAMPLES = 2
 TAIL_SAMPLES = 64
 RULE_MARGIN = 50
+PLAN_MARGIN_TICKS = 64
 SILENT_GRANT_CYCLE = 4000
 UNIT_POINT = 5793
 SYMBOL_TOLERANCE = 819
@@ -160,13 +161,26 @@ class Case:
         if g.channel in self.silent:
             return expect.UNANCHORED
 
+        # Earliest window start against the timestamp at rate planning, in ticks. The grant is
+        # planned after the arrival of its offered sample, by at most one cycle per earlier grant.
+        config = self.channel_config(g.channel)
+        period = 1 << (profile.k - 1)
+        pre = g.ir_window if g.grant_class == expect.CLASS_INITIAL else 2 * profile.window_pre
+        t_start = (g.minislot << (6 + config.minislot_shift)) % WRAP
+        offered = self.first_instant(g.channel) + slot.offer * period + config.latency
+        most = wrap_signed(t_start - pre * period - offered)
+        least = most - (self.slots.index(slot) + 1) / CYCLES_PER_TICK
+        reach = self.regs.horizon * period
+
         # Write index when the grant is offered, window start in input samples
         written = slot.offer + 1
         start = slot.span[0]
-        if start + 62 + RULE_MARGIN < written:
+        if most < -PLAN_MARGIN_TICKS or start + 62 + RULE_MARGIN < written:
             return expect.LATE
-        if start > written + self.regs.horizon + RULE_MARGIN:
+        if least > reach + PLAN_MARGIN_TICKS or start > written + self.regs.horizon + RULE_MARGIN:
             return expect.EARLY
+        if least <= PLAN_MARGIN_TICKS or most >= reach - PLAN_MARGIN_TICKS:
+            raise ValueError(f"grant {g.tag} is too close to the late or early limit at rate planning")
         if start + 62 - RULE_MARGIN < written or start > written + self.regs.horizon - RULE_MARGIN:
             raise ValueError(f"grant {g.tag} is too close to the late or early limit")
         return 0

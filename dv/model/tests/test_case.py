@@ -99,6 +99,18 @@ def test_immediate_flags():
     }
 
 
+def test_window_start_behind_the_timestamp_at_rate_planning_is_late():
+    # At k = 6 a window start 5 samples behind the write index is 160 ticks behind the timestamp,
+    # late at rate planning, although the head of the window queue could still search it.
+    case = Case("planning", seed=1, esn0_db=30.0)
+    case.profile(0, k=6)
+    slot = case.grant(0, 0x901, 400, 64, expect.CLASS_DATA, 0)
+    case.place()
+    slot.offer = slot.span[0] + 4
+    assert slot.span[0] + 62 - 50 >= slot.offer + 1
+    assert case.immediate(slot, case.regs.profiles[0]) == expect.LATE
+
+
 def test_invalid_and_empty_reports():
     profile = Profile()
     bad = expect.Grant(0, 0, 7, 0, 64, expect.CLASS_RESERVED, 0)
