@@ -123,8 +123,9 @@ listed below.
    * - stages/
      - the design after each inner step of synthesis, with hints for the equivalence check
 
-The unit figures below were measured by ``make synth-units`` on commit 4176416. Areas are in um^2
-and times in ps.
+The unit figures below were measured by ``make synth-units`` on commit 4176416. The ftr_grant row
+was measured again by ``make synth-unit-ftr_grant`` after the rate stage gained its late and early
+marks. Areas are in um^2 and times in ps.
 
 .. list-table:: Units alone (make synth-units)
    :header-rows: 1
@@ -187,11 +188,11 @@ and times in ps.
      - 44.7
      - 1,419
    * - ftr_grant
-     - 65,760
-     - 15,488
+     - 72,033
+     - 16,587
      - 36
-     - 32,524
-     - 28.8
+     - 33,399
+     - 24.3
      - 706
    * - ftr_interp
      - 100,735
