@@ -139,8 +139,8 @@ module ftr_grant_rate
   assign early = !late && (s2_lead > s2_reach);
   assign plan  = !s2_skip && !early && !late;
 
-  // The first grant still gives a channel without a rate its rate, which the timebase installs at
-  // once, so a marked grant then needs no boundary either.
+  // A marked first grant still gives a channel without a rate its rate. The timebase installs
+  // that rate at once, so no boundary is involved.
   assign unset = !last_valid[s2_channel] && (k_now[s2_channel] == K_UNSET);
 
   always_comb begin
