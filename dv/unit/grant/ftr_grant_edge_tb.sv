@@ -20,6 +20,7 @@ module ftr_grant_edge_tb;
   localparam int WATCHDOG = 400_000;
   localparam int FAR_LEAD = 200_000;
   localparam int FAR_LAG = -20_000;
+  localparam int EDGE_STEP = 100;
   localparam int PROFILE_K1 = 0;
   localparam int PROFILE_K2 = 1;
   localparam int PROFILE_SET1 = 2;
@@ -331,6 +332,21 @@ module ftr_grant_edge_tb;
     expect_no_switch();
   endtask
 
+  // Two grants behind a first one, their window starts 100 ticks outside and inside the horizon
+  // when they are planned. Both are well inside it when the first window has closed. The outer one
+  // is still reported early, and the inner one opens its window.
+  task automatic run_horizon_edge();
+    int reach;
+    reach = HORIZON + 2 * WINDOW_SYMS;
+    offer(16'h1101, PROFILE_K1, GRANT_LEAD);
+    offer(16'h1102, PROFILE_K1, reach + EDGE_STEP);
+    offer(16'h1103, PROFILE_K1, reach - EDGE_STEP);
+    expect_job("first grant", 16'h1101, '0);
+    expect_job("grant just outside the horizon", 16'h1102, FLAGS_W'(1 << FLAG_EARLY));
+    expect_job("grant just inside the horizon", 16'h1103, '0);
+    expect_no_switch();
+  endtask
+
   // Every grant of these cases runs at the profile in effect, so no switch is requested.
   task automatic expect_no_switch();
     if (rate_requests != 0) begin
@@ -357,6 +373,7 @@ module ftr_grant_edge_tb;
       "grant_idle":       run_idle();
       "grant_early_rate": run_early_rate();
       "grant_late_rate":  run_late_rate();
+      "grant_horizon_edge": run_horizon_edge();
       default: begin
         $error("no test %s", test);
         errors++;
