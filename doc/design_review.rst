@@ -423,4 +423,4 @@ reconfiguration, and low where it needs a rare edge case.
        is not kept as the channel's previous grant, and the decision reports it late or early
        wherever its window has moved by then (interface specification, Search window and Rate
        changes)
-     - grant_early_rate, grant_late_rate
+     - grant_early_rate, grant_late_rate, grant_horizon_edge, model_immediate

@@ -363,3 +363,7 @@ read for a decision before its opening time. The unit tests are listed below.
      - A grant with another coefficient set whose window started 20,000 ticks before acceptance,
        between two grants of one channel. It is reported late, no switch is requested and both
        other grants open their windows (same testbench)
+   * - grant_horizon_edge
+     - Two grants whose window starts lie 100 ticks outside and inside the horizon when they are
+       planned, and well inside it when they reach the head of the window queue. The outer one is
+       reported early and the inner one opens its window (same testbench)
