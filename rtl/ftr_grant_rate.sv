@@ -96,6 +96,7 @@ module ftr_grant_rate
   logic [    TICK_W-1:0] s2_end;
   logic [    TICK_W-1:0] s2_lead;
   logic [    TICK_W-1:0] s2_reach;
+  logic [    TICK_W-1:0] s2_behind;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -114,6 +115,7 @@ module ftr_grant_rate
     s2_end      <= s1_t_start + TICK_W'(TICKS_W'(s1_late_syms) << s1_k);
     s2_lead     <= s1_t_start - now - TICK_W'(TICKS_W'(s1_pre_syms) << s1_k);
     s2_reach    <= TICK_W'(horizon) << (s1_k - K_W'(1));
+    s2_behind   <= TICK_W'(0) - (TICK_W'(LAST_SAMPLE_OFFSET) << (s1_k - K_W'(1)));
   end
 
   // ===========================================================================
@@ -134,9 +136,10 @@ module ftr_grant_rate
   logic                                unset;
 
   // A grant beyond the horizon or already late will be reported at once, so it plans no
-  // boundary and is not kept as the previous grant of its channel.
-  assign late  = s2_lead[TICK_W-1];
-  assign early = !late && (s2_lead > s2_reach);
+  // boundary and is not kept as the previous grant of its channel. The late limit lets the window
+  // start run 62 samples behind the timestamp, as far as the correlator can still search it.
+  assign late  = $signed(s2_lead) < $signed(s2_behind);
+  assign early = $signed(s2_lead) > $signed(s2_reach);
   assign plan  = !s2_skip && !early && !late;
 
   // A marked first grant still gives a channel without a rate its rate. The timebase installs
