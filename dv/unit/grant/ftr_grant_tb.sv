@@ -527,10 +527,10 @@ module ftr_grant_tb
     coef = int'(profiles[g.profile].coef_set);
     b_start = g.t_start - 32'(longint'(pre_syms(g)) << k);
     b_end = g.t_start + 32'(longint'(post_syms(g) + g.length) << k);
-    // A window start behind the timestamp or beyond the horizon plans nothing, but the first grant
-    // still gives a channel without a rate its rate at once.
+    // A window start over 62 samples behind the timestamp or beyond the horizon plans nothing, but
+    // the first grant still gives a channel without a rate its rate at once.
     lead = longint'($signed(b_start - tick));
-    marked = (lead < 0) || (lead > (longint'(horizon_samples) << (k - 1)));
+    marked = (lead < -(longint'(62) << (k - 1))) || (lead > (longint'(horizon_samples) << (k - 1)));
     if (marked && (last_valid[c] || k_initial[c] != 0)) begin
       return;
     end
