@@ -175,11 +175,12 @@ class Case:
         # Write index when the grant is offered, window start in input samples
         written = slot.offer + 1
         start = slot.span[0]
-        if most < -PLAN_MARGIN_TICKS or start + 62 + RULE_MARGIN < written:
+        behind = 62 * period
+        if most + behind < -PLAN_MARGIN_TICKS or start + 62 + RULE_MARGIN < written:
             return expect.LATE
         if least > reach + PLAN_MARGIN_TICKS or start > written + self.regs.horizon + RULE_MARGIN:
             return expect.EARLY
-        if least <= PLAN_MARGIN_TICKS or most >= reach - PLAN_MARGIN_TICKS:
+        if least + behind <= PLAN_MARGIN_TICKS or most >= reach - PLAN_MARGIN_TICKS:
             raise ValueError(f"grant {g.tag} is too close to the late or early limit at rate planning")
         if start + 62 - RULE_MARGIN < written or start > written + self.regs.horizon - RULE_MARGIN:
             raise ValueError(f"grant {g.tag} is too close to the late or early limit")

@@ -99,15 +99,23 @@ def test_immediate_flags():
     }
 
 
-def test_window_start_behind_the_timestamp_at_rate_planning_is_late():
-    # At k = 6 a window start 5 samples behind the write index is 160 ticks behind the timestamp,
-    # late at rate planning, although the head of the window queue could still search it.
+def test_window_start_behind_the_timestamp_but_searchable_is_not_late():
+    # At k = 6 a window start 10 samples behind the write index is about 320 ticks behind the
+    # timestamp, inside the 62 samples that the late limit at rate planning allows.
     case = Case("planning", seed=1, esn0_db=30.0)
     case.profile(0, k=6)
     slot = case.grant(0, 0x901, 400, 64, expect.CLASS_DATA, 0)
     case.place()
-    slot.offer = slot.span[0] + 4
-    assert slot.span[0] + 62 - 50 >= slot.offer + 1
+    slot.offer = slot.span[0] + 10
+    assert case.immediate(slot, case.regs.profiles[0]) == 0
+
+
+def test_window_start_far_behind_the_timestamp_is_late():
+    case = Case("planning", seed=1, esn0_db=30.0)
+    case.profile(0, k=6)
+    slot = case.grant(0, 0x902, 400, 64, expect.CLASS_DATA, 0)
+    case.place()
+    slot.offer = slot.span[0] + 200
     assert case.immediate(slot, case.regs.profiles[0]) == expect.LATE
 
 
