@@ -418,8 +418,8 @@ reconfiguration, and low where it needs a rare edge case.
        fill its queue and block the grant port for every channel. A far-late B instead gets a
        boundary in the past and switches the channel during A's burst
      - high
-     - The rate stage marks a grant whose earliest window start lies behind the timestamp, or more
-       than HORIZON samples at the grant's rate ahead of it. A marked grant requests no switch and
+     - The rate stage marks a grant whose earliest window start lies more than 62 samples at the
+       grant's rate behind the timestamp, or more than HORIZON samples ahead of it. A marked grant requests no switch and
        is not kept as the channel's previous grant, and the decision reports it late or early
        wherever its window has moved by then (interface specification, Search window and Rate
        changes)

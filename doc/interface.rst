@@ -432,8 +432,8 @@ these cases:
      - invalid
    * - Channel without a valid anchor when the grant reaches the head of the window queue
      - unanchored
-   * - Earliest window start, t_start - pre x 2^(k-1) ticks at the grant's own rate, behind ts_tick
-       when the grant is taken for rate planning
+   * - Earliest window start, t_start - pre x 2^(k-1) ticks at the grant's own rate, more than
+       62 x 2^(k-1) ticks behind ts_tick when the grant is taken for rate planning
      - late
    * - First window position can no longer be searched: the first position plus 62 is below the
        channel's write index plus 8 when the window would open

@@ -150,8 +150,10 @@ rate.k_now, and when the rate differs the boundary is s_B + c/256 rounded up to 
 2^(kB-1).
 
 The stage also marks a grant early or late for the specification's rule at rate planning. It
-compares s_B with ts.now.tick as a signed difference. A negative lead marks the grant late, and a
-lead above HORIZON x 2^(kB-1) ticks marks it early. A marked grant is handled like an invalid one. It
+compares s_B with ts.now.tick as a signed difference. A lead below -62 x 2^(kB-1) ticks marks the
+grant late, and a lead above HORIZON x 2^(kB-1) ticks marks it early. The late limit is not zero
+because the correlator can still search a window whose start lies up to 62 samples behind the
+write index. A marked grant is handled like an invalid one. It
 sends no request and does not replace the last grant of the channel, so the grant after it is
 compared with the grant before it. The one exception is the first valid grant after a clk reset on a
 channel whose rate.k_now is still 0. It still sends its request, which the timebase installs at
