@@ -188,11 +188,11 @@ marks. Areas are in um^2 and times in ps.
      - 44.7
      - 1,419
    * - ftr_grant
-     - 72,033
-     - 16,587
+     - 72,264
+     - 16,599
      - 36
-     - 33,399
-     - 24.3
+     - 33,411
+     - 3.5
      - 706
    * - ftr_interp
      - 100,735
