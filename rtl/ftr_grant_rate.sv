@@ -126,6 +126,7 @@ module ftr_grant_rate
   logic [CHANNELS-1:0][       K_W-1:0] last_k;
   logic [CHANNELS-1:0][COEF_SET_W-1:0] last_coef_set;
   logic [CHANNELS-1:0]                 last_valid;
+  logic [CHANNELS-1:0]                 held;
 
   logic [  TICK_W-1:0]                 previous_end;
   logic [     K_W-1:0]                 previous_k;
@@ -134,6 +135,7 @@ module ftr_grant_rate
   logic                                late;
   logic                                plan;
   logic                                unset;
+  logic                                first;
 
   // A grant beyond the horizon or already late will be reported at once, so it plans no
   // boundary and is not kept as the previous grant of its channel. The late limit lets the window
@@ -145,6 +147,7 @@ module ftr_grant_rate
   // A marked first grant still gives a channel without a rate its rate. The timebase installs
   // that rate at once, so no boundary is involved.
   assign unset = !last_valid[s2_channel] && (k_now[s2_channel] == K_UNSET);
+  assign first = !s2_skip && unset;
 
   always_comb begin
     if (last_valid[s2_channel]) begin
@@ -153,8 +156,9 @@ module ftr_grant_rate
       change       = (last_k[s2_channel] != s2_k) || (last_coef_set[s2_channel] != s2_coef_set);
     end else begin
       previous_end = s2_start;
-      previous_k   = s2_k;
-      change       = (k_now[s2_channel] != s2_k);
+      previous_k = s2_k;
+      change       = (k_now[s2_channel] != s2_k)
+          || (held[s2_channel] && (last_coef_set[s2_channel] != s2_coef_set));
     end
   end
 
@@ -168,7 +172,22 @@ module ftr_grant_rate
 
   always_ff @(posedge clk) begin
     if (s2_valid && plan) begin
-      last_end[s2_channel]      <= s2_end;
+      last_end[s2_channel] <= s2_end;
+    end
+  end
+
+  // A marked first grant leaves its profile as the one in effect, which the next grant is
+  // compared with.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else if (s2_valid && first) begin
+      held[s2_channel] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid && (plan || first)) begin
       last_k[s2_channel]        <= s2_k;
       last_coef_set[s2_channel] <= s2_coef_set;
     end
@@ -195,7 +214,7 @@ module ftr_grant_rate
 
   always_ff @(posedge clk) begin
     s3_channel  <= s2_channel;
-    s3_request  <= (plan && change) || (!s2_skip && unset);
+    s3_request  <= (plan && change) || first;
     s3_early    <= early;
     s3_late     <= late;
     s3_k        <= s2_k;
