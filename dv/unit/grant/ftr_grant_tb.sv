@@ -487,6 +487,7 @@ module ftr_grant_tb
   logic       [31:0] last_end        [CHANNELS];
   int                last_k          [CHANNELS];
   int                last_coef       [CHANNELS];
+  bit                coef_held       [CHANNELS];
   int                occupancy       [CHANNELS];
   int                granted = 0;
   int                reported = 0;
@@ -540,7 +541,7 @@ module ftr_grant_tb
       k_max  = (k > last_k[c]) ? k : last_k[c];
     end else begin
       a_end  = b_start;
-      change = (k != k_initial[c]);
+      change = (k != k_initial[c]) || (coef_held[c] && coef != last_coef[c]);
       k_max  = k;
     end
     if (change) begin
@@ -557,6 +558,8 @@ module ftr_grant_tb
     end
     if (marked) begin
       k_initial[c] = k;
+      last_coef[c] = coef;
+      coef_held[c] = 1'b1;
       return;
     end
     last_valid[c] = 1'b1;
@@ -1032,6 +1035,7 @@ module ftr_grant_tb
       occupancy[c] = 0;
       window_open[c] = 1'b0;
       last_valid[c] = 1'b0;
+      coef_held[c] = 1'b0;
       k_initial[c] = k_now[c];
     end
   endtask
