@@ -476,6 +476,9 @@ window`_), takes no part in rate changes. It has no boundary, and the next grant
 from the last grant of the channel before it that took part. A grant that turns late or early only
 at the head of the window queue keeps the boundary planned for it. A channel without a rate still
 takes the rate and coefficient set of its first valid grant at once when that grant is late or early.
+A later grant with another rate or coefficient set, and no earlier grant that took part, then has its
+boundary at the first multiple of 2^(kB - 1) ticks at or after its own earliest window start plus
+CALIBRATION_c / 256.
 
 Bursts and symbols
 ==================

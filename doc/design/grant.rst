@@ -157,7 +157,8 @@ write index. A marked grant is handled like an invalid one. It
 sends no request and does not replace the last grant of the channel, so the grant after it is
 compared with the grant before it. The one exception is the first valid grant after a clk reset on a
 channel whose rate.k_now is still 0. It still sends its request, which the timebase installs at
-once, but is not kept as the last grant either. The marks are kept in two flop bits per entry,
+once, but is not kept as the last grant either. Its K and coefficient set are held, and a later
+grant with no last grant is compared with them and gets the first-grant boundary above. The marks are kept in two flop bits per entry,
 written when the rate pointer moves, and travel into the decision in the flags field of the entry.
 
 The stage handles a channel only while rate.switch_pending is low, and holds the channel for 8 cycles
