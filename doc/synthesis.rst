@@ -188,11 +188,11 @@ marks. Areas are in um^2 and times in ps.
      - 44.7
      - 1,419
    * - ftr_grant
-     - 72,264
-     - 16,599
+     - 72,187
+     - 16,631
      - 36
-     - 33,411
-     - 3.5
+     - 33,422
+     - 8.2
      - 706
    * - ftr_interp
      - 100,735
