@@ -419,8 +419,9 @@ reconfiguration, and low where it needs a rare edge case.
        boundary in the past and switches the channel during A's burst
      - high
      - The rate stage marks a grant whose earliest window start lies more than 62 samples at the
-       grant's rate behind the timestamp, or more than HORIZON samples ahead of it. A marked grant requests no switch and
-       is not kept as the channel's previous grant, and the decision reports it late or early
-       wherever its window has moved by then (interface specification, Search window and Rate
-       changes)
-     - grant_early_rate, grant_late_rate, grant_horizon_edge, model_immediate
+       grant's rate behind the timestamp, or more than HORIZON samples ahead of it. A marked grant
+       requests no switch and is not kept as the channel's previous grant, and the decision reports
+       it late or early wherever its window has moved by then (interface specification, Search
+       window and Rate changes)
+     - grant_early_rate, grant_late_rate, grant_horizon_edge, model_immediate,
+       reset_coef_boundary

@@ -153,12 +153,13 @@ The stage also marks a grant early or late for the specification's rule at rate 
 compares s_B with ts.now.tick as a signed difference. A lead below -62 x 2^(kB-1) ticks marks the
 grant late, and a lead above HORIZON x 2^(kB-1) ticks marks it early. The late limit is not zero
 because the correlator can still search a window whose start lies up to 62 samples behind the
-write index. A marked grant is handled like an invalid one. It
-sends no request and does not replace the last grant of the channel, so the grant after it is
-compared with the grant before it. The one exception is the first valid grant after a clk reset on a
-channel whose rate.k_now is still 0. It still sends its request, which the timebase installs at
-once, but is not kept as the last grant either. Its K and coefficient set are held, and a later
-grant with no last grant is compared with them and gets the first-grant boundary above. The marks are kept in two flop bits per entry,
+write index. A marked grant is handled like an invalid one. It sends no request and does not replace
+the last grant of the channel, so the grant after it is compared with the grant before it.
+
+The one exception is the first valid grant after a clk reset on a channel whose rate.k_now is still
+0. It still sends its request, which the timebase installs at once, but is not kept as the last
+grant either. Its K and coefficient set are held, and a later grant with no last grant is compared
+with them and gets the first-grant boundary above. The marks are kept in two flop bits per entry,
 written when the rate pointer moves, and travel into the decision in the flags field of the entry.
 
 The stage handles a channel only while rate.switch_pending is low, and holds the channel for 8 cycles
