@@ -34,8 +34,8 @@ profile snapshot took word 0 past seven columns, so the eighth column holds its 
 54 bits unused. The RAM has no write mask, so every write carries a whole word, and no field is
 updated by read-modify-write.
 
-At 32 channels ftr_grant alone has 65,760 cells, 15,488 flops and 36 RAM macros (32 of them the entry
-RAM, 4 the detection hold), and meets the 2.604 ns clock at the slow corner with 28.8 ps to spare
+At 32 channels ftr_grant alone has 72,187 cells, 16,631 flops and 36 RAM macros (32 of them the entry
+RAM, 4 the detection hold), and meets the 2.604 ns clock at the slow corner with 8.2 ps to spare
 (make synth-unit-ftr_grant). The reference symbols in word 0 take one macro column and 384 flops in
 the decision write-back queue and the lanes' entry registers, and no logic stage.
 
@@ -149,6 +149,19 @@ boundary is exact. The first valid grant after a clk reset has no predecessor. I
 rate.k_now, and when the rate differs the boundary is s_B + c/256 rounded up to a multiple of
 2^(kB-1).
 
+The stage also marks a grant early or late for the specification's rule at rate planning. It
+compares s_B with ts.now.tick as a signed difference. A lead below -62 x 2^(kB-1) ticks marks the
+grant late, and a lead above HORIZON x 2^(kB-1) ticks marks it early. The late limit is not zero
+because the correlator can still search a window whose start lies up to 62 samples behind the
+write index. A marked grant is handled like an invalid one. It sends no request and does not replace
+the last grant of the channel, so the grant after it is compared with the grant before it.
+
+The one exception is the first valid grant after a clk reset on a channel whose rate.k_now is still
+0. It still sends its request, which the timebase installs at once, but is not kept as the last
+grant either. Its K and coefficient set are held, and a later grant with no last grant is compared
+with them and gets the first-grant boundary above. The marks are kept in two flop bits per entry,
+written when the rate pointer moves, and travel into the decision in the flags field of the entry.
+
 The stage handles a channel only while rate.switch_pending is low, and holds the channel for 8 cycles
 after each request. The next request of that channel therefore never replaces a switch before it shows
 as pending, which the timebase does within 6 cycles. The entry's conversion also waits for the hold, so
@@ -201,10 +214,10 @@ decision is made, the outcome is chosen in this order.
    * - resp_anchored low
      - unanchored
      - Skip job, expected index 0
-   * - start + 62 < w + 8 (signed)
+   * - Marked late, or start + 62 < w + 8 (signed)
      - late
      - Skip job
-   * - start - w > HORIZON (signed)
+   * - Marked early, or start - w > HORIZON (signed)
      - early
      - Skip job
    * - Otherwise
@@ -348,4 +361,13 @@ read for a decision before its opening time. The unit tests are listed below.
        (dv/unit/grant/ftr_grant_edge_tb.sv) models one channel's correlator, reports and switches
    * - grant_early_rate
      - A grant at another rate far beyond the horizon between two grants of one channel. It is
-       reported early and the next grant must still open its window (same testbench, known to fail)
+       reported early, no switch is requested and the next grant must still open its window (same
+       testbench)
+   * - grant_late_rate
+     - A grant with another coefficient set whose window started 20,000 ticks before acceptance,
+       between two grants of one channel. It is reported late, no switch is requested and both
+       other grants open their windows (same testbench)
+   * - grant_horizon_edge
+     - Two grants whose window starts lie 100 ticks outside and inside the horizon when they are
+       planned, and well inside it when they reach the head of the window queue. The outer one is
+       reported early and the inner one opens its window (same testbench)

@@ -99,6 +99,26 @@ def test_immediate_flags():
     }
 
 
+def test_window_start_behind_the_timestamp_but_searchable_is_not_late():
+    # At k = 6 a window start 10 samples behind the write index is about 320 ticks behind the
+    # timestamp, inside the 62 samples that the late limit at rate planning allows.
+    case = Case("planning", seed=1, esn0_db=30.0)
+    case.profile(0, k=6)
+    slot = case.grant(0, 0x901, 400, 64, expect.CLASS_DATA, 0)
+    case.place()
+    slot.offer = slot.span[0] + 10
+    assert case.immediate(slot, case.regs.profiles[0]) == 0
+
+
+def test_window_start_far_behind_the_timestamp_is_late():
+    case = Case("planning", seed=1, esn0_db=30.0)
+    case.profile(0, k=6)
+    slot = case.grant(0, 0x902, 400, 64, expect.CLASS_DATA, 0)
+    case.place()
+    slot.offer = slot.span[0] + 200
+    assert case.immediate(slot, case.regs.profiles[0]) == expect.LATE
+
+
 def test_invalid_and_empty_reports():
     profile = Profile()
     bad = expect.Grant(0, 0, 7, 0, 64, expect.CLASS_RESERVED, 0)
