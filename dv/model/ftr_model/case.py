@@ -262,8 +262,7 @@ class Case:
 
     def reports(self):
         out = []
-        # grant port order, which is the queue order of every channel
-        for slot in sorted(self.slots, key=lambda s: s.grant.cycle):
+        for slot in self.port_order():
             g = slot.grant
             profile = self.regs.profiles[g.profile]
             if slot.immediate:
@@ -279,6 +278,10 @@ class Case:
                 report.tolerance = expect.offset_tolerance(profile.k, self.bound_symbol)
             out.append(report)
         return out
+
+    def port_order(self):
+        """Slots in grant port order, which is the queue order of every channel."""
+        return sorted(self.slots, key=lambda s: s.grant.cycle)
 
     def _positions(self, number):
         for slot in self.slots:
@@ -337,7 +340,7 @@ class Case:
         measured = receive(self, fields=True)
         lines = [header, "# channel tag cfo cfo_tol power power_tol mer mer_tol"]
         lines += ["# tolerances of power and mer in 1/256 dB, -1 unchecked"]
-        for slot, report in zip(self.slots, self.reports()):
+        for slot, report in zip(self.port_order(), self.reports()):
             if report.flags != expect.FOUND or len(slot.arrivals) != 1:
                 continue
             found, _, power, mer = measured[slot.grant.tag]
@@ -368,6 +371,6 @@ class Case:
         """Sent symbols of each found burst with one arrival, at high Es/N0 only."""
         if self.esn0_db < SYMBOL_ESN0_DB:
             return
-        for slot, report in zip(self.slots, self.reports()):
+        for slot, report in zip(self.port_order(), self.reports()):
             if report.flags == expect.FOUND and len(slot.arrivals) == 1:
                 yield slot.grant, slot.arrivals[0].codes
