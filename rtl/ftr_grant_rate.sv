@@ -202,6 +202,7 @@ module ftr_grant_rate
   logic [       K_W-1:0] s3_k_max;
   logic [COEF_SET_W-1:0] s3_coef_set;
   logic [    TICK_W-1:0] s3_base;
+  logic [    TICK_W-1:0] s3_start;
   logic [    TICK_W-1:0] s3_gap;
 
   always_ff @(posedge clk) begin
@@ -221,6 +222,7 @@ module ftr_grant_rate
     s3_k_max    <= (previous_k > s2_k) ? previous_k : s2_k;
     s3_coef_set <= s2_coef_set;
     s3_base     <= previous_end;
+    s3_start    <= s2_start;
     s3_gap      <= s2_start - previous_end;
   end
 
@@ -232,6 +234,9 @@ module ftr_grant_rate
   // e + gap / 2 + CALIBRATION / 256. The half tick of an odd gap and the calibration are summed
   // as a fraction in 1/256 tick, whose whole part is added to the midpoint and whose remainder
   // rounds it up.
+  // A previous grant that ends after this window starts (an unanchored grant placed later than the
+  // grants offered behind it) would put the midpoint inside this burst, so a negative gap takes
+  // this window's start as the boundary, as for a channel's first grant.
   localparam int FRACTION_W = 18;
 
   logic                         s4_valid;
@@ -245,6 +250,9 @@ module ftr_grant_rate
   logic        [    TICK_W-1:0] s4_half;
   logic        [    TICK_W-1:0] s4_mask;
   logic signed [FRACTION_W-1:0] s4_fraction;
+  logic                         s3_overlap;
+
+  assign s3_overlap = s3_gap[TICK_W-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -261,12 +269,12 @@ module ftr_grant_rate
     s4_late <= s3_late;
     s4_k <= s3_k;
     s4_coef_set <= s3_coef_set;
-    s4_base <= s3_base;
-    s4_half <= {s3_gap[TICK_W-1], s3_gap[TICK_W-1:1]};
+    s4_base <= s3_overlap ? s3_start : s3_base;
+    s4_half <= s3_overlap ? '0 : {1'b0, s3_gap[TICK_W-1:1]};
     s4_mask <= (TICK_W'(1) << (s3_k_max - K_W'(1))) - TICK_W'(1);
     s4_fraction <= FRACTION_W'($signed(
         calibration[s3_channel]
-    )) + (s3_gap[0] ? FRACTION_W'(128) : FRACTION_W'(0));
+    )) + ((s3_gap[0] && !s3_overlap) ? FRACTION_W'(128) : FRACTION_W'(0));
   end
 
   logic                         s5_valid;

@@ -547,6 +547,10 @@ module ftr_grant_tb
     if (change) begin
       // midpoint of the expected positions in 1/512 tick, calibration included
       gap = longint'($signed(b_start - a_end));
+      if (gap < 0) begin
+        a_end = b_start;
+        gap   = 0;
+      end
       middle = 2 * longint'(a_end) * 256 + gap * 256 + 2 * longint'(calibration_of[c]);
       step = (longint'(1) << (k_max - 1)) * 512;
       half = (middle >= 0) ? (middle + step - 1) / step : -((-middle) / step);
