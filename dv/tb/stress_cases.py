@@ -845,6 +845,39 @@ def reset_coef_boundary():
     return built
 
 
+def reset_coef_overlap():
+    """Unanchored grant placed later than the grants offered after it.
+
+    The grant 0x0E22 is taken in the first cycle after a clk reset with a
+    minislot 700 samples past the resume point, and is reported unanchored.
+    Channel 0's next grants lie before it in time and use profile 12
+    (coefficient set 2), so their rate boundary follows a grant that ends
+    after their windows start. Channel 1 has the same grants on profile 0.
+    Every burst after the reset must be demodulated with set 2 on channel 0.
+    """
+    built, rng = directed_jump_case("reset_coef_overlap", 74)
+    built.profile(12, k=1, coef_set=2)
+    reset_cycle = 40_000
+    prompt = None
+    for channel, profile in ((0, 12), (1, 0)):
+        tag = 0x0E21 + 0x10 * channel
+        arrive(built.grant(channel, tag, 300, 64, DATA, 0, offer=250), rng.uniform(-5, 5))
+        resume = sample_estimate(built, channel, 1, reset_cycle + RESET_RESUME)
+        if channel == 0:
+            prompt = built.forced_grant(0, tag + 1, resume + 700, 64, DATA, 0, expect.UNANCHORED)
+        for n in range(2):
+            slot = built.grant(channel, tag + 2 + n, resume + 300 + 300 * n, 64, DATA, profile,
+                               offer=resume + 150 + 300 * n)
+            arrive(slot, rng.uniform(-5, 5))
+    built.build()
+    syncs = [b[0] for b in built.beats if b[1] == 0 and b[4]]
+    while any(0 <= c - (reset_cycle + RESET_LENGTH) < RESET_FULL_CLEAR for c in syncs):
+        reset_cycle += 10
+    prompt.grant.cycle = reset_cycle + RESET_LENGTH
+    built.keys.update(reset_cycle=reset_cycle, reset_length=RESET_LENGTH)
+    return built
+
+
 # =============================================================================
 # Widest initial-ranging windows
 # =============================================================================
@@ -979,6 +1012,7 @@ CASES = {
     "ir_max_window": ir_max_window,
     "stress_reset_full": stress_reset_full,
     "reset_coef_boundary": reset_coef_boundary,
+    "reset_coef_overlap": reset_coef_overlap,
 }
 
 
