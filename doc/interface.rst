@@ -468,9 +468,9 @@ queue event. After a clk reset a channel has no rate until its first grant reach
 queue, and that grant's rate and coefficient set take effect at once. For grant B after grant A with another rate or coefficient set, the boundary is the first
 multiple of 2^(max(kA, kB) - 1) ticks at or after the midpoint between A's latest possible burst end
 (x_A + post_A + 2 x length_A samples, in A's ticks) and B's earliest window start (x_B - pre_B, in ticks).
-When A's latest possible burst end lies after B's earliest window start, which happens when a grant
-reported at once is placed later than the grants offered after it, the boundary is the first such
-multiple at or after B's earliest window start.
+When A's latest possible burst end lies after B's expected start t_start, the two bursts can't both
+be received. This happens when a grant reported at once is placed later than the grants offered
+after it. The boundary is then the first such multiple at or after B's earliest window start.
 The channelizer must switch at the same boundary and flag the first new-rate sample with sync. The block
 derives B's anchor from the boundary: idx(boundary) under A's anchor becomes n, the boundary becomes B.
 

@@ -92,6 +92,7 @@ module ftr_grant_rate
   logic                  s2_skip;
   logic [       K_W-1:0] s2_k;
   logic [COEF_SET_W-1:0] s2_coef_set;
+  logic [    TICK_W-1:0] s2_t_start;
   logic [    TICK_W-1:0] s2_start;
   logic [    TICK_W-1:0] s2_end;
   logic [    TICK_W-1:0] s2_lead;
@@ -111,6 +112,7 @@ module ftr_grant_rate
     s2_skip     <= s1_skip;
     s2_k        <= s1_k;
     s2_coef_set <= s1_coef_set;
+    s2_t_start  <= s1_t_start;
     s2_start    <= s1_t_start - TICK_W'(TICKS_W'(s1_pre_syms) << s1_k);
     s2_end      <= s1_t_start + TICK_W'(TICKS_W'(s1_late_syms) << s1_k);
     s2_lead     <= s1_t_start - now - TICK_W'(TICKS_W'(s1_pre_syms) << s1_k);
@@ -202,6 +204,7 @@ module ftr_grant_rate
   logic [       K_W-1:0] s3_k_max;
   logic [COEF_SET_W-1:0] s3_coef_set;
   logic [    TICK_W-1:0] s3_base;
+  logic [    TICK_W-1:0] s3_t_start;
   logic [    TICK_W-1:0] s3_start;
   logic [    TICK_W-1:0] s3_gap;
 
@@ -222,6 +225,7 @@ module ftr_grant_rate
     s3_k_max    <= (previous_k > s2_k) ? previous_k : s2_k;
     s3_coef_set <= s2_coef_set;
     s3_base     <= previous_end;
+    s3_t_start  <= s2_t_start;
     s3_start    <= s2_start;
     s3_gap      <= s2_start - previous_end;
   end
@@ -234,9 +238,9 @@ module ftr_grant_rate
   // e + gap / 2 + CALIBRATION / 256. The half tick of an odd gap and the calibration are summed
   // as a fraction in 1/256 tick, whose whole part is added to the midpoint and whose remainder
   // rounds it up.
-  // A previous grant that ends after this window starts (an unanchored grant placed later than the
-  // grants offered behind it) would put the midpoint inside this burst, so a negative gap takes
-  // this window's start as the boundary, as for a channel's first grant.
+  // A previous grant whose latest end lies after this grant's expected start (an unanchored grant
+  // placed later than the grants offered behind it) would put the midpoint inside this burst, so
+  // the boundary is taken from this window's start instead, as for a channel's first grant.
   localparam int FRACTION_W = 18;
 
   logic                         s4_valid;
@@ -252,7 +256,7 @@ module ftr_grant_rate
   logic signed [FRACTION_W-1:0] s4_fraction;
   logic                         s3_overlap;
 
-  assign s3_overlap = s3_gap[TICK_W-1];
+  assign s3_overlap = $signed(s3_t_start - s3_base) < 0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -270,7 +274,7 @@ module ftr_grant_rate
     s4_k <= s3_k;
     s4_coef_set <= s3_coef_set;
     s4_base <= s3_overlap ? s3_start : s3_base;
-    s4_half <= s3_overlap ? '0 : {1'b0, s3_gap[TICK_W-1:1]};
+    s4_half <= s3_overlap ? '0 : {s3_gap[TICK_W-1], s3_gap[TICK_W-1:1]};
     s4_mask <= (TICK_W'(1) << (s3_k_max - K_W'(1))) - TICK_W'(1);
     s4_fraction <= FRACTION_W'($signed(
         calibration[s3_channel]

@@ -547,7 +547,7 @@ module ftr_grant_tb
     if (change) begin
       // midpoint of the expected positions in 1/512 tick, calibration included
       gap = longint'($signed(b_start - a_end));
-      if (gap < 0) begin
+      if ($signed(g.t_start - a_end) < 0) begin
         a_end = b_start;
         gap   = 0;
       end
