@@ -575,11 +575,17 @@ module ftr_tbase
   logic  [           IDX_W-1:0]                 rate_switch_index;
   logic                                         rate_anchored;
 
+  // A jump after a boundary's conversion to NCO time is applied at its write. One in the write
+  // cycle itself reaches the written switch through the shift of pending switches.
+  logic  [       RATE_STAGES:1]                 rate_jumped;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rate_valid <= '0;
+      rate_valid  <= '0;
+      rate_jumped <= '0;
     end else begin
-      rate_valid <= {rate_valid[RATE_STAGES-1:1], rate.req_valid};
+      rate_valid  <= {rate_valid[RATE_STAGES-1:1], rate.req_valid};
+      rate_jumped <= {rate_jumped[RATE_STAGES-1:1] | {(RATE_STAGES - 1) {jump_c}}, 1'b0};
     end
   end
 
@@ -630,6 +636,42 @@ module ftr_tbase
   end
 
   // ===========================================================================
+  // Boundaries across a jump
+  // ===========================================================================
+
+  // A boundary not yet reached keeps its tick value across a jump, like the window of the grant
+  // after it. It moves by the whole number of current-rate samples nearest to -J, so the pending
+  // anchor stays on a sample instant. The shift is applied one cycle after ts.jump, from
+  // registered amounts, to keep one carry chain per stage.
+  logic                       jump_d;
+  logic [K_MAX:0][ IDX_W-1:0] jump_samples;
+  logic [K_MAX:0][TICK_W-1:0] jump_ticks;
+  logic                       rate_shift;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jump_d <= 1'b0;
+    end else begin
+      jump_d <= jump_c;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    jump_samples <= '0;
+    jump_ticks   <= '0;
+    for (int k = K_MIN; k <= K_MAX; k++) begin
+      logic signed [TICK_W+1:0] halves;
+      logic signed [TICK_W+1:0] samples;
+      halves  = (TICK_W + 2)'($signed(jump_amount_c) >>> (FRAC_W + k - 2));
+      samples = (halves + 'sd1) >>> 1;
+      jump_samples[k] <= IDX_W'(samples);
+      jump_ticks[k]   <= TICK_W'(samples) << (k - 1);
+    end
+  end
+
+  assign rate_shift = rate_jumped[RATE_STAGES];
+
+  // ===========================================================================
   // Anchor updates
   // ===========================================================================
 
@@ -651,6 +693,15 @@ module ftr_tbase
         sync_here    = sync_write && (sync_channel[SYNC_STAGES] == CH_W'(c));
         rate_here    = rate_valid[RATE_STAGES] && (rate_channel[RATE_STAGES] == CH_W'(c));
         install_here = install && (scan_channel == CH_W'(c));
+
+        // jump before the boundary
+        if (jump_d && pend_valid[c] && !switch_reached[c]) begin
+          pend_bound[c] <= {
+            pend_bound[c][FRAC_W+:TICK_W] - jump_ticks[cur_k[c]], pend_bound[c][FRAC_W-1:0]
+          };
+          pend_index[c] <= pend_index[c] - jump_samples[cur_k[c]];
+          pend_install[c] <= pend_install[c] - jump_ticks[cur_k[c]];
+        end
 
         // sync beat: current or pending anchor
         if (sync_here && !install_here) begin
@@ -680,12 +731,21 @@ module ftr_tbase
         // before the first request keeps its n and B and gets the new rate.
         if (rate_here) begin
           if (rate_anchored) begin
-            pend_valid[c]   <= 1'b1;
-            pend_index[c]   <= rate_switch_index;
-            pend_bound[c]   <= rate_bound[RATE_STAGES];
-            pend_k[c]       <= rate_k[RATE_STAGES];
-            pend_coef[c]    <= rate_coef[RATE_STAGES];
-            pend_install[c] <= rate_install[RATE_STAGES];
+            pend_valid[c] <= 1'b1;
+            pend_k[c]     <= rate_k[RATE_STAGES];
+            pend_coef[c]  <= rate_coef[RATE_STAGES];
+            if (rate_shift) begin
+              pend_index[c] <= rate_switch_index - jump_samples[cur_k[c]];
+              pend_bound[c] <= {
+                rate_bound[RATE_STAGES][FRAC_W+:TICK_W] - jump_ticks[cur_k[c]],
+                rate_bound[RATE_STAGES][FRAC_W-1:0]
+              };
+              pend_install[c] <= rate_install[RATE_STAGES] - jump_ticks[cur_k[c]];
+            end else begin
+              pend_index[c]   <= rate_switch_index;
+              pend_bound[c]   <= rate_bound[RATE_STAGES];
+              pend_install[c] <= rate_install[RATE_STAGES];
+            end
           end else begin
             k_now[c]      <= rate_k[RATE_STAGES];
             coef_now[c]   <= rate_coef[RATE_STAGES];

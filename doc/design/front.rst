@@ -51,6 +51,14 @@ Every anchor (n, B, k) is stored with B in NCO time, which is the actual time mi
 A jump therefore moves every anchor in the cycle it is applied, and so does an anchor that is still in
 the sync pipeline, because its B was converted with the jump total of its own stamp.
 
+A pending rate switch is the exception. Its boundary keeps its tick value, so in the cycle after
+ts.jump every pending switch whose boundary has not been reached moves back in NCO time by the whole
+number of current-rate samples nearest to J. Its index and install time move with it. The sample
+counts and tick shifts for k = 1 to 6 are registered from ts.jump_amount, so the update is one 32-bit
+subtraction. A request that was converted to NCO time before the jump and is written after it takes
+the same shift at its write. A switch written in the cycle of ts.jump is shifted in the next cycle
+with the pending switches.
+
 A sync beat reaches the timebase two cycles after its port cycle. The timebase keeps ts.now and the jump
 total of the last two cycles, so the stamp T is the timestamp of the port cycle. The check takes seven
 cycles: T - LATENCY_c, the nearest multiple of 2^S (a tie rounds up), conversion to NCO time,

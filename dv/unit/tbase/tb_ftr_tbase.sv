@@ -128,8 +128,19 @@ module tb_ftr_tbase;
       if (ts.jump) begin
         model_time_set = 1'b1;
         for (int c = 0; c < CHANNELS; c++) begin
-          cur_model[c].bound  = cur_model[c].bound + longint'(ts.jump_amount);
+          cur_model[c].bound = cur_model[c].bound + longint'(ts.jump_amount);
           pend_model[c].bound = pend_model[c].bound + longint'(ts.jump_amount);
+          // a boundary not yet reached keeps its tick value, to the nearest sample
+          if (pend_model[c].valid && cur_model[c].k >= K_MIN && $signed(
+                  TS_W'(longint'(seen_now[seen_now.size()-2]) - pend_model[c].bound
+                        + longint'(ts.jump_amount))
+              ) < 0) begin
+            longint samples;
+            samples = (longint'($signed(TS_W'(ts.jump_amount))) +
+                       (longint'(1) << (14 + cur_model[c].k))) >>> (15 + cur_model[c].k);
+            pend_model[c].index = pend_model[c].index - samples;
+            pend_model[c].bound = pend_model[c].bound - (samples << (15 + cur_model[c].k));
+          end
         end
       end
       if (anchor.sync_valid) begin
