@@ -661,9 +661,9 @@ module ftr_tbase
     jump_ticks   <= '0;
     for (int k = K_MIN; k <= K_MAX; k++) begin
       logic signed [TICK_W+1:0] halves;
-      logic signed [TICK_W+1:0] samples;
+      logic signed [TICK_W-1:0] samples;
       halves  = (TICK_W + 2)'($signed(jump_amount_c) >>> (FRAC_W + k - 2));
-      samples = (halves + 'sd1) >>> 1;
+      samples = TICK_W'((halves + 'sd1) >>> 1);
       jump_samples[k] <= IDX_W'(samples);
       jump_ticks[k]   <= TICK_W'(samples) << (k - 1);
     end
