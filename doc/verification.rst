@@ -873,6 +873,10 @@ grants cannot bring it inside. Unanchored grants go to a channel that gets no sa
    * - reset_coef_boundary
      - Channel 0 at k = 1 with an unanchored grant in the first cycle after a clk reset, then two
        grants of coefficient set 1 once the registers are written again. Channel 1 keeps set 0
+   * - reset_coef_overlap
+     - As reset_coef_boundary with coefficient set 2, and with the unanchored grant placed 700
+       samples after the point where traffic resumes, so it ends after the next two grants of its
+       channel start. Both must be demodulated with set 2
    * - stress_jump
      - Random traffic on channels 0 to 3 at k = 1, 1, 2 and 3 across the 2^32 tick wrap (case
        cycle 225,000), with commanded jumps of +4,096 ticks at case cycle 140,000 and -512 ticks
@@ -926,10 +930,11 @@ The tests of these cases are listed below.
      - +case=dv/tests/cases/stress_reset
      - clk reset with both output ports stalled and grants in flight, grant and APB read in the
        first cycle after it
-   * - stress_reset_full, reset_coef_boundary
+   * - stress_reset_full, reset_coef_boundary, reset_coef_overlap
      - +case=dv/tests/cases/<name>
      - clk reset with a full grant queue and the grant port blocked, grants taken as the reset ends,
-       and a coefficient set change after a grant reported unanchored
+       and a coefficient set change after a grant reported unanchored, also one placed later than
+       the grants after it
    * - stress_jump
      - +case=dv/tests/cases/stress_jump
      - Forward and backward commanded jumps under traffic, grants queued across a jump, windows
@@ -945,8 +950,9 @@ The tests of these cases are listed below.
      - Bursts at both ends of the widest initial-ranging window, read from the ring after the whole
        window has been searched
 
-stress_mix, stress_mix_bp, stress_overrun, stress_reset, stall_short and reset_coef_boundary pass.
-The other seven fail and are listed in doc/known_issues.rst. Because the cases sit in
+stress_mix, stress_mix_bp, stress_overrun, stress_reset, stress_reset_full, reset_coef_boundary,
+reset_coef_overlap, jump_coef_boundary and stall_short pass. The other five fail and are listed in
+doc/known_issues.rst. Because the cases sit in
 dv/tests/cases/, ``make model-test`` also runs the float receiver over them (check_case.py), and it
 agrees with every found flag and offset of their expect.txt.
 
