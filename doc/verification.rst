@@ -873,10 +873,11 @@ grants cannot bring it inside. Unanchored grants go to a channel that gets no sa
    * - reset_coef_boundary
      - Channel 0 at k = 1 with an unanchored grant in the first cycle after a clk reset, then two
        grants of coefficient set 1 once the registers are written again. Channel 1 keeps set 0
-   * - reset_coef_overlap
-     - As reset_coef_boundary with coefficient set 2, and with the unanchored grant placed 700
-       samples after the point where traffic resumes, so it ends after the next two grants of its
-       channel start. Both must be demodulated with set 2
+   * - unanchored_coef_overlap
+     - Channels 0 and 1 at k = 1 with SYNC_SHIFT 10. Channel 0 is offered a grant at case cycle
+       5,000, before its first sync beat, which is reported unanchored. Its minislot lies after the
+       channel's next two grants, of coefficient set 2, so it ends after their windows start. Both
+       must be demodulated with set 2. Channel 1 has the same two grants with set 0
    * - stress_jump
      - Random traffic on channels 0 to 3 at k = 1, 1, 2 and 3 across the 2^32 tick wrap (case
        cycle 225,000), with commanded jumps of +4,096 ticks at case cycle 140,000 and -512 ticks
@@ -930,7 +931,7 @@ The tests of these cases are listed below.
      - +case=dv/tests/cases/stress_reset
      - clk reset with both output ports stalled and grants in flight, grant and APB read in the
        first cycle after it
-   * - stress_reset_full, reset_coef_boundary, reset_coef_overlap
+   * - stress_reset_full, reset_coef_boundary, unanchored_coef_overlap
      - +case=dv/tests/cases/<name>
      - clk reset with a full grant queue and the grant port blocked, grants taken as the reset ends,
        and a coefficient set change after a grant reported unanchored, also one placed later than
@@ -951,7 +952,7 @@ The tests of these cases are listed below.
        window has been searched
 
 stress_mix, stress_mix_bp, stress_overrun, stress_reset, stress_reset_full, reset_coef_boundary,
-reset_coef_overlap, jump_coef_boundary and stall_short pass. The other five fail and are listed in
+unanchored_coef_overlap, jump_coef_boundary and stall_short pass. The other five fail and are listed in
 doc/known_issues.rst. Because the cases sit in
 dv/tests/cases/, ``make model-test`` also runs the float receiver over them (check_case.py), and it
 agrees with every found flag and offset of their expect.txt.

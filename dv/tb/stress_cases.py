@@ -845,36 +845,42 @@ def reset_coef_boundary():
     return built
 
 
-def reset_coef_overlap():
+# Cycle of the unanchored grant, well after the case's first jump sets the timestamp
+OVERLAP_OFFER_CYCLE = 5_000
+OVERLAP_SYNC_CLEAR = 2_000
+
+
+def unanchored_coef_overlap():
     """Unanchored grant placed later than the grants offered after it.
 
-    The grant 0x0E22 is taken in the first cycle after a clk reset with a
-    minislot 700 samples past the resume point, and is reported unanchored.
-    Channel 0's next grants lie before it in time and use profile 12
-    (coefficient set 2), so their rate boundary follows a grant that ends
-    after their windows start. Channel 1 has the same grants on profile 0.
-    Every burst after the reset must be demodulated with set 2 on channel 0.
+    SYNC_SHIFT is 10, so channel 0's first sync beat comes about 39,000
+    cycles into the case. The grant 0x0E22 is offered long before it, with
+    the timestamp already set, so it is planned normally and reported
+    unanchored. Its minislot lies after the channel's next two grants, which
+    are offered once the channel is anchored and use profile 12
+    (coefficient set 2). Their rate boundary therefore follows a grant that
+    ends after their windows start. Channel 1 has the same grants on profile
+    0. Both bursts of channel 0 must be demodulated with set 2.
     """
-    built, rng = directed_jump_case("reset_coef_overlap", 74)
+    built, rng = directed_jump_case("unanchored_coef_overlap", 74)
     built.profile(12, k=1, coef_set=2)
-    reset_cycle = 40_000
-    prompt = None
+    built.regs.sync_shift = 10
     for channel, profile in ((0, 12), (1, 0)):
         tag = 0x0E21 + 0x10 * channel
-        arrive(built.grant(channel, tag, 300, 64, DATA, 0, offer=250), rng.uniform(-5, 5))
-        resume = sample_estimate(built, channel, 1, reset_cycle + RESET_RESUME)
-        if channel == 0:
-            prompt = built.forced_grant(0, tag + 1, resume + 700, 64, DATA, 0, expect.UNANCHORED)
         for n in range(2):
-            slot = built.grant(channel, tag + 2 + n, resume + 300 + 300 * n, 64, DATA, profile,
-                               offer=resume + 150 + 300 * n)
+            slot = built.grant(channel, tag + 2 + n, 1350 + 300 * n, 64, DATA, profile,
+                               offer=1200 + 300 * n)
             arrive(slot, rng.uniform(-5, 5))
+    prompt = built.forced_grant(0, 0x0E22, 2050, 64, DATA, 0, expect.UNANCHORED)
+    built.slots.remove(prompt)
+    built.slots.insert(0, prompt)
     built.build()
+
+    # Channel 0's samples start at its first sync beat, so the grant is offered by cycle
     syncs = [b[0] for b in built.beats if b[1] == 0 and b[4]]
-    while any(0 <= c - (reset_cycle + RESET_LENGTH) < RESET_FULL_CLEAR for c in syncs):
-        reset_cycle += 10
-    prompt.grant.cycle = reset_cycle + RESET_LENGTH
-    built.keys.update(reset_cycle=reset_cycle, reset_length=RESET_LENGTH)
+    if min(syncs) < OVERLAP_OFFER_CYCLE + OVERLAP_SYNC_CLEAR:
+        raise ValueError("channel 0 is anchored before its unanchored grant is decided")
+    prompt.grant.cycle = OVERLAP_OFFER_CYCLE
     return built
 
 
@@ -1012,7 +1018,7 @@ CASES = {
     "ir_max_window": ir_max_window,
     "stress_reset_full": stress_reset_full,
     "reset_coef_boundary": reset_coef_boundary,
-    "reset_coef_overlap": reset_coef_overlap,
+    "unanchored_coef_overlap": unanchored_coef_overlap,
 }
 
 
