@@ -471,14 +471,14 @@ multiple of 2^(max(kA, kB) - 1) ticks at or after the midpoint between A's lates
 When A's latest possible burst end lies after B's expected start t_start, the two bursts can't both
 be received. This happens when a grant reported at once is placed later than the grants offered
 after it. The boundary is then the first such multiple at or after B's earliest window start.
+The channelizer must switch at the same boundary and flag the first new-rate sample with sync. The block
+derives B's anchor from the boundary: idx(boundary) under A's anchor becomes n, the boundary becomes B.
 
 A boundary that has not been reached when a jump of J is made keeps its tick value, like the window
 of the grant after it, because B's minislot is read in the new time scale. Against A's anchor it
 moves by the whole number of A's samples nearest to -J, which is exactly -J when J is a multiple of
 2^(max(kA, kB) - 1) ticks. The channelizer must switch at the same instant. A boundary that the jump
 leaves behind the timestamp takes effect at once.
-The channelizer must switch at the same boundary and flag the first new-rate sample with sync. The block
-derives B's anchor from the boundary: idx(boundary) under A's anchor becomes n, the boundary becomes B.
 
 An invalid grant, and a grant that is late or early when taken for rate planning (section `Search
 window`_), takes no part in rate changes. It has no boundary, and the next grant's boundary is placed

@@ -148,6 +148,7 @@ odd gap and c are summed as a fraction in 1/256 tick, and any remainder rounds t
 boundary is exact. The first valid grant after a clk reset has no predecessor. It is compared with
 rate.k_now, and when the rate differs the boundary is s_B + c/256 rounded up to a multiple of
 2^(kB-1).
+
 When t_B - e_A is negative (A's latest end after B's expected start), e_A is replaced by s_B and the
 gap by zero, so the boundary is s_B + c/256 rounded up to a multiple of 2^(m-1) and never lands inside
 B's burst. The difference is formed in stage 4 from the registered t_B and e_A, and selects the
