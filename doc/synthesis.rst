@@ -123,9 +123,11 @@ listed below.
    * - stages/
      - the design after each inner step of synthesis, with hints for the equivalence check
 
-The unit figures below were measured by ``make synth-units`` on commit 4176416. The ftr_grant row
-was measured again by ``make synth-unit-ftr_grant`` after the rate stage gained its late and early
-marks. Areas are in um^2 and times in ps.
+The unit figures below were measured by ``make synth-units`` on commit 4176416. The ftr_grant and
+ftr_tbase rows were measured again by ``make synth-unit-<unit>`` after the rate stage gained its late
+and early marks and its rule for a previous grant that ends after the next one starts, and after the
+timebase began to keep pending rate boundaries at their tick values across a jump. The timebase grew
+by the per-channel shift of the pending boundary, index and install time. Areas are in um^2 and times in ps.
 
 .. list-table:: Units alone (make synth-units)
    :header-rows: 1
@@ -160,12 +162,12 @@ marks. Areas are in um^2 and times in ps.
      - 64.6
      - 888
    * - ftr_tbase
-     - 43,340
-     - 9,644
+     - 69,262
+     - 10,017
      - 0
-     - 6,573
-     - 6.8
-     - 1,340
+     - 9,981
+     - 2.2
+     - 1,339
    * - ftr_ingest
      - 23,074
      - 4,163
@@ -188,11 +190,11 @@ marks. Areas are in um^2 and times in ps.
      - 44.7
      - 1,419
    * - ftr_grant
-     - 72,187
-     - 16,631
+     - 72,520
+     - 16,663
      - 36
-     - 33,422
-     - 8.2
+     - 33,453
+     - 6.9
      - 706
    * - ftr_interp
      - 100,735
