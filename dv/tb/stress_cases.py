@@ -845,6 +845,45 @@ def reset_coef_boundary():
     return built
 
 
+# Cycle of the unanchored grant, well after the case's first jump sets the timestamp
+OVERLAP_OFFER_CYCLE = 5_000
+OVERLAP_SYNC_CLEAR = 2_000
+
+
+def unanchored_coef_overlap():
+    """Unanchored grant placed later than the grants offered after it.
+
+    SYNC_SHIFT is 10, so channel 0's first sync beat comes about 39,000
+    cycles into the case. The grant 0x0E22 is offered long before it, with
+    the timestamp already set, so it is planned normally and reported
+    unanchored. Its minislot lies after the channel's next two grants, which
+    are offered once the channel is anchored and use profile 12
+    (coefficient set 2). Their rate boundary therefore follows a grant that
+    ends after their windows start. Channel 1 has the same grants on profile
+    0. Both bursts of channel 0 must be demodulated with set 2.
+    """
+    built, rng = directed_jump_case("unanchored_coef_overlap", 74)
+    built.profile(12, k=1, coef_set=2)
+    built.regs.sync_shift = 10
+    for channel, profile in ((0, 12), (1, 0)):
+        tag = 0x0E21 + 0x10 * channel
+        for n in range(2):
+            slot = built.grant(channel, tag + 2 + n, 1350 + 300 * n, 64, DATA, profile,
+                               offer=1200 + 300 * n)
+            arrive(slot, rng.uniform(-5, 5))
+    prompt = built.forced_grant(0, 0x0E22, 2050, 64, DATA, 0, expect.UNANCHORED)
+    built.slots.remove(prompt)
+    built.slots.insert(0, prompt)
+    built.build()
+
+    # Channel 0's samples start at its first sync beat, so the grant is offered by cycle
+    syncs = [b[0] for b in built.beats if b[1] == 0 and b[4]]
+    if min(syncs) < OVERLAP_OFFER_CYCLE + OVERLAP_SYNC_CLEAR:
+        raise ValueError("channel 0 is anchored before its unanchored grant is decided")
+    prompt.grant.cycle = OVERLAP_OFFER_CYCLE
+    return built
+
+
 # =============================================================================
 # Widest initial-ranging windows
 # =============================================================================
@@ -979,6 +1018,7 @@ CASES = {
     "ir_max_window": ir_max_window,
     "stress_reset_full": stress_reset_full,
     "reset_coef_boundary": reset_coef_boundary,
+    "unanchored_coef_overlap": unanchored_coef_overlap,
 }
 
 
