@@ -41,7 +41,7 @@ module ftr_grant_decide
   localparam int COARSE_BLOCKS = PRE_STORE_SYMS / PDET_SYMS;
   localparam int BLOCK_W = $clog2(COARSE_BLOCKS);
   localparam int OFFSET_FINE_W = $clog2(PDET_SYMS);
-  localparam int TICKS_W = SYM_TOTAL_W + K_MAX;
+  localparam int TICKS_W = SAMPLE_TOTAL_W + K_MAX + 1;
   localparam logic signed [IDX_W-1:0] LATE_LIMIT = IDX_W'(OPEN_MARGIN - LAST_SAMPLE_OFFSET);
 
   // ===========================================================================
@@ -52,7 +52,6 @@ module ftr_grant_decide
   profile_t                       snapshot;
   logic     [WINDOW_SAMPLE_W-1:0] pre_samples;
   logic     [WINDOW_SAMPLE_W-1:0] post_samples;
-  logic     [    IR_WINDOW_W-1:0] post_syms;
 
   assign live = profiles[in_grant.profile];
 
@@ -68,13 +67,11 @@ module ftr_grant_decide
 
   always_comb begin
     if (in_grant.grant_class == CLASS_INITIAL) begin
-      pre_samples  = {in_grant.ir_window, 1'b0};
-      post_samples = {in_grant.ir_window, 1'b0};
-      post_syms    = in_grant.ir_window;
+      pre_samples  = in_grant.ir_window;
+      post_samples = in_grant.ir_window;
     end else begin
       pre_samples  = WINDOW_SAMPLE_W'(in_grant.window_pre) << 1;
       post_samples = WINDOW_SAMPLE_W'(in_grant.window_post) << 1;
-      post_syms    = IR_WINDOW_W'(in_grant.window_post);
     end
   end
 
@@ -85,7 +82,6 @@ module ftr_grant_decide
   logic                         s1_anchored;
   logic   [WINDOW_SAMPLE_W-1:0] s1_pre_samples;
   logic   [WINDOW_SAMPLE_W-1:0] s1_post_samples;
-  logic   [    IR_WINDOW_W-1:0] s1_post_syms;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -112,7 +108,6 @@ module ftr_grant_decide
     s1_anchored     <= in_anchored;
     s1_pre_samples  <= pre_samples;
     s1_post_samples <= post_samples;
-    s1_post_syms    <= post_syms;
   end
 
   // ===========================================================================
@@ -139,7 +134,7 @@ module ftr_grant_decide
   logic   [WINDOW_SAMPLE_W-1:0]      s2_pre_samples;
   logic   [WINDOW_SAMPLE_W-1:0]      s2_post_samples;
   logic   [          IDX_W-1:0]      s2_first;
-  logic   [    SYM_TOTAL_W-1:0]      s2_syms;
+  logic   [ SAMPLE_TOTAL_W-1:0]      s2_samples;
   logic   [    COARSE_SYMS-1:0][1:0] s2_coarse;
 
   always_ff @(posedge clk) begin
@@ -160,8 +155,9 @@ module ftr_grant_decide
     s2_post_samples <= s1_post_samples;
     s2_first        <= s1_entry.expected[IDX_FIX_W-1:IDX_FRAC_W]
                        + IDX_W'(|s1_entry.expected[IDX_FRAC_W-1:0]);
-    s2_syms         <= SYM_TOTAL_W'(s1_entry.grant.length) + SYM_TOTAL_W'(s1_post_syms)
-                       + SYM_TOTAL_W'(DEADLINE_EXTRA_SYMS);
+    s2_samples      <= (SAMPLE_TOTAL_W'(s1_entry.grant.length) << 1)
+                       + SAMPLE_TOTAL_W'(s1_post_samples)
+                       + SAMPLE_TOTAL_W'(2 * DEADLINE_EXTRA_SYMS);
     s2_coarse <= coarse;
   end
 
@@ -191,6 +187,12 @@ module ftr_grant_decide
   logic   [     TICK_W-1:0] s3_lead;
   logic   [2*PDET_SYMS-1:0] s3_reference;
 
+  // A sample is 2^(k-1) ticks. The span is shifted by k and halved to keep the
+  // deadline of an invalid grant with k = 0 defined.
+  logic   [    TICKS_W-1:0] span_ticks;
+
+  assign span_ticks = (TICKS_W'(s2_samples) << s2_entry.grant.k) >> 1;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s3_valid <= 1'b0;
@@ -208,7 +210,7 @@ module ftr_grant_decide
     s3_anchored <= s2_anchored;
     s3_start <= s2_first + IDX_W'(MF_DELAY) - IDX_W'(s2_pre_samples);
     s3_stop <= s2_first + IDX_W'(MF_DELAY) + IDX_W'(s2_post_samples);
-    s3_span <= TICK_W'(TICKS_W'(s2_syms) << s2_entry.grant.k);
+    s3_span <= TICK_W'(span_ticks);
     s3_lead      <= TICK_W'(TICKS_W'(s2_pre_samples) << (s2_entry.grant.k - 1'b1))
                     + TICK_W'(OPEN_LEAD_TICKS);
     s3_reference <= reference;

@@ -25,8 +25,8 @@ package ftr_grant_pkg;
   localparam int LAST_SAMPLE_OFFSET = PDET_SPAN - 2;
   localparam int OPEN_MARGIN = 8;
   localparam int DEADLINE_EXTRA_SYMS = 40;
-  localparam int WINDOW_SAMPLE_W = IR_WINDOW_W + 1;
-  localparam int SYM_TOTAL_W = LENGTH_W + 2;
+  localparam int WINDOW_SAMPLE_W = IR_WINDOW_W;
+  localparam int SAMPLE_TOTAL_W = LENGTH_W + 2;
   localparam int RATE_HOLD = 8;
 
   // A window is opened no earlier than this many ticks before its nominal start, so that a jump

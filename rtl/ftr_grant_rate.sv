@@ -26,35 +26,35 @@ module ftr_grant_rate
     output logic    [COEF_SET_W-1:0]          req_coef_set
 );
 
-  localparam int TICKS_W = SYM_TOTAL_W + K_MAX;
+  localparam int TICKS_W = SAMPLE_TOTAL_W + K_MAX + 1;
 
   logic unused_grant_bits;
 
   assign unused_grant_bits = ^{in_grant.tag, in_grant.profile};
 
   // ===========================================================================
-  // Stage 1: window extent in symbols
+  // Stage 1: window extent in samples
   // ===========================================================================
 
-  logic                   s1_valid;
-  logic [       CH_W-1:0] s1_channel;
-  logic                   s1_skip;
-  logic [     TICK_W-1:0] s1_t_start;
-  logic [        K_W-1:0] s1_k;
-  logic [ COEF_SET_W-1:0] s1_coef_set;
-  logic [IR_WINDOW_W-1:0] s1_pre_syms;
-  logic [SYM_TOTAL_W-1:0] s1_late_syms;
+  logic                       s1_valid;
+  logic [           CH_W-1:0] s1_channel;
+  logic                       s1_skip;
+  logic [         TICK_W-1:0] s1_t_start;
+  logic [            K_W-1:0] s1_k;
+  logic [     COEF_SET_W-1:0] s1_coef_set;
+  logic [WINDOW_SAMPLE_W-1:0] s1_pre_samples;
+  logic [ SAMPLE_TOTAL_W-1:0] s1_late_samples;
 
-  logic [IR_WINDOW_W-1:0] pre_syms;
-  logic [IR_WINDOW_W-1:0] post_syms;
+  logic [WINDOW_SAMPLE_W-1:0] pre_samples;
+  logic [WINDOW_SAMPLE_W-1:0] post_samples;
 
   always_comb begin
     if (in_grant.grant_class == CLASS_INITIAL) begin
-      pre_syms  = in_grant.ir_window;
-      post_syms = in_grant.ir_window;
+      pre_samples  = in_grant.ir_window;
+      post_samples = in_grant.ir_window;
     end else begin
-      pre_syms  = IR_WINDOW_W'(in_grant.window_pre);
-      post_syms = IR_WINDOW_W'(in_grant.window_post);
+      pre_samples  = WINDOW_SAMPLE_W'(in_grant.window_pre) << 1;
+      post_samples = WINDOW_SAMPLE_W'(in_grant.window_post) << 1;
     end
   end
 
@@ -67,13 +67,13 @@ module ftr_grant_rate
   end
 
   always_ff @(posedge clk) begin
-    s1_channel   <= in_channel;
-    s1_skip      <= in_grant.invalid;
-    s1_t_start   <= in_grant.t_start;
-    s1_k         <= in_grant.k;
-    s1_coef_set  <= in_grant.coef_set;
-    s1_pre_syms  <= pre_syms;
-    s1_late_syms <= SYM_TOTAL_W'(in_grant.length) + SYM_TOTAL_W'(post_syms);
+    s1_channel      <= in_channel;
+    s1_skip         <= in_grant.invalid;
+    s1_t_start      <= in_grant.t_start;
+    s1_k            <= in_grant.k;
+    s1_coef_set     <= in_grant.coef_set;
+    s1_pre_samples  <= pre_samples;
+    s1_late_samples <= (SAMPLE_TOTAL_W'(in_grant.length) << 1) + SAMPLE_TOTAL_W'(post_samples);
   end
 
   // ===========================================================================
@@ -96,13 +96,20 @@ module ftr_grant_rate
     end
   end
 
+  // samples of 2^(k-1) ticks
+  logic [TICKS_W-1:0] pre_ticks;
+  logic [TICKS_W-1:0] late_ticks;
+
+  assign pre_ticks  = (TICKS_W'(s1_pre_samples) << s1_k) >> 1;
+  assign late_ticks = (TICKS_W'(s1_late_samples) << s1_k) >> 1;
+
   always_ff @(posedge clk) begin
     s2_channel  <= s1_channel;
     s2_skip     <= s1_skip;
     s2_k        <= s1_k;
     s2_coef_set <= s1_coef_set;
-    s2_start    <= s1_t_start - TICK_W'(TICKS_W'(s1_pre_syms) << s1_k);
-    s2_end      <= s1_t_start + TICK_W'(TICKS_W'(s1_late_syms) << s1_k);
+    s2_start    <= s1_t_start - TICK_W'(pre_ticks);
+    s2_end      <= s1_t_start + TICK_W'(late_ticks);
   end
 
   // ===========================================================================

@@ -140,14 +140,15 @@ boundary
    \mathrm{boundary} = \left\lceil \frac{e_A + (s_B - e_A)/2 + c/256}{2^{m-1}} \right\rceil
    2^{m-1} \bmod 2^{32}, \qquad m = \max(k_A, k_B)
 
-where e_A = t_A + (post_A + length_A) x 2^kA is A's latest possible burst end and
-s_B = t_B - pre_B x 2^kB is B's earliest window start, in ticks, with pre and post in symbols (W for
-initial ranging). c is the channel's CALIBRATION in 1/256 tick, because the specification places both
-ends at expected positions, which carry it. s_B - e_A is a signed 32-bit difference. The half tick of an
-odd gap and c are summed as a fraction in 1/256 tick, and any remainder rounds the midpoint up, so the
-boundary is exact. The first valid grant after a clk reset has no predecessor. It is compared with
-rate.k_now, and when the rate differs the boundary is s_B + c/256 rounded up to a multiple of
-2^(kB-1).
+where e_A = t_A + (post_A + 2 x length_A) x 2^(kA-1) is A's latest possible burst end and
+s_B = t_B - pre_B x 2^(kB-1) is B's earliest window start, in ticks, with pre and post in samples as in
+the specification (W each for initial ranging). An odd W still spans a whole number of ticks at every
+rate and needs no rounding. c is the channel's CALIBRATION in 1/256 tick, because the specification
+places both ends at expected positions, which carry it. s_B - e_A is a signed 32-bit difference. The
+half tick of an odd gap and c are summed as a fraction in 1/256 tick, and any remainder rounds the
+midpoint up, so the boundary is exact. The first valid grant after a clk reset has no predecessor. It is
+compared with rate.k_now, and when the rate differs the boundary is s_B + c/256 rounded up to a multiple
+of 2^(kB-1).
 
 The stage handles a channel only while rate.switch_pending is low, and holds the channel for 8 cycles
 after each request. The next request of that channel therefore never replaces a switch before it shows
@@ -209,16 +210,18 @@ channel's level.write_index when the decision is made, the outcome is chosen in 
      - Window opened
 
 A committed decision writes word 0 through a 4-entry write-back queue, moves the window pointer and, for
-a window, sends win.open_* one cycle later. The deadline is t_start + (post + length + 40) x 2^k +
-DEADLINE_MARGIN ticks with post in symbols, and travels in every job.
+a window, sends win.open_* one cycle later. The deadline is t_start + DEADLINE_MARGIN +
+(post + 2 x length + 80) x 2^(k-1) ticks with post in samples, and travels in every job. The sample
+count is shifted by k and halved rather than shifted by k - 1, to keep the deadline of an invalid
+grant whose profile has K = 0 defined.
 
-A decision that would open a window before its opening time, t_start - pre x 2^k - 256 ticks with pre
-in symbols, is not committed. The channel is marked deferred with that time, keeps its conversion, and
-asks for no further decision until a scan of one channel per cycle finds ts.now.tick at or past the
+A decision that would open a window before its opening time, t_start - pre x 2^(k-1) - 256 ticks with
+pre in samples, is not committed. The channel is marked deferred with that time, keeps its conversion,
+and asks for no further decision until a scan of one channel per cycle finds ts.now.tick at or past the
 time. The decision is then made again. A jump or an anchor change while the entry waits stales the
 conversion as above, so the window opens in the new time scale. The lead of 256 ticks covers the full
-calibration range (plus or minus 128 ticks) with the decision latency to spare. Skip outcomes are
-never deferred, so an early, late, unanchored or invalid grant is still reported at once. A window that
+calibration range (plus or minus 128 ticks) with the decision latency to spare. Skip outcomes are never
+deferred, so an early, late, unanchored or invalid grant is still reported at once. A window that
 is already open keeps its bounds across a jump.
 
 Deadline and detection records
