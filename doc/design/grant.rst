@@ -316,8 +316,8 @@ read for a decision before its opening time. The unit tests are listed below.
      - Windows, bursts and deadlines across the 2^32 tick wrap and the 2^32 index wrap, K = 1, 5 and 6
    * - grant_rate
      - Rate changes at the minimum guard in both directions, coefficient set only, initial ranging
-       followed by another rate, K = 5 and 6, and K = 5 to 6 and back with midpoints on the grid and
-       calibrations of +64 and -300 (1/256 tick)
+       with the widest window (W = 1,024) followed by another rate, K = 5 and 6, and K = 5 to 6 and
+       back with midpoints on the grid and calibrations of +64 and -300 (1/256 tick)
    * - grant_deadline
      - Samples of one channel stop with 18 grants for it on the port. Every window closes at its
        deadline, its queue drains and another channel's grants get through

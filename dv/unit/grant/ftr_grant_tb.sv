@@ -491,20 +491,25 @@ module ftr_grant_tb
   int                granted = 0;
   int                reported = 0;
 
-  function automatic int pre_syms(input grant_rec_t g);
-    return (g.grant_class == 2) ? g.ir_window : int'(profiles[g.profile].window_pre);
+  // window sides in samples: W for initial ranging, the profile's symbols times 2 otherwise
+  function automatic int pre_samples(input grant_rec_t g);
+    return (g.grant_class == 2) ? g.ir_window : 2 * int'(profiles[g.profile].window_pre);
   endfunction
 
-  function automatic int post_syms(input grant_rec_t g);
-    return (g.grant_class == 2) ? g.ir_window : int'(profiles[g.profile].window_post);
+  function automatic int post_samples(input grant_rec_t g);
+    return (g.grant_class == 2) ? g.ir_window : 2 * int'(profiles[g.profile].window_post);
+  endfunction
+
+  // samples to ticks, 2^(k-1) each
+  function automatic longint sample_ticks(input longint samples, input int k);
+    return (samples << k) >> 1;
   endfunction
 
   function automatic logic [31:0] deadline_of(input grant_rec_t g);
     int k;
     k = int'(profiles[g.profile].k);
-    return g.t_start + 32'((longint'(post_syms(
-        g
-    ) + g.length + EXTRA_SYMS)) << k) + 32'(cfg.burst.deadline_margin);
+    return g.t_start + 32'(sample_ticks(post_samples(g) + 2 * (g.length + EXTRA_SYMS), k))
+        + 32'(cfg.burst.deadline_margin);
   endfunction
 
   // rate boundary from the grants alone
@@ -523,8 +528,8 @@ module ftr_grant_tb
     rate_rec_t r;
     k = int'(profiles[g.profile].k);
     coef = int'(profiles[g.profile].coef_set);
-    b_start = g.t_start - 32'(longint'(pre_syms(g)) << k);
-    b_end = g.t_start + 32'(longint'(post_syms(g) + g.length) << k);
+    b_start = g.t_start - 32'(sample_ticks(pre_samples(g), k));
+    b_end = g.t_start + 32'(sample_ticks(post_samples(g) + 2 * g.length, k));
     if (last_valid[c]) begin
       a_end  = last_end[c];
       change = (k != last_k[c]) || (coef != last_coef[c]);
@@ -671,8 +676,8 @@ module ftr_grant_tb
     logic [31:0] start;
     logic [31:0] stop;
     first = x[IDX_FIX_W-1:IDX_FRAC_W] + 32'(x[IDX_FRAC_W-1:0] != 0);
-    start = first - 32'(2 * pre_syms(g)) + 32'(MF_DELAY);
-    stop  = first + 32'(2 * post_syms(g)) + 32'(MF_DELAY);
+    start = first - 32'(pre_samples(g)) + 32'(MF_DELAY);
+    stop  = first + 32'(post_samples(g)) + 32'(MF_DELAY);
     if (stop_known[c] && $signed(start - last_stop[c]) < 0) begin
       start = last_stop[c];
     end
@@ -689,6 +694,7 @@ module ftr_grant_tb
     logic [31:0] first;
     logic [31:0] start;
     logic [31:0] stop;
+    logic [31:0] opening;
     profile_t p;
     c = int'(win.open_channel);
     opens++;
@@ -707,15 +713,16 @@ module ftr_grant_tb
       x = index_at(previous_anchors[c], g.t_start);
     end
     first = x[IDX_FIX_W-1:IDX_FRAC_W] + 32'(x[IDX_FRAC_W-1:0] != 0);
-    start = first - 32'(2 * pre_syms(g)) + 32'(MF_DELAY);
-    stop  = first + 32'(2 * post_syms(g)) + 32'(MF_DELAY);
+    start = first - 32'(pre_samples(g)) + 32'(MF_DELAY);
+    stop  = first + 32'(post_samples(g)) + 32'(MF_DELAY);
     if (stop_known[c] && $signed(start - last_stop[c]) < 0) begin
       start = last_stop[c];
     end
     if ($signed(stop - start) < 0) begin
       stop = start;
     end
-    if ($signed(tick - (g.t_start - 32'(longint'(pre_syms(g)) << p.k) - 32'(OPEN_LEAD))) < 0) begin
+    opening = g.t_start - 32'(sample_ticks(pre_samples(g), int'(p.k))) - 32'(OPEN_LEAD);
+    if ($signed(tick - opening) < 0) begin
       fail($sformatf("channel %0d tag %0d window opened at tick %0d, before its lead", c, g.tag,
                      tick));
     end
@@ -1154,10 +1161,10 @@ module ftr_grant_tb
     t += 32'd2;
     send_grant(4, 16'd7, t, 56, 0, 0, 0, EXPECT_NORMAL);
     t += 32'd2;
-    // initial ranging followed by another rate, windows clear of each other
-    t += 32'd10;
-    send_grant(4, 16'd8, t, 64, 2, 0, 300, EXPECT_NORMAL);
-    t += 32'd12;
+    // initial ranging with the widest window followed by another rate, windows clear of each other
+    t += 32'd24;
+    send_grant(4, 16'd8, t, 64, 2, 0, IR_WINDOW_MAX, EXPECT_NORMAL);
+    t += 32'd24;
     send_grant(4, 16'd9, t, 40, 0, 1, 0, EXPECT_NORMAL);
     // k = 5 to 6 and back at 8-symbol guards, midpoints on the 32-tick grid, so a positive
     // calibration moves each boundary to the next grid point and a negative one keeps it
@@ -1208,7 +1215,7 @@ module ftr_grant_tb
     anchor_all(1);
     slot = slot_ahead(700);
     for (int c = First; c < First + Count; c++) begin
-      send_grant(c, 16'(c * 10), slot, 64, 2, 0, 200, EXPECT_NORMAL);
+      send_grant(c, 16'(c * 10), slot, 64, 2, 0, 400, EXPECT_NORMAL);
     end
     wait_ticks(200);
     if (opens != Count) begin
@@ -1224,7 +1231,7 @@ module ftr_grant_tb
     // a change while the next decision is in flight
     slot = slot_ahead(700);
     for (int n = 0; n < Count; n++) begin
-      send_grant(First + n, 16'((First + n) * 10 + 2), slot, 64, 2, 0, 200, EXPECT_NORMAL);
+      send_grant(First + n, 16'((First + n) * 10 + 2), slot, 64, 2, 0, 400, EXPECT_NORMAL);
       send_grant(First + n, 16'((First + n) * 10 + 3), slot + 32'd16, 40, 0, 0, 0, EXPECT_NORMAL);
       change_after_det[First+n] = 1 + n / 2;
     end
@@ -1241,7 +1248,7 @@ module ftr_grant_tb
     anchor_all(1);
     slot = slot_ahead(700);
     for (int c = 0; c < Count; c++) begin
-      send_grant(c, 16'(c * 10), slot, 64, 2, 0, 200, EXPECT_NORMAL);
+      send_grant(c, 16'(c * 10), slot, 64, 2, 0, 400, EXPECT_NORMAL);
       send_grant(c, 16'(c * 10 + 1), slot + 32'd16, 40, 0, 0, 0, EXPECT_NORMAL);
     end
     wait_ticks(300);
@@ -1253,7 +1260,7 @@ module ftr_grant_tb
 
     slot = slot_ahead(700);
     for (int c = 0; c < Count; c++) begin
-      send_grant(c, 16'(c * 10 + 2), slot, 64, 2, 0, 200, EXPECT_NORMAL);
+      send_grant(c, 16'(c * 10 + 2), slot, 64, 2, 0, 400, EXPECT_NORMAL);
       send_grant(c, 16'(c * 10 + 3), slot + 32'd16, 40, 0, 0, 0, EXPECT_NORMAL);
     end
     wait_ticks(300);
@@ -1365,7 +1372,7 @@ module ftr_grant_tb
     anchor_all(1);
     slot = slot_ahead(700);
     for (int c = 20; c < 24; c++) begin
-      send_grant(c, 16'(c * 10), slot, 64, 2, 0, 200, EXPECT_NORMAL);
+      send_grant(c, 16'(c * 10), slot, 64, 2, 0, 400, EXPECT_NORMAL);
       send_grant(c, 16'(c * 10 + 1), slot + 32'd16, 40, 0, 0, 0, EXPECT_NORMAL);
     end
     wait_ticks(200);
