@@ -18,7 +18,7 @@ module ftr_pdet
   localparam int CH_W = $clog2(CHANNELS);
   localparam int PAIR_W = 2 * PDET_SAMPLE_W;
   localparam int ROW_W = PDET_SYMS * PAIR_W;
-  localparam int WINDOW_MAX = 4 * IR_WINDOW_MAX;
+  localparam int WINDOW_MAX = 2 * IR_WINDOW_MAX;
   localparam int POS_W = $clog2(WINDOW_MAX);
   localparam int CORR_LOG2 = PDET_SAMPLE_W + $clog2(PDET_SYMS);
   localparam int HALF_W = CORR_LOG2 + 1;

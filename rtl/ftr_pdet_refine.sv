@@ -7,7 +7,7 @@ module ftr_pdet_refine
   import ftr_pkg::*;
 #(
     parameter  int CHANNELS     = 32,
-    parameter  int POS_W        = 12,
+    parameter  int POS_W        = 11,
     localparam int CH_W         = $clog2(CHANNELS),
     localparam int CORR_LOG2    = PDET_SAMPLE_W + $clog2(PDET_SYMS),
     localparam int HALF_W       = CORR_LOG2 + 1,

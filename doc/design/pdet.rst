@@ -105,7 +105,7 @@ Peak tracking
 
 The peak context of a channel is updated at every searched position and read back through a one-cycle
 forward, so positions of one channel in consecutive cycles are exact. A new window starts from an
-empty context whatever the memory holds. The context holds the fields below (396 bits).
+empty context whatever the memory holds. The context holds the fields below (395 bits).
 
 .. list-table:: Peak context
    :header-rows: 1
@@ -116,7 +116,8 @@ empty context whatever the memory holds. The context holds the fields below (396
    * - any, best_valid
      - A position was searched, a best position exists
    * - best_pos, best
-     - Best position (offset from start) and its \|corr\|^2
+     - Best position (offset from start, 11 bits for the 2,048 positions of the widest window) and its
+       \|corr\|^2
    * - left, left_valid
      - \|corr\|^2 of the position before the best, and whether it was searched
    * - right, right_pending
@@ -257,7 +258,7 @@ ftr_pdet_chk is bound to ftr_pdet and checks the properties below.
    * - a_no_lost_close
      - A closed window yields its record within 8,192 cycles
    * - a_open_channel, a_beat_channel, a_open_length
-     - Channels within the build, windows of at most 4,096 positions
+     - Channels within the build, windows of at most 2,048 positions
    * - a_beat_parity
      - Consecutive beats of one channel alternate index parity
    * - a_det_known, a_refine_range, a_flags
@@ -282,8 +283,8 @@ the refinement stage alone with random and exactly tied operands. The tests are 
    * - Test
      - Case
    * - pdet_single
-     - Single peaks at integer positions, saturated samples, a window of 4,096 positions, a window
-       across the 2^32 index wrap
+     - Single peaks at integer positions, saturated samples, a window of 2,048 positions (the widest
+       initial-ranging window), a window across the 2^32 index wrap
    * - pdet_fraction
      - 32 bursts at fractional positions, refinement within 0.12 sample
    * - pdet_no_energy
@@ -307,6 +308,6 @@ the refinement stage alone with random and exactly tied operands. The tests are 
    * - pdet_reset
      - Reset with windows open, then new windows whose history must read as zero
    * - pdet_random
-     - Random windows of 8 to 4,096 positions, bursts, thresholds, closes and channel order
+     - Random windows of 8 to 2,048 positions, bursts, thresholds, closes and channel order
    * - pdet_refine
      - Refinement and flags with exact ties on every comparison

@@ -25,7 +25,7 @@ module ftr_pdet_chk
 );
 
   localparam int CH_W = $clog2(CHANNELS);
-  localparam int WINDOW_MAX = 4 * IR_WINDOW_MAX;
+  localparam int WINDOW_MAX = 2 * IR_WINDOW_MAX;
   localparam int REFINE_MAX = (1 << (IDX_FRAC_W - 1)) - 1;
   localparam int REFINE_MIN = -(1 << (IDX_FRAC_W - 1));
 

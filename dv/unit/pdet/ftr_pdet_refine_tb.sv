@@ -9,7 +9,7 @@ module ftr_pdet_refine_tb;
   import ftr_pkg::*;
 
   localparam int CHANNELS = 32;
-  localparam int POS_W = 12;
+  localparam int POS_W = 11;
   localparam int CH_W = $clog2(CHANNELS);
   localparam int CORR_LOG2 = PDET_SAMPLE_W + $clog2(PDET_SYMS);
   localparam int HALF_W = CORR_LOG2 + 1;

@@ -693,13 +693,13 @@ module ftr_pdet_tb;
     window.tolerance = FRACTION_TOLERANCE;
     finish_stream(18, 800, 32'd4000);
 
-    // an initial-ranging window of 4,096 positions
-    window = burst_window(19, 100, 4196, 3000.25, AMPLITUDE);
+    // the widest initial-ranging window, 2,048 positions
+    window = burst_window(19, 100, 2148, 1800.25, AMPLITUDE);
     window.want_found = 1;
     window.want_out_of_window = 0;
     window.tolerance = FRACTION_TOLERANCE;
-    add_noise(19, 0, 4400, 300);
-    finish_stream(19, 4400, 32'd0);
+    add_noise(19, 0, 2400, 300);
+    finish_stream(19, 2400, 32'd0);
 
     // a window across the 2^32 index wrap
     window = burst_window(17, 300, 500, 412.0, AMPLITUDE);
@@ -984,7 +984,7 @@ module ftr_pdet_tb;
           2: size = 64;
           3: size = 200;
           4: size = 1000;
-          default: size = 4096;
+          default: size = 2048;
         endcase
         if (position + size + FIRST_OFFSET + 100 >= length) begin
           break;
