@@ -540,14 +540,14 @@ and one burst carries BPSK data. SYNC_SHIFT is 5 in every case.
        setup phase (DR-8)
    * - rate_guard
      - Channel 0 changes from k = 5 (set 0) to k = 6 (set 1) and back at the minimum guard of 8
-       symbols. Channel 1 has an initial-ranging grant at k = 2 (window of 16 symbols, modem 10 symbols
+       symbols. Channel 1 has an initial-ranging grant at k = 2 (window of 32 symbols, modem 10 symbols
        late), then a data grant at k = 1 whose window starts 8 symbols after the latest end of the first
        burst (R2-2)
    * - profile_snapshot
      - Channel 0 at k = 1 with grant 0xD1 (coefficient set 0) followed at the minimum guard of 8
        symbols by 0xD2 (set 1 at half gain, so a symbol filtered with the wrong set misses the symbol
        bound by far). Profile 2 is rewritten 50 samples after the expected start of initial-ranging
-       grant 0xD3 (window of 16 symbols, modem 10 symbols late at -9 dB), while its window is open and
+       grant 0xD3 (window of 32 symbols, modem 10 symbols late at -9 dB), while its window is open and
        40 samples before its peak position is complete. Channel 1 has a BPSK burst 0xE1 of 96
        symbols, and profile 3 is rewritten at its window close (preamble, window, loop and ranging
        constants) and 1,200 cycles later (mode). Grant 0xE4 of profile 3 is accepted before the writes and queued

@@ -78,7 +78,7 @@ def four_channels(case):
 def ir_empty_double(case):
     # Noise alone must stay clear of no energy
     case.profile(1, k=2, energy_thr=32)
-    case.grant(0, 0x201, 300, 64, INITIAL, 1, ir_window=64)
+    case.grant(0, 0x201, 300, 64, INITIAL, 1, ir_window=128)
     case.grant(
         0,
         0x202,
@@ -86,7 +86,7 @@ def ir_empty_double(case):
         64,
         INITIAL,
         1,
-        ir_window=64,
+        ir_window=128,
         arrivals=[Arrival(-40 * 4.0 + 1.3, 0.0), Arrival(25 * 4.0 + 0.7, -1.5, phase=2.0)],
     )
 

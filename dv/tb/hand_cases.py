@@ -225,7 +225,7 @@ def resolve_mode(channel, burst):
 
 def window_ticks(case, burst):
     if burst.grant_class == CLASS_INITIAL:
-        return burst.window * burst.symbol_ticks, burst.window * burst.symbol_ticks
+        return burst.window * burst.sample_ticks, burst.window * burst.sample_ticks
     pre, post = burst.fields.get("window", case.window)
     return pre * burst.symbol_ticks, post * burst.symbol_ticks
 
@@ -689,7 +689,7 @@ def rate_guard():
 
     Channel 0 changes from k = 5 (set 0) to k = 6 (set 1) and back, 8 symbols
     after each burst's last granted symbol (DR-2). Channel 1 has an
-    initial-ranging grant at k = 2 with a window of 16 symbols and a modem 10
+    initial-ranging grant at k = 2 with a window of 32 symbols and a modem 10
     symbols late, then a data grant at k = 1 whose window starts 8 symbols
     after the latest end of the first burst (R2-2).
     """
@@ -702,11 +702,12 @@ def rate_guard():
     channel.bursts.append(Burst(tag=0xB3, length=48, arrivals=[(0.2, 1.0)], guard_symbols=8))
     case.channels.append(channel)
 
-    window = 16
+    window = 32
     channel = Channel(1, k=2, profile=1, latency=3.0)
     channel.bursts.append(Burst(tag=0xC1, length=48, arrivals=[(10.0, 1.0)],
                                 grant_class=CLASS_INITIAL, window=window, lead_symbols=20))
-    guard = (window * 4 + 8 * 2) // 2 + 8
+    # window of W samples after the first burst, 2 ticks each at k = 2
+    guard = (window * 2 + 8 * 2) // 2 + 8
     channel.bursts.append(Burst(tag=0xC2, length=48, arrivals=[(0.6, 1.0)], guard_symbols=guard,
                                 mode=(1, 0, 0, 0)))
     case.channels.append(channel)
@@ -1014,7 +1015,7 @@ def profile_snapshot(name="profile_snapshot", store=False):
     channel.bursts.append(Burst(tag=0xD2, length=64, arrivals=[(-0.6, 1.0)], guard_symbols=8,
                                 mode=(1, 1, 1, 2)))
     open_grant = Burst(tag=0xD3, length=64, arrivals=[(10.0, 0.35)], grant_class=CLASS_INITIAL,
-                       window=16, mode=(1, 2, 1, 0))
+                       window=32, mode=(1, 2, 1, 0))
     channel.bursts.append(open_grant)
     case.channels.append(channel)
     plan_channel(case, channel)
@@ -1152,11 +1153,11 @@ def contention():
     symbol = 4.0
     built.grant(0, 0x301, 300, 64, initial, 1, ir_window=32)
     built.grant(0, 0x302, 700, 64, initial, 1, ir_window=32,
-                arrivals=[model_case.Arrival(-12.3 * symbol), model_case.Arrival(7.7 * symbol, -0.3, phase=1.0)])
+                arrivals=[model_case.Arrival(-12.3 * symbol), model_case.Arrival(7.7 * symbol, -1.0, phase=1.0)])
     built.grant(0, 0x303, 1100, 64, initial, 1, ir_window=32,
                 arrivals=[model_case.Arrival(4.2 * symbol), model_case.Arrival(1.2 * symbol, -1.5, phase=-2.0)])
     built.grant(0, 0x304, 1500, 64, initial, 1, ir_window=32,
-                arrivals=[model_case.Arrival(-3.6 * symbol), model_case.Arrival(6.4 * symbol, -6.0, phase=0.5)])
+                arrivals=[model_case.Arrival(-3.6 * symbol), model_case.Arrival(8.4 * symbol, -6.0, phase=0.5)])
     built.grant(1, 0x311, 300, 64, model_expect.CLASS_DATA, 3,
                 arrivals=[model_case.Arrival(1.6 * symbol), model_case.Arrival(-1.4 * symbol, -1.0, phase=2.5)])
     built.build()
