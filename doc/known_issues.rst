@@ -48,16 +48,6 @@ lengths, offsets and profiles. The test that still fails is listed below.
        granted on meanwhile fills its queue, and s_grant_tready then stays low for every channel
        until the switch. A far-late B with another coefficient set has the opposite effect, a
        boundary already passed, so the switch is installed at once during A's burst
-   * - model_ir_wide
-     - An initial-ranging grant with W = 1,024 and its burst 1,900 samples before x, on one channel at
-       k = 1, is reported found and truncated with all 64 symbols zero, power 0 and MER 0 (make sim
-       TEST=model_ir_wide). The window spans 4W = 4,096 samples and is searched to its end before the
-       burst is demodulated, so the preamble is about 4,000 samples old when the ring is read, past
-       the 2,240 samples that the ring keeps readable. Any burst more than about 2,170 samples before
-       the window's last position is lost this way, which a window of W above about 540 symbols
-       allows. The specification's W (2W samples each side, up to 1,024) is twice the 1,024-symbol
-       window that the ring was sized for. The proposed fix reads W as the whole window, W samples
-       each side, which also keeps every offset at k = 6 inside the 24-bit field
 
 The reference model's own tests that fail are marked as expected failures in dv/model/tests, so
 ``make model-test`` prints them as xfailed and still passes. They are listed below.

@@ -92,9 +92,9 @@ def ir_empty_double(case):
 
 
 def ir_wide(case):
-    # Widest initial-ranging window, the burst near its first position
+    # Widest initial-ranging window, the burst 147.7 samples after its first position
     case.profile(0, k=1)
-    case.grant(0, 0x221, 2400, 64, INITIAL, 0, ir_window=1024, arrivals=[Arrival(-1900.3, phase=0.4)])
+    case.grant(0, 0x221, 2400, 64, INITIAL, 0, ir_window=1024, arrivals=[Arrival(-876.3, phase=0.4)])
 
 
 def short_grants(case):
