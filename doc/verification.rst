@@ -945,8 +945,8 @@ The tests of these cases are listed below.
      - Bursts at both ends of the widest initial-ranging window, read from the ring after the whole
        window has been searched
 
-stress_mix, stress_mix_bp, stress_overrun, stress_reset, stall_short and reset_coef_boundary pass.
-The other seven fail and are listed in doc/known_issues.rst. Because the cases sit in
+stress_mix, stress_mix_bp, stress_overrun, stress_reset, stall_short, reset_coef_boundary and
+ir_max_window pass. The other six fail and are listed in doc/known_issues.rst. Because the cases sit in
 dv/tests/cases/, ``make model-test`` also runs the float receiver over them (check_case.py), and it
 agrees with every found flag and offset of their expect.txt.
 

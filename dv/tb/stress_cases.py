@@ -857,7 +857,7 @@ def ir_max_window():
 
     Bursts lie two samples inside the first and three inside the last window
     position, or in the middle, so the burst nearest the window start is read
-    from the ring 4,096 samples after it arrived. Channel 3's first window is
+    from the ring about 2,100 samples after it arrived. Channel 3's first window is
     empty with ENERGY_THR 20,000 and is reported no energy.
     """
     built, rng = stalled_case("ir_max_window", 71, {0: 1, 1: 1, 2: 1, 3: 1})
