@@ -955,7 +955,12 @@ same line format, one test per case folder. model_rolloffs runs 30 bursts at
 Es/N0 = 30 dB and k = 1 over coefficient sets 0, 1 and 2 (roll-offs 0.25, 0.5 and 1.0), with profile
 5s + d using set s and detector d (ZCD, MZCD, ELD, MELD, MMD), two bursts per profile at offsets within
 plus or minus 3 symbols and a cfo of 0.001 cycle per symbol. Its offsets, cfo, power, MER and soft symbols
-are checked. model_rolloffs_60db and model_backpressure_60db run the cases of model_rolloffs and
+are checked. model_ir_wide and model_ir_edges_k6 run the widest initial-ranging window (W = 1,024).
+In model_ir_wide the burst lies 147.7 samples after the first position at k = 1, so its preamble is
+read from the ring after the whole window has been searched. model_ir_edges_k6 has two windows at
+k = 6 with a burst on the first position of one and on the last position of the other. Their offsets,
+-2^23 and 2^23 - 8,192 in 1/256 tick, lie at the ends of the 24-bit field, and both are flagged out of
+window. model_rolloffs_60db and model_backpressure_60db run the cases of model_rolloffs and
 model_backpressure at Es/N0 = 60 dB, with the same seed and otherwise the same stimulus, under the
 per-symbol bound. model_rolloff_bias runs 48 noise-free bursts at k = 4 over the same profiles with the loop
 held, 16 per roll-off at n/16 sample past the grid, and ``make ranging-bias`` prints the RTL's

@@ -8,7 +8,7 @@
   make_case.py NAME [--out DIR] [--seed N] [--esn0 DB]
 
 Names: one_k1, one_k6, zero_offset, four_channels, ir_empty_double, ir_wide,
-short_grants, long_grant, backpressure, backpressure_60db, immediate, ranging, wrap,
+ir_edges_k6, short_grants, long_grant, backpressure, backpressure_60db, immediate, ranging, wrap,
 rolloffs, rolloffs_60db, rolloff_bias.  The ranging case (2,000 bursts at 10 dB on
 32 channels) also stores the float model's RMS error on its own streams and the
 resulting limit.  The folder defaults to build/model/cases/NAME.
@@ -95,6 +95,18 @@ def ir_wide(case):
     # Widest initial-ranging window, the burst 147.7 samples after its first position
     case.profile(0, k=1)
     case.grant(0, 0x221, 2400, 64, INITIAL, 0, ir_window=1024, arrivals=[Arrival(-876.3, phase=0.4)])
+
+
+def ir_edges_k6(case):
+    # Widest initial-ranging windows at k = 6, a burst on the first position of one and on the
+    # last position of the other, so the offsets lie at the ends of the 24-bit field
+    case.profile(5, k=6)
+    first = case.grant(0, 0x261, 1200, 48, INITIAL, 5, ir_window=1024)
+    last = case.grant(1, 0x262, 1200, 48, INITIAL, 5, ir_window=1024)
+    case.place()
+    period = 1 << 5
+    for slot, position in ((first, first.span[0]), (last, last.span[1] - 1)):
+        slot.arrivals = [Arrival((position - slot.x) * period, phase=0.7)]
 
 
 def short_grants(case):
@@ -236,6 +248,7 @@ CASES = {
     "four_channels": four_channels,
     "ir_empty_double": ir_empty_double,
     "ir_wide": ir_wide,
+    "ir_edges_k6": ir_edges_k6,
     "short_grants": short_grants,
     "long_grant": long_grant,
     "backpressure": backpressure,
