@@ -34,8 +34,8 @@ profile snapshot took word 0 past seven columns, so the eighth column holds its 
 54 bits unused. The RAM has no write mask, so every write carries a whole word, and no field is
 updated by read-modify-write.
 
-At 32 channels ftr_grant alone has 65,760 cells, 15,488 flops and 36 RAM macros (32 of them the entry
-RAM, 4 the detection hold), and meets the 2.604 ns clock at the slow corner with 28.8 ps to spare
+At 32 channels ftr_grant alone has 66,371 cells, 15,491 flops and 36 RAM macros (32 of them the entry
+RAM, 4 the detection hold), and meets the 2.604 ns clock at the slow corner with 32.7 ps to spare
 (make synth-unit-ftr_grant). The reference symbols in word 0 take one macro column and 384 flops in
 the decision write-back queue and the lanes' entry registers, and no logic stage.
 
