@@ -487,6 +487,7 @@ module ftr_grant_tb
   logic       [31:0] last_end        [CHANNELS];
   int                last_k          [CHANNELS];
   int                last_coef       [CHANNELS];
+  bit                coef_held       [CHANNELS];
   int                occupancy       [CHANNELS];
   int                granted = 0;
   int                reported = 0;
@@ -525,18 +526,27 @@ module ftr_grant_tb
     longint half;
     longint middle;
     longint step;
+    longint lead;
+    bit marked;
     rate_rec_t r;
     k = int'(profiles[g.profile].k);
     coef = int'(profiles[g.profile].coef_set);
     b_start = g.t_start - 32'(sample_ticks(pre_samples(g), k));
     b_end = g.t_start + 32'(sample_ticks(post_samples(g) + 2 * g.length, k));
+    // A window start over 62 samples behind the timestamp or beyond the horizon plans nothing, but
+    // the first grant still gives a channel without a rate its rate at once.
+    lead = longint'($signed(b_start - tick));
+    marked = (lead < -(longint'(62) << (k - 1))) || (lead > (longint'(horizon_samples) << (k - 1)));
+    if (marked && (last_valid[c] || k_initial[c] != 0)) begin
+      return;
+    end
     if (last_valid[c]) begin
       a_end  = last_end[c];
       change = (k != last_k[c]) || (coef != last_coef[c]);
       k_max  = (k > last_k[c]) ? k : last_k[c];
     end else begin
       a_end  = b_start;
-      change = (k != k_initial[c]);
+      change = (k != k_initial[c]) || (coef_held[c] && coef != last_coef[c]);
       k_max  = k;
     end
     if (change) begin
@@ -550,6 +560,12 @@ module ftr_grant_tb
       r.k = k;
       r.coef_set = coef;
       expected_rates[c].push_back(r);
+    end
+    if (marked) begin
+      k_initial[c] = k;
+      last_coef[c] = coef;
+      coef_held[c] = 1'b1;
+      return;
     end
     last_valid[c] = 1'b1;
     last_end[c] = b_end;
@@ -1026,6 +1042,7 @@ module ftr_grant_tb
       occupancy[c] = 0;
       window_open[c] = 1'b0;
       last_valid[c] = 1'b0;
+      coef_held[c] = 1'b0;
       k_initial[c] = k_now[c];
     end
   endtask
