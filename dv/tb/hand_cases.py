@@ -1174,9 +1174,13 @@ def contention():
 
     # The offset bound holds for a single burst. With two bursts only the choice
     # of the stronger one is checked, to half the distance between the two.
+    # Reports come in grant port order, so each is matched to its slot by tag
+    slots = {slot.grant.tag: slot for slot in built.slots}
+
     def reports():
         out = plain_reports()
-        for report, slot in zip(out, built.slots):
+        for report in out:
+            slot = slots[report.tag]
             if slot.grant.tag not in collides:
                 continue
             report.flags &= ~model_expect.COLLISION
