@@ -34,8 +34,8 @@ profile snapshot took word 0 past seven columns, so the eighth column holds its 
 54 bits unused. The RAM has no write mask, so every write carries a whole word, and no field is
 updated by read-modify-write.
 
-At 32 channels ftr_grant alone has 72,187 cells, 16,631 flops and 36 RAM macros (32 of them the entry
-RAM, 4 the detection hold), and meets the 2.604 ns clock at the slow corner with 8.2 ps to spare
+At 32 channels ftr_grant alone has 72,243 cells, 16,634 flops and 36 RAM macros (32 of them the entry
+RAM, 4 the detection hold), and meets the 2.604 ns clock at the slow corner with 29.5 ps to spare
 (make synth-unit-ftr_grant). The reference symbols in word 0 take one macro column and 384 flops in
 the decision write-back queue and the lanes' entry registers, and no logic stage.
 
