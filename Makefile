@@ -70,7 +70,7 @@ elab:
 # =============================================================================
 
 test: model-test ted-ndv model-cases load-cases
-	$(PYTHON) dv/run_tests.py --list dv/tests.list --build $(BUILD_DIR)/tests
+	+$(PYTHON) dv/run_tests.py --list dv/tests.list --build $(BUILD_DIR)/tests
 
 sim: load-cases $(if $(filter model_ranging,$(TEST)),model-cases)
 	$(PYTHON) dv/run_tests.py --list dv/tests.list --build $(BUILD_DIR)/tests --only $(TEST)
@@ -85,7 +85,7 @@ build-one:
 	$(SIM_ELAB) $(call SIM_FILES,$(abspath $(FLIST))) $(abspath $(SIM_MODELS)) $(call SIM_TOP,$(TOP))
 
 mutants: ted-ndv-gen load-cases
-	$(PYTHON) dv/mutants/mutate.py run
+	+$(PYTHON) dv/mutants/mutate.py run
 
 # equivalence proofs of dv/mutants/equivalent.tsv alone, IDS=M35 for one row
 mutants-prove:

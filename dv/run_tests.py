@@ -17,6 +17,8 @@ import subprocess
 import sys
 import time
 
+from jobs import Slots, cores
+
 
 def parse(path):
     tests = []
@@ -32,6 +34,14 @@ def parse(path):
                           dut=None if dut == "-" else dut, seed=seed,
                           args=" ".join(words[6:])))
     return tests
+
+
+def cycles(test):
+    """The test's cycle limit, which puts the longest runs first."""
+    for word in test["args"].split():
+        if word.startswith("+timeout_cycles="):
+            return int(word.split("=", 1)[1])
+    return 0
 
 
 def run(test, build, timeout):
@@ -61,7 +71,7 @@ def main():
     parser.add_argument("--list", required=True)
     parser.add_argument("--build", required=True)
     parser.add_argument("--only", default=None)
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=cores())
     parser.add_argument("--timeout", type=int, default=1200)
     options = parser.parse_args()
 
@@ -71,9 +81,15 @@ def main():
         if not tests:
             sys.exit(f"no test named {options.only}")
 
+    slots = Slots(options.jobs)
+
+    def run_in_slot(test):
+        with slots.slot():
+            return run(test, options.build, options.timeout)
+
     passed = failed = known = 0
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        futures = [pool.submit(run, t, options.build, options.timeout) for t in tests]
+        futures = [pool.submit(run_in_slot, t) for t in sorted(tests, key=lambda t: -cycles(t))]
         for future in concurrent.futures.as_completed(futures):
             test, ok, reason, seconds, log = future.result()
             if ok:

@@ -29,6 +29,7 @@ import sys
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 from run_tests import parse  # noqa: E402  test list format shared with the runner
+from jobs import Slots, cores  # noqa: E402
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
@@ -295,6 +296,7 @@ def trial(row):
 
 EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
 PROOF_TIMEOUT = int(os.environ.get("MUTANT_PROOF_TIMEOUT", "900"))
+EQY_JOBS = 2
 
 
 def equivalent_rows():
@@ -322,7 +324,7 @@ def eqy_script(tree, top, params, kept):
             f"prep -top {top}\n")
 
 
-def prove(row, spec):
+def prove(row, spec, slots):
     """Proves the mutant equal to the original for every parameter set, or gives the reason."""
     work = os.path.join(ROOT, "build", "mutants", row["id"] + "_eqy")
     shutil.rmtree(work, ignore_errors=True)
@@ -346,8 +348,10 @@ def prove(row, spec):
             out.write("[strategy sat]\nuse sat\ndepth 5\n\n")
             out.write("[strategy sby]\nuse sby\ndepth 8\nengine smtbmc bitwuzla\n")
         try:
-            result = subprocess.run(["eqy", "-f", "-j", "2", name + ".eqy"], cwd=work,
-                                    capture_output=True, text=True, timeout=PROOF_TIMEOUT)
+            with slots.slot(EQY_JOBS):
+                result = subprocess.run(["eqy", "-f", "-j", str(EQY_JOBS), name + ".eqy"],
+                                        cwd=work, capture_output=True, text=True,
+                                        timeout=PROOF_TIMEOUT)
         except subprocess.TimeoutExpired:
             return f"{params}: no answer in {PROOF_TIMEOUT} s"
         with open(os.path.join(work, name + ".log"), "w") as out:
@@ -356,7 +360,7 @@ def prove(row, spec):
             return f"{params}: not proved (see {os.path.join(work, name + '.log')})"
         return None
 
-    # parameter sets side by side, each on two cores
+    # parameter sets side by side, each in job slots for its two cores
     with concurrent.futures.ThreadPoolExecutor(len(spec["params"])) as sets:
         failures = [f for f in sets.map(prove_set, range(len(spec["params"])), spec["params"]) if f]
     if failures:
@@ -364,7 +368,7 @@ def prove(row, spec):
     return True, "proved equivalent for " + " ".join(spec["params"])
 
 
-JOBS = int(os.environ.get("MUTANT_JOBS", "4"))
+JOBS = int(os.environ.get("MUTANT_JOBS", cores()))
 WAIVER_LIMIT = 2
 
 
@@ -377,14 +381,16 @@ def open_survivors():
     return listed_rows(OPEN)
 
 
-def judge(row):
-    verdict, test = trial(row)
+def judge(row, slots):
+    # The trial gives up its slot before the proof, which takes slots of its own.
+    with slots.slot():
+        verdict, test = trial(row)
     note = test
     proofs = equivalent_rows()
     # An open row's proof is known not to finish within its limit, so it is run by
     # `mutate.py prove` alone rather than in every run.
     if verdict == "SURVIVED" and row["id"] in proofs and row["id"] not in open_survivors():
-        proved, note = prove(row, proofs[row["id"]])
+        proved, note = prove(row, proofs[row["id"]], slots)
         verdict = "EQUIV" if proved else "UNPROVED"
     return verdict, note
 
@@ -401,8 +407,9 @@ def run(ids):
     killed = failed = listed = equal = pending = 0
     # Rows with a proof start first, because a proof outlasts most test runs.
     proofs = equivalent_rows()
+    slots = Slots(JOBS)
     with concurrent.futures.ThreadPoolExecutor(JOBS) as pool:
-        started = {row["id"]: pool.submit(judge, row)
+        started = {row["id"]: pool.submit(judge, row, slots)
                    for row in sorted(rows, key=lambda row: row["id"] not in proofs)}
         for row in rows:
             verdict, note = started[row["id"]].result()
@@ -437,8 +444,9 @@ def prove_only(ids):
     proofs = equivalent_rows()
     rows = [r for r in load() if r["id"] in proofs and (not ids or r["id"] in ids)]
     failed = 0
+    slots = Slots(cores())
     for row in rows:
-        proved, note = prove(row, proofs[row["id"]])
+        proved, note = prove(row, proofs[row["id"]], slots)
         failed += not proved
         print(f"{'EQUIV' if proved else 'UNPROVED':8s} {row['id']} {row['file']}:{row['line']}"
               f"  ({note})", flush=True)
