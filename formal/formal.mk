@@ -9,33 +9,39 @@ FORMAL_MK   := $(lastword $(MAKEFILE_LIST))
 BUILD_DIR       ?= build
 FORMAL_BUILD    ?= $(BUILD_DIR)/formal
 FORMAL_TIMEOUT  ?= 300
-FORMAL_PARALLEL ?= 2
+NPROC           ?= $(shell nproc)
 
-# proofs: sby file and task
+# proofs: sby file and task, longest first
 FORMAL_PROOFS := \
+  ftr_rpt_apb:progress \
+  ftr_grant:reach \
+  ftr_grant:order \
+  ftr_rpt_apb:safety \
+  ftr_grant:control \
+  ftr_rpt_apb:reset_error \
+  ftr_sym_merge:prove \
   ftr_fifo:depth4 \
   ftr_fifo:depth3 \
   ftr_div:wide_num \
-  ftr_div:wide_quo \
-  ftr_rpt_apb:safety \
-  ftr_rpt_apb:progress \
-  ftr_rpt_apb:reset_error \
-  ftr_grant:control \
-  ftr_grant:reach \
-  ftr_grant:order \
-  ftr_sym_merge:prove
+  ftr_div:wide_quo
 
 # proofs that fail on the current design; they run and print but do not fail the target
 FORMAL_KNOWN :=
 
-.PHONY: formal formal-one
+FORMAL_NAMES   := $(subst :,-,$(FORMAL_PROOFS) $(FORMAL_KNOWN))
+FORMAL_RESULTS := $(FORMAL_NAMES:%=$(FORMAL_BUILD)/%.result)
+
+# proofs side by side in the caller's job slots, or on every core when make was given no -j
+FORMAL_JOBS = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(NPROC))
+
+.PHONY: formal
 
 # Every proof runs, and the target fails unless every one of them passed.
 formal:
 	@mkdir -p $(FORMAL_BUILD)
 	@rm -f $(FORMAL_BUILD)/*.result
-	@printf '%s\n' $(FORMAL_PROOFS) $(FORMAL_KNOWN) | xargs -P $(FORMAL_PARALLEL) -I{} \
-	  $(MAKE) -s --no-print-directory -f $(FORMAL_MK) formal-one PROOF={} BUILD_DIR=$(BUILD_DIR) || true
+	@$(MAKE) -s --no-print-directory -f $(FORMAL_MK) $(FORMAL_JOBS) BUILD_DIR=$(BUILD_DIR) \
+	  $(FORMAL_RESULTS) || true
 	@fail=0; for proof in $(subst :,-,$(FORMAL_PROOFS)); do \
 	  result=$(FORMAL_BUILD)/$$proof.result; \
 	  if [ -f $$result ]; then cat $$result; else printf '%-8s %-22s\n' MISSING $$proof; fi; \
@@ -46,9 +52,9 @@ formal:
 	done; exit $$fail
 
 # A proof that gives no answer within FORMAL_TIMEOUT is a failure.
-formal-one:
-	@name=$(subst :,-,$(PROOF)); file=$(word 1,$(subst :, ,$(PROOF))); \
-	task=$(word 2,$(subst :, ,$(PROOF))); out=$(abspath $(FORMAL_BUILD))/$$name; \
+$(FORMAL_BUILD)/%.result:
+	@name=$*; file=$(word 1,$(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); \
+	out=$(abspath $(FORMAL_BUILD))/$$name; \
 	start=$$(date +%s); \
 	( cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $$out $$file.sby $$task ) > $$out.log 2>&1; \
 	code=$$?; seconds=$$(( $$(date +%s) - start )); \
