@@ -5,15 +5,14 @@
 
 COV_BUILD   ?= $(BUILD_DIR)/cov
 COV_LIST    ?= dv/tests.list
-COV_JOBS    ?= 3
+COV_JOBS    ?= $(shell nproc)
 COV_THREADS ?= 2
 COV_MIN     ?= 90
 COV_ONLY    ?=
 
-# Tests not rebuilt under Verilator, with the reason in doc/coverage.rst. Their cover points count
-# from the simulator's logs of make test in COV_SIM_RESULTS, which must show a pass.
+# Tests not rebuilt under Verilator, with the reason in doc/coverage.rst. The target runs them in
+# the simulator instead, and their cover points count from those runs, which must pass.
 COV_SKIP        ?= top_link_stress top_link_stress_18 top_failover model_ranging
-COV_SIM_RESULTS ?= $(BUILD_DIR)/tests
 
 # Tests with the status known fail, so their runs are never merged and are left out.
 COV_KNOWN       ?= skip
@@ -32,13 +31,12 @@ COV_REPORT = $(PYTHON) cov/cov_report.py --build $(COV_BUILD) --rtl $(RTL_FLIST)
              --exclusions cov/exclusions.txt --plan doc/verification.rst --list $(COV_LIST)
 
 # The report also runs after a failed test, and the target then exits with the runner's status.
-coverage: ted-ndv-gen load-cases
+coverage: ted-ndv-gen load-cases model-cases
 	@mkdir -p $(COV_BUILD)
-	@$(PYTHON) cov/cov_run.py --list $(COV_LIST) --build $(COV_BUILD) \
+	+@$(PYTHON) cov/cov_run.py --list $(COV_LIST) --build $(COV_BUILD) \
 	  --jobs $(COV_JOBS) --threads $(COV_THREADS) --models "$(SIM_MODELS)" \
 	  --verilator "$(VERILATOR_COV) $(COV_FLAGS)" $(if $(COV_ONLY),--only $(COV_ONLY)) \
-	  --skip "$(COV_SKIP)" --sim-results $(COV_SIM_RESULTS) \
-	  $(if $(filter skip,$(COV_KNOWN)),--skip-known); \
+	  --skip "$(COV_SKIP)" $(if $(filter skip,$(COV_KNOWN)),--skip-known); \
 	status=$$?; \
 	$(COV_REPORT) && exit $$status
 

@@ -15,6 +15,10 @@ import sys
 import threading
 import time
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv"))
+import run_tests  # noqa: E402  the simulator runs of the tests left out
+from jobs import Slots, cores  # noqa: E402
+
 
 # -----------------------------------------------------------------------------
 # Test list
@@ -131,13 +135,12 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--verilator", required=True)
     parser.add_argument("--models", default="")
-    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--jobs", type=int, default=cores())
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", default=None)
     parser.add_argument("--skip", default="")
     parser.add_argument("--skip-known", action="store_true")
-    parser.add_argument("--sim-results", default=None)
     options = parser.parse_args()
     options.build = os.path.abspath(options.build)
 
@@ -147,8 +150,8 @@ def main():
         if not tests:
             sys.exit(f"no test named {options.only}")
 
-    # Tests left out of the coverage runs keep their place in the cover point check through their
-    # own run in the simulator, which must have passed.
+    # Tests left out of the coverage runs keep their place in the cover point check through a run
+    # in the simulator, which must pass.
     skipped = [t for t in tests if t["name"] in options.skip.split()]
     known = [t for t in tests if options.skip_known and t["status"] == "known" and t not in skipped]
     tests = [t for t in tests if t not in skipped and t not in known]
@@ -160,16 +163,19 @@ def main():
     lock = threading.Lock()
     results = []
     start = time.time()
+    slots = Slots(options.jobs)
 
-    def report(test, passed, reason, seconds, log):
+    def report(test, passed, reason, seconds, log, simulator_only=False):
         with lock:
             results.append(dict(name=test["name"], status=test["status"], flist=test["flist"],
                                 passed=passed, reason=reason, seconds=round(seconds, 1), log=log,
-                                data=os.path.join(os.path.dirname(log), "coverage.dat")))
+                                data=os.path.join(os.path.dirname(log), "coverage.dat"),
+                                simulator_only=simulator_only))
             word = "PASS " if passed else ("KNOWN" if test["status"] == "known" else "FAIL ")
             print(f"{word} {test['name']:32s} {seconds:7.1f} s  {reason}", flush=True)
 
-    # One pool bounds builds and runs together, so at most --jobs processes are busy.
+    # Every build and run holds a job slot, so at most --jobs are busy, or under make -j the slots
+    # that make gives.
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
         pending = []
 
@@ -177,16 +183,27 @@ def main():
             began = time.time()
             # Runs sit as deep as the simulator's, because some plusargs hold relative paths.
             folder = os.path.join(options.build, test["name"])
-            passed, reason, log = run(test, binary, folder, options)
+            with slots.slot():
+                passed, reason, log = run(test, binary, folder, options)
             report(test, passed, reason, time.time() - began, log)
+
+        def simulate_one(test):
+            with slots.slot():
+                _, passed, reason, seconds, log = run_tests.run(simulated[test["name"]],
+                                                                options.build, options.timeout)
+            reason = "not run under Verilator, " + ("passed in the simulator" if passed
+                                                     else f"simulator run: {reason}")
+            report(test, passed, reason, seconds, log, simulator_only=True)
 
         def build_one(key):
             began = time.time()
             folder = os.path.join(options.build, "builds", build_name(key))
-            built, log = build(key, folder, options)
+            with slots.slot():
+                built, log = build(key, folder, options)
             print(f"BUILD {build_name(key):40s} {time.time() - began:7.1f} s"
                   f"{'' if built else '  failed (' + log + ')'}", flush=True)
-            for test in groups[key]:
+            # longest runs first, by their cycle limits
+            for test in sorted(groups[key], key=lambda t: -run_tests.cycles(simulated[t["name"]])):
                 if built:
                     with lock:
                         pending.append(pool.submit(run_one, test,
@@ -194,9 +211,12 @@ def main():
                 else:
                     report(test, False, f"build failed ({log})", 0.0, log)
 
+        simulated = {t["name"]: t for t in run_tests.parse(options.list)}
+        builds = [pool.submit(simulate_one, test) for test in skipped]
+
         # largest sources first, so the longest compile does not start last
         order = sorted(groups, key=lambda key: -source_bytes(key[1]))
-        builds = [pool.submit(build_one, key) for key in order]
+        builds += [pool.submit(build_one, key) for key in order]
         for future in builds:
             future.result()
         while True:
@@ -207,15 +227,6 @@ def main():
             concurrent.futures.wait(waiting)
         for future in pending:
             future.result()
-
-    for test in skipped:
-        log = os.path.join(options.sim_results or "", test["name"], "sim.log")
-        text = open(log, errors="replace").read() if options.sim_results and os.path.exists(log) else ""
-        passed = f"PASS {test['name']}" in text and "FAIL" not in text
-        reason = "not run under Verilator, " + ("passed in the simulator" if passed
-                                                 else f"no passing simulator log ({log})")
-        report(test, passed, reason, 0.0, log)
-        results[-1]["simulator_only"] = True
 
     # A known failing test is never merged, so it is not run at all.
     for test in known:

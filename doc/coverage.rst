@@ -61,10 +61,12 @@ run folder is as deep as the simulator's, so relative case paths resolve the sam
    * - ``+build=<run folder>``
      - As in the simulator runs
 
-At most three builds or runs are active at a time, and each build compiles with two threads. The
-limits are set by ``COV_JOBS`` and ``COV_THREADS``, and .ci/run sets ``COV_JOBS=6``.
-``COV_ONLY=<test>[,<test>]`` runs a subset. The target first writes the generated stimulus of
-make ted-ndv-gen and make load-cases.
+One build or run per core is active at a time (``COV_JOBS``), and each build compiles with two threads
+(``COV_THREADS``). Under ``make -j`` every build and run also takes one of make's job slots, so that
+coverage shares the cores with the other targets of the test command. Builds start largest first, and
+the runs of a build longest first, by their cycle limits. ``COV_ONLY=<test>[,<test>]`` runs a subset.
+The target first writes the generated stimulus of make ted-ndv-gen, make load-cases and
+make model-cases.
 
 A run passes when it exits with 0, prints ``PASS <test>``, and prints no line containing ``FAIL`` or
 ``%Error``. Only passing runs are merged. Two groups of tests are not run under Verilator:
@@ -72,8 +74,8 @@ A run passes when it exits with 0, prints ``PASS <test>``, and prints no line co
 - Tests whose status is ``known`` (``COV_KNOWN=skip``). They fail, so their coverage could never be
   merged. They are listed in the report and do not fail the target.
 - The tests of ``COV_SKIP``, listed below with their reasons. Their lines and branches are not
-  counted. For the cover point check they count as passing only when the simulator log of
-  ``make test`` (build/tests/<test>/sim.log) shows their PASS line.
+  counted. The target runs them in the simulator instead, in build/cov/<test>/, and for the cover
+  point check they count as passing only when that run passes.
 
 .. list-table:: Tests left out of the Verilator runs
    :header-rows: 1
@@ -107,8 +109,8 @@ structural module has no points and is listed as such. The counting rules are as
   rtl/ftr_top.f with procedural code but no points fails the check, because no passing test builds or
   instantiates it.
 
-The target fails when a required test fails under Verilator, when a test of ``COV_SKIP`` has no
-passing simulator log, when a file or the total is below 90% of its lines or branches (``COV_MIN``),
+The target fails when a required test fails under Verilator, when the simulator run of a test of
+``COV_SKIP`` fails, when a file or the total is below 90% of its lines or branches (``COV_MIN``),
 when a file with procedural code has no points, or when a cover point of the test plan is not reached
 by a passing test and not only by known failing ones. ``make coverage-report`` repeats the count from the last runs.
 
@@ -142,7 +144,7 @@ machine, with the second carrier step, the held preamble tracking, the split add
 and the servo, and the ninth profile word in place. dv/tests.list then held 157 tests in 26 builds.
 145 runs passed and were merged, the 8 tests with the status ``known`` were not run, and the 4 tests
 of ``COV_SKIP`` passed in the simulator just before. No required test failed. The target took about
-19 minutes with two builds or runs at a time. .ci/run runs six at a time.
+19 minutes with two builds or runs at a time.
 
 .. list-table:: Line and branch coverage per file
    :header-rows: 1
