@@ -23,7 +23,11 @@ VERILATOR_COV ?= verilator
 # code builds it in about 2 minutes and runs it as fast.
 COV_FLAGS      = --binary --timing --assert --coverage-line --coverage-user \
                  --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-                 -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
+                 -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(COV_CCACHE)'
+
+# Every build compiles the same Verilator runtime library, about 30 CPU seconds, so builds take it
+# from a compiler cache of their own where ccache is installed.
+COV_CCACHE ?= $(shell command -v ccache)
 
 .PHONY: coverage coverage-report
 
@@ -33,7 +37,8 @@ COV_REPORT = $(PYTHON) cov/cov_report.py --build $(COV_BUILD) --rtl $(RTL_FLIST)
 # The report also runs after a failed test, and the target then exits with the runner's status.
 coverage: ted-ndv-gen load-cases model-cases
 	@mkdir -p $(COV_BUILD)
-	+@$(PYTHON) cov/cov_run.py --list $(COV_LIST) --build $(COV_BUILD) \
+	+@CCACHE_DIR=$(abspath $(COV_BUILD))/ccache \
+	  $(PYTHON) cov/cov_run.py --list $(COV_LIST) --build $(COV_BUILD) \
 	  --jobs $(COV_JOBS) --threads $(COV_THREADS) --models "$(SIM_MODELS)" \
 	  --verilator "$(VERILATOR_COV) $(COV_FLAGS)" $(if $(COV_ONLY),--only $(COV_ONLY)) \
 	  --skip "$(COV_SKIP)" $(if $(filter skip,$(COV_KNOWN)),--skip-known); \

@@ -214,8 +214,12 @@ def main():
         simulated = {t["name"]: t for t in run_tests.parse(options.list)}
         builds = [pool.submit(simulate_one, test) for test in skipped]
 
-        # largest sources first, so the longest compile does not start last
+        # The smallest build runs first and alone, so that the Verilator runtime library that it
+        # compiles is in the compiler cache for every other build. The rest follow largest first,
+        # so the longest compile does not start last.
         order = sorted(groups, key=lambda key: -source_bytes(key[1]))
+        if order:
+            build_one(order.pop())
         builds += [pool.submit(build_one, key) for key in order]
         for future in builds:
             future.result()

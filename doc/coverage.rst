@@ -42,6 +42,9 @@ every build, as in the simulator runs. The Verilator options are listed below.
    * - ``-MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'``
      - The top-level testbench compiles in about 2 min instead of 9 to 16 min at the default -Os, and
        runs as fast
+   * - ``-MAKEFLAGS 'OBJCACHE=ccache'``
+     - The Verilator runtime library, about 30 CPU seconds of every build, is compiled once and then
+       taken from the compiler cache in build/cov/ccache. It is left out where ccache is not installed
 
 Each run is started in build/cov/<test>/ with the plusargs below added to those of its test line. The
 run folder is as deep as the simulator's, so relative case paths resolve the same way.
@@ -63,9 +66,10 @@ run folder is as deep as the simulator's, so relative case paths resolve the sam
 
 One build or run per core is active at a time (``COV_JOBS``), and each build compiles with two threads
 (``COV_THREADS``). Under ``make -j`` every build and run also takes one of make's job slots, so that
-coverage shares the cores with the other targets of the test command. Builds start largest first, and
-the runs of a build longest first, by their cycle limits. ``COV_ONLY=<test>[,<test>]`` runs a subset.
-The target first writes the generated stimulus of make ted-ndv-gen, make load-cases and
+coverage shares the cores with the other targets of the test command. The smallest build runs first
+and alone, which puts the runtime library into the compiler cache. The other builds follow largest
+first, and the runs of a build start longest first, by their cycle limits. ``COV_ONLY=<test>[,<test>]``
+runs a subset. The target first writes the generated stimulus of make ted-ndv-gen, make load-cases and
 make model-cases.
 
 A run passes when it exits with 0, prints ``PASS <test>``, and prints no line containing ``FAIL`` or
