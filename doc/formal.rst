@@ -8,8 +8,8 @@ The properties that simulation reaches least easily are proven with SymbiYosys o
 formal/. Each harness (formal/ftr_<unit>_prove.sv) instantiates one unit at a reduced size, drives its
 inputs from free variables, constrains them only as far as the unit's neighbours are specified to
 behave, and states every property as a clocked assertion of one expression. ``make formal`` runs every
-proof listed in formal/formal.mk, two at a time, and fails unless each of them passes. A proof that
-gives no answer within 300 seconds counts as failed.
+proof listed in formal/formal.mk, one per core or in make's job slots under ``make -j``, and fails
+unless each of them passes. A proof that gives no answer within 300 seconds counts as failed.
 
 Results
 =======

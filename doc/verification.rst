@@ -1265,10 +1265,10 @@ up, drawn from the added lines only (``mutate.py gain BASE`` and ``mutate.py dra
 BASE``).
 
 ``make mutants`` applies every row to a copy of the tree under build/mutants/<id>/ and runs its tests
-there in the simulator, four mutants at a time (``MUTANT_JOBS``). The line is found by its number, or
-by its text when edits above it have moved it, as long as the text occurs once in the file. The
-stimulus of make ted-ndv-gen is copied into each tree. The verdicts are listed below. Only KILLED,
-EQUIV and a waived SURVIVED pass.
+there in the simulator, one mutant per core (``MUTANT_JOBS``) or in make's job slots under
+``make -j``. The line is found by its number, or by its text when edits above it have moved it, as
+long as the text occurs once in the file. The stimulus of make ted-ndv-gen is copied into each tree.
+The verdicts are listed below. Only KILLED, EQUIV and a waived SURVIVED pass.
 
 .. list-table:: Mutant verdicts
    :header-rows: 1
