@@ -407,8 +407,10 @@ def run(ids):
     killed = failed = listed = equal = pending = 0
     # Rows with a proof start first, because a proof outlasts most test runs.
     proofs = equivalent_rows()
+    # A thread per row, because a row waits on its proof with no slot held. The slots bound the
+    # jobs that run.
     slots = Slots(JOBS)
-    with concurrent.futures.ThreadPoolExecutor(JOBS) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max(len(rows), 1)) as pool:
         started = {row["id"]: pool.submit(judge, row, slots)
                    for row in sorted(rows, key=lambda row: row["id"] not in proofs)}
         for row in rows:
