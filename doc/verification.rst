@@ -523,6 +523,11 @@ and one burst carries BPSK data. SYNC_SHIFT is 5 in every case.
    * - jump_queued
      - Channel 0 at k = 1. A software jump of +2,048 ticks at case cycle 20,000 with two grants queued
        before it whose minislots are in the new time scale, and one grant accepted after it
+   * - jump_open, jump_open_back
+     - Channels 0 and 1 at k = 1. A software jump of +4,096 ticks (jump_open) or -4,096 ticks
+       (jump_open_back) at case cycle 30,000, 96 ticks before the expected start of channel 0's burst,
+       while its window is open, and 160 ticks into channel 1's 128-symbol burst, which is being
+       demodulated. Both bursts keep their sample positions and are reported found with every symbol
    * - strobes
      - Channels 0 to 5 at k = 1 to 6 with M = 0 to 3, channel 6 changing from k = 5 to 6 and channel 7
        from k = 2 to 1 at the minimum guard. Grants of 40 symbols without bursts, reported with no
@@ -720,6 +725,12 @@ and top_prof_start_reduced is ftr_tb_apb_regs.
    * - top_jump_queued
      - +case=dv/tests/cases/jump_queued
      - Commanded jump at the top level with grants queued across it, strobes across the jump
+   * - top_jump_open
+     - +case=dv/tests/cases/jump_open
+     - Forward jump with one window open and one burst in demodulation. Neither deadline is reached
+   * - top_jump_open_back
+     - +case=dv/tests/cases/jump_open_back
+     - Backward jump with one window open and one burst in demodulation
    * - top_strobes
      - +case=dv/tests/cases/strobes
      - Symbol strobes at every k, minislot strobes, rate changes at the minimum guard
@@ -1340,6 +1351,8 @@ The cover points of the top-level plan are listed below with the test that reach
      - every case test, top_k6_link
    * - Commanded jump with grants queued across it
      - top_jump_queued
+   * - Commanded jump with a window open and a burst in demodulation
+     - top_jump_open, top_jump_open_back
    * - Server frames with CRC errors, cable asymmetry, 20 ppm, stamp noise, link drop and holdover
      - top_link_stress
    * - Link 1, failover with a bias, holdover with both links down, return of a link after holdover

@@ -32,6 +32,7 @@ ROLLOFFS = (0.25, 0.5, 1.0)
 
 # Marks a grant the receiver leaves alone
 NOT_CHECKED = 1 << 15
+OPEN_LEAD_TICKS = 256
 
 # ----------------------------------------------------------------------------
 # Readers
@@ -144,12 +145,17 @@ def jumps_of(folder):
     return [(int(r[0]), int(r[2]) / 65536) for r in rows(path) if r[1] == "jump"]
 
 
-def timeline_start(start, jumps, ts_start):
-    """Expected start on the case timeline of a minislot named after any earlier jumps."""
+def timeline_start(start, jumps, ts_start, pre_ticks):
+    """Expected start on the case timeline of a minislot named after any earlier jumps.
+
+    A grant whose window is open when a jump lands keeps its place. Windows are
+    taken as open from OPEN_LEAD_TICKS before their first position.
+    """
     shift = 0.0
     for cycle, amount in jumps:
         instant = ts_start + cycle / CYCLES_PER_TICK
-        if wrap_signed(start - shift - amount - instant) >= 0:
+        opened = wrap_signed(start - shift - instant) <= pre_ticks + OPEN_LEAD_TICKS
+        if wrap_signed(start - shift - amount - instant) >= 0 and not opened:
             shift += amount
     return start - shift
 
@@ -188,7 +194,8 @@ def load(folder):
         prof = case.regs.profiles[profile]
         config = case.channel_config(channel)
         start = (minislot << (6 + config.minislot_shift)) % WRAP + config.calibration / 256
-        start = timeline_start(start, jumps, case.ts_start)
+        pre = g.ir_window if grant_class == 2 else prof.window_pre
+        start = timeline_start(start, jumps, case.ts_start, pre << prof.k)
         if not slot.immediate and any(a[0] == prof.k for a in anchors.get(channel, [])):
             _, n, boundary = pick_anchor(anchors[channel], prof.k, start)
             slot.x = n + wrap_signed(start - boundary) / (1 << (prof.k - 1))

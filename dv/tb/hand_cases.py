@@ -832,6 +832,31 @@ def jump_queued():
     return case
 
 
+def jump_open(name, jump_ticks):
+    """Software jump while channel 0's window is open and channel 1's burst is demodulated.
+
+    Both grants were placed before the jump, so their samples stay where they
+    were and both are reported in full, as without the jump.
+    """
+    case = Case(name, ts_start=0x0123_4000)
+    jump_cycle = 30000
+    case.events.append((jump_cycle, "jump", jump_ticks * 65536))
+    minislot_ticks = 64
+
+    # Channel 0 is expected 96 ticks after the jump, so its window is open when
+    # the jump lands. Channel 1's 128-symbol burst started 160 ticks before it.
+    searched = Channel(0, k=1, profile=0, latency=3.5, calibration=40)
+    searched.bursts.append(Burst(tag=0x81, length=64, arrivals=[(0.5, 1.0)]))
+    demodulated = Channel(1, k=1, profile=0, latency=3.0, calibration=-60)
+    demodulated.bursts.append(Burst(tag=0x82, length=128, arrivals=[(-0.6, 1.0)]))
+    for channel, offset in ((searched, 896), (demodulated, 640)):
+        burst = channel.bursts[0]
+        burst.minislot = (case.ts_start + offset) // minislot_ticks
+        burst.t_start = burst.minislot * minislot_ticks
+        case.channels.append(channel)
+    return case
+
+
 def strobes():
     """Symbol strobes at k = 1 to 6 and minislot strobes at M = 0 to 3, and two
     rate changes (k = 5 to 6 and 2 to 1) at the minimum guard. No grant has a
@@ -1493,6 +1518,8 @@ CASES = {
     "link_stress": link_stress,
     "failover": failover,
     "jump_queued": jump_queued,
+    "jump_open": lambda: jump_open("jump_open", 4096),
+    "jump_open_back": lambda: jump_open("jump_open_back", -4096),
     "strobes": strobes,
     "clk_reset": clk_reset,
     "pclk_reset": pclk_reset,

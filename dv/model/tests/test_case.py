@@ -307,8 +307,17 @@ def test_minislot_after_a_jump_is_placed_in_the_jumped_scale():
     jumps = [(20000, 2048.0)]
     ts_start = 1 << 24
     instant = ts_start + 20000 / 37.5
-    assert check_case.timeline_start(instant - 100, jumps, ts_start) == instant - 100
-    assert check_case.timeline_start(instant + 2048 + 100, jumps, ts_start) == instant + 100
+    assert check_case.timeline_start(instant - 100, jumps, ts_start, 8) == instant - 100
+    assert check_case.timeline_start(instant + 2048 + 100, jumps, ts_start, 8) == instant + 100
+
+
+def test_grant_with_its_window_open_keeps_its_place_across_a_backward_jump():
+    jumps = [(30000, -4096.0)]
+    ts_start = 1 << 24
+    instant = ts_start + 30000 / 37.5
+    assert check_case.timeline_start(instant + 96, jumps, ts_start, 8) == instant + 96
+    assert check_case.timeline_start(instant - 160, jumps, ts_start, 8) == instant - 160
+    assert check_case.timeline_start(instant + 600, jumps, ts_start, 8) == instant + 4696
 
 
 @pytest.mark.parametrize("length", [1, 2, 16, 31])
