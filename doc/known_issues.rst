@@ -39,14 +39,6 @@ lengths, offsets and profiles. The test that still fails is listed below.
        true timing the same symbols lie within 0.018 of their points. Every other burst of the case
        is within the bound, and at 30 dB every RTL soft symbol of the case lies within 11 (in Q2.13) of
        the float model's (ted_soft)
-   * - top_jump_open
-     - A software jump of +4,096 ticks lands while the window of channel 0 is open and the burst of
-       channel 1 is demodulated. Both windows keep their sample positions, but their deadlines are
-       held in ticks and compared with the jumped timestamp. Channel 0 is reported with no energy,
-       truncated and deadline, channel 1 with found, truncated and deadline, and 117 symbols of the
-       two bursts are zero. Any forward jump larger than the slack after a burst's last sample, 40
-       symbols plus DEADLINE_MARGIN less the channelizer latency (about 330 ticks at k = 1 with the
-       reset margin), does this
 
 The reference model's own tests that fail are marked as expected failures in dv/model/tests, so
 ``make model-test`` prints them as xfailed and still passes. They are listed below.

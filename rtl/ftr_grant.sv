@@ -473,6 +473,36 @@ module ftr_grant
   end
 
   // ===========================================================================
+  // Deadline time
+  // ===========================================================================
+
+  // Deadlines past the window pointer are held as timestamp ticks less every jump since reset.
+  // A jump then leaves them on the same samples, with no rewrite of the entry RAM.
+  ts_t               jump_total;
+  logic              frac_borrow;
+  logic [TICK_W-1:0] deadline_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jump_total <= '0;
+    end else if (ts.jump) begin
+      jump_total <= ts_t'(jump_total + ts.jump_amount);
+    end
+  end
+
+  assign frac_borrow = ts.now.frac < jump_total.frac;
+
+  // The timestamp carries a jump from the cycle of ts.jump and the total from the next, so the
+  // deadline time holds for that cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      deadline_now <= '0;
+    end else if (!ts.jump) begin
+      deadline_now <= ts.now.tick - jump_total.tick - TICK_W'(frac_borrow);
+    end
+  end
+
+  // ===========================================================================
   // Decision
   // ===========================================================================
 
@@ -537,6 +567,14 @@ module ftr_grant
   assign commit = decided && !decided_abort && !defer;
   assign commit_open = commit && !decided_entry.skip;
 
+  // A committed decision saw no jump since its read, so the total matches its time scale.
+  entry_t committed_entry;
+
+  always_comb begin
+    committed_entry          = decided_entry;
+    committed_entry.deadline = decided_entry.deadline - jump_total.tick;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       decide_inflight <= '0;
@@ -559,7 +597,7 @@ module ftr_grant
       .rst_n    (rst_n),
       .in_valid (commit),
       .in_ready (writeback_ready_unused),
-      .in_data  ({decided_channel, decided_slot, decided_entry}),
+      .in_data  ({decided_channel, decided_slot, committed_entry}),
       .out_valid(writeback_out_valid),
       .out_ready(access == ACCESS_WRITEBACK),
       .out_data (writeback_out_data),
@@ -667,7 +705,7 @@ module ftr_grant
   ) u_window (
       .clk               (clk),
       .rst_n             (rst_n),
-      .now               (ts.now.tick),
+      .now               (deadline_now),
       .write_index       (level.write_index),
       .open              (commit_open),
       .open_channel      (decided_channel),
@@ -678,7 +716,7 @@ module ftr_grant
       .open_energy_thr   (decided_entry.profile.energy_thr),
       .open_peak_thr     (decided_entry.profile.peak_thr),
       .open_collision_thr(decided_entry.profile.collision_thr),
-      .open_deadline     (decided_entry.deadline),
+      .open_deadline     (committed_entry.deadline),
       .det_written       (access == ACCESS_DET),
       .window_busy       (window_busy),
       .last_valid        (last_valid),

@@ -224,6 +224,35 @@ module ftr_interp
   assign farrow.start_job   = start_job_q;
 
   // ===========================================================================
+  // Deadline time
+  // ===========================================================================
+
+  // Job deadlines come from the grant unit as timestamp ticks less every jump since reset. The
+  // same total is kept here, so a jump leaves every active job on the same samples.
+  ts_t               jump_total;
+  logic              frac_borrow;
+  logic [TICK_W-1:0] deadline_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jump_total <= '0;
+    end else if (ts.jump) begin
+      jump_total <= ts_t'(jump_total + ts.jump_amount);
+    end
+  end
+
+  assign frac_borrow = ts.now.frac < jump_total.frac;
+
+  // held in the jump cycle, as in the grant unit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      deadline_now <= '0;
+    end else if (!ts.jump) begin
+      deadline_now <= ts.now.tick - jump_total.tick - TICK_W'(frac_borrow);
+    end
+  end
+
+  // ===========================================================================
   // Channel state views
   // ===========================================================================
 
@@ -264,7 +293,7 @@ module ftr_interp
     assign slope_needed = (count[lc] + LENGTH_W'(1)) < LENGTH_W'(pre_length[lc]);
     assign missing = slope_needed ? have_room[IDX_W-1] : have_values[IDX_W-1];
 
-    assign late = ($signed(ts.now.tick - deadline[lc]) >= 0);
+    assign late = ($signed(deadline_now - deadline[lc]) >= 0);
     assign running = active[lc] && (in_start[lc] || started[lc]) && !in_flight[lc]
         && !resume_wait[lc];
 

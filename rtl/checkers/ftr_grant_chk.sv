@@ -41,7 +41,8 @@ module ftr_grant_chk
     input logic                                          defer,
     input logic         [     CH_W-1:0]                  defer_channel,
     input logic         [   TICK_W-1:0]                  defer_open_tick,
-    input logic         [   TICK_W-1:0]                  now
+    input logic         [   TICK_W-1:0]                  now,
+    input logic         [   TICK_W-1:0]                  deadline_now
 );
 
   int failures = 0;
@@ -236,6 +237,32 @@ module ftr_grant_chk
     $error("a_defer_holds");
   end
 
+  // ===========================================================================
+  // Deadline time
+  // ===========================================================================
+
+  // A jump leaves the deadline time in place, so it advances by at most a tick per cycle. The
+  // first step after reset loads it and is not checked.
+  logic [TICK_W-1:0] deadline_last;
+  logic [       1:0] deadline_armed;
+
+  always_ff @(posedge clk) begin
+    deadline_last <= deadline_now;
+    if (!rst_n) begin
+      deadline_armed <= '0;
+    end else begin
+      deadline_armed <= {deadline_armed[0], 1'b1};
+    end
+  end
+
+  a_deadline_time_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deadline_armed[1] |-> (deadline_now - deadline_last) <= TICK_W'(1))
+  else begin
+    failures++;
+    $error("a_deadline_time_steady");
+  end
+
 endmodule
 
 bind ftr_grant ftr_grant_chk #(
@@ -272,5 +299,6 @@ bind ftr_grant ftr_grant_chk #(
     .defer              (defer),
     .defer_channel      (decided_channel),
     .defer_open_tick    (decided_open_tick),
-    .now                (ts.now.tick)
+    .now                (ts.now.tick),
+    .deadline_now       (deadline_now)
 );

@@ -35,7 +35,8 @@ module ftr_interp_chk
     input logic [LANE_CHANNELS-1:0][LENGTH_W-1:0] count,
     input logic [LANE_CHANNELS-1:0][LENGTH_W-1:0] length,
     input logic [              9:0]               symbol_credits,
-    input logic [              9:0]               summary_credits
+    input logic [              9:0]               summary_credits,
+    input logic [       TICK_W-1:0]               deadline_now
 );
 
   // The round trip adds three cycles to issue-to-write-back (two context
@@ -118,6 +119,28 @@ module ftr_interp_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (symbol_credits <= 10'd512) && (summary_credits <= 10'd4));
 
+  // ===========================================================================
+  // Deadline time
+  // ===========================================================================
+
+  // A jump leaves the deadline time in place, so it advances by at most a tick per cycle. The
+  // first step after reset loads it and is not checked.
+  logic [TICK_W-1:0] deadline_last;
+  logic [       1:0] deadline_armed;
+
+  always_ff @(posedge clk) begin
+    deadline_last <= deadline_now;
+    if (!rst_n) begin
+      deadline_armed <= '0;
+    end else begin
+      deadline_armed <= {deadline_armed[0], 1'b1};
+    end
+  end
+
+  a_deadline_time_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deadline_armed[1] |-> (deadline_now - deadline_last) <= TICK_W'(1));
+
 endmodule
 
 bind ftr_interp ftr_interp_chk #(
@@ -150,5 +173,6 @@ bind ftr_interp ftr_interp_chk #(
     .count           (count),
     .length          (length),
     .symbol_credits  (symbol_credits),
-    .summary_credits (summary_credits)
+    .summary_credits (summary_credits),
+    .deadline_now    (deadline_now)
 );

@@ -235,6 +235,10 @@ module ftr_grant_tb
   longint      jump_cycle = -100;
   int          jumps = 0;
 
+  // Deadlines are held in ticks less every jump, so they stay on their samples.
+  logic [31:0] jump_sum = '0;
+  logic [31:0] previous_jump_sum = '0;
+
   task automatic request_jump(input logic [31:0] amount);
     jump_ticks   = amount;
     jump_request = 1'b1;
@@ -294,6 +298,8 @@ module ftr_grant_tb
   always @(posedge clk) begin
     if (jump_request) begin
       tick += jump_ticks;
+      previous_jump_sum = jump_sum;
+      jump_sum += jump_ticks;
       for (int c = 0; c < CHANNELS; c++) begin
         previous_anchors[c] = anchors[c];
         anchors[c].b += jump_ticks;
@@ -680,6 +686,7 @@ module ftr_grant_tb
   longint                   close_cycle           [CHANNELS];
   logic     [IDX_FIX_W-1:0] opened_x              [CHANNELS] [$];
   profile_t                 opened_profile        [CHANNELS] [$];
+  logic     [         31:0] opened_deadline       [CHANNELS] [$];
   bit                       stop_known            [CHANNELS];
   logic     [         31:0] last_stop             [CHANNELS];
   int                       det_queue             [       $];
@@ -716,6 +723,7 @@ module ftr_grant_tb
     logic [31:0] stop;
     logic [31:0] opening;
     profile_t p;
+    bit placed_before_jump;
     c = int'(win.open_channel);
     opens++;
     if (window_open[c]) begin
@@ -728,9 +736,11 @@ module ftr_grant_tb
     g = expected_windows[c].pop_front();
     p = profiles[g.profile];
     x = convert(c, g.t_start);
+    placed_before_jump = 1'b0;
     if ((cycle - anchor_cycle[c] <= 3 || cycle - jump_cycle <= 3)
         && win.open_stop != window_bounds(c, g, x, 1'b0)) begin
       x = index_at(previous_anchors[c], g.t_start);
+      placed_before_jump = cycle - jump_cycle <= 3;
     end
     first = x[IDX_FIX_W-1:IDX_FRAC_W] + 32'(x[IDX_FRAC_W-1:0] != 0);
     start = first - 32'(pre_samples(g)) + 32'(MF_DELAY);
@@ -775,7 +785,8 @@ module ftr_grant_tb
     window_tag[c] = g.tag;
     window_start[c] = win.open_start;
     window_stop[c] = win.open_stop;
-    window_deadline[c] = deadline_of(g);
+    window_deadline[c] = deadline_of(g) - (placed_before_jump ? previous_jump_sum : jump_sum);
+    opened_deadline[c].push_back(window_deadline[c]);
     window_deadline_closed[c] = 1'b0;
   endtask
 
@@ -790,7 +801,7 @@ module ftr_grant_tb
         int c;
         c = int'(win.close_channel);
         if (window_open[c]) begin
-          if ($signed(tick - window_deadline[c]) < 0) begin
+          if ($signed(tick - jump_sum - window_deadline[c]) < 0) begin
             fail($sformatf("channel %0d closed before its deadline", c));
           end
           deadline_closes++;
@@ -806,7 +817,7 @@ module ftr_grant_tb
           close_cycle[c] = cycle;
           det_queue.push_back(c);
         end
-        if (window_open[c] && $signed(tick - window_deadline[c]) > 0) begin
+        if (window_open[c] && $signed(tick - jump_sum - window_deadline[c]) > 0) begin
           if (close_cycle[c] < 0) begin
             close_cycle[c] = cycle;
           end
@@ -861,6 +872,7 @@ module ftr_grant_tb
     grant_rec_t g;
     logic [FLAGS_W-1:0] flags;
     logic [IDX_FIX_W-1:0] x;
+    logic [31:0] deadline;
     profile_t snapshot;
     c = int'(j.channel);
     jobs_seen++;
@@ -931,9 +943,16 @@ module ftr_grant_tb
     if (j.expected != x) begin
       fail($sformatf("channel %0d tag %0d expected index %h, model %h", c, g.tag, j.expected, x));
     end
-    if (j.deadline != deadline_of(g)) begin
-      fail($sformatf(
-           "channel %0d tag %0d deadline %0d, model %0d", c, g.tag, j.deadline, deadline_of(g)));
+    if (g.outcome == EXPECT_NORMAL && opened_deadline[c].size() != 0) begin
+      deadline = opened_deadline[c].pop_front();
+    end else begin
+      deadline = deadline_of(g) - jump_sum;
+      if (j.deadline != deadline && j.deadline == deadline_of(g) - previous_jump_sum) begin
+        deadline = j.deadline;
+      end
+    end
+    if (j.deadline != deadline) begin
+      fail($sformatf("channel %0d tag %0d deadline %0d, model %0d", c, g.tag, j.deadline, deadline));
     end
     if (j.skip) begin
       skips_seen++;
@@ -1039,6 +1058,7 @@ module ftr_grant_tb
       expected_rates[c].delete();
       opened_x[c].delete();
       opened_profile[c].delete();
+      opened_deadline[c].delete();
       stop_known[c] = 1'b0;
       anchors[c].valid = 1'b0;
       pending[c] = 1'b0;
