@@ -460,6 +460,11 @@ burst's samples are still missing at the deadline, the remaining symbols are emi
 report has truncated and deadline set. A grant whose channel stops delivering samples is therefore still
 reported, and its queue still drains.
 
+The deadline is taken in the time scale in effect when the grant's window opens. A jump of J after that
+adds J to it in the cycle in which the jump is applied to the anchors, so the deadline stays on the same
+samples as the window and the burst, through the search and the demodulation alike. A deadline is
+reached at most one tick after the timestamp reaches it, and never before.
+
 Rate changes
 ------------
 

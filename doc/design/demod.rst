@@ -173,7 +173,9 @@ up to b + 4 for an odd one. With the MF delay this is 11 or 12 raw samples after
 instant. A symbol whose needed words include a response with resp_ok low is issued with zero samples and
 zero set, and the job's TRUNCATED flag is set. A channel that waits for samples after its deadline tick
 enters zero mode: every remaining symbol issues at once with zero set, and TRUNCATED and DEADLINE are
-set. Either way the burst gives exactly its length in symbols. The symbol and summary FIFOs in ted hold
+set. Job deadlines arrive in the grant unit's deadline time, so interp keeps its own jump total and
+deadline_now from ts.jump and ts.jump_amount in the same way, and a jump moves no active job's
+deadline off its samples. Either way the burst gives exactly its length in symbols. The symbol and summary FIFOs in ted hold
 512 and 4 entries, and interp issues against those credits, so ted never stalls. The symbol FIFO
 (ftr_ted_fifo) keeps its body in a one-read one-write RAM behind the project's wrapper and its head
 in four flops. It is this deep because the symbol port, one symbol per cycle for both lanes, is the

@@ -232,9 +232,10 @@ decision is made, the outcome is chosen in this order.
 
 A committed decision writes word 0 through a 4-entry write-back queue, moves the window pointer and, for
 a window, sends win.open_* one cycle later. The deadline is t_start + DEADLINE_MARGIN +
-(post + 2 x length + 80) x 2^(k-1) ticks with post in samples, and travels in every job. The sample
-count is shifted by k and halved rather than shifted by k - 1, to keep the deadline of an invalid
-grant whose profile has K = 0 defined.
+(post + 2 x length + 80) x 2^(k-1) ticks with post in samples. The sample count is shifted by k and
+halved rather than shifted by k - 1, to keep the deadline of an invalid grant whose profile has K = 0
+defined. The deadline is written into the entry and the window in deadline time (below), and travels
+in every job.
 
 A decision that would open a window before its opening time, t_start - pre x 2^(k-1) - 256 ticks with
 pre in samples, is not committed. The channel is marked deferred with that time, keeps its conversion,
@@ -248,9 +249,20 @@ is already open keeps its bounds across a jump.
 Deadline and detection records
 ------------------------------
 
-One channel per cycle is compared with the timestamp. A channel whose window is still open when
-ts.now.tick - deadline is not negative gets one win.close pulse, within CHANNELS + 2 cycles of the
-deadline. The correlator must ignore a close for a window that it has just closed itself.
+Deadlines past the window pointer are held in deadline time, the timestamp in ticks less the sum of
+every jump since reset. The unit adds each ts.jump_amount into jump_total (32.16) and registers
+deadline_now, the tick part of ts.now - jump_total, in every cycle but that of ts.jump. In that cycle
+ts.now already carries the jump and jump_total does not yet, so deadline_now holds. A committed
+decision has seen no jump since its read, because a jump stales it, so its deadline is converted by
+subtracting the tick part of jump_total at the commit. The open window, the entry RAM and the job all
+carry the converted value. A jump then moves no deadline in sample terms, whether the window is open,
+the entry waits for its job or the job runs, and no entry word is rewritten. Dropping the fraction of
+jump_total makes a deadline fall due up to one tick late, never early.
+
+One channel per cycle is compared with deadline_now. A channel whose window is still open when
+deadline_now - deadline is not negative gets one win.close pulse, within CHANNELS + 3 cycles of the
+deadline. The correlator must ignore a close for a window that it has just closed itself. The
+checker asserts that deadline_now advances by at most one tick per cycle across every jump.
 
 A detection record is taken only for a channel with an open window. It is written into a 1R1W hold RAM
 by channel, its channel number goes into a FIFO, and it is copied into word 1 of the entry in arrival
@@ -355,7 +367,8 @@ read for a decision before its opening time. The unit tests are listed below.
      - Jumps of +37 and -29 ticks while each channel's next entry waits with its conversion behind an
        open initial-ranging window, a jump of +300 ticks while single grants are deferred, then 12
        jumps at random times through grants on all 32 channels. Every window must open no earlier than
-       its opening time
+       its opening time. A window open across a jump must close at its deadline moved by the jump, and
+       every job must carry its deadline in deadline time
    * - grant_load
      - 32 aligned channels at K = 1, 56-symbol grants with 8-symbol guards, job delay after the record
    * - grant_random
