@@ -42,6 +42,9 @@ module ftr_grant_chk
     input logic         [     CH_W-1:0]                  defer_channel,
     input logic         [   TICK_W-1:0]                  defer_open_tick,
     input logic         [   TICK_W-1:0]                  now,
+    input ts_t                                           ts_now,
+    input logic                                          jump,
+    input ts_t                                           jump_amount,
     input logic         [   TICK_W-1:0]                  deadline_now
 );
 
@@ -241,26 +244,46 @@ module ftr_grant_chk
   // Deadline time
   // ===========================================================================
 
-  // A jump leaves the deadline time in place, so it advances by at most a tick per cycle. The
-  // first step after reset loads it and is not checked.
+  // Deadline time is the timestamp less every jump since reset, a cycle late, and holds in the
+  // cycle of a jump. A jump therefore never moves it. The sum is kept here from the timestamp port.
+  ts_t               jumps_seen;
+  ts_t               time_last;
+  logic              jump_last;
   logic [TICK_W-1:0] deadline_last;
   logic [       1:0] deadline_armed;
+  ts_t               time_less_jumps;
 
   always_ff @(posedge clk) begin
+    time_last     <= ts_now;
+    jump_last     <= jump;
     deadline_last <= deadline_now;
     if (!rst_n) begin
+      jumps_seen     <= '0;
       deadline_armed <= '0;
     end else begin
       deadline_armed <= {deadline_armed[0], 1'b1};
+      if (jump) begin
+        jumps_seen <= ts_t'(jumps_seen + jump_amount);
+      end
     end
   end
 
-  a_deadline_time_steady :
+  assign time_less_jumps = ts_t'(time_last - jumps_seen);
+
+  a_deadline_time_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      deadline_armed[1] |-> (deadline_now - deadline_last) <= TICK_W'(1))
+      deadline_armed[1] && !jump_last |-> deadline_now == time_less_jumps.tick)
   else begin
     failures++;
-    $error("a_deadline_time_steady");
+    $error("a_deadline_time_follows");
+  end
+
+  a_deadline_time_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deadline_armed[1] && jump_last |-> deadline_now == deadline_last)
+  else begin
+    failures++;
+    $error("a_deadline_time_holds");
   end
 
 endmodule
@@ -300,5 +323,8 @@ bind ftr_grant ftr_grant_chk #(
     .defer_channel      (decided_channel),
     .defer_open_tick    (decided_open_tick),
     .now                (ts.now.tick),
+    .ts_now             (ts.now),
+    .jump               (ts.jump),
+    .jump_amount        (ts.jump_amount),
     .deadline_now       (deadline_now)
 );

@@ -228,7 +228,9 @@ module ftr_grant_tb
     end
   end
 
-  // Jumps move the timestamp, every anchor and every pending boundary in one cycle.
+  // Jumps move the timestamp, every anchor and every pending boundary in one cycle. The pulse is
+  // set with the same blocking update as the tick, so the unit sees both in one cycle as from the
+  // timebase.
   logic        jump_pulse = 1'b0;
   bit          jump_request = 1'b0;
   logic [31:0] jump_ticks;
@@ -308,9 +310,9 @@ module ftr_grant_tb
       jump_cycle = cycle;
       jumps++;
       jump_request = 1'b0;
-      jump_pulse <= 1'b1;
+      jump_pulse = 1'b1;
     end else begin
-      jump_pulse <= 1'b0;
+      jump_pulse = 1'b0;
     end
   end
 
