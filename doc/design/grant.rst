@@ -262,7 +262,8 @@ jump_total makes a deadline fall due up to one tick late, never early.
 One channel per cycle is compared with deadline_now. A channel whose window is still open when
 deadline_now - deadline is not negative gets one win.close pulse, within CHANNELS + 3 cycles of the
 deadline. The correlator must ignore a close for a window that it has just closed itself. The
-checker asserts that deadline_now advances by at most one tick per cycle across every jump.
+checker keeps its own sum of the jumps from the timestamp port and asserts that deadline_now is the
+timestamp less that sum a cycle later, and that it holds in the cycle of a jump.
 
 A detection record is taken only for a channel with an open window. It is written into a 1R1W hold RAM
 by channel, its channel number goes into a FIFO, and it is copied into word 1 of the entry in arrival
