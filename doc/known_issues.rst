@@ -113,13 +113,6 @@ not a measurement.
 
    * - Case
      - Reason
-   * - Forward jump while a window is open or a burst is demodulated
-     - A window that is already open keeps its sample positions, but its deadline and the job's
-       deadline are held in ticks and compared with the jumped timestamp. A forward jump larger
-       than the slack after the burst's last sample, 40 symbols plus DEADLINE_MARGIN less the
-       channelizer latency (about 330 ticks at k = 1 with the reset margin), closes the window early
-       and zeroes every symbol whose samples have not arrived, with truncated and deadline set.
-       Adding the jump amount to the deadlines of open windows and active jobs would remove it
    * - Peak refinement next to a position below the peak threshold
      - The neighbours of the best position enter the parabola whatever their own normalized
        correlation. When a neighbour's magnitude is larger than the peak but its energy keeps it
