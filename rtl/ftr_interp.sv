@@ -241,8 +241,11 @@ module ftr_interp
     logic [IDX_W-1:0] written_room;
     logic [IDX_W-1:0] have_room;
     logic [IDX_W-1:0] have_values;
+    logic [IDX_W-1:0] written_ahead;
+    logic [      3:0] written_needed;
     logic             slope_needed;
     logic             missing;
+    logic             unwritten;
     logic             late;
     logic             running;
 
@@ -259,6 +262,13 @@ module ftr_interp
     // every word up to sample base + 3 received
     assign have_values = {rcv_word[lc], 1'b0} - base[lc] - IDX_W'(VALUE_AFTER + 2)
         + IDX_W'(!base[lc][0]);
+
+    // Only words not yet written to the ring can expire at the deadline. A job
+    // held back by the output ports waits for the prefetch of written words.
+    assign written_ahead = {write_index[IDX_W-1:1], 1'b0} - base[lc];
+    assign written_needed = (slope_needed ? 4'(SPAN_AFTER + 2) : 4'(VALUE_AFTER + 2))
+        - 4'(!base[lc][0]);
+    assign unwritten = $signed(written_ahead) < $signed({{(IDX_W - 4) {1'b0}}, written_needed});
 
     // Start-pass symbols of the ranging set sum their derivative as well.
     assign slope_needed = (count[lc] + LENGTH_W'(1)) < LENGTH_W'(pre_length[lc]);
@@ -281,7 +291,7 @@ module ftr_interp
         fetch_want_q[lc] <= active[lc] && !zero_mode[lc] && !fetch_room[IDX_W-1]
             && !written_room[IDX_W-1];
         issue_ready_q[lc] <= running && (hold_off[lc] == '0) && (zero_mode[lc] || !missing);
-        expire_q[lc] <= running && !zero_mode[lc] && missing && late;
+        expire_q[lc] <= running && !zero_mode[lc] && missing && unwritten && late;
         next_last_q[lc] <= !in_start[lc] && (count[lc] == length[lc] - LENGTH_W'(1));
         next_tracked_q[lc] <= !in_start[lc] && (count[lc] + LENGTH_W'(2) == held_count[lc]);
         free_q[lc] <= !in_start[lc] && (count[lc] + LENGTH_W'(1) < held_count[lc]);

@@ -7,6 +7,7 @@ module ftr_interp_chk
   import ftr_pkg::*;
 #(
     parameter int LANE          = 0,
+    parameter int CHANNELS      = 32,
     parameter int LANE_CHANNELS = 16,
     parameter int LC_W          = 4
 ) (
@@ -32,6 +33,9 @@ module ftr_interp_chk
     input logic                                   fetch_fifo_valid,
     input logic                                   back_valid_q,
     input logic [         LC_W-1:0]               back_lc_q,
+    input logic [LANE_CHANNELS-1:0]               zero_mode,
+    input logic [LANE_CHANNELS-1:0][   IDX_W-1:0] base,
+    input logic [     CHANNELS-1:0][   IDX_W-1:0] write_index,
     input logic [LANE_CHANNELS-1:0][LENGTH_W-1:0] count,
     input logic [LANE_CHANNELS-1:0][LENGTH_W-1:0] length,
     input logic [              9:0]               symbol_credits,
@@ -97,6 +101,22 @@ module ftr_interp_chk
   end
 
   // ===========================================================================
+  // Deadline zeroing
+  // ===========================================================================
+
+  // The deadline acts only on a channel whose next samples are not in the ring.
+  // Zero mode follows the wait two cycles later, and by then sample base + 7
+  // must still have been unwritten, whatever the symbol reaches.
+  for (genvar lc = 0; lc < LANE_CHANNELS; lc++) begin : g_deadline
+    a_deadline_unwritten :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        zero_mode[lc]
+    ) |-> $signed(
+        $past(write_index[2*lc+LANE], 2) - $past(base[lc], 2)
+    ) <= 8'sd7);
+  end
+
+  // ===========================================================================
   // Ring port and credits
   // ===========================================================================
 
@@ -122,6 +142,7 @@ endmodule
 
 bind ftr_interp ftr_interp_chk #(
     .LANE         (LANE),
+    .CHANNELS     (CHANNELS),
     .LANE_CHANNELS(LANE_CHANNELS),
     .LC_W         (LC_W)
 ) u_interp_chk (
@@ -147,6 +168,9 @@ bind ftr_interp ftr_interp_chk #(
     .fetch_fifo_valid(fetch_fifo_valid),
     .back_valid_q    (back_valid_q),
     .back_lc_q       (back_lc_q),
+    .zero_mode       (zero_mode),
+    .base            (base),
+    .write_index     (level.write_index),
     .count           (count),
     .length          (length),
     .symbol_credits  (symbol_credits),
