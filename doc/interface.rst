@@ -442,10 +442,16 @@ Deadline
 --------
 
 Each grant has a deadline, t_start + (post/2 + length + 40) x 2^k ticks + DEADLINE_MARGIN, with post in
-samples, so even a one-symbol grant's last window position is searched before it. A window still open at the deadline is closed with the positions searched so far. If the
-burst's samples are still missing at the deadline, the remaining symbols are emitted as zero and the
-report has truncated and deadline set. A grant whose channel stops delivering samples is therefore still
-reported, and its queue still drains.
+samples, so even a one-symbol grant's last window position is searched before it. A window still open at the deadline is closed with the positions searched so far.
+
+The deadline limits the wait for samples that have not arrived, and nothing else. When the demodulator
+reaches a symbol at or after the deadline and the samples that the symbol needs have not all been
+received, that symbol and every later symbol of the burst are emitted as zero, and the report has
+truncated and deadline set. Samples that have been received and are still in the ring are demodulated
+however late the demodulator reaches them. A stall of the symbol or report port delays the demodulator
+but not the samples, so it can truncate a burst only through a ring overrun, which sets truncated
+without deadline. A grant whose channel stops delivering samples is still reported, and its queue still
+drains.
 
 Rate changes
 ------------
@@ -484,8 +490,8 @@ burst is demodulated at the expected position x.
 
 The burst then emits exactly length symbols on m_sym, in order, the first with first set and the last
 with tlast set. Symbols of different channels interleave. A symbol whose samples were overwritten in the
-ring before they were read, or did not arrive by the deadline, is emitted as zero and the report has
-truncated set. Symbols are corrected in timing and carrier phase and scaled to the unit constellation in
+ring before they were read, or had not arrived when the demodulator reached it after the deadline
+(section `Deadline`_), is emitted as zero and the report has truncated set. Symbols are corrected in timing and carrier phase and scaled to the unit constellation in
 Q2.13 (8192 is 1.0, so a QPSK point lies at (+-5793, +-5793)).
 
 Reports
@@ -560,7 +566,7 @@ Each report is one 128-bit beat.
      - Reported at once, descriptor invalid
    * - 9
      - deadline
-     - Samples stopped before the burst ended
+     - Samples of the burst had not arrived when they were needed after the deadline
    * - 15:10
      - 
      - Zero

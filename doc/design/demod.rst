@@ -171,10 +171,13 @@ listed below.
 Words are taken whole, so the last symbol of a burst needs ring samples up to b + 3 for an even base and
 up to b + 4 for an odd one. With the MF delay this is 11 or 12 raw samples after the last symbol's
 instant. A symbol whose needed words include a response with resp_ok low is issued with zero samples and
-zero set, and the job's TRUNCATED flag is set. A channel that waits for samples after its deadline tick
-enters zero mode: every remaining symbol issues at once with zero set, and TRUNCATED and DEADLINE are
-set. Either way the burst gives exactly its length in symbols. The symbol and summary FIFOs in ted hold
-512 and 4 entries, and interp issues against those credits, so ted never stalls. The symbol FIFO
+zero set, and the job's TRUNCATED flag is set. A channel that waits after its deadline tick for a word
+that has not been written to the ring yet (2w + 2 > write_index) enters zero mode: every remaining
+symbol issues at once with zero set, and TRUNCATED and DEADLINE are set. A channel that waits only for
+the prefetch of written words keeps waiting, however late it is, because a long stall of the output
+ports can hold a job back until well after its deadline while its words are still in the ring. Either
+way the burst gives exactly its length in symbols. The symbol and summary FIFOs in ted hold 512 and 4
+entries, and interp issues against those credits, so ted never stalls. The symbol FIFO
 (ftr_ted_fifo) keeps its body in a one-read one-write RAM behind the project's wrapper and its head
 in four flops. It is this deep because the symbol port, one symbol per cycle for both lanes, is the
 narrowest point at full load: with it the lanes finish their bursts, and send their reports, while
@@ -990,7 +993,8 @@ The bound checkers assert the properties below.
        flight, a free write-back steps exactly 2 samples, the step
        advance is 1 or 2 samples plus a fraction (mu stays in [0, 1)), a job ends with count equal to
        length, the write-back comes within 21 cycles of the issue, ring requests hold until accepted
-       and are even, a response has a tag waiting, credits stay in range
+       and are even, a response has a tag waiting, credits stay in range, and a channel enters zero
+       mode only while sample b + 7 has not been written to the ring
    * - ftr_carrier_chk
      - An output symbol meets a loaded carrier context, one that reads the context phasor finds its
        last update landed, and a held symbol's phasor leaves its rotation in the cycle the symbol
