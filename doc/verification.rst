@@ -854,8 +854,9 @@ grants cannot bring it inside. Unanchored grants go to a channel that gets no sa
        cycles. The symbol port stalls for 130,000 cycles (3,467 samples) from case cycle 60,000,
        long enough to overrun the rings, and the report port for 60,000 cycles inside it. Grants
        whose window or burst meets the stall or the 120,000 cycles after it are compared only in
-       tag, order, symbol count and the flags of grants reported at once. The 50 later grants are
-       compared in full
+       tag, order, symbol count, the flags of grants reported at once and deadline, which must be
+       clear because every channel keeps delivering samples. The 50 later grants are compared in
+       full
    * - stress_reset
      - Channels 0 to 3 at k = 1, 1, 2 and 3. Both output ports stall at case cycle 120,000 with
        three grants of each channel queued or in their windows, and a 24-cycle clk reset comes
@@ -945,8 +946,8 @@ The tests of these cases are listed below.
      - Bursts at both ends of the widest initial-ranging window, read from the ring after the whole
        window has been searched
 
-stress_mix, stress_mix_bp, stress_overrun, stress_reset, stall_short and reset_coef_boundary pass.
-The other seven fail and are listed in doc/known_issues.rst. Because the cases sit in
+stress_mix, stress_mix_bp, stress_overrun, stress_reset, stall_short, stall_report and
+reset_coef_boundary pass. The other six fail and are listed in doc/known_issues.rst. Because the cases sit in
 dv/tests/cases/, ``make model-test`` also runs the float receiver over them (check_case.py), and it
 agrees with every found flag and offset of their expect.txt.
 

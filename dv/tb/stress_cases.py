@@ -510,7 +510,8 @@ def stress_overrun():
     """Symbol port stalled for 130,000 cycles and report port for 60,000 inside it.
 
     Grants whose bursts meet the stall or its recovery may be truncated, so
-    only their tags, order, immediate flags and symbol counts are compared.
+    only their tags, order, immediate flags, deadline and symbol counts are
+    compared.
     Every later grant must be reported exactly.
     """
     channels = {0: 1, 1: 1, 2: 1, 3: 1, 4: 3}
@@ -537,7 +538,7 @@ def stress_overrun():
         first = built.sample_cycle(g.channel, slot.span[0])
         last = built.sample_cycle(g.channel, slot.span[1] + 2 * g.length)
         if last > OVERRUN_STALL_CYCLE - 10_000 and first < stall_end + OVERRUN_RECOVERY:
-            overrides[g.tag] = mask_to_immediate
+            overrides[g.tag] = mask_overrun
     finish_reports(built, overrides)
     built.events = [
         (OVERRUN_STALL_CYCLE, "stall", 0, OVERRUN_SYMBOL_STALL),
@@ -546,8 +547,9 @@ def stress_overrun():
     return built
 
 
-def mask_to_immediate(report):
-    report.mask = IMMEDIATE
+def mask_overrun(report):
+    # Every channel keeps delivering samples, so an overrun must not set deadline.
+    report.mask = IMMEDIATE | expect.DEADLINE
 
 
 # =============================================================================
