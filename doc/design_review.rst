@@ -10,7 +10,8 @@ could show. A second reading of the plan and the requirements added the cases R2
 change that added the second carrier estimate and the start-pass ranging constants (DR-20 and DR-21)
 was reviewed in the same way, and its findings are S2-1 to S2-11. The change that tracks the held
 preamble against its known symbols was reviewed in the same way, and its findings are S3-1 to S3-7. A
-reading of the burst half's RTL and the report path before release found RL-1 to RL-3. Each fault,
+reading of the burst half's RTL and the report path before release found RL-1 to RL-3, and
+the random and stall tests written for the release found RL-4 to RL-7. Each fault,
 its fix and the test or run that covers it are listed below. Severity is high where a report, a symbol
 count or a target would be wrong in normal operation, medium where it would be wrong after an error or a
 reconfiguration, and low where it needs a rare edge case.
@@ -108,7 +109,8 @@ reconfiguration, and low where it needs a rare edge case.
      - Initial ranging at k = 6 with a peak at +511.5 symbols overflows the signed 24-bit offset
      - low
      - Half-open window of [x - 1,024, x + 1,024) samples, saturation with the out-of-window flag
-     - Initial ranging at k = 6 with bursts at both window edges: not yet written
+     - model_ir_edges_k6 (k = 6, W = 1,024, bursts on the first and last positions, offsets -2^23 and
+       2^23 - 8,192 in 1/256 tick, both out of window)
    * - R2-1
      - One channel's samples stop with 16 grants queued. No rule reports its grants, the 17th grant holds
        s_grant_tready low and blocks every channel until a clk reset
@@ -399,10 +401,11 @@ reconfiguration, and low where it needs a rare edge case.
        left the 2,240 readable samples of the ring. The report has found and truncated set and every
        symbol is zero
      - high
-     - Open. The specification's W (2W samples each side) is twice the 1,024-symbol window that the
-       ring was sized for. W can be limited to 512 or read as the whole window, or the ring can grow
-       to 4,608 samples per channel, with which the test passes
-     - model_ir_wide (known)
+     - The window is W symbols wide, W samples each side of x, the window the ring is sized for. The
+       grant unit places windows, opening times, deadlines and rate boundaries in samples, and the
+       correlator bounds a window at 2,048 positions. At k = 6 every offset in the window fits the
+       24-bit field
+     - model_ir_wide, ir_max_window, model_ir_edges_k6, grant_rate (W = 1,024), pdet_single
    * - RL-2
      - A channel whose last window ended 2^31 samples ago (210 s at k = 1) is granted again. The
        decision compares the new start with the old stop in modular indices, takes the old window
@@ -425,3 +428,44 @@ reconfiguration, and low where it needs a rare edge case.
        window and Rate changes)
      - grant_early_rate, grant_late_rate, grant_horizon_edge, model_immediate,
        reset_coef_boundary
+   * - RL-4
+     - Channels 0 and 1 at k = 1 with the report port held low for 40,000 cycles, well within the
+       ring. The summary credits run out, so the next job of each lane starts after its deadline with
+       its samples in the ring. Its first symbol waits for the ring prefetch, which was taken for
+       missing samples, and the burst is reported found, truncated and deadline with every symbol
+       zero. The same wait set deadline on reports truncated by a ring overrun
+     - medium
+     - A job expires at its deadline only while the ring words of its next symbol have not been
+       written. Written words are fetched however late the job runs, and an overrun sets truncated
+       alone (interface specification, Deadline). ftr_interp_chk asserts that zero mode starts only
+       while the next samples are unwritten
+     - stall_report, stress_overrun, top_carrier_deadline
+   * - RL-5
+     - A software jump of +4,096 ticks while a burst is demodulated. Window and job deadlines were
+       held in ticks and compared with the jumped timestamp, so the deadline came 4,096 ticks early
+       and symbols 118 to 399 of the 400-symbol burst were emitted as zero with truncated and deadline
+     - high
+     - Deadlines past the window pointer are held as timestamp ticks less every jump since reset, in
+       the grant unit and in each interpolator, so a jump leaves them on the same samples
+       (interface specification, Deadline)
+     - jump_in_burst, stress_jump, grant_jump
+   * - RL-6
+     - Grants of coefficient sets 0 and 1 accepted before a +4,096-tick jump that lands between the
+       first burst and the second window. The pending switch moved with the anchors to 1,500 ticks
+       past the second burst, which was filtered with set 0, and the third grant waited behind the
+       switch and was reported late with no symbols
+     - high
+     - A boundary not yet reached keeps its tick value across a jump, to the nearest sample of the
+       earlier rate. The timebase shifts pending switches, and requests converted before the jump,
+       by -J (interface specification, Rate changes)
+     - jump_coef_boundary, tbase_strobe_rate
+   * - RL-7
+     - A grant reported unanchored after a clk reset, whose minislot lies after that of the next grant
+       B of its channel. The rate stage took its latest end as the previous grant's, so B's switch
+       to coefficient set 2 fell 105 ticks into B's window, and B was demodulated at 25.2 dB MER
+       against the model's 39.0 dB
+     - medium
+     - When the previous grant's latest end lies after B's expected start, B's boundary is the first
+       sample instant of both rates at or after B's earliest window start (interface specification,
+       Rate changes)
+     - unanchored_coef_overlap, stress_reset_full, grant_random
