@@ -86,11 +86,34 @@ module tb_ftr_ram;
   end
 
   // ===========================================================================
-  // One-read one-write wrappers: flops, 3 x 2, 1 x 2 and 2 x 1 macro tilings
+  // One-read one-write wrappers: flops, 2 x 2, 1 x 2, 1 x 1 and 2 x 1 tilings
   // ===========================================================================
 
-  for (genvar variant = 0; variant < 4; variant++) begin : g_2p
-    localparam int DEPTH = (variant == 0) ? 32 : (variant == 1) ? 300 : (variant == 2) ? 64 : 256;
+  // Reset at the start and once in mid-traffic. Accesses stop while it is low, and the model
+  // forgets what was written, because the wrapper keeps no data across a reset.
+  localparam int MID_RESET_AT = 9000;
+  localparam int RESET_CYCLES = 3;
+
+  // Traffic patterns, each for PHASE_CYCLES: random, every cycle on few addresses, every cycle
+  // reading the address being written, and sparse reads that check the read data holds.
+  localparam int PHASE_CYCLES = 700;
+  localparam int HOT_ADDRESSES = 4;
+
+  int   cycle = 0;
+  logic rst_n = 1'b0;
+
+  function automatic logic in_reset(int at);
+    return (at < RESET_CYCLES) || (at >= MID_RESET_AT && at < MID_RESET_AT + RESET_CYCLES);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    rst_n <= !in_reset(cycle + 1);
+  end
+
+  for (genvar variant = 0; variant < 5; variant++) begin : g_2p
+    localparam int DEPTH = (variant == 0) ? 32 : (variant == 1) ? 300 : (variant == 2) ? 64
+        : (variant == 3) ? 256 : 512;
     localparam int WIDTH = (variant == 0) ? 32 : (variant == 1) ? 70 : (variant == 2) ? 100 : 64;
     localparam int ADDR_W = $clog2(DEPTH);
 
@@ -102,16 +125,17 @@ module tb_ftr_ram;
     logic [ WIDTH-1:0] rdata;
     logic [ WIDTH-1:0] model             [DEPTH];
     logic [DEPTH-1:0]  written = '0;
-    logic              check = 1'b0;
-    logic [ WIDTH-1:0] expected;
     logic              check_due = 1'b0;
     logic [ WIDTH-1:0] expected_due;
+    int                reads_checked = 0;
+    int                collisions = 0;
 
     ftr_ram_2p #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH)
     ) dut (
         .clk  (clk),
+        .rst_n(rst_n),
         .we   (we),
         .waddr(waddr),
         .wdata(wdata),
@@ -120,14 +144,36 @@ module tb_ftr_ram;
         .rdata(rdata)
     );
 
-    // Read data settles one cycle after the request, so the check lags by one cycle.
-    always @(negedge clk) begin
-      if (check_due && rdata !== expected_due) begin
-        $error("ram_2p %0d x %0d: read %h, expected %h", DEPTH, WIDTH, rdata, expected_due);
-        errors++;
+    // behavioural 1R1W model
+    // The read samples the model before this edge's write, so a read of the address written in
+    // the same cycle expects the old data. Without a read the data of the last read must hold.
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        written   <= '0;
+        check_due <= 1'b0;
+      end else begin
+        if (re) begin
+          check_due    <= written[raddr];
+          expected_due <= model[raddr];
+          if (we && raddr == waddr && written[raddr]) begin
+            collisions++;
+          end
+        end
+        if (we) begin
+          model[waddr]   <= wdata;
+          written[waddr] <= 1'b1;
+        end
       end
-      check_due    <= check;
-      expected_due <= expected;
+    end
+
+    always @(negedge clk) begin
+      if (check_due) begin
+        reads_checked++;
+        if (rdata !== expected_due) begin
+          $error("ram_2p %0d x %0d: read %h, expected %h", DEPTH, WIDTH, rdata, expected_due);
+          errors++;
+        end
+      end
     end
 
     initial begin
@@ -137,37 +183,73 @@ module tb_ftr_ram;
       raddr = '0;
       wdata = '0;
       forever begin
+        int                phase;
         logic              we_next;
         logic              re_next;
         logic [ADDR_W-1:0] waddr_next;
         logic [ADDR_W-1:0] raddr_next;
-        logic [ WIDTH-1:0] data_next;
 
         @(posedge clk);
-        we_next    = ($urandom_range(1) != 0);
-        re_next    = ($urandom_range(3) != 0);
-        waddr_next = ADDR_W'($urandom_range(DEPTH - 1));
+        phase = (cycle / PHASE_CYCLES) % 4;
+        case (phase)
+          0: begin
+            we_next    = ($urandom_range(1) != 0);
+            re_next    = ($urandom_range(3) != 0);
+            waddr_next = ADDR_W'($urandom_range(DEPTH - 1));
+            raddr_next = ($urandom_range(3) == 0) ? waddr_next : ADDR_W'($urandom_range(DEPTH - 1));
+          end
+          1: begin
+            we_next    = 1'b1;
+            re_next    = 1'b1;
+            waddr_next = ADDR_W'($urandom_range(HOT_ADDRESSES - 1));
+            raddr_next = ADDR_W'($urandom_range(HOT_ADDRESSES - 1));
+          end
+          2: begin
+            we_next    = 1'b1;
+            re_next    = 1'b1;
+            waddr_next = ADDR_W'($urandom_range(DEPTH - 1));
+            raddr_next = ($urandom_range(1) == 0) ? waddr_next : waddr;
+          end
+          default: begin
+            we_next    = ($urandom_range(3) != 0);
+            re_next    = ($urandom_range(7) == 0);
+            waddr_next = ADDR_W'($urandom_range(DEPTH - 1));
+            raddr_next = ADDR_W'($urandom_range(DEPTH - 1));
+          end
+        endcase
 
-        // same-address collisions on one read in four
-        raddr_next = ($urandom_range(3) == 0) ? waddr_next : ADDR_W'($urandom_range(DEPTH - 1));
-        data_next  = WIDTH'({$urandom, $urandom, $urandom});
-        check    <= re_next && written[raddr_next];
-        expected <= model[raddr_next];
-        if (we_next) begin
-          model[waddr_next]   <= data_next;
-          written[waddr_next] <= 1'b1;
+        if (in_reset(cycle + 1)) begin
+          we_next = 1'b0;
+          re_next = 1'b0;
         end
         we    <= we_next;
         re    <= re_next;
         waddr <= waddr_next;
         raddr <= raddr_next;
-        wdata <= data_next;
+        wdata <= WIDTH'({$urandom, $urandom, $urandom, $urandom});
       end
     end
   end
 
+  function automatic void check_counts(int variant, int reads, int hits);
+    $display("ram_2p variant %0d: %0d reads checked, %0d same-address reads and writes", variant,
+             reads, hits);
+    if (reads < 1000 || hits < 100) begin
+      $error("ram_2p variant %0d: too few reads or collisions checked", variant);
+      errors++;
+    end
+  endfunction
+
   initial begin
     repeat (CYCLES) @(posedge clk);
+
+    // A mapping that saw few checked reads or collisions has not been tested.
+    check_counts(0, g_2p[0].reads_checked, g_2p[0].collisions);
+    check_counts(1, g_2p[1].reads_checked, g_2p[1].collisions);
+    check_counts(2, g_2p[2].reads_checked, g_2p[2].collisions);
+    check_counts(3, g_2p[3].reads_checked, g_2p[3].collisions);
+    check_counts(4, g_2p[4].reads_checked, g_2p[4].collisions);
+
     if (errors == 0) begin
       $display("PASS ram");
     end else begin
