@@ -138,6 +138,7 @@ module ftr_grant_window
       .WIDTH(DET_W)
   ) u_det_hold (
       .clk  (clk),
+      .rst_n(rst_n),
       .we   (det_arrive),
       .waddr(HOLD_ADDR_W'(det_channel)),
       .wdata(win.det),

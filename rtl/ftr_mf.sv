@@ -113,6 +113,7 @@ module ftr_mf
       .WIDTH(HISTORY_W)
   ) u_context (
       .clk  (clk),
+      .rst_n(rst_n),
       .we   (valid[1]),
       .waddr(CONTEXT_ADDR_W'(channel_1)),
       .wdata(history_next),

@@ -278,6 +278,7 @@ module ftr_pdet
       .WIDTH(2 * PDET_SYMS + THR_W)
   ) u_reference (
       .clk  (clk),
+      .rst_n(rst_n),
       .we   (open_valid),
       .waddr(open_channel),
       .wdata({win.open_peak_thr, win.open_reference}),
@@ -414,6 +415,7 @@ module ftr_pdet
       .WIDTH(PARAM_W)
   ) u_params (
       .clk  (clk),
+      .rst_n(rst_n),
       .we   (open_valid),
       .waddr(open_channel),
       .wdata({win.open_start, win.open_energy_thr, win.open_collision_thr}),

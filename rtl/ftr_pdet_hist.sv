@@ -60,6 +60,7 @@ module ftr_pdet_hist
       .WIDTH(ROW_W)
   ) u_rows (
       .clk  (clk),
+      .rst_n(rst_n),
       .we   (s2_valid),
       .waddr(s2_row),
       .wdata(row_new),
@@ -165,6 +166,7 @@ module ftr_pdet_hist
       .WIDTH(ENERGY_SUM_W)
   ) u_energy (
       .clk  (clk),
+      .rst_n(rst_n),
       .we   (s6_valid),
       .waddr(s6_row),
       .wdata(energy_new),

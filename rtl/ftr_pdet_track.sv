@@ -110,6 +110,7 @@ module ftr_pdet_track
       .WIDTH($bits(peak_t))
   ) u_context (
       .clk  (clk),
+      .rst_n(rst_n),
       .we   (write),
       .waddr(event_channel),
       .wdata(updated),

@@ -53,6 +53,7 @@ module ftr_rpt_stats_bank #(
       .WIDTH(COUNT_W)
   ) u_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .we   (write_enable),
       .waddr(write_channel),
       .wdata(write_value),

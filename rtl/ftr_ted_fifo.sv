@@ -56,6 +56,7 @@ module ftr_ted_fifo #(
       .WIDTH(WIDTH)
   ) u_body (
       .clk  (clk),
+      .rst_n(rst_n),
       .we   (push),
       .waddr(write_address),
       .wdata(in_data),
