@@ -18,7 +18,7 @@ PARAMS_single_link := -GCHANNELS=32 -GLINKS=1
 PARAMS_reduced     := -GCHANNELS=4 -GLINKS=2
 
 RTL_FLIST := rtl/ftr_top.f
-SIM_MODELS := rtl/common/sim/fakeram_256x64.sv rtl/common/sim/fakeregfile_128x64.sv
+SIM_MODELS := rtl/common/sim/fakeram_256x64.sv
 
 .PHONY: all lint lint-format elab test sim sim-one build-one lint-one model-test model-budget model-cases ranging-bias \
         ted-ndv ted-ndv-gen mutants mutants-prove load-cases clean

@@ -27,7 +27,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # RAM macros
 # =============================================================================
 
-PNR_MACROS = fakeram_256x64 fakeregfile_128x64
+PNR_MACROS = fakeram_256x64
 
 export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
