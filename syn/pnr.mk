@@ -8,6 +8,7 @@ include tools/pnr.mk
 PNR_DIR    ?= $(BUILD_DIR)/pnr
 PNR_UNITS  ?= $(SYN_UNITS)
 PNR_CORES  ?= 3
+PNR_JOBS   ?= $(shell n=$$(( $$(nproc) / $(PNR_CORES) )); echo $$(( n > 0 ? n : 1 )))
 PNR_CONFIG  = $(abspath syn/layout/config.mk)
 PNR_SDC     = $(abspath $(SYN_UNIT_SDC))
 
@@ -33,9 +34,9 @@ PNR_CLOCKS_ftr_rpt = clk pclk
 PNR_RESULTS = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
 PNR_REPORTS = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base
 
-PNR_FORMAT = "%-12s %7s %6s %9s %5s %9s %8s %9s %8s %6s  %-7s %s\n"
+PNR_FORMAT = "%-12s %7s %6s %9s %5s %9s %8s %9s %8s %6s %6s  %-7s %s\n"
 PNR_HEADER = printf $(PNR_FORMAT) unit cells macros unrouted drc setup_wc hold_wc setup_bc hold_bc \
-               ports result equivalence
+               ports wall_m result equivalence
 
 .PHONY: pnr pnr-platform pnr-table
 
@@ -61,22 +62,24 @@ pnr-layout-%: pnr-platform
 # $(call PNR_ROW,unit): one table row from the unit's layout summary
 PNR_ROW = summary=$(call PNR_REPORTS,$(1))/unit_summary.txt; \
   equiv=$$(sed -n '1s/, exit.*//p' $(PNR_DIR)/$(1)/equiv/result.txt 2>/dev/null); \
+  wall=$$(awk '{ total += $$2 } END { if (NR) printf "%.1f", total / 60; else print "-" }' \
+    $(PNR_DIR)/$(1)/wall.txt 2>/dev/null); \
   if [ -f $$summary ]; then \
-    awk -v unit=$(1) -v format=$(PNR_FORMAT) -v equiv="$${equiv:-not run}" \
+    awk -v unit=$(1) -v format=$(PNR_FORMAT) -v equiv="$${equiv:-not run}" -v wall="$${wall:--}" \
       '{ value[$$1] = $$2 } \
        END { ok = value["unrouted"] == "0" && value["drc"] == "0" && value["port_delay_lines"] == "0"; \
          split("setup_WC hold_WC setup_BC hold_BC", slacks, " "); \
          for (i in slacks) if (!(slacks[i] in value) || value[slacks[i]] + 0 < 0) ok = 0; \
          printf format, unit, value["cells"], value["macros"], value["unrouted"], value["drc"], \
            value["setup_WC"], value["hold_WC"], value["setup_BC"], value["hold_BC"], \
-           (value["port_delay_lines"] == "0" ? "timed" : "open"), (ok ? "met" : "failed"), equiv; \
+           (value["port_delay_lines"] == "0" ? "timed" : "open"), wall, (ok ? "met" : "failed"), equiv; \
          exit !(ok && equiv ~ /^proved/) }' $$summary; \
   elif [ -f $(PNR_DIR)/$(1)/flow.log ]; then \
     stage=$$(ls -t $(call PNR_RESULTS,$(1))/*.odb 2>/dev/null | head -1); \
     drc=$$(grep -c '^violation type' $(call PNR_REPORTS,$(1))/5_route_drc.rpt 2>/dev/null); \
-    printf "%-12s layout stopped after %s, %s DRC violations, %s, see %s\n" $(1) \
+    printf "%-12s layout stopped after %s, %s DRC violations, %s, %s min, see %s\n" $(1) \
       "$$(basename $${stage:-none} .odb)" "$${drc:-unknown}" "$${equiv:-equivalence not run}" \
-      $(PNR_DIR)/$(1)/flow.log; false; \
+      "$${wall:--}" $(PNR_DIR)/$(1)/flow.log; false; \
   else \
     printf "%-12s not laid out\n" $(1); false; \
   fi
@@ -97,17 +100,29 @@ pnr-row-%:
 # All units
 # =============================================================================
 
-# Units are laid out one after another, and a unit that fails does not stop the others. A layout
-# that stops at its final report still leaves a routed netlist, so the proof runs after a failure
-# too. The netlist simulation runs last.
+# Units are laid out PNR_JOBS at a time, each on PNR_CORES cores, and a unit that fails does not
+# stop the others. A layout that stops at its final report still leaves a routed netlist, so the
+# proof runs after a failure too. The netlist simulation runs last.
 pnr: pnr-platform
 	@mkdir -p $(PNR_DIR)
-	@status=0; for unit in $(PNR_UNITS); do \
-	  $(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-layout-$$unit || status=1; \
-	  $(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-equiv-$$unit || status=1; \
-	done; \
+	@echo "pnr: $(words $(PNR_UNITS)) units, $(PNR_JOBS) at a time on $(PNR_CORES) cores each"
+	@status=0; \
+	$(MAKE) -s -k -j$(PNR_JOBS) -Otarget -f $(firstword $(MAKEFILE_LIST)) \
+	  $(addprefix pnr-unit-,$(PNR_UNITS)) || status=1; \
 	$(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-table || status=1; \
 	$(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-gate || status=1; \
+	exit $$status
+
+# layout and proof of one unit, with the wall time of each in seconds in wall.txt
+pnr-unit-%:
+	@status=0; start=$$(date +%s); \
+	$(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-layout-$* || status=1; \
+	middle=$$(date +%s); \
+	$(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-equiv-$* || status=1; \
+	end=$$(date +%s); \
+	mkdir -p $(PNR_DIR)/$*; \
+	printf "layout %d\nequivalence %d\n" $$((middle - start)) $$((end - middle)) \
+	  > $(PNR_DIR)/$*/wall.txt; \
 	exit $$status
 
 # table of the units laid out so far
