@@ -127,7 +127,7 @@ module tb_ftr_ram;
     logic [DEPTH-1:0]  written = '0;
     logic              check_due = 1'b0;
     logic [ WIDTH-1:0] expected_due;
-    int                reads_checked = 0;
+    int                data_checks = 0;
     int                collisions = 0;
 
     ftr_ram_2p #(
@@ -168,7 +168,7 @@ module tb_ftr_ram;
 
     always @(negedge clk) begin
       if (check_due) begin
-        reads_checked++;
+        data_checks++;
         if (rdata !== expected_due) begin
           $error("ram_2p %0d x %0d: read %h, expected %h", DEPTH, WIDTH, rdata, expected_due);
           errors++;
@@ -231,10 +231,10 @@ module tb_ftr_ram;
     end
   end
 
-  function automatic void check_counts(int variant, int reads, int hits);
-    $display("ram_2p variant %0d: %0d reads checked, %0d same-address reads and writes", variant,
-             reads, hits);
-    if (reads < 1000 || hits < 100) begin
+  function automatic void check_counts(int variant, int checks, int hits);
+    $display("ram_2p variant %0d: %0d read data checks, %0d same-address reads and writes", variant,
+             checks, hits);
+    if (checks < 1000 || hits < 100) begin
       $error("ram_2p variant %0d: too few reads or collisions checked", variant);
       errors++;
     end
@@ -244,11 +244,11 @@ module tb_ftr_ram;
     repeat (CYCLES) @(posedge clk);
 
     // A mapping that saw few checked reads or collisions has not been tested.
-    check_counts(0, g_2p[0].reads_checked, g_2p[0].collisions);
-    check_counts(1, g_2p[1].reads_checked, g_2p[1].collisions);
-    check_counts(2, g_2p[2].reads_checked, g_2p[2].collisions);
-    check_counts(3, g_2p[3].reads_checked, g_2p[3].collisions);
-    check_counts(4, g_2p[4].reads_checked, g_2p[4].collisions);
+    check_counts(0, g_2p[0].data_checks, g_2p[0].collisions);
+    check_counts(1, g_2p[1].data_checks, g_2p[1].collisions);
+    check_counts(2, g_2p[2].data_checks, g_2p[2].collisions);
+    check_counts(3, g_2p[3].data_checks, g_2p[3].collisions);
+    check_counts(4, g_2p[4].data_checks, g_2p[4].collisions);
 
     if (errors == 0) begin
       $display("PASS ram");
