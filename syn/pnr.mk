@@ -114,11 +114,13 @@ pnr: pnr-platform
 	exit $$status
 
 # layout and proof of one unit, with the wall time of each in seconds in wall.txt
+# The layout flow's stages must run in order and stop at the first error, so they get -j1 -S
+# whatever make pnr was started with.
 pnr-unit-%:
 	@status=0; start=$$(date +%s); \
-	$(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-layout-$* || status=1; \
+	$(MAKE) -s -j1 -S -f $(firstword $(MAKEFILE_LIST)) pnr-layout-$* || status=1; \
 	middle=$$(date +%s); \
-	$(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-equiv-$* || status=1; \
+	$(MAKE) -s -j1 -S -f $(firstword $(MAKEFILE_LIST)) pnr-equiv-$* || status=1; \
 	end=$$(date +%s); \
 	mkdir -p $(PNR_DIR)/$*; \
 	printf "layout %d\nequivalence %d\n" $$((middle - start)) $$((end - middle)) \
