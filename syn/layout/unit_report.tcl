@@ -80,6 +80,38 @@ foreach corner $::env(CORNERS) {
   lappend lines [format "hold_%s %.1f" $corner $hold]
 }
 
+# The read address reaches the RAM tiles through the live value table of each one-read one-write
+# array, so the worst setup slack at the tiles' address and enable pins is given on its own.
+set ram_pins {}
+set ram_found [expr {![catch {
+  foreach inst [$block getInsts] {
+    if {![[$inst getMaster] isBlock]} {
+      continue
+    }
+    foreach iterm [$inst getITerms] {
+      set pin_name [[$iterm getMTerm] getName]
+      if {[string match addr_in* $pin_name] || $pin_name in {ce_in we_in}} {
+        lappend ram_pins [get_pins -quiet "[$inst getName]/$pin_name"]
+      }
+    }
+  }
+}]}]
+
+foreach corner $::env(CORNERS) {
+  set ram_slack none
+  if {!$ram_found} {
+    set ram_slack unknown
+  } elseif {[llength $ram_pins] > 0} {
+    if {[catch {
+      set paths [find_timing_paths -to $ram_pins -path_delay max -corner $corner]
+      set ram_slack [format %.1f [get_property [lindex $paths 0] slack]]
+    }]} {
+      set ram_slack unknown
+    }
+  }
+  lappend lines "ram_pin_setup_$corner $ram_slack"
+}
+
 # port delays, minimum and maximum
 set delay_report $::env(REPORTS_DIR)/unit_port_delays.txt
 check_setup -verbose -no_input_delay -no_output_delay > $delay_report
