@@ -15,8 +15,11 @@ tools/README.rst.
 Running the layout
 ==================
 
-The make targets below run the layout. Each layout runs on three cores (PNR_CORES) and leaves its
-database, reports and logs in build/pnr/<unit>/.
+The make targets below run the layout. Each layout runs on three cores (PNR_CORES), and ``make pnr``
+runs as many units at a time as the machine has cores for (PNR_JOBS, the core count divided by
+PNR_CORES, two on an 8-core machine). Each unit leaves its database, reports and logs in
+build/pnr/<unit>/, and ``make pnr`` adds wall.txt there with the wall time of its layout and of its
+proof in seconds.
 
 .. list-table:: Layout targets
    :header-rows: 1
@@ -25,8 +28,8 @@ database, reports and logs in build/pnr/<unit>/.
    * - Target
      - Run
    * - ``make pnr``
-     - every unit in turn (layout and equivalence), the unit table in build/pnr/units.txt, then the
-       netlist simulation. A unit that fails does not stop the others, but fails the target
+     - every unit (layout and equivalence, PNR_JOBS at a time), the unit table in build/pnr/units.txt,
+       then the netlist simulation. A unit that fails does not stop the others, but fails the target
    * - ``make pnr-layout-<unit>``
      - synthesis of one unit (``make synth-unit-<unit>``), then its layout through to GDS
    * - ``make pnr-equiv-<unit>``
@@ -36,7 +39,9 @@ database, reports and logs in build/pnr/<unit>/.
    * - ``make pnr-gate``
      - synthesis of the reduced build and its two top-level tests from X
    * - ``make pnr PNR_UNITS="<units>"``
-     - the same as ``make pnr`` on a subset of the units
+     - the same as ``make pnr`` on a subset of the units, started in the order given
+   * - ``make pnr PNR_JOBS=<n>``
+     - the same as ``make pnr`` with n units at a time
 
 Settings
 ========
@@ -61,7 +66,7 @@ that is not listed.
    * - Corners
      - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), RVT cells, NLDM libraries
    * - RAM macros
-     - fakeram_256x64 and fakeregfile_128x64, placed by the flow's macro placer with a halo of 2 um
+     - fakeram_256x64 only, placed by the flow's macro placer with a halo of 2 um
    * - Die
      - square, with a side of the synthesized area at 45% or 0.015 um per port bit, whichever is
        larger, plus 5 um. The core is 2 um inside the die
@@ -75,7 +80,28 @@ port bits. The pins therefore set the die size of most units, and their cells fi
 of it. The wires from the pins to the first cells are longer than those between units in the full
 block, so the port paths are timed more harshly here than they would be there.
 
-The RAM macros have a single Liberty view, which is used at both corners.
+The RAM macro has a single Liberty view, which is used at both corners.
+
+RAM macros
+==========
+
+Every RAM array over 4,096 bits is built from fakeram_256x64 tiles, whose obstruction covers the whole
+macro on M1 to M4 and whose pins route clean. The one-read one-write wrapper (ftr_ram_2p) keeps each
+such array in two banks of single-port tiles, each bank the full depth of the array. A live value
+table, one reset flop per address, gives the bank that holds the newest value of each address. The
+read goes to that bank, a write in the same cycle goes to the other bank, and the table then points at
+the written bank. A write with no read in its cycle goes to bank 0. One read and one write of any two
+addresses are therefore taken in every cycle, and a read of the address written in the same cycle
+returns the old data. The two banks double the tiles of each such array.
+
+The register file macro fakeregfile_128x64 is not used. Its M4 pins sit 24 nm from the ends of its own
+M4 power straps, inside the 0.1 um that it leaves clear of its M4 obstruction, and every unit that
+contained it ended detailed routing with 150 to 1,735 DRC violations at those pins, also with a 5 um
+halo and with every macro turned to R0.
+
+The table lookup lies on the path from the read address to the address and enable pins of the tiles.
+unit_report.tcl gives the worst setup slack at those pins of each unit (ram_pin_setup_WC and
+ram_pin_setup_BC in unit_summary.txt).
 
 Pass criteria
 =============
@@ -138,14 +164,20 @@ asserted. On pclk it does the same for pready, and for pslverr and prdata in the
 Results
 =======
 
-The figures below were measured by ``make pnr`` on the RTL of commit 6aa9ac9, one unit at a time
-(``make pnr-layout-<unit>`` and ``make pnr-equiv-<unit>``), and collected by ``make pnr-table``.
-Cells are the instances of the routed netlist without fill, tap and decap cells, so they include the
-buffers, clock tree and hold cells that the layout adds. Slacks are in ps.
+The figures below were measured by ``make pnr-layout-<unit>`` and ``make pnr-equiv-<unit>``, alone or
+under ``make pnr``, and collected by ``make pnr-table``. The RTL column gives the commit each row was
+laid out from. Commits 8976c02 and 0036cd7 hold the same RTL. The unit constraints of 8976c02 lack the
+bound on the paths between clk and pclk, which applies to ftr_rpt alone. ``make pnr`` on 0036cd7 was
+stopped before it reached ftr_mf, ftr_pdet, ftr_grant, ftr_carrier and ftr_ted, so their rows come
+from earlier runs. The ftr_carrier row predates the two-bank RAM arrays, and that unit contains no
+one-read one-write array over 4,096 bits. Cells are the instances of the routed netlist without fill,
+tap and decap cells, so they include the buffers, clock tree and hold cells that the layout adds.
+Slacks are in ps. The wall time is that of the layout and the proof together, with two layouts at a
+time on a build machine shared with other jobs.
 
 .. list-table:: Units after layout (make pnr)
    :header-rows: 1
-   :widths: 12 9 7 8 7 8 8 8 8 25
+   :widths: 11 8 7 7 5 7 7 7 7 14 7 9
 
    * - Unit
      - Cells
@@ -157,6 +189,8 @@ buffers, clock tree and hold cells that the layout adds. Slacks are in ps.
      - BC setup
      - BC hold
      - Equivalence
+     - Wall (min)
+     - RTL
    * - ftr_tlink
      - 2,873
      - 0
@@ -167,6 +201,8 @@ buffers, clock tree and hold cells that the layout adds. Slacks are in ps.
      - 892.5
      - 0.0
      - proved
+     - 2.8
+     - 0036cd7
    * - ftr_tdelay
      - 11,352
      - 0
@@ -177,6 +213,8 @@ buffers, clock tree and hold cells that the layout adds. Slacks are in ps.
      - 976.5
      - 0.0
      - proved
+     - 2.1
+     - 0036cd7
    * - ftr_servo
      - 11,775
      - 0
@@ -187,6 +225,8 @@ buffers, clock tree and hold cells that the layout adds. Slacks are in ps.
      - 897.6
      - 16.0
      - proved
+     - 3.0
+     - 0036cd7
    * - ftr_tbase
      - 53,474
      - 0
@@ -197,6 +237,8 @@ buffers, clock tree and hold cells that the layout adds. Slacks are in ps.
      - 974.6
      - 21.4
      - proved
+     - 10.7
+     - 0036cd7
    * - ftr_ingest
      - 49,714
      - 144
@@ -207,36 +249,44 @@ buffers, clock tree and hold cells that the layout adds. Slacks are in ps.
      - 652.8
      - 18.1
      - proved
+     - 16.9
+     - 0036cd7
    * - ftr_mf
-     - not reported
-     - 8
-     - with violations
-     - 579
-     - not reported
-     - not reported
-     - not reported
-     - not reported
+     - 23,479
+     - 16
+     - all
+     - 0
+     - 126.9
+     - 51.7
+     - 1045.0
+     - 21.9
      - proved
+     - 18.6
+     - 8976c02
    * - ftr_pdet
-     - not reported
-     - 15
-     - with violations
-     - 1,735
-     - not reported
-     - not reported
-     - not reported
-     - not reported
+     - 59,578
+     - 30
+     - all
+     - 0
+     - 287.5
+     - 40.1
+     - 1112.0
+     - 6.5
      - proved
+     - 22.1
+     - 8976c02
    * - ftr_grant
-     - not reported
-     - 36
-     - with violations
-     - 150
-     - not reported
-     - not reported
-     - not reported
-     - not reported
+     - 110,465
+     - 40
+     - all
+     - 0
+     - 9.5
+     - 16.5
+     - 554.9
+     - 5.4
      - proved
+     - 33.1
+     - 8976c02
    * - ftr_interp
      - 123,335
      - 0
@@ -247,6 +297,8 @@ buffers, clock tree and hold cells that the layout adds. Slacks are in ps.
      - 695.6
      - 14.4
      - proved
+     - 56.8
+     - 0036cd7
    * - ftr_carrier
      - 97,655
      - 0
@@ -257,57 +309,50 @@ buffers, clock tree and hold cells that the layout adds. Slacks are in ps.
      - 1034.3
      - 12.4
      - proved
+     - not measured
+     - 6aa9ac9
    * - ftr_ted
-     - not reported
+     - 79,223
      - 4
-     - with violations
-     - 742
-     - not reported
-     - not reported
-     - not reported
-     - not reported
+     - all
+     - 0
+     - 218.8
+     - 35.7
+     - 1067.7
+     - 9.6
      - proved
+     - 26.5
+     - 8976c02
    * - ftr_rpt
-     - 122,841
+     - 122,843
      - 0
      - all
      - 0
-     - 459.7
-     - 48.8
-     - 913.7
-     - 20.8
+     - 216.4
+     - 45.9
+     - 876.9
+     - 16.8
      - proved (clock crossings unchecked)
+     - 27.7
+     - 0036cd7
 
-Eight of the 12 units meet every criterion. Every signal net is routed in them, the router leaves no
-DRC violation, and the tightest slacks are +16.9 ps of setup at WC (ftr_ingest) and 0.0 ps of hold.
-A hold slack of 0.0 ps is a path from an input port straight to an output port of the same unit, both
-of which have a minimum delay of 0. The four units that contain fakeregfile_128x64 macros fail on
-DRC, as described below. All 12 routed netlists are proved equal to their RTL.
+Every unit meets every criterion. Every signal net is routed, the router leaves no DRC violation, and
+the tightest slacks are +9.5 ps of setup at WC (ftr_grant) and 0.0 ps of hold. A hold slack of 0.0 ps
+is a path from an input port straight to an output port of the same unit, both of which have a minimum
+delay of 0. All 12 routed netlists are proved equal to their RTL.
+
+The seven units laid out by ``make pnr`` on 0036cd7 took 119.9 minutes of wall time between them,
+ftr_interp 56.8 of it (29.7 for the layout and 27.1 for the proof). The worst setup slack at the
+address and enable pins of the RAM tiles is +836.4 ps at WC in ftr_ingest on 0036cd7. The units with
+one-read one-write arrays were laid out before that figure was reported.
 
 The full block is not laid out. Its timing after synthesis is given in the synthesis document.
-
-Units with fakeregfile_128x64 macros
-------------------------------------
-
-The units that contain fakeregfile_128x64 macros (ftr_mf, ftr_pdet, ftr_grant and ftr_ted) end
-detailed routing with DRC violations, and nearly all of them lie at the M4 pins of those macros. Each
-of these pins is a 24 nm square at the macro edge. The macro keeps 24 nm between a pin and the end of
-its own M4 power straps, and leaves 0.1 um between the edge and its M4 obstruction. The wire that
-reaches a pin, on M4 or through a via from M5, ends inside that space and breaks the spacing,
-end-of-line or corner rules against the straps or the obstruction, and some wires short to the
-straps. On ftr_mf the violations stayed with a macro halo of 5 um and with every macro turned to R0,
-and on ftr_ted a repair pass after routing removed few of them (742 to 728). The fakeram_256x64
-macros, whose M4 obstruction covers the whole macro, route clean (144 in ftr_ingest, 32 in ftr_grant).
-
-The flow's final report stops at these faults, because extraction refuses a layout with shorts. Those
-units therefore have no timing after layout, and their table row gives the DRC count of the router's
-final report. The equivalence proof runs on their routed netlist all the same.
 
 Gate-level results
 ------------------
 
-The reduced build was synthesized by ``make pnr-gate`` from the RTL of commit 6aa9ac9 to 450,522
-cells with 44 RAM macros, and both tests passed on its netlist. The results are listed below.
+The reduced build was synthesized by ``make pnr-gate`` from the RTL of commit 0036cd7 to 452,787
+cells with 52 RAM macros, and both tests passed on its netlist. The results are listed below.
 
 .. list-table:: Gate-level results (make pnr-gate)
    :header-rows: 1
