@@ -40,29 +40,6 @@ lengths, offsets and profiles. The test that still fails is listed below.
        is within the bound, and at 30 dB every RTL soft symbol of the case lies within 11 (in Q2.13) of
        the float model's (ted_soft)
 
-The reference model's own tests that fail are marked as expected failures in dv/model/tests, so
-``make model-test`` prints them as xfailed and still passes. They are listed below.
-
-.. list-table:: Known failing model tests
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - test_data_soft_symbols_at_30db
-     - Noise-free, the float model's data symbols already lie up to 0.04 from their points (the
-       six-point interpolant near mu = 0.5 and the loop's wander, make model-test). At Es/N0 = 30 dB
-       the noise is 0.022 RMS on each axis, so noise of about 2.7 times that on one axis crosses the
-       bound, and the float model puts 3 of 4,096 data symbols 0.102 to 0.113 from their points (make
-       model-test). White noise alone would put about one in 22,000 there
-   * - test_model_case_soft_symbols_within_bound[model_rolloffs]
-     - The float receiver puts 2 of the case's 1,920 soft symbols, both data symbols, 0.101 and 0.113
-       from their points (make model-test)
-   * - test_model_case_soft_symbols_within_bound[model_backpressure]
-     - The float receiver puts data symbol 106 of burst 0x502 at 0.1005 from its point at 30 dB, 1 of
-       the case's 1,536 soft symbols (make model-test). The test passed while the model's carrier loop
-       took its error against the unit decision, which gave sqrt(2) less loop gain than the block's
-       sign decision. The RTL passes model_backpressure on the same samples (make test)
-
 Missed targets
 ==============
 
