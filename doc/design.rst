@@ -81,8 +81,11 @@ constants are in ftr_pkg.
 
 Shared helpers sit in rtl/common: the single-port and one-read one-write RAM wrappers, a show-ahead FIFO,
 a synchronizer and a pipelined divider. A RAM wrapper keeps arrays of up to 4,096 bits in flops and maps
-larger arrays onto tiles of the ASAP7 macros fakeram_256x64 (single port) and fakeregfile_128x64 (one
-read, one write). The project carries its own simulation models of these macros in rtl/common/sim.
+larger arrays onto tiles of the ASAP7 single-port macro fakeram_256x64. A one-read one-write array is
+held twice, in two banks of full depth, and a live value table of one reset flop per address names the
+bank that holds each address's newest value. The read goes to that bank and a write in the same cycle
+goes to the other, so one read and one write of any addresses complete every cycle. The project
+carries its own simulation model of the macro in rtl/common/sim.
 RAM contents are never reset. Each per-channel context has a valid bit in a reset flop, and an invalid
 context reads as zero.
 

@@ -160,12 +160,6 @@ Not built or not run
      - The float receiver of check_case.py takes its registers from regs.txt only, so make model-test
        leaves out profile_snapshot and store_snapshot, whose registers are rewritten mid-run. Their
        expectations are built per grant, with the profile each grant is specified to take
-   * - Layout of the units with fakeregfile_128x64 macros (make pnr)
-     - ftr_mf, ftr_pdet, ftr_grant and ftr_ted end detailed routing with 579, 1,735, 150 and 742 DRC
-       violations, nearly all at the M4 pins of their fakeregfile_128x64 macros, whose pins sit within
-       24 nm of the macro's own M4 straps. A larger halo and a fixed orientation did not clear them.
-       Extraction refuses the shorts, so these units have no timing after layout. Building those
-       1R1W arrays from two banks of single-port fakeram macros, which route clean, is the open fix
    * - Layout of the full block
      - Not laid out. The units are laid out alone (doc/layout.rst), as the full block is far past the
        40,000 cells of one layout

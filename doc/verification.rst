@@ -1959,7 +1959,7 @@ the README. A test of the full-load and report latency cases run through dv/run_
 .. code-block:: sh
 
    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-     -F dv/tb/ftr_tb.f rtl/common/sim/fakeram_256x64.sv rtl/common/sim/fakeregfile_128x64.sv \
+     -F dv/tb/ftr_tb.f rtl/common/sim/fakeram_256x64.sv \
      --top-module ftr_tb_top -Mdir build/<name>/verilator -o ftr_tb_top
    build/<name>/verilator/ftr_tb_top +case=... +verilator+rand+reset+2 +verilator+seed+<seed> \
      +verilator+error+limit+1000

@@ -215,7 +215,7 @@ Memories
 --------
 
 The memories of ftr_pdet are listed below. All go through ftr_ram_2p, so the 32-channel build maps the
-history and the peak context onto fakeregfile_128x64 tiles and keeps the rest in flops. Window state
+history and the peak context onto two banks of fakeram_256x64 tiles and keeps the rest in flops. Window state
 (two 32-bit beat indices and the open, fresh and close-pending flags, which are reset) is held in
 flops per channel.
 
