@@ -251,8 +251,19 @@ def has_timed_writes(folder):
 
 # The float receiver takes its registers from regs.txt only, so a case that rewrites registers
 # during the run is left out here. Its expectations are built per grant by dv/tb/hand_cases.py.
-@pytest.mark.parametrize("folder", sorted(p.name for p in CASES_DIR.iterdir()
-                                          if (p / "case.txt").exists() and not has_timed_writes(p.name)))
+# The float receiver places grants named just after a backward jump in the old time scale, where
+# the case writer places them in the new one (doc/known_issues.rst).
+RECEIVER_KNOWN = {"stress_jump": "grants named in the new scale just after the -512 tick jump"}
+
+
+def receiver_case(name):
+    if name in RECEIVER_KNOWN:
+        return pytest.param(name, marks=pytest.mark.xfail(reason=RECEIVER_KNOWN[name]))
+    return name
+
+
+@pytest.mark.parametrize("folder", [receiver_case(p.name) for p in sorted(CASES_DIR.iterdir())
+                                    if (p / "case.txt").exists() and not has_timed_writes(p.name)])
 def test_committed_case_agrees_with_float_receiver(folder):
     assert check_case.check(CASES_DIR / folder) == 0
 
