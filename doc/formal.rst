@@ -9,7 +9,7 @@ formal/. Each harness (formal/ftr_<unit>_prove.sv) instantiates one unit at a re
 inputs from free variables, constrains them only as far as the unit's neighbours are specified to
 behave, and states every property as a clocked assertion of one expression. ``make formal`` runs every
 proof listed in formal/formal.mk, one per core or in make's job slots under ``make -j``, and fails
-unless each of them passes. A proof that gives no answer within 300 seconds counts as failed.
+unless each of them passes. A proof that gives no answer within 900 seconds counts as failed.
 
 Results
 =======
@@ -18,7 +18,8 @@ The table below was measured with ``make formal`` on the shared 8-core machine, 
 gained its ninth word and the grant entry grew from 426 to 458 bits. Every proof passed, and the target
 took 6 min 16 s. An earlier run of the same revision, at a load average of about 40, gave no answer
 within 300 s for ftr_grant-control, ftr_grant-order, ftr_grant-reach and ftr_rpt_apb-progress, so the
-limit holds only on a machine that is not oversubscribed. An unbounded proof holds for every reachable
+limit was raised to 900 s, which leaves room for the grant unit's larger entry and for runs beside the
+other targets of the test command. An unbounded proof holds for every reachable
 state. A bounded proof holds for every trace of the stated number of steps from reset, and one step is
 one clk cycle unless the table says otherwise. The times are wall-clock seconds with two proofs running
 at once.
