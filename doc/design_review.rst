@@ -448,7 +448,8 @@ reconfiguration, and low where it needs a rare edge case.
      - Deadlines past the window pointer are held as timestamp ticks less every jump since reset, in
        the grant unit and in each interpolator, so a jump leaves them on the same samples
        (interface specification, Deadline)
-     - jump_in_burst, stress_jump, grant_jump
+     - top_jump_open, top_jump_open_back, jump_in_burst, grant_jump, a_deadline_time_follows and
+       a_deadline_time_holds in the grant and interp checkers
    * - RL-6
      - Grants of coefficient sets 0 and 1 accepted before a +4,096-tick jump that lands between the
        first burst and the second window. The pending switch moved with the anchors to 1,500 ticks
