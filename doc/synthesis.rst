@@ -12,7 +12,7 @@ commands of the synthesis tool and its script are kept in tools/ (see tools/READ
 Running synthesis
 =================
 
-The make targets below run synthesis. Units are synthesized one after another, each run with four
+The make targets below run synthesis. Units are synthesized one after another, each run with three
 threads.
 
 .. list-table:: Synthesis targets
@@ -82,11 +82,60 @@ plain SDC. Times in syn/ftr_unit.sdc are in ps, the unit of the ASAP7 libraries.
    * - Reset inputs
      - untimed, because resets are unbuffered before placement
    * - Timing exceptions
-     - none
+     - the clock crossing of ftr_rpt only, as in the full block
 
 Every other unit port, interface members included, is timed on clk. A unit therefore gets 70% of the
 period for the logic between another unit's register and its own first register. Paths that cross
 from one unit into another through logic on both sides are timed only in the full block.
+
+Clock crossing
+--------------
+
+clk and pclk have no phase relation. The only paths between them lie in the register bridge of
+ftr_rpt (ftr_rpt_apb), which carries each APB transfer into clk by a request and acknowledge
+handshake. The direction, address, write data and strobes are held in pclk registers while the
+request passes a two-stage synchronizer, and the read data and error are held in clk registers while
+the acknowledge passes back. The reset flag, the busy flag and a Gray-coded idle count also cross,
+each through a synchronizer of its own.
+
+Every path from a register of one clock to a register of the other is bounded to one clk period
+(2,604 ps), measured without clock latency. A held word is sampled no earlier than two periods of the
+sampling clock after it was loaded, so the bound leaves it at least one clk period to settle. The
+bits of the idle count arrive within one clk period of each other, so a pclk sample never catches two
+of them changing. Hold is not checked between the clocks, because their edges drift freely and the
+handshake keeps a held word stable while it is sampled. Both constraint files hold the exceptions
+listed below.
+
+.. list-table:: Clock crossing exceptions
+   :header-rows: 1
+   :widths: 44 12 12 32
+
+   * - Command
+     - From
+     - To
+     - Check
+   * - ``set_max_delay -ignore_clock_latency``
+     - clk
+     - pclk
+     - setup, at most 2,604 ps
+   * - ``set_max_delay -ignore_clock_latency``
+     - pclk
+     - clk
+     - setup, at most 2,604 ps
+   * - ``set_false_path -hold``
+     - clk
+     - pclk
+     - hold, not checked
+   * - ``set_false_path -hold``
+     - pclk
+     - clk
+     - hold, not checked
+
+The bound is written with ``-ignore_clock_latency``, the SDC form of a datapath-only limit. The
+option ``-datapath_only`` is not SDC. The router stops reading the constraints at it, and synthesis
+drops the command and then times each path against the closest approach of the two clock edges,
+4 ps. Asynchronous clock groups must not be set beside the bound, because synthesis and the router
+then leave the crossing untimed.
 
 Results
 =======
@@ -114,6 +163,9 @@ listed below.
    * - timing.txt, timing_internal.txt, timing_inputs.txt, timing_outputs.txt
      - the ten worst paths, and the four worst of each kind, timed before buffer trees are built, so
        they read worse than the estimate on wide nets
+   * - timing_crossing.txt
+     - every path between two clocks by its endpoint, and the worst in full, for a top with two
+       clocks
    * - removed.txt
      - why each register bit of the RTL has no flip-flop (unread, constant, equal to another bit)
    * - memories.txt, cells.txt, area.txt
@@ -123,7 +175,7 @@ listed below.
    * - stages/
      - the design after each inner step of synthesis, with hints for the equivalence check
 
-The unit figures below were measured by ``make synth-units`` on commit 4176416. Areas are in um^2
+The unit figures below were measured by ``make synth-units`` on commit ed3b443. Areas are in um^2
 and times in ps.
 
 .. list-table:: Units alone (make synth-units)
@@ -215,14 +267,15 @@ and times in ps.
      - 11.9
      - 1,113
    * - ftr_rpt
-     - 102,501
+     - 102,445
      - 28,483
      - 0
-     - 15,060
-     - 271.5
+     - 15,054
+     - 206.4
      - 927
 
-Every unit meets the clock alone.
+Every unit meets the clock alone. Only ftr_rpt differs from a build with the earlier asynchronous
+clock groups (102,501 cells, 271.5 ps), because its crossing is now timed.
 
 No stage holds more than one add of about 32 bits. The timebase keeps one 32-bit carry chain per
 stage. ftr_tdelay and ftr_servo split their 48-bit sums, and the servo's 52-bit multiplier
@@ -234,7 +287,7 @@ ftr_tdelay and 278 to ftr_servo, against ``make synth-units`` on commit a93cdd0.
 Full block
 ==========
 
-The full block was synthesized by ``make synth`` on commit 4176416, at CHANNELS = 32 and LINKS = 2 with
+The full block was synthesized by ``make synth`` on commit ed3b443, at CHANNELS = 32 and LINKS = 2 with
 syn/ftr_top.sdc. That tree includes the demodulator's second carrier estimate from the held preamble
 and its data-aided tracking of long held preambles, the start-pass ranging word in every profile
 (which widens the grant entry to eight macro columns), and the split adds of ftr_tdelay and ftr_servo.
@@ -247,19 +300,61 @@ Its figures are listed below.
    * - Item
      - Value
    * - Cells
-     - 821,063
+     - 829,159
    * - Flip-flops
      - 205,540
    * - RAM macros
      - 211
    * - Area
-     - 254,622 um^2
+     - 255,118 um^2
    * - Slack before layout
-     - +13.9 ps
+     - +5.8 ps
    * - Slack in a build for speed
      - 710 ps
    * - Worst path
-     - g_lane[0].u_interp.issue_lc_q[0] to g_lane[0].u_carrier.issue_phase[413]
+     - g_lane[0].u_carrier.u_start.u_first_slope.angle_q[77] to
+       g_lane[0].u_carrier.u_start.u_first_slope.x_q[119]
 
 The slack is that of the estimate before layout. The block has not been placed and routed, so no
-figure after layout is given.
+figure after layout is given. The same tree with the earlier asynchronous clock groups in place of the
+crossing bound gave 821,063 cells, 254,622 um^2 and +13.9 ps, with its worst path from
+g_lane[0].u_interp.issue_lc_q[0] to g_lane[0].u_carrier.issue_phase[413].
+
+Clock crossing results
+======================
+
+Each run whose top has two clocks lists the paths between them in timing_crossing.txt. The crossing
+has 94 endpoints. From clk they are the 32 bits of prdata, pslverr and the first stages of the flag,
+busy, acknowledge and idle count synchronizers. From pclk they are op_write, op_addr, op_wdata,
+op_strb and the first stages of the request and seen synchronizers. The router's timing was also read
+on the synthesized netlists, with the same constraint files and slow-corner libraries and without
+wires. The worst slack of each direction on commit ed3b443 is listed below, in ps against the
+2,604 ps bound.
+
+.. list-table:: Clock crossing slack
+   :header-rows: 1
+   :widths: 16 12 18 18 18 18
+
+   * - Direction
+     - Endpoints
+     - ftr_rpt, synthesis
+     - ftr_top, synthesis
+     - ftr_rpt, router
+     - ftr_top, router
+   * - clk to pclk
+     - 39
+     - 2,220.1
+     - 2,190.0
+     - 2,317.4
+     - 2,317.4
+   * - pclk to clk
+     - 55
+     - 2,429.6
+     - 2,423.7
+     - 2,449.2
+     - 2,449.2
+
+The synthesis figures come from ``make synth-units`` and ``make synth``. The worst path from
+clk runs from resp_error through the read data multiplexer into prdata, and the worst from pclk from
+a held transfer bit (xfer_addr, xfer_strb) into its op register. The router found no hold check
+between the clocks.
