@@ -175,8 +175,10 @@ listed below.
    * - stages/
      - the design after each inner step of synthesis, with hints for the equivalence check
 
-The unit figures below were measured by ``make synth-units`` on commit ed3b443. Areas are in um^2
-and times in ps.
+The unit figures below were measured by ``make synth-units`` on commit ed3b443, and again by
+``make synth-unit-<unit>`` for the units whose RTL has changed since: ftr_carrier and ftr_grant on
+commit 0529be0 (carrier split into sums and tracking modules, grant window fix) and ftr_ted on commit
+53e5df7 (ranging estimator moved into ftr_ted_range). Areas are in um^2 and times in ps.
 
 .. list-table:: Units alone (make synth-units)
    :header-rows: 1
@@ -239,11 +241,11 @@ and times in ps.
      - 44.7
      - 1,419
    * - ftr_grant
-     - 65,760
+     - 66,364
      - 15,488
      - 36
-     - 32,524
-     - 28.8
+     - 32,651
+     - 7.5
      - 706
    * - ftr_interp
      - 100,735
@@ -253,19 +255,19 @@ and times in ps.
      - 14.7
      - 769
    * - ftr_carrier
-     - 81,592
+     - 81,214
      - 20,766
      - 0
-     - 12,697
-     - 15.4
-     - 1,115
+     - 12,676
+     - 0.5
+     - 1,095
    * - ftr_ted
-     - 65,383
-     - 19,603
+     - 63,425
+     - 18,991
      - 4
-     - 11,082
-     - 11.9
-     - 1,113
+     - 10,801
+     - 1.9
+     - 1,068
    * - ftr_rpt
      - 102,445
      - 28,483
@@ -287,37 +289,53 @@ ftr_tdelay and 278 to ftr_servo, against ``make synth-units`` on commit a93cdd0.
 Full block
 ==========
 
-The full block was synthesized by ``make synth`` on commit ed3b443, at CHANNELS = 32 and LINKS = 2 with
-syn/ftr_top.sdc. That tree includes the demodulator's second carrier estimate from the held preamble
+The full block is synthesized by ``make synth`` at CHANNELS = 32 and LINKS = 2 with syn/ftr_top.sdc.
+The tree of commit ed3b443 includes the demodulator's second carrier estimate from the held preamble
 and its data-aided tracking of long held preambles, the start-pass ranging word in every profile
-(which widens the grant entry to eight macro columns), and the split adds of ftr_tdelay and ftr_servo.
-Its figures are listed below.
+(which widens the grant entry to eight macro columns), and the split adds of ftr_tdelay and
+ftr_servo. Commit 0529be0 adds the carrier split and the grant window fix, and commit 53e5df7 the
+ted split. The figures of each are listed below.
 
 .. list-table:: Full block (make synth)
    :header-rows: 1
-   :widths: 30 70
+   :widths: 28 24 24 24
 
    * - Item
-     - Value
+     - ed3b443
+     - 0529be0
+     - 53e5df7
    * - Cells
      - 829,159
+     - 820,739
+     - 815,603
    * - Flip-flops
      - 205,540
+     - 205,632
+     - 204,350
    * - RAM macros
      - 211
-   * - Area
-     - 255,118 um^2
-   * - Slack before layout
-     - +5.8 ps
-   * - Slack in a build for speed
-     - 710 ps
-   * - Worst path
-     - g_lane[0].u_carrier.u_start.u_first_slope.angle_q[77] to
-       g_lane[0].u_carrier.u_start.u_first_slope.x_q[119]
+     - 211
+     - 211
+   * - Area (um^2)
+     - 255,118
+     - 254,672
+     - 253,953
+   * - Slack before layout (ps)
+     - +5.8
+     - +10.3
+     - +6.9
+   * - Slack in a build for speed (ps)
+     - 710
+     - 701
+     - 710
 
-The slack is that of the estimate before layout. The block has not been placed and routed, so no
-figure after layout is given. The same tree with the earlier asynchronous clock groups in place of the
-crossing bound gave 821,063 cells, 254,622 um^2 and +13.9 ps, with its worst path from
+The worst path of every build lies in the start estimate of lane 0's carrier recovery
+(g_lane[0].u_carrier.u_start). On commit 53e5df7 it runs from u_rotate.user_q[835] to
+range_product_q[39]. The slack is that of the estimate before layout. The block has not been placed
+and routed, so no figure after layout is given.
+
+The tree of commit ed3b443 with the earlier asynchronous clock groups in place of the crossing bound
+gave 821,063 cells, 254,622 um^2 and +13.9 ps, with its worst path from
 g_lane[0].u_interp.issue_lc_q[0] to g_lane[0].u_carrier.issue_phase[413].
 
 Clock crossing results
@@ -357,4 +375,5 @@ wires. The worst slack of each direction on commit ed3b443 is listed below, in p
 The synthesis figures come from ``make synth-units`` and ``make synth``. The worst path from
 clk runs from resp_error through the read data multiplexer into prdata, and the worst from pclk from
 a held transfer bit (xfer_addr, xfer_strb) into its op register. The router found no hold check
-between the clocks.
+between the clocks. On commit 53e5df7 ``make synth`` gave the same 94 endpoints, with a worst slack of
+2,304.9 ps from clk and 2,418.9 ps from pclk.
