@@ -543,14 +543,14 @@ and one burst carries BPSK data. SYNC_SHIFT is 5 in every case.
        setup phase (DR-8)
    * - rate_guard
      - Channel 0 changes from k = 5 (set 0) to k = 6 (set 1) and back at the minimum guard of 8
-       symbols. Channel 1 has an initial-ranging grant at k = 2 (window of 16 symbols, modem 10 symbols
+       symbols. Channel 1 has an initial-ranging grant at k = 2 (window of 32 symbols, modem 10 symbols
        late), then a data grant at k = 1 whose window starts 8 symbols after the latest end of the first
        burst (R2-2)
    * - profile_snapshot
      - Channel 0 at k = 1 with grant 0xD1 (coefficient set 0) followed at the minimum guard of 8
        symbols by 0xD2 (set 1 at half gain, so a symbol filtered with the wrong set misses the symbol
        bound by far). Profile 2 is rewritten 50 samples after the expected start of initial-ranging
-       grant 0xD3 (window of 16 symbols, modem 10 symbols late at -9 dB), while its window is open and
+       grant 0xD3 (window of 32 symbols, modem 10 symbols late at -9 dB), while its window is open and
        40 samples before its peak position is complete. Channel 1 has a BPSK burst 0xE1 of 96
        symbols, and profile 3 is rewritten at its window close (preamble, window, loop and ranging
        constants) and 1,200 cycles later (mode). Grant 0xE4 of profile 3 is accepted before the writes and queued
@@ -952,8 +952,8 @@ The tests of these cases are listed below.
        window has been searched
 
 stress_mix, stress_mix_bp, stress_overrun, stress_reset, stress_reset_full, reset_coef_boundary,
-unanchored_coef_overlap, jump_coef_boundary and stall_short pass. The other five fail and are listed in
-doc/known_issues.rst. Because the cases sit in
+unanchored_coef_overlap, jump_coef_boundary, stall_short and ir_max_window pass. The others fail and
+are listed in doc/known_issues.rst. Because the cases sit in
 dv/tests/cases/, ``make model-test`` also runs the float receiver over them (check_case.py), and it
 agrees with every found flag and offset of their expect.txt.
 
@@ -962,7 +962,12 @@ same line format, one test per case folder. model_rolloffs runs 30 bursts at
 Es/N0 = 30 dB and k = 1 over coefficient sets 0, 1 and 2 (roll-offs 0.25, 0.5 and 1.0), with profile
 5s + d using set s and detector d (ZCD, MZCD, ELD, MELD, MMD), two bursts per profile at offsets within
 plus or minus 3 symbols and a cfo of 0.001 cycle per symbol. Its offsets, cfo, power, MER and soft symbols
-are checked. model_rolloffs_60db and model_backpressure_60db run the cases of model_rolloffs and
+are checked. model_ir_wide and model_ir_edges_k6 run the widest initial-ranging window (W = 1,024).
+In model_ir_wide the burst lies 147.7 samples after the first position at k = 1, so its preamble is
+read from the ring after the whole window has been searched. model_ir_edges_k6 has two windows at
+k = 6 with a burst on the first position of one and on the last position of the other. Their offsets,
+-2^23 and 2^23 - 8,192 in 1/256 tick, lie at the ends of the 24-bit field, and both are flagged out of
+window. model_rolloffs_60db and model_backpressure_60db run the cases of model_rolloffs and
 model_backpressure at Es/N0 = 60 dB, with the same seed and otherwise the same stimulus, under the
 per-symbol bound. model_rolloff_bias runs 48 noise-free bursts at k = 4 over the same profiles with the loop
 held, 16 per roll-off at n/16 sample past the grid, and ``make ranging-bias`` prints the RTL's
@@ -1547,10 +1552,10 @@ up, drawn from the added lines only (``mutate.py gain BASE`` and ``mutate.py dra
 BASE``).
 
 ``make mutants`` applies every row to a copy of the tree under build/mutants/<id>/ and runs its tests
-there in the simulator, four mutants at a time (``MUTANT_JOBS``). The line is found by its number, or
-by its text when edits above it have moved it, as long as the text occurs once in the file. The
-stimulus of make ted-ndv-gen is copied into each tree. The verdicts are listed below. Only KILLED,
-EQUIV and a waived SURVIVED pass.
+there in the simulator, one mutant per core (``MUTANT_JOBS``) or in make's job slots under
+``make -j``. The line is found by its number, or by its text when edits above it have moved it, as
+long as the text occurs once in the file. The stimulus of make ted-ndv-gen is copied into each tree.
+The verdicts are listed below. Only KILLED, EQUIV and a waived SURVIVED pass.
 
 .. list-table:: Mutant verdicts
    :header-rows: 1
