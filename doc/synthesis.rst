@@ -176,10 +176,11 @@ listed below.
      - the design after each inner step of synthesis, with hints for the equivalence check
 
 The unit figures below were measured by ``make synth-units`` on commit ed3b443, and again by
-``make synth-unit-<unit>`` for the units whose RTL has changed since: ftr_carrier on commit 0529be0
-(carrier split into sums and tracking modules), ftr_ted on commit 53e5df7 (ranging estimator moved
-into ftr_ted_range) and ftr_grant on commit 0107cbb (late and early marks of the rate stage). Areas
-are in um^2 and times in ps.
+``make synth-unit-<unit>`` for the units whose RTL has changed since. These are ftr_carrier on commit
+0529be0 (carrier split into sums and tracking modules), ftr_ted on commit 53e5df7 (ranging estimator
+moved into ftr_ted_range), ftr_tbase on commit 54e1b44 (pending rate boundaries kept across a jump),
+and ftr_grant and ftr_pdet on commit b2095fb (rate stage marks and boundary fixes, W-sample
+initial-ranging window). Areas are in um^2 and times in ps.
 
 .. list-table:: Units alone (make synth-units)
    :header-rows: 1
@@ -214,12 +215,12 @@ are in um^2 and times in ps.
      - 64.6
      - 888
    * - ftr_tbase
-     - 43,340
-     - 9,644
+     - 69,262
+     - 10,017
      - 0
-     - 6,573
-     - 6.8
-     - 1,340
+     - 9,981
+     - 2.2
+     - 1,339
    * - ftr_ingest
      - 23,074
      - 4,163
@@ -235,18 +236,18 @@ are in um^2 and times in ps.
      - 10.1
      - 1,162
    * - ftr_pdet
-     - 49,202
-     - 14,462
+     - 49,101
+     - 14,452
      - 15
-     - 11,562
-     - 44.7
+     - 11,552
+     - 12.4
      - 1,419
    * - ftr_grant
-     - 72,187
-     - 16,631
+     - 72,522
+     - 16,666
      - 36
-     - 33,422
-     - 8.2
+     - 33,455
+     - 14.9
      - 706
    * - ftr_interp
      - 100,735
@@ -294,55 +295,42 @@ The full block is synthesized by ``make synth`` at CHANNELS = 32 and LINKS = 2 w
 The tree of commit ed3b443 includes the demodulator's second carrier estimate from the held preamble
 and its data-aided tracking of long held preambles, the start-pass ranging word in every profile
 (which widens the grant entry to eight macro columns), and the split adds of ftr_tdelay and
-ftr_servo. Commit 0529be0 adds the carrier split and the grant window fix, commit 53e5df7 the ted
-split, and commit 0107cbb the late and early marks of the grant rate stage. The figures of each are
-listed below.
+ftr_servo. Commit b2095fb adds the carrier and ted splits, the grant rate marks and boundary fixes,
+the timebase's pending boundaries across a jump and the W-sample initial-ranging window. The figures
+of both are listed below.
 
 .. list-table:: Full block (make synth)
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 34 33 33
 
    * - Item
      - ed3b443
-     - 0529be0
-     - 53e5df7
-     - 0107cbb
+     - b2095fb
    * - Cells
      - 829,159
-     - 820,739
-     - 815,603
-     - 822,303
+     - 849,889
    * - Flip-flops
      - 205,540
-     - 205,632
-     - 204,350
-     - 205,493
+     - 205,802
    * - RAM macros
-     - 211
-     - 211
      - 211
      - 211
    * - Area (um^2)
      - 255,118
-     - 254,672
-     - 253,953
-     - 254,782
+     - 257,925
    * - Slack before layout (ps)
      - +5.8
-     - +10.3
-     - +6.9
-     - +11.2
+     - +34.1
    * - Slack in a build for speed (ps)
      - 710
-     - 701
-     - 710
-     - 710
+     - 711
+   * - Worst path
+     - g_lane[0].u_carrier.u_start.u_first_slope.angle_q[77] to
+       g_lane[0].u_carrier.u_start.u_first_slope.x_q[119]
+     - u_tbase.rate_jumped[5] to u_tbase.pend_index[95]
 
-The worst path of the first three builds lies in the start estimate of lane 0's carrier recovery
-(g_lane[0].u_carrier.u_start). On commit 0107cbb it runs in lane 1's Farrow interpolator, from
-g_lane[1].u_interp.u_farrow.mu4_q[5][1] to g_lane[1].u_interp.u_farrow.g_axis[0].soft_term_q[4][29].
-The slack is that of the estimate before layout. The block has not been placed
-and routed, so no figure after layout is given.
+The slack is that of the estimate before layout. The block has not been placed and routed, so no
+figure after layout is given.
 
 The tree of commit ed3b443 with the earlier asynchronous clock groups in place of the crossing bound
 gave 821,063 cells, 254,622 um^2 and +13.9 ps, with its worst path from
@@ -385,5 +373,5 @@ wires. The worst slack of each direction on commit ed3b443 is listed below, in p
 The synthesis figures come from ``make synth-units`` and ``make synth``. The worst path from
 clk runs from resp_error through the read data multiplexer into prdata, and the worst from pclk from
 a held transfer bit (xfer_addr, xfer_strb) into its op register. The router found no hold check
-between the clocks. On commits 53e5df7 and 0107cbb ``make synth`` gave the same 94 endpoints, with
-a worst slack of at least 2,190.0 ps from clk and 2,418.9 ps from pclk.
+between the clocks. On commit b2095fb ``make synth`` gave the same 94 endpoints, with a worst slack
+of 2,190.0 ps from clk and 2,418.9 ps from pclk.
