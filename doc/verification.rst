@@ -523,6 +523,11 @@ and one burst carries BPSK data. SYNC_SHIFT is 5 in every case.
    * - jump_queued
      - Channel 0 at k = 1. A software jump of +2,048 ticks at case cycle 20,000 with two grants queued
        before it whose minislots are in the new time scale, and one grant accepted after it
+   * - jump_open, jump_open_back
+     - Channels 0 and 1 at k = 1. A software jump of +4,096 ticks (jump_open) or -4,096 ticks
+       (jump_open_back) at case cycle 30,000, 96 ticks before the expected start of channel 0's burst,
+       while its window is open, and 160 ticks into channel 1's 128-symbol burst, which is being
+       demodulated. Both bursts keep their sample positions and are reported found with every symbol
    * - strobes
      - Channels 0 to 5 at k = 1 to 6 with M = 0 to 3, channel 6 changing from k = 5 to 6 and channel 7
        from k = 2 to 1 at the minimum guard. Grants of 40 symbols without bursts, reported with no
@@ -720,6 +725,12 @@ and top_prof_start_reduced is ftr_tb_apb_regs.
    * - top_jump_queued
      - +case=dv/tests/cases/jump_queued
      - Commanded jump at the top level with grants queued across it, strobes across the jump
+   * - top_jump_open
+     - +case=dv/tests/cases/jump_open
+     - Forward jump with one window open and one burst in demodulation. Neither deadline is reached
+   * - top_jump_open_back
+     - +case=dv/tests/cases/jump_open_back
+     - Backward jump with one window open and one burst in demodulation
    * - top_strobes
      - +case=dv/tests/cases/strobes
      - Symbol strobes at every k, minislot strobes, rate changes at the minimum guard
@@ -854,8 +865,9 @@ grants cannot bring it inside. Unanchored grants go to a channel that gets no sa
        cycles. The symbol port stalls for 130,000 cycles (3,467 samples) from case cycle 60,000,
        long enough to overrun the rings, and the report port for 60,000 cycles inside it. Grants
        whose window or burst meets the stall or the 120,000 cycles after it are compared only in
-       tag, order, symbol count and the flags of grants reported at once. The 50 later grants are
-       compared in full
+       tag, order, symbol count, the flags of grants reported at once and deadline, which must be
+       clear because every channel keeps delivering samples. The 50 later grants are compared in
+       full
    * - stress_reset
      - Channels 0 to 3 at k = 1, 1, 2 and 3. Both output ports stall at case cycle 120,000 with
        three grants of each channel queued or in their windows, and a 24-cycle clk reset comes
@@ -952,8 +964,8 @@ The tests of these cases are listed below.
        window has been searched
 
 stress_mix, stress_mix_bp, stress_overrun, stress_reset, stress_reset_full, reset_coef_boundary,
-unanchored_coef_overlap, jump_coef_boundary, stall_short and ir_max_window pass. The others fail and
-are listed in doc/known_issues.rst. Because the cases sit in
+unanchored_coef_overlap, jump_coef_boundary, stall_short, stall_report and ir_max_window pass. The
+others fail and are listed in doc/known_issues.rst. Because the cases sit in
 dv/tests/cases/, ``make model-test`` also runs the float receiver over them (check_case.py), and it
 agrees with every found flag and offset of their expect.txt.
 
@@ -1340,6 +1352,8 @@ The cover points of the top-level plan are listed below with the test that reach
      - every case test, top_k6_link
    * - Commanded jump with grants queued across it
      - top_jump_queued
+   * - Commanded jump with a window open and a burst in demodulation
+     - top_jump_open, top_jump_open_back
    * - Server frames with CRC errors, cable asymmetry, 20 ppm, stamp noise, link drop and holdover
      - top_link_stress
    * - Link 1, failover with a bias, holdover with both links down, return of a link after holdover

@@ -224,6 +224,35 @@ module ftr_interp
   assign farrow.start_job   = start_job_q;
 
   // ===========================================================================
+  // Deadline time
+  // ===========================================================================
+
+  // Job deadlines come from the grant unit as timestamp ticks less every jump since reset. The
+  // same total is kept here, so a jump leaves every active job on the same samples.
+  ts_t               jump_total;
+  logic              frac_borrow;
+  logic [TICK_W-1:0] deadline_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jump_total <= '0;
+    end else if (ts.jump) begin
+      jump_total <= ts_t'(jump_total + ts.jump_amount);
+    end
+  end
+
+  assign frac_borrow = ts.now.frac < jump_total.frac;
+
+  // held in the jump cycle, as in the grant unit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      deadline_now <= '0;
+    end else if (!ts.jump) begin
+      deadline_now <= ts.now.tick - jump_total.tick - TICK_W'(frac_borrow);
+    end
+  end
+
+  // ===========================================================================
   // Channel state views
   // ===========================================================================
 
@@ -241,8 +270,11 @@ module ftr_interp
     logic [IDX_W-1:0] written_room;
     logic [IDX_W-1:0] have_room;
     logic [IDX_W-1:0] have_values;
+    logic [IDX_W-1:0] written_ahead;
+    logic [      3:0] written_needed;
     logic             slope_needed;
     logic             missing;
+    logic             unwritten;
     logic             late;
     logic             running;
 
@@ -260,11 +292,18 @@ module ftr_interp
     assign have_values = {rcv_word[lc], 1'b0} - base[lc] - IDX_W'(VALUE_AFTER + 2)
         + IDX_W'(!base[lc][0]);
 
+    // Only words not yet written to the ring can expire at the deadline. A job
+    // held back by the output ports waits for the prefetch of written words.
+    assign written_ahead = {write_index[IDX_W-1:1], 1'b0} - base[lc];
+    assign written_needed = (slope_needed ? 4'(SPAN_AFTER + 2) : 4'(VALUE_AFTER + 2))
+        - 4'(!base[lc][0]);
+    assign unwritten = $signed(written_ahead) < $signed({{(IDX_W - 4) {1'b0}}, written_needed});
+
     // Start-pass symbols of the ranging set sum their derivative as well.
     assign slope_needed = (count[lc] + LENGTH_W'(1)) < LENGTH_W'(pre_length[lc]);
     assign missing = slope_needed ? have_room[IDX_W-1] : have_values[IDX_W-1];
 
-    assign late = ($signed(ts.now.tick - deadline[lc]) >= 0);
+    assign late = ($signed(deadline_now - deadline[lc]) >= 0);
     assign running = active[lc] && (in_start[lc] || started[lc]) && !in_flight[lc]
         && !resume_wait[lc];
 
@@ -281,7 +320,7 @@ module ftr_interp
         fetch_want_q[lc] <= active[lc] && !zero_mode[lc] && !fetch_room[IDX_W-1]
             && !written_room[IDX_W-1];
         issue_ready_q[lc] <= running && (hold_off[lc] == '0) && (zero_mode[lc] || !missing);
-        expire_q[lc] <= running && !zero_mode[lc] && missing && late;
+        expire_q[lc] <= running && !zero_mode[lc] && missing && unwritten && late;
         next_last_q[lc] <= !in_start[lc] && (count[lc] == length[lc] - LENGTH_W'(1));
         next_tracked_q[lc] <= !in_start[lc] && (count[lc] + LENGTH_W'(2) == held_count[lc]);
         free_q[lc] <= !in_start[lc] && (count[lc] + LENGTH_W'(1) < held_count[lc]);

@@ -41,7 +41,11 @@ module ftr_grant_chk
     input logic                                          defer,
     input logic         [     CH_W-1:0]                  defer_channel,
     input logic         [   TICK_W-1:0]                  defer_open_tick,
-    input logic         [   TICK_W-1:0]                  now
+    input logic         [   TICK_W-1:0]                  now,
+    input ts_t                                           ts_now,
+    input logic                                          jump,
+    input ts_t                                           jump_amount,
+    input logic         [   TICK_W-1:0]                  deadline_now
 );
 
   int failures = 0;
@@ -236,6 +240,52 @@ module ftr_grant_chk
     $error("a_defer_holds");
   end
 
+  // ===========================================================================
+  // Deadline time
+  // ===========================================================================
+
+  // Deadline time is the timestamp less every jump since reset, a cycle late, and holds in the
+  // cycle of a jump. A jump therefore never moves it. The sum is kept here from the timestamp port.
+  ts_t               jumps_seen;
+  ts_t               time_last;
+  logic              jump_last;
+  logic [TICK_W-1:0] deadline_last;
+  logic [       1:0] deadline_armed;
+  ts_t               time_less_jumps;
+
+  always_ff @(posedge clk) begin
+    time_last     <= ts_now;
+    jump_last     <= jump;
+    deadline_last <= deadline_now;
+    if (!rst_n) begin
+      jumps_seen     <= '0;
+      deadline_armed <= '0;
+    end else begin
+      deadline_armed <= {deadline_armed[0], 1'b1};
+      if (jump) begin
+        jumps_seen <= ts_t'(jumps_seen + jump_amount);
+      end
+    end
+  end
+
+  assign time_less_jumps = ts_t'(time_last - jumps_seen);
+
+  a_deadline_time_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deadline_armed[1] && !jump_last |-> deadline_now == time_less_jumps.tick)
+  else begin
+    failures++;
+    $error("a_deadline_time_follows");
+  end
+
+  a_deadline_time_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deadline_armed[1] && jump_last |-> deadline_now == deadline_last)
+  else begin
+    failures++;
+    $error("a_deadline_time_holds");
+  end
+
 endmodule
 
 bind ftr_grant ftr_grant_chk #(
@@ -272,5 +322,9 @@ bind ftr_grant ftr_grant_chk #(
     .defer              (defer),
     .defer_channel      (decided_channel),
     .defer_open_tick    (decided_open_tick),
-    .now                (ts.now.tick)
+    .now                (ts.now.tick),
+    .ts_now             (ts.now),
+    .jump               (ts.jump),
+    .jump_amount        (ts.jump_amount),
+    .deadline_now       (deadline_now)
 );

@@ -7,6 +7,7 @@ module ftr_interp_chk
   import ftr_pkg::*;
 #(
     parameter int LANE          = 0,
+    parameter int CHANNELS      = 32,
     parameter int LANE_CHANNELS = 16,
     parameter int LC_W          = 4
 ) (
@@ -32,10 +33,17 @@ module ftr_interp_chk
     input logic                                   fetch_fifo_valid,
     input logic                                   back_valid_q,
     input logic [         LC_W-1:0]               back_lc_q,
+    input logic [LANE_CHANNELS-1:0]               zero_mode,
+    input logic [LANE_CHANNELS-1:0][   IDX_W-1:0] base,
+    input logic [     CHANNELS-1:0][   IDX_W-1:0] write_index,
     input logic [LANE_CHANNELS-1:0][LENGTH_W-1:0] count,
     input logic [LANE_CHANNELS-1:0][LENGTH_W-1:0] length,
     input logic [              9:0]               symbol_credits,
-    input logic [              9:0]               summary_credits
+    input logic [              9:0]               summary_credits,
+    input ts_t                                    ts_now,
+    input logic                                   jump,
+    input ts_t                                    jump_amount,
+    input logic [       TICK_W-1:0]               deadline_now
 );
 
   // The round trip adds three cycles to issue-to-write-back (two context
@@ -97,6 +105,22 @@ module ftr_interp_chk
   end
 
   // ===========================================================================
+  // Deadline zeroing
+  // ===========================================================================
+
+  // The deadline acts only on a channel whose next samples are not in the ring.
+  // Zero mode follows the wait two cycles later, and by then sample base + 7
+  // must still have been unwritten, whatever the symbol reaches.
+  for (genvar lc = 0; lc < LANE_CHANNELS; lc++) begin : g_deadline
+    a_deadline_unwritten :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        zero_mode[lc]
+    ) |-> $signed(
+        $past(write_index[2*lc+LANE], 2) - $past(base[lc], 2)
+    ) <= 8'sd7);
+  end
+
+  // ===========================================================================
   // Ring port and credits
   // ===========================================================================
 
@@ -118,10 +142,49 @@ module ftr_interp_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (symbol_credits <= 10'd512) && (summary_credits <= 10'd4));
 
+  // ===========================================================================
+  // Deadline time
+  // ===========================================================================
+
+  // Deadline time is the timestamp less every jump since reset, a cycle late, and holds in the
+  // cycle of a jump. A jump therefore never moves it. The sum is kept here from the timestamp port.
+  ts_t               jumps_seen;
+  ts_t               time_last;
+  logic              jump_last;
+  logic [TICK_W-1:0] deadline_last;
+  logic [       1:0] deadline_armed;
+  ts_t               time_less_jumps;
+
+  always_ff @(posedge clk) begin
+    time_last     <= ts_now;
+    jump_last     <= jump;
+    deadline_last <= deadline_now;
+    if (!rst_n) begin
+      jumps_seen     <= '0;
+      deadline_armed <= '0;
+    end else begin
+      deadline_armed <= {deadline_armed[0], 1'b1};
+      if (jump) begin
+        jumps_seen <= ts_t'(jumps_seen + jump_amount);
+      end
+    end
+  end
+
+  assign time_less_jumps = ts_t'(time_last - jumps_seen);
+
+  a_deadline_time_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deadline_armed[1] && !jump_last |-> deadline_now == time_less_jumps.tick);
+
+  a_deadline_time_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deadline_armed[1] && jump_last |-> deadline_now == deadline_last);
+
 endmodule
 
 bind ftr_interp ftr_interp_chk #(
     .LANE         (LANE),
+    .CHANNELS     (CHANNELS),
     .LANE_CHANNELS(LANE_CHANNELS),
     .LC_W         (LC_W)
 ) u_interp_chk (
@@ -147,8 +210,15 @@ bind ftr_interp ftr_interp_chk #(
     .fetch_fifo_valid(fetch_fifo_valid),
     .back_valid_q    (back_valid_q),
     .back_lc_q       (back_lc_q),
+    .zero_mode       (zero_mode),
+    .base            (base),
+    .write_index     (level.write_index),
     .count           (count),
     .length          (length),
     .symbol_credits  (symbol_credits),
-    .summary_credits (summary_credits)
+    .summary_credits (summary_credits),
+    .ts_now          (ts.now),
+    .jump            (ts.jump),
+    .jump_amount     (ts.jump_amount),
+    .deadline_now    (deadline_now)
 );
