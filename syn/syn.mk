@@ -29,7 +29,7 @@ SYN_CELL_LIBS = AO_RVT_SS_nldm_211120.lib.gz \
                 OA_RVT_SS_nldm_211120.lib.gz \
                 SEQ_RVT_SS_nldm_220123.lib \
                 SIMPLE_RVT_SS_nldm_211120.lib.gz
-SYN_MACROS    = fakeram_256x64 fakeregfile_128x64
+SYN_MACROS    = fakeram_256x64
 
 SYN_LIBS     = $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,$(SYN_CELL_LIBS)) \
                $(foreach macro,$(SYN_MACROS),$(ASAP7_LIB)/$(macro).lib)
