@@ -47,7 +47,8 @@ copied into the project.
    * - Standard cells
      - asap7sc7p5t AO, INVBUF, OA, SEQ and SIMPLE, RVT, SS corner (lib/NLDM)
    * - RAM macros
-     - fakeram_256x64 and fakeregfile_128x64 (lib/NLDM), read after the cells
+     - fakeram_256x64 (lib/NLDM), read after the cells. The one-read one-write arrays are built from
+       two banks of it.
    * - Wire estimate
      - technology LEF and the RVT cell LEF (lef/)
    * - Cells not used
@@ -176,11 +177,11 @@ listed below.
      - the design after each inner step of synthesis, with hints for the equivalence check
 
 The unit figures below were measured by ``make synth-units`` on commit ed3b443, and again by
-``make synth-unit-<unit>`` for the units whose RTL has changed since. These are ftr_carrier on commit
-0529be0 (carrier split into sums and tracking modules), ftr_ted on commit 53e5df7 (ranging estimator
-moved into ftr_ted_range), ftr_tbase on commit 54e1b44 (pending rate boundaries kept across a jump),
-and ftr_grant and ftr_pdet on commit b2095fb (rate stage marks and boundary fixes, W-sample
-initial-ranging window). Areas are in um^2 and times in ps.
+``make synth-unit-<unit>`` for the units whose RTL has changed since. These are ftr_tbase on commit
+54e1b44 (pending rate boundaries kept across a jump), ftr_interp on commit 2d24752 (deadlines kept
+across a jump), and ftr_mf, ftr_pdet, ftr_grant, ftr_ted, ftr_carrier and ftr_rpt on commit 441fd8a
+(one-read one-write arrays built from two banks of single-port macros, after the carrier and ted
+splits and the grant rate changes). Areas are in um^2 and times in ps.
 
 .. list-table:: Units alone (make synth-units)
    :header-rows: 1
@@ -229,33 +230,33 @@ initial-ranging window). Areas are in um^2 and times in ps.
      - 4.6
      - 827
    * - ftr_mf
-     - 14,953
-     - 2,662
-     - 8
-     - 4,477
-     - 10.1
-     - 1,162
+     - 15,203
+     - 2,695
+     - 16
+     - 13,332
+     - 10.8
+     - 1,161
    * - ftr_pdet
-     - 49,101
-     - 14,452
-     - 15
-     - 11,552
-     - 12.4
+     - 50,901
+     - 14,550
+     - 30
+     - 28,243
+     - 42.2
      - 1,419
    * - ftr_grant
-     - 72,522
-     - 16,666
-     - 36
-     - 33,455
-     - 14.9
-     - 706
+     - 73,288
+     - 16,779
+     - 40
+     - 37,981
+     - 55.2
+     - 708
    * - ftr_interp
-     - 100,735
-     - 21,314
+     - 102,213
+     - 21,394
      - 0
-     - 15,025
-     - 14.7
-     - 769
+     - 15,237
+     - 0.2
+     - 766
    * - ftr_carrier
      - 81,214
      - 20,766
@@ -264,12 +265,12 @@ initial-ranging window). Areas are in um^2 and times in ps.
      - 0.5
      - 1,095
    * - ftr_ted
-     - 63,425
-     - 18,991
+     - 65,815
+     - 19,503
      - 4
-     - 10,801
-     - 1.9
-     - 1,068
+     - 12,783
+     - 9.5
+     - 1,085
    * - ftr_rpt
      - 102,445
      - 28,483
@@ -295,42 +296,54 @@ The full block is synthesized by ``make synth`` at CHANNELS = 32 and LINKS = 2 w
 The tree of commit ed3b443 includes the demodulator's second carrier estimate from the held preamble
 and its data-aided tracking of long held preambles, the start-pass ranging word in every profile
 (which widens the grant entry to eight macro columns), and the split adds of ftr_tdelay and
-ftr_servo. Commit b2095fb adds the carrier and ted splits, the grant rate marks and boundary fixes,
-the timebase's pending boundaries across a jump and the W-sample initial-ranging window. The figures
-of both are listed below.
+ftr_servo. Commit 2d24752 adds the carrier and ted splits, the grant rate marks and boundary fixes,
+the timebase's pending boundaries and the deadlines kept across a jump, and the W-sample
+initial-ranging window. Commit 441fd8a builds the one-read one-write arrays from two banks of
+single-port macros. The figures of the three are listed below.
 
 .. list-table:: Full block (make synth)
    :header-rows: 1
-   :widths: 34 33 33
+   :widths: 28 24 24 24
 
    * - Item
      - ed3b443
-     - b2095fb
+     - 2d24752
+     - 441fd8a
    * - Cells
      - 829,159
-     - 849,889
+     - 851,439
+     - 857,297
    * - Flip-flops
      - 205,540
-     - 205,802
+     - 205,927
+     - 207,114
    * - RAM macros
      - 211
      - 211
+     - 238
    * - Area (um^2)
      - 255,118
-     - 257,925
+     - 258,222
+     - 292,116
    * - Slack before layout (ps)
      - +5.8
-     - +34.1
+     - -2.4
+     - +5.2
    * - Slack in a build for speed (ps)
      - 710
+     - not given
      - 711
    * - Worst path
      - g_lane[0].u_carrier.u_start.u_first_slope.angle_q[77] to
        g_lane[0].u_carrier.u_start.u_first_slope.x_q[119]
-     - u_tbase.rate_jumped[5] to u_tbase.pend_index[95]
+     - u_tbase.rate_jumped[5] to u_tbase.pend_index[767]
+     - u_tbase.rate_jumped[5] to u_tbase.pend_bound[526]
 
 The slack is that of the estimate before layout. The block has not been placed and routed, so no
-figure after layout is given.
+figure after layout is given. Commit 2d24752 missed the clock by 2.4 ps, and pend_index[575] by
+0.1 ps, on a carry chain of 33 full adders that starts at rate_jumped[5] in ftr_tbase. Commit
+441fd8a meets it by 5.2 ps on a path of the same start, so that chain is the one to shorten in the
+RTL.
 
 The tree of commit ed3b443 with the earlier asynchronous clock groups in place of the crossing bound
 gave 821,063 cells, 254,622 um^2 and +13.9 ps, with its worst path from
@@ -373,5 +386,5 @@ wires. The worst slack of each direction on commit ed3b443 is listed below, in p
 The synthesis figures come from ``make synth-units`` and ``make synth``. The worst path from
 clk runs from resp_error through the read data multiplexer into prdata, and the worst from pclk from
 a held transfer bit (xfer_addr, xfer_strb) into its op register. The router found no hold check
-between the clocks. On commit b2095fb ``make synth`` gave the same 94 endpoints, with a worst slack
-of 2,190.0 ps from clk and 2,418.9 ps from pclk.
+between the clocks. On commit 441fd8a ``make synth`` gave the same 94 endpoints, with a worst slack
+of 2,305.0 ps from clk and 2,418.9 ps from pclk.
