@@ -12,7 +12,7 @@ commands of the synthesis tool and its script are kept in tools/ (see tools/READ
 Running synthesis
 =================
 
-The make targets below run synthesis. Units are synthesized one after another, each run with four
+The make targets below run synthesis. Units are synthesized one after another, each run with three
 threads.
 
 .. list-table:: Synthesis targets
@@ -47,7 +47,8 @@ copied into the project.
    * - Standard cells
      - asap7sc7p5t AO, INVBUF, OA, SEQ and SIMPLE, RVT, SS corner (lib/NLDM)
    * - RAM macros
-     - fakeram_256x64 and fakeregfile_128x64 (lib/NLDM), read after the cells
+     - fakeram_256x64 (lib/NLDM), read after the cells. The one-read one-write arrays are built from
+       two banks of it.
    * - Wire estimate
      - technology LEF and the RVT cell LEF (lef/)
    * - Cells not used
@@ -82,11 +83,60 @@ plain SDC. Times in syn/ftr_unit.sdc are in ps, the unit of the ASAP7 libraries.
    * - Reset inputs
      - untimed, because resets are unbuffered before placement
    * - Timing exceptions
-     - none
+     - the clock crossing of ftr_rpt only, as in the full block
 
 Every other unit port, interface members included, is timed on clk. A unit therefore gets 70% of the
 period for the logic between another unit's register and its own first register. Paths that cross
 from one unit into another through logic on both sides are timed only in the full block.
+
+Clock crossing
+--------------
+
+clk and pclk have no phase relation. The only paths between them lie in the register bridge of
+ftr_rpt (ftr_rpt_apb), which carries each APB transfer into clk by a request and acknowledge
+handshake. The direction, address, write data and strobes are held in pclk registers while the
+request passes a two-stage synchronizer, and the read data and error are held in clk registers while
+the acknowledge passes back. The reset flag, the busy flag and a Gray-coded idle count also cross,
+each through a synchronizer of its own.
+
+Every path from a register of one clock to a register of the other is bounded to one clk period
+(2,604 ps), measured without clock latency. A held word is sampled no earlier than two periods of the
+sampling clock after it was loaded, so the bound leaves it at least one clk period to settle. The
+bits of the idle count arrive within one clk period of each other, so a pclk sample never catches two
+of them changing. Hold is not checked between the clocks, because their edges drift freely and the
+handshake keeps a held word stable while it is sampled. Both constraint files hold the exceptions
+listed below.
+
+.. list-table:: Clock crossing exceptions
+   :header-rows: 1
+   :widths: 44 12 12 32
+
+   * - Command
+     - From
+     - To
+     - Check
+   * - ``set_max_delay -ignore_clock_latency``
+     - clk
+     - pclk
+     - setup, at most 2,604 ps
+   * - ``set_max_delay -ignore_clock_latency``
+     - pclk
+     - clk
+     - setup, at most 2,604 ps
+   * - ``set_false_path -hold``
+     - clk
+     - pclk
+     - hold, not checked
+   * - ``set_false_path -hold``
+     - pclk
+     - clk
+     - hold, not checked
+
+The bound is written with ``-ignore_clock_latency``, the SDC form of a datapath-only limit. The
+option ``-datapath_only`` is not SDC. The router stops reading the constraints at it, and synthesis
+drops the command and then times each path against the closest approach of the two clock edges,
+4 ps. Asynchronous clock groups must not be set beside the bound, because synthesis and the router
+then leave the crossing untimed.
 
 Results
 =======
@@ -114,6 +164,9 @@ listed below.
    * - timing.txt, timing_internal.txt, timing_inputs.txt, timing_outputs.txt
      - the ten worst paths, and the four worst of each kind, timed before buffer trees are built, so
        they read worse than the estimate on wide nets
+   * - timing_crossing.txt
+     - every path between two clocks by its endpoint, and the worst in full, for a top with two
+       clocks
    * - removed.txt
      - why each register bit of the RTL has no flip-flop (unread, constant, equal to another bit)
    * - memories.txt, cells.txt, area.txt
@@ -123,11 +176,12 @@ listed below.
    * - stages/
      - the design after each inner step of synthesis, with hints for the equivalence check
 
-The unit figures below were measured by ``make synth-units`` on commit 4176416. The ftr_grant and
-ftr_tbase rows were measured again by ``make synth-unit-<unit>`` after the rate stage gained its late
-and early marks and its rule for a previous grant that ends after the next one starts, and after the
-timebase began to keep pending rate boundaries at their tick values across a jump. The timebase grew
-by the per-channel shift of the pending boundary, index and install time. Areas are in um^2 and times in ps.
+The unit figures below were measured by ``make synth-units`` on commit ed3b443, and again by
+``make synth-unit-<unit>`` for the units whose RTL has changed since. These are ftr_tbase on commit
+54e1b44 (pending rate boundaries kept across a jump), ftr_interp on commit 2d24752 (deadlines kept
+across a jump), and ftr_mf, ftr_pdet, ftr_grant, ftr_ted, ftr_carrier and ftr_rpt on commit 441fd8a
+(one-read one-write arrays built from two banks of single-port macros, after the carrier and ted
+splits and the grant rate changes). Areas are in um^2 and times in ps.
 
 .. list-table:: Units alone (make synth-units)
    :header-rows: 1
@@ -176,56 +230,57 @@ by the per-channel shift of the pending boundary, index and install time. Areas 
      - 4.6
      - 827
    * - ftr_mf
-     - 14,953
-     - 2,662
-     - 8
-     - 4,477
-     - 10.1
-     - 1,162
+     - 15,203
+     - 2,695
+     - 16
+     - 13,332
+     - 10.8
+     - 1,161
    * - ftr_pdet
-     - 49,202
-     - 14,462
-     - 15
-     - 11,562
-     - 44.7
+     - 50,901
+     - 14,550
+     - 30
+     - 28,243
+     - 42.2
      - 1,419
    * - ftr_grant
-     - 72,520
-     - 16,663
-     - 36
-     - 33,453
-     - 6.9
-     - 706
+     - 73,288
+     - 16,779
+     - 40
+     - 37,981
+     - 55.2
+     - 708
    * - ftr_interp
-     - 100,735
-     - 21,314
+     - 102,213
+     - 21,394
      - 0
-     - 15,025
-     - 14.7
-     - 769
+     - 15,237
+     - 0.2
+     - 766
    * - ftr_carrier
-     - 81,592
+     - 81,214
      - 20,766
      - 0
-     - 12,697
-     - 15.4
-     - 1,115
+     - 12,676
+     - 0.5
+     - 1,095
    * - ftr_ted
-     - 65,383
-     - 19,603
+     - 65,815
+     - 19,503
      - 4
-     - 11,082
-     - 11.9
-     - 1,113
+     - 12,783
+     - 9.5
+     - 1,085
    * - ftr_rpt
-     - 102,501
+     - 102,445
      - 28,483
      - 0
-     - 15,060
-     - 271.5
+     - 15,054
+     - 206.4
      - 927
 
-Every unit meets the clock alone.
+Every unit meets the clock alone. Only ftr_rpt differs from a build with the earlier asynchronous
+clock groups (102,501 cells, 271.5 ps), because its crossing is now timed.
 
 No stage holds more than one add of about 32 bits. The timebase keeps one 32-bit carry chain per
 stage. ftr_tdelay and ftr_servo split their 48-bit sums, and the servo's 52-bit multiplier
@@ -237,32 +292,99 @@ ftr_tdelay and 278 to ftr_servo, against ``make synth-units`` on commit a93cdd0.
 Full block
 ==========
 
-The full block was synthesized by ``make synth`` on commit 4176416, at CHANNELS = 32 and LINKS = 2 with
-syn/ftr_top.sdc. That tree includes the demodulator's second carrier estimate from the held preamble
+The full block is synthesized by ``make synth`` at CHANNELS = 32 and LINKS = 2 with syn/ftr_top.sdc.
+The tree of commit ed3b443 includes the demodulator's second carrier estimate from the held preamble
 and its data-aided tracking of long held preambles, the start-pass ranging word in every profile
-(which widens the grant entry to eight macro columns), and the split adds of ftr_tdelay and ftr_servo.
-Its figures are listed below.
+(which widens the grant entry to eight macro columns), and the split adds of ftr_tdelay and
+ftr_servo. Commit 2d24752 adds the carrier and ted splits, the grant rate marks and boundary fixes,
+the timebase's pending boundaries and the deadlines kept across a jump, and the W-sample
+initial-ranging window. Commit 441fd8a builds the one-read one-write arrays from two banks of
+single-port macros. The figures of the three are listed below.
 
 .. list-table:: Full block (make synth)
    :header-rows: 1
-   :widths: 30 70
+   :widths: 28 24 24 24
 
    * - Item
-     - Value
+     - ed3b443
+     - 2d24752
+     - 441fd8a
    * - Cells
-     - 821,063
+     - 829,159
+     - 851,439
+     - 857,297
    * - Flip-flops
      - 205,540
+     - 205,927
+     - 207,114
    * - RAM macros
      - 211
-   * - Area
-     - 254,622 um^2
-   * - Slack before layout
-     - +13.9 ps
-   * - Slack in a build for speed
-     - 710 ps
+     - 211
+     - 238
+   * - Area (um^2)
+     - 255,118
+     - 258,222
+     - 292,116
+   * - Slack before layout (ps)
+     - +5.8
+     - -2.4
+     - +5.2
+   * - Slack in a build for speed (ps)
+     - 710
+     - not given
+     - 711
    * - Worst path
-     - g_lane[0].u_interp.issue_lc_q[0] to g_lane[0].u_carrier.issue_phase[413]
+     - g_lane[0].u_carrier.u_start.u_first_slope.angle_q[77] to
+       g_lane[0].u_carrier.u_start.u_first_slope.x_q[119]
+     - u_tbase.rate_jumped[5] to u_tbase.pend_index[767]
+     - u_tbase.rate_jumped[5] to u_tbase.pend_bound[526]
 
 The slack is that of the estimate before layout. The block has not been placed and routed, so no
-figure after layout is given.
+figure after layout is given. Commit 2d24752 missed the clock by 2.4 ps, and pend_index[575] by
+0.1 ps, on a carry chain of 33 full adders that starts at rate_jumped[5] in ftr_tbase. Commit
+441fd8a meets it by 5.2 ps on a path of the same start, so that chain is the one to shorten in the
+RTL.
+
+The tree of commit ed3b443 with the earlier asynchronous clock groups in place of the crossing bound
+gave 821,063 cells, 254,622 um^2 and +13.9 ps, with its worst path from
+g_lane[0].u_interp.issue_lc_q[0] to g_lane[0].u_carrier.issue_phase[413].
+
+Clock crossing results
+======================
+
+Each run whose top has two clocks lists the paths between them in timing_crossing.txt. The crossing
+has 94 endpoints. From clk they are the 32 bits of prdata, pslverr and the first stages of the flag,
+busy, acknowledge and idle count synchronizers. From pclk they are op_write, op_addr, op_wdata,
+op_strb and the first stages of the request and seen synchronizers. The router's timing was also read
+on the synthesized netlists, with the same constraint files and slow-corner libraries and without
+wires. The worst slack of each direction on commit ed3b443 is listed below, in ps against the
+2,604 ps bound.
+
+.. list-table:: Clock crossing slack
+   :header-rows: 1
+   :widths: 16 12 18 18 18 18
+
+   * - Direction
+     - Endpoints
+     - ftr_rpt, synthesis
+     - ftr_top, synthesis
+     - ftr_rpt, router
+     - ftr_top, router
+   * - clk to pclk
+     - 39
+     - 2,220.1
+     - 2,190.0
+     - 2,317.4
+     - 2,317.4
+   * - pclk to clk
+     - 55
+     - 2,429.6
+     - 2,423.7
+     - 2,449.2
+     - 2,449.2
+
+The synthesis figures come from ``make synth-units`` and ``make synth``. The worst path from
+clk runs from resp_error through the read data multiplexer into prdata, and the worst from pclk from
+a held transfer bit (xfer_addr, xfer_strb) into its op register. The router found no hold check
+between the clocks. On commit 441fd8a ``make synth`` gave the same 94 endpoints, with a worst slack
+of 2,305.0 ps from clk and 2,418.9 ps from pclk.
