@@ -127,7 +127,7 @@ def write_expect(case, folder):
     """expect.txt with the report-by and last-sample cycles of every demodulated grant."""
     header = f"# {GENERATOR} {case.name}"
     lines = [header, "# channel tag flags mask offset offset_tol symbols report_by last_sample"]
-    for slot, report in zip(case.slots, case.reports()):
+    for slot, report in zip(case.port_order(), case.reports()):
         line = report.line()
         found = bool(report.flags & expect.FOUND)
         if found or (report.symbols > 0 and case.lane_load is not None):
