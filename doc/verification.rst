@@ -963,11 +963,10 @@ The tests of these cases are listed below.
      - Bursts at both ends of the widest initial-ranging window, read from the ring after the whole
        window has been searched
 
-stress_mix, stress_mix_bp, stress_overrun, stress_reset, stress_reset_full, reset_coef_boundary,
-unanchored_coef_overlap, jump_coef_boundary, stall_short, stall_report and ir_max_window pass. The
-others fail and are listed in doc/known_issues.rst. Because the cases sit in
-dv/tests/cases/, ``make model-test`` also runs the float receiver over them (check_case.py), and it
-agrees with every found flag and offset of their expect.txt.
+Every test of this table passes except stress_jump, which is listed in doc/known_issues.rst. Because
+the cases sit in dv/tests/cases/, ``make model-test`` also runs the float receiver over them
+(check_case.py), and it agrees with every found flag and offset of their expect.txt except three grants
+of stress_jump named next to its backward jump, also listed there.
 
 The cases that the reference model writes (dv/tests/cases/model_*) run on the same testbench with the
 same line format, one test per case folder. model_rolloffs runs 30 bursts at
