@@ -107,6 +107,18 @@ module ftr_grant_rate
     end
   end
 
+  // The timestamp is taken a cycle late, far inside the 64 ticks either way that the horizon and
+  // late limits allow, to keep the port off the lead subtract.
+  logic [TICK_W-1:0] now_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now;
+    end
+  end
+
   // samples of 2^(k-1) ticks
   logic [TICKS_W-1:0] pre_ticks;
   logic [TICKS_W-1:0] late_ticks;
@@ -122,7 +134,7 @@ module ftr_grant_rate
     s2_t_start  <= s1_t_start;
     s2_start    <= s1_t_start - TICK_W'(pre_ticks);
     s2_end      <= s1_t_start + TICK_W'(late_ticks);
-    s2_lead     <= s1_t_start - now - TICK_W'(pre_ticks);
+    s2_lead     <= s1_t_start - now_q - TICK_W'(pre_ticks);
     s2_reach    <= TICK_W'(horizon) << (s1_k - K_W'(1));
     s2_behind   <= TICK_W'(0) - (TICK_W'(LAST_SAMPLE_OFFSET) << (s1_k - K_W'(1)));
   end
