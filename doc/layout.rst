@@ -164,16 +164,16 @@ asserted. On pclk it does the same for pready, and for pslverr and prdata in the
 Results
 =======
 
-The figures below were measured by ``make pnr-layout-<unit>`` and ``make pnr-equiv-<unit>``, alone or
-under ``make pnr``, and collected by ``make pnr-table``. The RTL column gives the commit each row was
-laid out from. Commits 8976c02 and 0036cd7 hold the same RTL. The unit constraints of 8976c02 lack the
-bound on the paths between clk and pclk, which applies to ftr_rpt alone. ``make pnr`` on 0036cd7 was
-stopped before it reached ftr_mf, ftr_pdet, ftr_grant, ftr_carrier and ftr_ted, so their rows come
-from earlier runs. The ftr_carrier row predates the two-bank RAM arrays, and that unit contains no
-one-read one-write array over 4,096 bits. Cells are the instances of the routed netlist without fill,
-tap and decap cells, so they include the buffers, clock tree and hold cells that the layout adds.
-Slacks are in ps. The wall time is that of the layout and the proof together, with two layouts at a
-time on a build machine shared with other jobs.
+The figures below were measured by ``make pnr-layout-<unit>`` and ``make pnr-equiv-<unit>``, run one
+after the other for each unit by ``make pnr-unit-<unit>``, and collected by ``make pnr-table``. The
+Commit column gives the commit each row was laid out on. The six units whose RTL changed since the
+previous layouts, ftr_tbase, ftr_pdet, ftr_carrier, ftr_ted, ftr_grant and ftr_interp, were laid out on
+commit 90eb64e, three units at a time on two cores each (PNR_CORES=2), and ftr_mf was laid out
+there with them. ftr_tlink, ftr_tdelay, ftr_servo, ftr_ingest and ftr_rpt were laid out on commits
+4fc8815 to a80033f, which hold the same RTL of those units, the same unit constraints and the same
+layout settings as 90eb64e. Cells are the instances of the routed netlist without fill, tap and decap cells, so they
+include the buffers, clock tree and hold cells that the layout adds. Slacks are in ps. The wall time
+is that of the layout and the proof together, on a build machine shared with other jobs.
 
 .. list-table:: Units after layout (make pnr)
    :header-rows: 1
@@ -190,7 +190,7 @@ time on a build machine shared with other jobs.
      - BC hold
      - Equivalence
      - Wall (min)
-     - RTL
+     - Commit
    * - ftr_tlink
      - 2,873
      - 0
@@ -202,7 +202,7 @@ time on a build machine shared with other jobs.
      - 0.0
      - proved
      - 2.8
-     - 0036cd7
+     - a80033f
    * - ftr_tdelay
      - 11,352
      - 0
@@ -214,7 +214,7 @@ time on a build machine shared with other jobs.
      - 0.0
      - proved
      - 2.1
-     - 0036cd7
+     - a80033f
    * - ftr_servo
      - 11,775
      - 0
@@ -226,19 +226,19 @@ time on a build machine shared with other jobs.
      - 16.0
      - proved
      - 3.0
-     - 0036cd7
+     - a80033f
    * - ftr_tbase
-     - 53,474
+     - 87,288
      - 0
      - all
      - 0
-     - 45.3
-     - 48.1
-     - 974.6
-     - 21.4
-     - proved
-     - 10.7
-     - 0036cd7
+     - 30.3
+     - 38.2
+     - 977.5
+     - 16.0
+     - not finished: the proof had not ended
+     - not measured
+     - 90eb64e
    * - ftr_ingest
      - 49,714
      - 144
@@ -250,7 +250,7 @@ time on a build machine shared with other jobs.
      - 18.1
      - proved
      - 16.9
-     - 0036cd7
+     - 8f4833b
    * - ftr_mf
      - 23,479
      - 16
@@ -261,68 +261,68 @@ time on a build machine shared with other jobs.
      - 1045.0
      - 21.9
      - proved
-     - 18.6
-     - 8976c02
+     - 6.7
+     - 90eb64e
    * - ftr_pdet
-     - 59,578
+     - 64,582
      - 30
      - all
      - 0
-     - 287.5
-     - 40.1
-     - 1112.0
-     - 6.5
+     - 389.1
+     - 41.9
+     - 1162.5
+     - 5.9
      - proved
-     - 22.1
-     - 8976c02
+     - 19.6
+     - 90eb64e
    * - ftr_grant
-     - 110,465
+     - 128,712
      - 40
      - all
      - 0
-     - 9.5
-     - 16.5
-     - 554.9
-     - 5.4
+     - -66.5
+     - 10.3
+     - 543.1
+     - 5.5
      - proved
-     - 33.1
-     - 8976c02
+     - 25.4
+     - 90eb64e
    * - ftr_interp
-     - 123,335
+     - 127,802
      - 0
      - all
      - 0
-     - 24.6
-     - 42.6
-     - 695.6
-     - 14.4
+     - 14.3
+     - 46.6
+     - 673.9
+     - 18.5
      - proved
-     - 56.8
-     - 0036cd7
+     - 47.9
+     - 90eb64e
    * - ftr_carrier
-     - 97,655
+     - 97,769
      - 0
      - all
      - 0
-     - 147.8
-     - 36.1
-     - 1034.3
-     - 12.4
+     - 126.3
+     - 43.2
+     - 1027.3
+     - 16.4
      - proved
-     - not measured
-     - 6aa9ac9
+     - 14.3
+     - 90eb64e
    * - ftr_ted
-     - 79,223
+     - 76,769
      - 4
      - all
      - 0
-     - 218.8
-     - 35.7
-     - 1067.7
-     - 9.6
+     - 100.6
+     - 41.6
+     - 1018.5
+     - 7.9
      - proved
-     - 26.5
-     - 8976c02
+     - 14.3
+     - 90eb64e
    * - ftr_rpt
      - 122,843
      - 0
@@ -334,24 +334,33 @@ time on a build machine shared with other jobs.
      - 16.8
      - proved (clock crossings unchecked)
      - 27.7
-     - 0036cd7
+     - 4fc8815
 
-Every unit meets every criterion. Every signal net is routed, the router leaves no DRC violation, and
-the tightest slacks are +9.5 ps of setup at WC (ftr_grant) and 0.0 ps of hold. A hold slack of 0.0 ps
-is a path from an input port straight to an output port of the same unit, both of which have a minimum
-delay of 0. All 12 routed netlists are proved equal to their RTL.
+Ten units meet every criterion. ftr_grant fails one: its worst setup slack at WC is -66.5 ps, with
+a total negative setup slack of -674.3 ps at WC. Every net of ftr_grant is routed, the router leaves no
+DRC violation in it, its hold slacks and its BC setup slack are positive, and its routed netlist is
+proved equal to its RTL. Its worst path starts at the input port ts.now[18], whose input delay is
+781.2 ps, runs through 27 hold buffers that the layout added on that input and through the carry
+chains of the subtraction s1_t_start - now - pre_ticks in ftr_grant_rate, and ends at
+u_rate.s2_lead[29]. Synthesis left 55.2 ps of setup slack on the unit. The layout of ftr_grant on
+8976c02, whose rate boundary had no timestamp input, met with +9.5 ps. Commit 5476cc5 registers the
+timestamp before that subtraction, and ftr_grant has not been laid out on it.
 
-The seven units laid out by ``make pnr`` on 0036cd7 took 119.9 minutes of wall time between them,
-ftr_interp 56.8 of it (29.7 for the layout and 27.1 for the proof). The worst setup slack at the
-address and enable pins of the RAM tiles is +836.4 ps at WC in ftr_ingest on 0036cd7. The units with
-one-read one-write arrays were laid out before that figure was reported.
+ftr_tbase meets every criterion of the layout, but the proof of its routed netlist had not ended
+when this table was written, so it is not counted as passing. Among the other units the tightest slacks are +14.3 ps of setup at WC (ftr_interp) and 0.0 ps of hold.
+A hold slack of 0.0 ps is a path from an input port straight to an output port of the same unit, both
+of which have a minimum delay of 0. Eleven routed netlists are proved equal to their RTL.
+
+The six units laid out and proved on 90eb64e took 128.0 minutes of wall time between them,
+ftr_interp 47.8 of it (20.2 for the layout and 27.7 for the proof, within the 30 minutes that a proof is given). The worst
+setup slack at the address and enable pins of the RAM tiles is +112.6 ps at WC, in ftr_grant.
 
 The full block is not laid out. Its timing after synthesis is given in the synthesis document.
 
 Gate-level results
 ------------------
 
-The reduced build was synthesized by ``make pnr-gate`` from the RTL of commit 0036cd7 to 452,787
+The reduced build was synthesized by ``make pnr-gate`` from the RTL of commit 90eb64e to 452,700
 cells with 52 RAM macros, and both tests passed on its netlist. The results are listed below.
 
 .. list-table:: Gate-level results (make pnr-gate)
