@@ -87,6 +87,14 @@ Missed targets
        e0, and the second reading also gives the second carrier estimate. At k >= 3 the last symbol needs ring samples up
        to four samples past the burst's last sample, 600 cycles at k = 3, so the bound can't be met
        there at any issue rate
+   * - No negative setup slack after layout, ftr_grant at WC
+     - Missed by 44.5 ps after two layouts (make pnr, commit 5476cc5, and -66.5 ps on 90eb64e). Both
+       worst paths start at the unit's timestamp input port, which carries 30% of the period as input
+       delay, and end in the rate stage's lead and the deadline time's jump total. Every other
+       criterion is met and the routed netlist is proved equal (doc/layout.rst)
+   * - Routed netlist of ftr_tbase proved equal to its RTL
+     - The proof of the layout of commit 90eb64e ended with no answer (make pnr), so it does not pass.
+       The layout itself meets every criterion
    * - Soft symbols within 0.1 of the unit point at Es/N0 of 60 dB or more
      - Missed by the MELD burst of ted_soft_60db, whose data loop runs at KP_DATA 4, by the float
        model as well (section `Failing tests`_). Met by every other 60 dB test
@@ -191,6 +199,16 @@ Not built or not run
      - The float receiver of check_case.py takes its registers from regs.txt only, so make model-test
        leaves out profile_snapshot and store_snapshot, whose registers are rewritten mid-run. Their
        expectations are built per grant, with the profile each grant is specified to take
+   * - Coverage figures of this revision
+     - make coverage checks 90% of lines and branches per file in every run of the test command, but
+       the figures in the README and doc/coverage.rst were measured on commit 07fcc9b. The files added
+       since (ftr_carrier_sums, ftr_carrier_track, ftr_ted_range) have no row of their own there
+   * - Rate boundary across a jump
+     - The rule that keeps a pending boundary at its tick value across a jump places it inside a
+       burst in progress when the jump exceeds the gap between two grants of different rate or
+       coefficient set (stress_jump, section `Failing tests`_). The rule and the timebase's shift of
+       pending switches have to be restated together, so the 32-channel build is not released while
+       this stands
    * - Layout of the full block
      - Not laid out. The units are laid out alone (doc/layout.rst), as the full block is far past the
        40,000 cells of one layout

@@ -169,7 +169,7 @@ after the other for each unit by ``make pnr-unit-<unit>``, and collected by ``ma
 Commit column gives the commit each row was laid out on. The six units whose RTL changed since the
 previous layouts, ftr_tbase, ftr_pdet, ftr_carrier, ftr_ted, ftr_grant and ftr_interp, were laid out on
 commit 90eb64e, three units at a time on two cores each (PNR_CORES=2), and ftr_mf was laid out
-there with them. ftr_tlink, ftr_tdelay, ftr_servo, ftr_ingest and ftr_rpt were laid out on commits
+there with them. ftr_grant was laid out a second time on commit 5476cc5, the release candidate. ftr_tlink, ftr_tdelay, ftr_servo, ftr_ingest and ftr_rpt were laid out on commits
 4fc8815 to a80033f, which hold the same RTL of those units, the same unit constraints and the same
 layout settings as 90eb64e. Cells are the instances of the routed netlist without fill, tap and decap cells, so they
 include the buffers, clock tree and hold cells that the layout adds. Slacks are in ps. The wall time
@@ -236,8 +236,8 @@ is that of the layout and the proof together, on a build machine shared with oth
      - 38.2
      - 977.5
      - 16.0
-     - not finished: the proof had not ended
-     - not measured
+     - no answer (exit 2)
+     - not kept
      - 90eb64e
    * - ftr_ingest
      - 49,714
@@ -276,17 +276,17 @@ is that of the layout and the proof together, on a build machine shared with oth
      - 19.6
      - 90eb64e
    * - ftr_grant
-     - 128,712
+     - 114,006
      - 40
      - all
      - 0
-     - -66.5
-     - 10.3
-     - 543.1
-     - 5.5
+     - -44.5
+     - 19.9
+     - 564.7
+     - 6.5
      - proved
-     - 25.4
-     - 90eb64e
+     - not kept
+     - 5476cc5
    * - ftr_interp
      - 127,802
      - 0
@@ -336,20 +336,22 @@ is that of the layout and the proof together, on a build machine shared with oth
      - 27.7
      - 4fc8815
 
-Ten units meet every criterion. ftr_grant fails one: its worst setup slack at WC is -66.5 ps, with
-a total negative setup slack of -674.3 ps at WC. Every net of ftr_grant is routed, the router leaves no
-DRC violation in it, its hold slacks and its BC setup slack are positive, and its routed netlist is
-proved equal to its RTL. Its worst path starts at the input port ts.now[18], whose input delay is
-781.2 ps, runs through 27 hold buffers that the layout added on that input and through the carry
-chains of the subtraction s1_t_start - now - pre_ticks in ftr_grant_rate, and ends at
-u_rate.s2_lead[29]. Synthesis left 55.2 ps of setup slack on the unit. The layout of ftr_grant on
-8976c02, whose rate boundary had no timestamp input, met with +9.5 ps. Commit 5476cc5 registers the
-timestamp before that subtraction, and ftr_grant has not been laid out on it.
+Ten units meet every criterion. ftr_grant fails one in both of its layouts. On 90eb64e its worst
+setup slack at WC was -66.5 ps, on a path from the input port ts.now, whose input delay is 781.2 ps,
+through the subtraction s1_t_start - now - pre_ticks of ftr_grant_rate to u_rate.s2_lead. Commit
+5476cc5 registers the timestamp before that subtraction, and the second layout, on 5476cc5 and shown
+in the table, misses by -44.5 ps at WC on a path from ts.now to the jump total of the deadline time
+(jump_total[43]). Every net of ftr_grant is routed, the router leaves no DRC violation in it, its
+hold slacks and its BC setup slack are positive, and its routed netlist is proved equal to its RTL.
+Both misses start at the unit's timestamp input, which in the full block is driven by registers of
+ftr_tbase rather than by a port with 30% of the period outside it. The layout of ftr_grant on
+8976c02, before the rate stage and the deadline time read the timestamp, met with +9.5 ps.
 
-ftr_tbase meets every criterion of the layout, but the proof of its routed netlist had not ended
-when this table was written, so it is not counted as passing. Among the other units the tightest slacks are +14.3 ps of setup at WC (ftr_interp) and 0.0 ps of hold.
-A hold slack of 0.0 ps is a path from an input port straight to an output port of the same unit, both
-of which have a minimum delay of 0. Eleven routed netlists are proved equal to their RTL.
+ftr_tbase meets every criterion of the layout, but the proof of its routed netlist ended with no
+answer (exit 2), so it is not counted as passing. Among the other units the tightest slacks are +14.3
+ps of setup at WC (ftr_interp) and 0.0 ps of hold. A hold slack of 0.0 ps is a path from an input
+port straight to an output port of the same unit, both of which have a minimum delay of 0. Eleven
+routed netlists are proved equal to their RTL.
 
 The six units laid out and proved on 90eb64e took 128.0 minutes of wall time between them,
 ftr_interp 47.8 of it (20.2 for the layout and 27.7 for the proof, within the 30 minutes that a proof is given). The worst
