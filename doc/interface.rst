@@ -765,6 +765,19 @@ Preamble symbols 32 and up of a longer preamble are read from the store when the
 store words that hold them must not be rewritten while a grant of that profile is between the head of
 the window queue and its report, or those symbols of that grant take the new values.
 
+Register access time
+--------------------
+
+Every APB transfer is answered within 7 pclk cycles plus 46 clk cycles, whatever the traffic at the
+other ports. The time is counted from the rising pclk edge that ends the setup phase to the rising pclk
+edge at which PREADY is sampled high. It holds for any ratio of the two clocks and for back-to-back
+transfers, and covers a synchronizer that resolves one cycle late on each crossing. A transfer that
+meets a reset of either domain is excluded (section `Resets of one domain`_).
+
+The bound is set by a read of a statistics low word, which can wait for up to 31 clk cycles while
+events of other channels that were held back for earlier reads are added to the same counter. Every
+other transfer is answered within 7 pclk cycles plus 15 clk cycles.
+
 Resets of one domain
 ====================
 
@@ -841,3 +854,6 @@ Where requests can meet on one resource the outcome is fixed as follows.
        the bits written
    * - Two statistics events for one channel counter in one cycle
      - Both are counted
+   * - Statistics read and an event on the same counter in every cycle
+     - The read takes the counter's slot and is answered within the bound of section `Register access
+       time`_. Each event held back for it is added later, so no event is lost or counted twice

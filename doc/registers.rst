@@ -726,5 +726,5 @@ are cleared by a clk reset and by CTRL.STATS_CLEAR.
      - Sync beats that moved a valid anchor
 
 Events that occur in the same cycle are all counted. The low-word read returns the count of every event
-up to a cycle within the read, and a read of a counter that has an event in every cycle waits until it
-has none. Events in the few cycles before a STATS_CLEAR write takes effect are cleared with the counts.
+up to a cycle within the read. It is served even while its counter takes an event in every cycle, and is
+answered within the bound of the interface specification (section Register access time). Events in the few cycles before a STATS_CLEAR write takes effect are cleared with the counts.
