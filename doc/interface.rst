@@ -772,7 +772,9 @@ Every APB transfer is answered within 7 pclk cycles plus 46 clk cycles, whatever
 other ports. The time is counted from the rising pclk edge that ends the setup phase to the rising pclk
 edge at which PREADY is sampled high. It holds for any ratio of the two clocks and for back-to-back
 transfers, and covers a synchronizer that resolves one cycle late on each crossing. A transfer that
-meets a reset of either domain is excluded (section `Resets of one domain`_).
+meets a reset of either domain is excluded (section `Resets of one domain`_). A transfer whose setup
+phase ends within 24 pclk cycles plus 24 clk cycles after a reset of either domain ends also waits for
+the bridge to recover, and is answered within the sum of the two bounds.
 
 The bound is set by a read of a statistics low word, which can wait for up to 31 clk cycles while
 events of other channels that were held back for earlier reads are added to the same counter. Every

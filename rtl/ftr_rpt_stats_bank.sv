@@ -28,15 +28,52 @@ module ftr_rpt_stats_bank #(
   // Issue
   // ===========================================================================
 
-  // Events take every slot. A counter read fills a slot without an event and adds zero.
-  logic            issue_valid;
-  logic            issue_read;
-  logic [CH_W-1:0] issue_channel;
+  // A waiting read takes the slot, and an event of another channel in that cycle is held back with a
+  // bit per channel. The next slot of that channel adds the held event with its own. An event whose
+  // channel already holds one takes the slot instead, so no event waits for more than one other, and
+  // a read waits only while held events of other channels arrive again.
+  localparam int ADD_W = 2;
 
-  assign read_taken    = read_pending && !event_valid;
+  logic [CHANNELS-1:0] held;
+  logic                same_channel;
+  logic                event_held;
+  logic                hold_event;
+  logic                issue_valid;
+  logic                issue_read;
+  logic [    CH_W-1:0] issue_channel;
+  logic [   ADD_W-1:0] issue_add;
+
+  assign same_channel  = event_valid && (event_channel == read_channel);
+  assign event_held    = event_valid && held[event_channel];
+
+  assign read_taken    = read_pending && (same_channel || !event_held);
+  assign hold_event    = read_taken && event_valid && !same_channel;
   assign issue_valid   = event_valid || read_pending;
-  assign issue_read    = !event_valid;
-  assign issue_channel = event_valid ? event_channel : read_channel;
+  assign issue_read    = read_taken;
+  assign issue_channel = read_taken ? read_channel : event_channel;
+
+  // Held events from before a clear are dropped with the counts.
+  always_comb begin
+    issue_add = ADD_W'(held[issue_channel] && !clear);
+    if (event_valid && !hold_event) begin
+      issue_add = issue_add + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      if (clear) begin
+        held <= '0;
+      end else if (issue_valid) begin
+        held[issue_channel] <= 1'b0;
+      end
+      if (hold_event) begin
+        held[event_channel] <= 1'b1;
+      end
+    end
+  end
 
   // ===========================================================================
   // Counter memory
@@ -77,6 +114,7 @@ module ftr_rpt_stats_bank #(
 
   logic               low_valid;
   logic               low_read;
+  logic [  ADD_W-1:0] low_add;
   logic [   CH_W-1:0] low_channel;
   logic               low_written;
 
@@ -103,6 +141,7 @@ module ftr_rpt_stats_bank #(
 
   always_ff @(posedge clk) begin
     low_read    <= issue_read;
+    low_add     <= issue_add;
     low_channel <= issue_channel;
   end
 
@@ -134,7 +173,7 @@ module ftr_rpt_stats_bank #(
     end
   end
 
-  assign low_sum = {1'b0, low_base} + {{HALF_W{1'b0}}, !low_read};
+  assign low_sum = {1'b0, low_base} + (HALF_W + 1)'(low_add);
 
   // ===========================================================================
   // High half and write

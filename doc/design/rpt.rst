@@ -149,9 +149,9 @@ on one channel and the RAM's old-data read during a write.
    * - Stage
      - Work
    * - Issue
-     - The event, or a counter read when there is no event, reads the RAM
+     - The event or a waiting counter read reads the RAM, and the add (0 to 2) is formed
    * - Low
-     - Forwarding select, then the low 32 bits plus one (plus zero for a read), carry registered
+     - Forwarding select, then the low 32 bits plus the add, carry registered
    * - High
      - High 32 bits plus the carry, RAM write and, for a read, the answer
 
@@ -160,9 +160,47 @@ zero until its counter is first written. Clearing these bits takes one cycle aft
 STATS_CLEAR, and nothing has to wait for a sweep of the RAM. Events still in the pipeline at a clear are
 dropped with the counts, and a counter read in the pipeline answers with the count before the clear.
 
-A counter read waits for a cycle in which its bank has no event. Events of one counter usually come far
-less often than once per cycle, so the wait is short, but an event in every cycle holds the read off for
-as long as it lasts.
+A waiting counter read takes the bank's slot, even in a cycle with an event. An event of another
+channel in that cycle is held back in a held bit of its channel (CHANNELS flops per bank, reset and
+cleared with the counts). The next slot of that channel, an event or a read, adds the held event with
+its own, so an add is 0, 1 or 2. An event whose channel already holds one takes the slot instead, and
+the read waits a cycle. Held bits are set only when a read takes the slot, and each cycle that a read
+waits clears one held bit of another channel. A read is therefore issued within CHANNELS - 1 cycles and
+answered 4 to CHANNELS + 3 cycles after stats_read_valid, which a_stats_read_bound in ftr_rpt_chk
+checks. A read of a channel with a held bit returns the count with the held event, so every read sees
+every event up to its slot.
+
+The APB bound of the interface specification (Register access time) adds up as follows, counted from
+the pclk edge that ends the setup phase. A late synchronizer is counted on every crossing.
+
+.. list-table:: Register access time
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Step
+     - pclk
+     - clk
+   * - Access phase, then req raised from the hold state
+     - 2
+     -
+   * - Previous transfer's req low to busy and ack low, then back in pclk (back-to-back only)
+     -
+     - 4
+   * - req to op_valid
+     -
+     - 4
+   * - op_valid to stats_read_valid, slot, bank stages, op_done and ack
+     -
+     - 7
+   * - Wait for the slot
+     -
+     - 31
+   * - ack to PREADY sampled
+     - 5
+     -
+   * - Total
+     - 7
+     - 46
 
 Report assembly
 ---------------
@@ -238,6 +276,13 @@ state of ftr_rpt.
    * - rpt_stats
      - Every source at once, often on one channel, reads in flight, every counter against a count
        model, STATS_CLEAR, carry into the high word
+   * - rpt_stats_busy
+     - An overflow event in every cycle, on the channel read, round robin over every channel and at
+       random, with 120 reads of the OVERFLOW and GRANTS counters, each read's time checked against
+       the specification's bound and its value against the count model, every counter checked
+       exactly once the events stop, then a read in the first cycle after a reset of each domain
+   * - rpt_stats_busy_fast
+     - rpt_stats_busy with pclk at 555 MHz, faster than clk
    * - rpt_clk_reset
      - Short clk resets (1, 2 and 4 cycles) at every clk cycle of a write, then a write in the first pclk
        cycle after the reset, which must be refused after a late reset and only then, a refused

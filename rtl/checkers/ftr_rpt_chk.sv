@@ -6,6 +6,7 @@
 module ftr_rpt_chk
   import ftr_pkg::*;
 #(
+    parameter int CHANNELS   = 32,
     parameter int FIFO_DEPTH = 8
 ) (
     input logic                clk,
@@ -101,6 +102,15 @@ module ftr_rpt_chk
   a_stats_done_after_read :
   assert property (p_stats_done_after_read);
 
+  // Four pipeline cycles, plus one cycle for each held event of another channel.
+  localparam int STATS_READ_CYCLES = CHANNELS + 3;
+
+  property p_stats_read_bound;
+    @(posedge clk) disable iff (!rst_n) stats_read_valid |-> ##[1:STATS_READ_CYCLES] stats_read_done;
+  endproperty
+  a_stats_read_bound :
+  assert property (p_stats_read_bound);
+
   // ===========================================================================
   // Summaries and report FIFO
   // ===========================================================================
@@ -174,7 +184,9 @@ module ftr_rpt_chk
 
 endmodule
 
-bind ftr_rpt ftr_rpt_chk u_ftr_rpt_chk (
+bind ftr_rpt ftr_rpt_chk #(
+    .CHANNELS(CHANNELS)
+) u_ftr_rpt_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .pclk            (pclk),

@@ -1084,6 +1084,157 @@ module ftr_rpt_tb #(
   endtask
 
   // ===========================================================================
+  // Statistics reads under an event in every cycle
+  // ===========================================================================
+
+  localparam int ACCESS_PCLK = 7;
+  localparam int ACCESS_CLK = 46;
+  localparam int RECOVERY_PCLK = 24;
+  localparam int RECOVERY_CLK = 24;
+
+  typedef enum int {
+    BUSY_READ_CHANNEL,
+    BUSY_ROUND_ROBIN,
+    BUSY_RANDOM
+  } busy_pattern_e;
+
+  busy_pattern_e busy_pattern;
+  int            busy_channel = 0;
+  bit            busy_stop = 1'b0;
+
+  // clk cycles from each statistics read to its answer
+  int stats_read_start;
+  int stats_read_longest = 0;
+
+  always @(posedge clk) begin
+    if (u_dut.stats_read_valid) begin
+      stats_read_start = int'(cycle);
+    end
+    if (u_dut.stats_read_done && int'(cycle) - stats_read_start > stats_read_longest) begin
+      stats_read_longest = int'(cycle) - stats_read_start;
+    end
+  end
+
+  task automatic drive_overflow();
+    int turn = 0;
+    while (!busy_stop) begin
+      int channel;
+      case (busy_pattern)
+        BUSY_READ_CHANNEL: channel = busy_channel;
+        BUSY_ROUND_ROBIN:  channel = turn % CHANNELS;
+        default:           channel = ($urandom % 4 == 0) ? busy_channel : $urandom % CHANNELS;
+      endcase
+      level.overflow <= 1'b1;
+      level.overflow_channel <= CHANNEL_W'(channel);
+      turn++;
+      @(posedge clk);
+    end
+    level.overflow <= 1'b0;
+  endtask
+
+  // The wait runs from the rising pclk edge that ends the setup phase to the edge that samples PREADY.
+  task automatic timed_read(input logic [15:0] addr, output logic [31:0] data, output realtime wait_time);
+    realtime setup_end;
+    @(negedge pclk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = addr;
+    pwdata  = '0;
+    pstrb   = 4'h0;
+    @(posedge pclk);
+    setup_end = $realtime;
+    @(negedge pclk);
+    penable = 1'b1;
+    do @(posedge pclk); while (!pready);
+    data = prdata;
+    check(!pslverr, $sformatf("read 0x%04h gave PSLVERR", addr));
+    wait_time = $realtime - setup_end;
+    @(negedge pclk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic test_stats_busy();
+    realtime bound = 2.0 * (ACCESS_PCLK * pclk_half_ps + ACCESS_CLK * CLK_HALF_PS);
+    realtime longest = 0;
+    event_run = 1'b1;
+
+    for (int pattern = BUSY_READ_CHANNEL; pattern <= BUSY_RANDOM; pattern++) begin
+      busy_pattern = busy_pattern_e'(pattern);
+      busy_stop = 1'b0;
+      fork
+        drive_overflow();
+        begin
+          for (int n = 0; n < 40; n++) begin
+            int channel = (n % 4 == 0) ? CHANNELS - 1 : $urandom % CHANNELS;
+            int counter = (n % 5 == 4) ? STAT_GRANTS : STAT_OVERFLOW;
+            logic [15:0] addr = 16'(STAT_BASE + 'h40 * channel + 8 * counter);
+            logic [31:0] low;
+            logic [31:0] high;
+            logic [63:0] value;
+            longint low_bound;
+            longint high_bound;
+            realtime wait_time;
+
+            busy_channel = channel;
+            low_bound = count_model[channel][counter];
+            timed_read(addr, low, wait_time);
+            high_bound = count_model[channel][counter];
+            read_ok(addr + 16'd4, high);
+            value = {high, low};
+            check(wait_time <= bound, $sformatf(
+                  "read of counter %0d of channel %0d took %0t, bound %0t", counter, channel,
+                  wait_time, bound));
+            check(value >= 64'(low_bound) && value <= 64'(high_bound), $sformatf(
+                  "counter %0d of channel %0d read %0d, outside %0d..%0d", counter, channel, value,
+                  low_bound, high_bound));
+            if (wait_time > longest) begin
+              longest = wait_time;
+            end
+          end
+          busy_stop = 1'b1;
+        end
+      join
+      repeat (10) @(posedge clk);
+      check_all_counters();
+    end
+    // a read right after a reset of each domain alone waits for the bridge to recover
+    for (int domain = 0; domain < 2; domain++) begin
+      realtime recovery = 2.0 * (RECOVERY_PCLK * pclk_half_ps + RECOVERY_CLK * CLK_HALF_PS);
+      logic [31:0] low;
+      realtime wait_time;
+
+      // far enough from the last answer that the reset is not a late one
+      repeat (20) @(posedge pclk);
+      if (domain == 0) begin
+        @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (3) @(posedge clk);
+        rst_n <= 1'b1;
+        clear_model();
+      end else begin
+        @(posedge pclk);
+        presetn <= 1'b0;
+        repeat (3) @(posedge pclk);
+        presetn <= 1'b1;
+      end
+      timed_read(16'(STAT_BASE + 8 * STAT_OVERFLOW), low, wait_time);
+      check(wait_time <= bound + recovery, $sformatf(
+            "read after the %s reset took %0t, bound %0t", domain ? "pclk" : "clk", wait_time,
+            bound + recovery));
+      check(low == 32'(count_model[0][STAT_OVERFLOW]), $sformatf(
+            "counter after the %s reset read %0d, expected %0d", domain ? "pclk" : "clk", low,
+            count_model[0][STAT_OVERFLOW]));
+      $display("read after the %s reset %0t", domain ? "pclk" : "clk", wait_time);
+    end
+
+    $display("longest register read %0t, bound %0t, longest statistics read %0d clk cycles", longest,
+             bound, stats_read_longest);
+    event_run = 1'b0;
+  endtask
+
+  // ===========================================================================
   // Reset tests
   // ===========================================================================
 
@@ -1406,6 +1557,7 @@ module ftr_rpt_tb #(
       "rpt_regs":           test_regs();
       "rpt_range":          test_range();
       "rpt_stats":          test_stats();
+      "rpt_stats_busy":     test_stats_busy();
       "rpt_clk_reset":      test_clk_reset();
       "rpt_clk_reset_late": test_clk_reset_late();
       "rpt_pclk_reset":     test_pclk_reset();
