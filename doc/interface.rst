@@ -524,6 +524,14 @@ stronger peak is used. A best position at the first or last searched position of
 If no position exceeds the threshold, or the window energy stays below ENERGY_THR, found is clear and the
 burst is demodulated at the expected position x.
 
+The best position p is refined by a parabola through the squared correlation magnitudes m(p-1), m(p)
+and m(p+1), whether or not the two neighbours exceed the threshold. With d = 2 m(p) - m(p-1) - m(p+1),
+the refinement is 0.5 (m(p+1) - m(p-1)) / d sample. Its magnitude is rounded to the nearest 1/8192
+sample, halves upward, and the result is limited to -4096 to 4095 in 1/8192 sample. When d is zero or
+negative, which happens when a neighbour under the threshold is larger than m(p), the refinement is
+the limit toward the larger neighbour (4095 when m(p+1) > m(p-1), -4096 when m(p-1) > m(p+1)) and zero
+when the neighbours are equal. A best position at a window edge has a refinement of zero.
+
 The burst then emits exactly length symbols on m_sym, in order, the first with first set and the last
 with tlast set. Symbols of different channels interleave. A symbol whose samples were overwritten in the
 ring before they were read, or had not arrived when the demodulator reached it after the deadline

@@ -55,6 +55,7 @@ module ftr_pdet_refine
   localparam int FRACTION_W = IDX_FRAC_W - 1;
   localparam int NUM_W = MAG_W + FRACTION_W;
   localparam int DEN_W = MAG_W + 1;
+  localparam int DEN_FULL_W = MAG_W + 3;
   localparam int HALF_SAMPLE = 1 << (IDX_FRAC_W - 1);
 
   // ===========================================================================
@@ -72,7 +73,7 @@ module ftr_pdet_refine
   logic        [       ENERGY_SUM_W-1:0] s1_energy_max;
   logic        [                   15:0] s1_energy_thr;
   logic signed [                MAG_W:0] s1_numerator;
-  logic        [                MAG_W:0] s1_partial;
+  logic signed [         DEN_FULL_W-1:0] s1_partial;
   logic        [COLLISION_PRODUCT_W-1:0] s1_collision_product;
   logic        [              IDX_W-1:0] s1_index;
   logic signed [              SUM_W-1:0] s1_corr_i;
@@ -101,7 +102,7 @@ module ftr_pdet_refine
     s1_energy_max        <= final_energy_max;
     s1_energy_thr        <= energy_thr;
     s1_numerator         <= signed'({1'b0, final_right}) - signed'({1'b0, final_left});
-    s1_partial           <= {final_magnitude, 1'b0} - (MAG_W + 1)'(final_left);
+    s1_partial           <= signed'({2'b00, final_magnitude, 1'b0}) - signed'({3'b000, final_left});
     s1_collision_product <= collision_thr * final_magnitude;
     s1_index             <= window_start + IDX_W'(final_pos);
     s1_corr_i            <= final_corr_i;
@@ -124,6 +125,8 @@ module ftr_pdet_refine
     logic                     collision;
     logic                     at_edge;
     logic                     negative;
+    logic                     tied;
+    logic                     flat;
     logic [IDX_W-1:0]         index;
     logic signed [SUM_W-1:0]  corr_i;
     logic signed [SUM_W-1:0]  corr_q;
@@ -135,15 +138,17 @@ module ftr_pdet_refine
     logic [DEN_W-1:0]         denominator;
   } payload_t;
 
-  logic energy_ok;
-  logic energy_seen;
-  logic strong_second;
-  logic found;
+  logic signed [DEN_FULL_W-1:0] full_denominator;
+  logic                         energy_ok;
+  logic                         energy_seen;
+  logic                         strong_second;
+  logic                         found;
 
   assign energy_ok = s1_energy >= ENERGY_SUM_W'(s1_energy_thr);
   assign energy_seen = s1_energy_max >= ENERGY_SUM_W'(s1_energy_thr);
   assign strong_second = {s1_second, COLLISION_SCALE_LOG2'(0)} > s1_collision_product;
   assign found = s1_best_valid && energy_ok;
+  assign full_denominator = s1_partial - signed'({3'b000, s1_right});
 
   logic                 s2_valid;
   payload_t             s2_payload;
@@ -165,6 +170,8 @@ module ftr_pdet_refine
     s2_payload.collision     <= found && strong_second;
     s2_payload.at_edge       <= s1_edge;
     s2_payload.negative      <= s1_numerator < 0;
+    s2_payload.tied          <= s1_numerator == 0;
+    s2_payload.flat          <= full_denominator <= 0;
     s2_payload.index         <= s1_index;
     s2_payload.corr_i        <= s1_corr_i;
     s2_payload.corr_q        <= s1_corr_q;
@@ -173,7 +180,7 @@ module ftr_pdet_refine
     s2_payload.second_i      <= s1_second_i;
     s2_payload.second_q      <= s1_second_q;
     s2_payload.energy        <= s1_energy;
-    s2_payload.denominator   <= DEN_W'(s1_partial - (MAG_W + 1)'(s1_right));
+    s2_payload.denominator   <= DEN_W'(full_denominator);
     s2_numerator             <= MAG_W'((s1_numerator < 0) ? -s1_numerator : s1_numerator);
   end
 
@@ -182,8 +189,9 @@ module ftr_pdet_refine
   // ===========================================================================
 
   // quotient = |right - left| * 4096 / (2 * best - left - right) is the fraction in 1/8192
-  // sample, rounded to nearest by the remainder. The best position is the first maximum, so the
-  // denominator is positive and the quotient at most 4096 whenever both neighbours exist.
+  // sample, rounded to nearest by the remainder. A neighbour under the peak threshold can be larger
+  // than the best position and leave the denominator zero or negative. The divider's answer is then
+  // ignored and the fraction is clamped to half a sample toward the larger neighbour.
 
   logic                 quotient_valid;
   logic     [QUO_W-1:0] quotient;
@@ -218,8 +226,10 @@ module ftr_pdet_refine
   assign rounded  = (QUO_W + 1)'(quotient) + (QUO_W + 1)'(round_up);
 
   always_comb begin
-    if (result.at_edge || saturated) begin
+    if (result.at_edge || (result.flat && result.tied)) begin
       refine = '0;
+    end else if (result.flat || saturated) begin
+      refine = result.negative ? -REFINE_W'(HALF_SAMPLE) : REFINE_W'(HALF_SAMPLE - 1);
     end else if (result.negative) begin
       refine = (rounded > (QUO_W + 1)'(HALF_SAMPLE)) ? -REFINE_W'(HALF_SAMPLE) : -REFINE_W'(rounded);
     end else begin

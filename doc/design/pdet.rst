@@ -144,8 +144,11 @@ For a best position with both neighbours, the fraction is
 
 in 1/8192 sample. The divider computes \|m[+1] - m[-1]\| x 4096 / (2 m[0] - m[-1] - m[+1]) with 13
 quotient bits and the remainder rounds the result to nearest, halves upwards. The result is limited to
-[-4096, 4095]. The best position is the first maximum, so m[-1] < m[0] and the denominator is never
-zero. An edge gives refine = 0.
+[-4096, 4095]. The neighbours are not held to the peak threshold, so one of them can be larger than
+m[0]. Stage 2 therefore forms the denominator at full signed width and flags it when it is not
+positive. The divider's answer is then ignored and refine is the limit toward the larger neighbour, or
+zero when the neighbours are equal. A saturated quotient takes the same limit. An edge gives
+refine = 0.
 
 The record fields are scaled as listed below. A window without a best position reports zero in every
 field except no energy and peak_index, which is then the window start.
@@ -310,4 +313,5 @@ the refinement stage alone with random and exactly tied operands. The tests are 
    * - pdet_random
      - Random windows of 8 to 2,048 positions, bursts, thresholds, closes and channel order
    * - pdet_refine
-     - Refinement and flags with exact ties on every comparison
+     - Refinement and flags with exact ties on every comparison, and neighbours larger than the best
+       position (each side, a zero denominator, equal neighbours, a saturated quotient)

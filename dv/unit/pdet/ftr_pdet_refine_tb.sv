@@ -133,7 +133,15 @@ module ftr_pdet_refine_tb;
     if (!item.at_edge) begin
       longint numerator = item.right - item.left;
       longint denominator = 2 * item.best - item.left - item.right;
-      longint scaled = ((numerator < 0 ? -numerator : numerator) * FRACTION_ONE + denominator)
+      longint scaled;
+
+      // no parabola opens downward here, so half a sample toward the larger neighbour
+      if (denominator <= 0) begin
+        record.refine = (numerator > 0) ? REFINE_W'(REFINE_HALF - 1)
+            : (numerator < 0) ? -REFINE_W'(REFINE_HALF) : '0;
+        return record;
+      end
+      scaled = ((numerator < 0 ? -numerator : numerator) * FRACTION_ONE + denominator)
           / (2 * denominator);
       if (numerator < 0) begin
         record.refine = (scaled > REFINE_HALF) ? -REFINE_W'(REFINE_HALF) : -REFINE_W'(scaled);
@@ -184,6 +192,24 @@ module ftr_pdet_refine_tb;
       item.second = below(item.best + 1);
     end
 
+    // a neighbour under the peak threshold larger than the best position, at times with a
+    // denominator of exactly zero or with both neighbours equal
+    if ($urandom_range(5) == 0) begin
+      longint step = 1 + below(item.best);
+      case ($urandom_range(3))
+        0: item.right = item.best + step;
+        1: item.left = item.best + step;
+        2: begin
+          item.right = item.best + step - 1;
+          item.left  = item.best - step + 1;
+        end
+        default: begin
+          item.left  = item.best + step;
+          item.right = item.left;
+        end
+      endcase
+    end
+
     item.energy_max = item.energy + below(((kind == 0) ? 64 : ENERGY_MAX) - item.energy + 1);
 
     // exact ties on every comparison now and then
@@ -198,6 +224,11 @@ module ftr_pdet_refine_tb;
     end
     return item;
   endfunction
+
+  // right larger, left larger, zero denominator, equal larger neighbours, one-step denominator
+  localparam int DIRECTED = 5;
+  localparam longint DIRECTED_LEFT[DIRECTED] = '{200, 1500, 500, 1200, 0};
+  localparam longint DIRECTED_RIGHT[DIRECTED] = '{1500, 200, 1500, 1200, 1999};
 
   case_t expected[$];
   int    errors = 0;
@@ -235,6 +266,14 @@ module ftr_pdet_refine_tb;
         continue;
       end
       item = random_case(operation % 3);
+
+      // first the larger neighbours of the specification's rule, each expected at a clamp
+      if (operation < DIRECTED) begin
+        item.at_edge = 1'b0;
+        item.best    = 1000;
+        item.left    = DIRECTED_LEFT[operation];
+        item.right   = DIRECTED_RIGHT[operation];
+      end
       expected.push_back(item);
       final_valid      <= 1'b1;
       final_channel    <= CH_W'(item.channel);
