@@ -132,15 +132,6 @@ not a measurement.
 
    * - Case
      - Reason
-   * - Peak refinement next to a position below the peak threshold
-     - The neighbours of the best position enter the parabola whatever their own normalized
-       correlation. When a neighbour's magnitude is larger than the peak but its energy keeps it
-       under PEAK_THR, 2b - l - r can turn negative, wraps in the unsigned denominator, and the
-       refinement comes out near zero instead of at the half-sample clamp
-   * - Statistics read while one counter takes an event every cycle
-     - A counter read is served only in a cycle without an event for that counter. Overflow events
-       can arrive every cycle while many channels of both lanes read lost ring words, and a read of
-       that counter, with the APB transfer behind it, then waits until the overflow stops
    * - Rate change after a long idle channel
      - The rate stage takes the gap between the last grant's end and the new window start as a
        signed 32-bit tick difference, and keeps the last grant as its reference however old it is.
