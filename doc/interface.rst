@@ -524,6 +524,14 @@ stronger peak is used. A best position at the first or last searched position of
 If no position exceeds the threshold, or the window energy stays below ENERGY_THR, found is clear and the
 burst is demodulated at the expected position x.
 
+The best position p is refined by a parabola through the squared correlation magnitudes m(p-1), m(p)
+and m(p+1), whether or not the two neighbours exceed the threshold. With d = 2 m(p) - m(p-1) - m(p+1),
+the refinement is 0.5 (m(p+1) - m(p-1)) / d sample. Its magnitude is rounded to the nearest 1/8192
+sample, halves upward, and the result is limited to -4096 to 4095 in 1/8192 sample. When d is zero or
+negative, which happens when a neighbour under the threshold is larger than m(p), the refinement is
+the limit toward the larger neighbour (4095 when m(p+1) > m(p-1), -4096 when m(p-1) > m(p+1)) and zero
+when the neighbours are equal. A best position at a window edge has a refinement of zero.
+
 The burst then emits exactly length symbols on m_sym, in order, the first with first set and the last
 with tlast set. Symbols of different channels interleave. A symbol whose samples were overwritten in the
 ring before they were read, or had not arrived when the demodulator reached it after the deadline
@@ -765,6 +773,21 @@ Preamble symbols 32 and up of a longer preamble are read from the store when the
 store words that hold them must not be rewritten while a grant of that profile is between the head of
 the window queue and its report, or those symbols of that grant take the new values.
 
+Register access time
+--------------------
+
+Every APB transfer is answered within 7 pclk cycles plus 46 clk cycles, whatever the traffic at the
+other ports. The time is counted from the rising pclk edge that ends the setup phase to the rising pclk
+edge at which PREADY is sampled high. It holds for any ratio of the two clocks and for back-to-back
+transfers, and covers a synchronizer that resolves one cycle late on each crossing. A transfer that
+meets a reset of either domain is excluded (section `Resets of one domain`_). A transfer whose setup
+phase ends within 24 pclk cycles plus 24 clk cycles after a reset of either domain ends also waits for
+the bridge to recover, and is answered within the sum of the two bounds.
+
+The bound is set by a read of a statistics low word, which can wait for up to 31 clk cycles while
+events of other channels that were held back for earlier reads are added to the same counter. Every
+other transfer is answered within 7 pclk cycles plus 15 clk cycles.
+
 Resets of one domain
 ====================
 
@@ -841,3 +864,6 @@ Where requests can meet on one resource the outcome is fixed as follows.
        the bits written
    * - Two statistics events for one channel counter in one cycle
      - Both are counted
+   * - Statistics read and an event on the same counter in every cycle
+     - The read takes the counter's slot and is answered within the bound of section `Register access
+       time`_. Each event held back for it is added later, so no event is lost or counted twice
