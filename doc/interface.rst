@@ -354,6 +354,22 @@ changes. Otherwise the anchor becomes (n, B, k) and, if it was valid, a sync sli
 is valid from the first sync beat after a clk reset until the next clk reset. A jump of J adds J to every
 anchor's B in the same cycle.
 
+A jump changes the time scale in which the ticks of queued grants are read. A grant whose search
+window opened before the jump keeps its window, its deadline and its burst on the same samples. A grant
+whose window opens after the jump is read in the new scale, its minislot included. The window of a
+grant opens at the latest of these instants:
+
+- its acceptance;
+- the close of its predecessor's window (section `Report latency`_), or the predecessor's report when
+  that grant was reported at once;
+- its opening time, when ts_tick reaches t_start - pre x 2^(k-1) - 256 ticks (pre in samples);
+- for a grant with a rate boundary, the installation of its rate switch, when ts_tick reaches the
+  boundary plus LATENCY_c plus 4 ticks.
+
+The window opens within 64 ticks after the latest of these instants, so a jump in that band may find
+the window open or not, and the outcome is free. Section `Rate changes`_ gives the rule for rate
+boundaries and for the latest end of the previous grant across a jump.
+
 Grants
 ======
 
@@ -415,12 +431,19 @@ The search window is the half-open range of preamble start instants [x - pre, x 
 For data and periodic ranging pre and post are the profile's WINDOW_PRE and WINDOW_POST in symbols,
 times 2. For initial ranging they are W samples each, so the window is W symbols wide and centred on
 x. The correlator searches the positions [ceil(x - pre) + 8, ceil(x + post) + 8) in filtered-sample
-indices, because the matched filter delays the preamble by 8 samples. Windows of one channel must not overlap. A window that would overlap its
-predecessor's is started at the predecessor's window end.
+indices, because the matched filter delays the preamble by 8 samples.
+
+Windows of one channel must not overlap. A window that would overlap its predecessor's is started at
+the predecessor's window end. A window must also not reach back across the last rate boundary
+installed on its channel before it opens, whose first new-rate sample has the index n_R (section `Rate
+changes`_). A boundary still pending when a window opens does not bound it. Positions below
+n_R + 8 are not searched, so the first position is raised to n_R + 8 where it lies below. A grant whose
+window is cut in this way has out of window set in its report. When the cut leaves no position, the
+grant is reported late at once with no symbols.
 
 A grant with a channel of CHANNELS or more is queued and reported on channel number modulo CHANNELS,
-and its report carries the channel number modulo CHANNELS, not the grant's. A grant is reported at once, in order, with no symbols, in
-these cases:
+and its report carries the channel number modulo CHANNELS, not the grant's. A grant is reported at
+once, in order, with no symbols, in these cases:
 
 .. list-table:: Grants reported without a burst
    :header-rows: 1
@@ -435,8 +458,13 @@ these cases:
    * - Earliest window start, t_start - pre x 2^(k-1) ticks at the grant's own rate, more than
        62 x 2^(k-1) ticks behind ts_tick when the grant is taken for rate planning
      - late
+   * - Rate boundary of the grant less than PLAN_LEAD (64 ticks) ahead of ts_tick when the grant is
+       taken for rate planning
+     - late
    * - First window position can no longer be searched: the first position plus 62 is below the
        channel's write index plus 8 when the window would open
+     - late
+   * - No window position left above the channel's latest rate boundary (n_R + 8)
      - late
    * - Earliest window start more than HORIZON x 2^(k-1) ticks ahead of ts_tick when the grant is
        taken for rate planning
@@ -445,11 +473,12 @@ these cases:
      - early
 
 Where several cases apply, the flag of the first one in the table is reported. A grant is taken for
-rate planning after its acceptance, after the earlier grants of its channel, and after the boundary of
-a rate switch pending on its channel. This happens within 64 ticks of the latest of these events, so
-the outcome of a grant whose earliest window start lies within 64 ticks of either limit is free. A
-grant that is late or early when taken for rate planning is reported with that flag when it reaches
-the head of the window queue, even if its window has come within reach by then.
+rate planning after its acceptance, after the earlier grants of its channel, and after the
+installation of a rate switch pending on its channel (boundary plus LATENCY_c plus 4 ticks). This
+happens within 64 ticks of the latest of these events, so the outcome of a grant whose earliest window
+start or rate boundary lies within 64 ticks of a limit tested at rate planning is free. A grant that
+is late or early when taken for rate planning is reported with that flag when it reaches the head of
+the window queue, even if its window has come within reach by then.
 
 Deadline
 --------
@@ -475,30 +504,62 @@ Rate changes
 ------------
 
 The profile in effect on a channel (rate k and coefficient set) changes at a rate boundary, never at a
-queue event. After a clk reset a channel has no rate until its first grant reaches the head of the window
-queue, and that grant's rate and coefficient set take effect at once. For grant B after grant A with another rate or coefficient set, the boundary is the first
-multiple of 2^(max(kA, kB) - 1) ticks at or after the midpoint between A's latest possible burst end
-(x_A + post_A + 2 x length_A samples, in A's ticks) and B's earliest window start (x_B - pre_B, in ticks).
-When A's latest possible burst end lies after B's expected start t_start, the two bursts can't both
-be received. This happens when a grant reported at once is placed later than the grants offered
-after it. The boundary is then the first such multiple at or after B's earliest window start.
-The channelizer must switch at the same boundary and flag the first new-rate sample with sync. The block
-derives B's anchor from the boundary: idx(boundary) under A's anchor becomes n, the boundary becomes B.
+queue event. The channelizer must switch at the same boundary and flag the first new-rate sample with
+sync. The block derives the later grant's anchor from the boundary: idx(boundary) under the earlier
+anchor becomes n, and the boundary becomes B. This n is n_R, the index that bounds the later windows
+of the channel (section `Search window`_). The later grant's expected index x is always taken with the
+new anchor, also where t_start lies before the boundary.
 
-A boundary that has not been reached when a jump of J is made keeps its tick value, like the window
-of the grant after it, because B's minislot is read in the new time scale. Against A's anchor it
-moves by the whole number of A's samples nearest to -J, which is exactly -J when J is a multiple of
-2^(max(kA, kB) - 1) ticks. The channelizer must switch at the same instant. A boundary that the jump
-leaves behind the timestamp takes effect at once.
+Boundary of a grant
+~~~~~~~~~~~~~~~~~~~
+
+For grant B after grant A with another rate or coefficient set, where A is the last earlier grant of
+the channel that took part in rate changes, the boundary is the first multiple of 2^(m-1) ticks,
+m = max(kA, kB), at or after the latest of these instants:
+
+- A's latest possible burst end e_A, the instant of sample x_A + post_A + 2 x length_A in A's ticks;
+- the midpoint between e_A and B's earliest window start s_B, the instant of sample x_B - pre_B;
+- t_acc + NOTICE, where t_acc is ts_tick in the cycle in which B was accepted and NOTICE is 128 ticks.
+
+Both e_A and s_B are expected positions and carry CALIBRATION_c / 256. B's boundary therefore never
+lies before A's latest possible end, and a boundary that lies after s_B cuts B's window. t_acc is seen
+at the grant port, so a channelizer that is told of the grant by the MAC computes the same boundary.
+NOTICE covers the 64 ticks within which a grant is taken for rate planning and PLAN_LEAD, so a grant
+planned at once is never late for its boundary, and it gives the channelizer 12.5 us of notice.
+
+After a clk reset a channel has no rate until its first valid grant reaches the rate planning, and
+that grant's rate and coefficient set take effect at once. A later grant B with another rate or
+coefficient set and no earlier grant that took part has its boundary at the first multiple of
+2^(m-1) ticks at or after the later of s_B and t_acc + NOTICE, where m is the larger of kB and the
+rate in effect. Such a boundary has no floor across a jump (section `Boundaries and jumps`_).
 
 An invalid grant, and a grant that is late or early when taken for rate planning (section `Search
 window`_), takes no part in rate changes. It has no boundary, and the next grant's boundary is placed
-from the last grant of the channel before it that took part. A grant that turns late or early only
-at the head of the window queue keeps the boundary planned for it. A channel without a rate still
-takes the rate and coefficient set of its first valid grant at once when that grant is late or early.
-A later grant with another rate or coefficient set, and no earlier grant that took part, then has its
-boundary at the first multiple of 2^(kB - 1) ticks at or after its own earliest window start plus
-CALIBRATION_c / 256.
+from the last grant of the channel before it that took part. A grant that turns late or early only at
+the head of the window queue keeps the boundary planned for it. A channel without a rate still takes
+the rate and coefficient set of its first valid grant at once when that grant is late or early.
+
+The latest end e_A is kept until it lies more than 2^30 ticks behind ts_tick. After that A counts as
+no earlier grant that took part, and B is compared with the rate and coefficient set in effect. A grant
+taken for rate planning within 64 ticks of that instant may find A kept or expired, and the outcome is
+free.
+
+Boundaries and jumps
+~~~~~~~~~~~~~~~~~~~~
+
+e_A is fixed on the channel's samples from the cycle in which A is taken for rate planning. A jump of
+J after that moves it with the anchors, by J rounded up to a whole tick, whether or not A's window has
+opened. A jump within 64 ticks of A's planning may find e_A in either scale.
+
+A boundary that has not been reached when a jump of J is made keeps its tick value, because the later
+grant's window opens after the boundary is installed (section `Anchors`_) and is read in the new scale.
+Against A's anchor the boundary moves by the whole number of A's samples nearest to -J, which is
+exactly -J when J is a multiple of 2^(m-1) ticks. It never moves before its floor, the first multiple
+of 2^(m-1) ticks at or after e_A as it was when B was planned, which moves with the anchors like A's
+burst. A jump that would move the boundary before its floor places it on the floor. A burst whose
+window has opened therefore keeps its rate and coefficient set up to its latest possible end. A
+boundary that the jump leaves behind the timestamp takes effect at once. The channelizer must switch
+at the same instant.
 
 Bursts and symbols
 ==================
@@ -581,7 +642,7 @@ Each report is one 128-bit beat.
      - The window energy stayed below ENERGY_THR
    * - 2
      - out of window
-     - The peak lies at a window edge, or the offset saturated
+     - The peak lies at a window edge, the offset saturated, or the window was cut at a rate boundary
    * - 3
      - collision
      - A second peak was seen (section `Bursts and symbols`_)
