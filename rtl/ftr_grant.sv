@@ -109,6 +109,7 @@ module ftr_grant
     in_queued.coef_set    = in_profile.coef_set;
     in_queued.window_pre  = in_profile.window_pre;
     in_queued.window_post = in_profile.window_post;
+    in_queued.accepted    = ts.now.tick;
   end
 
   // enqueue stage
@@ -162,8 +163,10 @@ module ftr_grant
       rate_request[c] = (rate_ptr[c] != tail[c])
           && (state[c][rate_ptr[c][SLOT_W-1:0]] == ENTRY_QUEUED)
           && !rate_busy[c] && !rate.switch_pending[c];
+      // The grant behind a pending switch is converted once the switch is installed, so its
+      // index is taken with the new anchor and its window opens after the boundary.
       conv_request[c] = (win_ptr[c] != rate_ptr[c]) && (conv_state[c] == CONV_IDLE)
-          && !rate_busy[c];
+          && !rate_busy[c] && !(rate.switch_pending[c] && (win_ptr[c] + 1'b1 == rate_ptr[c]));
       decide_request[c] = (conv_state[c] == CONV_READY) && !window_busy[c] && !writeback_pending[c]
           && !deferred[c];
       job_eligible[c] = (head[c] == demod_ptr[c]) && (demod_ptr[c] != win_ptr[c])
@@ -397,6 +400,8 @@ module ftr_grant
       .k_now          (k_now),
       .calibration    (calibration),
       .now            (ts.now.tick),
+      .jump           (ts.jump),
+      .jump_amount    (ts.jump_amount),
       .horizon        (cfg.burst.horizon),
       .advance_valid  (rate_advance),
       .advance_channel(rate_advance_channel),
@@ -406,7 +411,8 @@ module ftr_grant
       .req_channel    (rate_req_channel),
       .req_boundary   (rate.req_boundary),
       .req_k          (rate.req_k),
-      .req_coef_set   (rate.req_coef_set)
+      .req_coef_set   (rate.req_coef_set),
+      .req_slack      (rate.req_slack)
   );
 
   assign rate.req_channel = rate_req_channel;
@@ -540,6 +546,8 @@ module ftr_grant
       .write_index    (level.write_index),
       .last_valid     (last_valid),
       .last_stop      (last_stop),
+      .boundary_index (rate.boundary_index),
+      .boundary_recent(rate.boundary_recent),
       .horizon        (cfg.burst.horizon),
       .deadline_margin(cfg.burst.deadline_margin),
       .now            (ts.now.tick),

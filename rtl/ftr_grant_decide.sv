@@ -25,6 +25,8 @@ module ftr_grant_decide
     input  logic     [      CHANNELS-1:0][IDX_W-1:0] write_index,
     input  logic     [      CHANNELS-1:0]            last_valid,
     input  logic     [      CHANNELS-1:0][IDX_W-1:0] last_stop,
+    input  logic     [      CHANNELS-1:0][IDX_W-1:0] boundary_index,
+    input  logic     [      CHANNELS-1:0]            boundary_recent,
     input  logic     [              15:0]            horizon,
     input  logic     [              15:0]            deadline_margin,
     input  logic     [        TICK_W-1:0]            now,
@@ -239,8 +241,21 @@ module ftr_grant_decide
   logic   [2*PDET_SYMS-1:0] s4_reference;
 
   logic   [      IDX_W-1:0] behind_last;
+  logic   [      IDX_W-1:0] cut;
+  logic   [      IDX_W-1:0] start_behind_cut;
+  logic   [      IDX_W-1:0] last_behind_cut;
 
   assign behind_last = s3_start - last_stop[s3_channel];
+
+  // No position may reach back across the last installed rate boundary.
+  logic             s4_cut_valid;
+  logic [IDX_W-1:0] s4_cut;
+  logic             s4_start_behind_cut;
+  logic             s4_last_behind_cut;
+
+  assign cut              = boundary_index[s3_channel] + IDX_W'(MF_DELAY);
+  assign start_behind_cut = s3_start - cut;
+  assign last_behind_cut  = last_stop[s3_channel] - cut;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -251,17 +266,21 @@ module ftr_grant_decide
   end
 
   always_ff @(posedge clk) begin
-    s4_channel   <= s3_channel;
-    s4_slot      <= s3_slot;
-    s4_entry     <= s3_entry;
-    s4_anchored  <= s3_anchored;
-    s4_start     <= s3_start;
-    s4_stop      <= s3_stop;
-    s4_overlap   <= last_valid[s3_channel] && behind_last[IDX_W-1];
-    s4_last_stop <= last_stop[s3_channel];
-    s4_deadline  <= s3_entry.grant.t_start + s3_span;
-    s4_open_tick <= s3_entry.grant.t_start - s3_lead;
-    s4_reference <= s3_reference;
+    s4_channel          <= s3_channel;
+    s4_slot             <= s3_slot;
+    s4_entry            <= s3_entry;
+    s4_anchored         <= s3_anchored;
+    s4_start            <= s3_start;
+    s4_stop             <= s3_stop;
+    s4_overlap          <= last_valid[s3_channel] && behind_last[IDX_W-1];
+    s4_last_stop        <= last_stop[s3_channel];
+    s4_cut_valid        <= boundary_recent[s3_channel];
+    s4_cut              <= cut;
+    s4_start_behind_cut <= start_behind_cut[IDX_W-1];
+    s4_last_behind_cut  <= last_behind_cut[IDX_W-1];
+    s4_deadline         <= s3_entry.grant.t_start + s3_span;
+    s4_open_tick        <= s3_entry.grant.t_start - s3_lead;
+    s4_reference        <= s3_reference;
   end
 
   // ===========================================================================
@@ -280,12 +299,17 @@ module ftr_grant_decide
   logic   [     TICK_W-1:0] s5_open_tick;
   logic   [2*PDET_SYMS-1:0] s5_reference;
 
+  logic                     s5_cut;
+  logic                     s5_cut_empty;
+
   logic   [      IDX_W-1:0] start;
   logic   [      IDX_W-1:0] length_left;
+  logic                     cut_start;
 
   // An overlapping window starts where the previous one ended and is empty
-  // when nothing of it is left.
-  assign start       = s4_overlap ? s4_last_stop : s4_start;
+  // when nothing of it is left. A window cut at a rate boundary with nothing left is late.
+  assign cut_start = s4_cut_valid && (s4_overlap ? s4_last_behind_cut : s4_start_behind_cut);
+  assign start = cut_start ? s4_cut : (s4_overlap ? s4_last_stop : s4_start);
   assign length_left = s4_stop - start;
 
   always_ff @(posedge clk) begin
@@ -303,6 +327,8 @@ module ftr_grant_decide
     s5_anchored  <= s4_anchored;
     s5_start     <= start;
     s5_stop      <= length_left[IDX_W-1] ? start : s4_stop;
+    s5_cut       <= cut_start;
+    s5_cut_empty <= cut_start && (length_left[IDX_W-1] || length_left == '0);
     s5_lead      <= start - write_index[s4_channel];
     s5_deadline  <= s4_deadline;
     s5_open_tick <= s4_open_tick;
@@ -319,7 +345,7 @@ module ftr_grant_decide
 
   // A grant marked when it passed the rate stage keeps its mark whatever its window start has
   // become, because no rate boundary was planned for it.
-  assign late  = ($signed(s5_lead) < LATE_LIMIT) || s5_entry.flags[FLAG_LATE];
+  assign late  = ($signed(s5_lead) < LATE_LIMIT) || s5_entry.flags[FLAG_LATE] || s5_cut_empty;
   assign early = ($signed(s5_lead) > $signed({16'd0, horizon})) || s5_entry.flags[FLAG_EARLY];
 
   always_comb begin
@@ -346,11 +372,12 @@ module ftr_grant_decide
   entry_t decided;
 
   always_comb begin
-    decided               = s5_entry;
-    decided.deadline      = s5_deadline + TICK_W'(deadline_margin);
-    decided.skip          = |flags;
-    decided.flags         = flags;
-    decided.pre_reference = s5_reference;
+    decided                           = s5_entry;
+    decided.deadline                  = s5_deadline + TICK_W'(deadline_margin);
+    decided.skip                      = |flags;
+    decided.flags                     = flags;
+    decided.flags[FLAG_OUT_OF_WINDOW] = s5_cut && !(|flags);
+    decided.pre_reference             = s5_reference;
   end
 
   always_ff @(posedge clk) begin

@@ -50,6 +50,7 @@ package ftr_grant_pkg;
     logic [COEF_SET_W-1:0]   coef_set;
     logic [WINDOW_SYM_W-1:0] window_pre;
     logic [WINDOW_SYM_W-1:0] window_post;
+    logic [TICK_W-1:0]       accepted;
   } queued_t;
 
   // rewritten whole when the window pointer passes the entry

@@ -18,6 +18,8 @@ module ftr_grant_rate
     input  logic    [  CHANNELS-1:0][K_W-1:0] k_now,
     input  logic    [  CHANNELS-1:0][   15:0] calibration,
     input  logic    [    TICK_W-1:0]          now,
+    input  logic                              jump,
+    input  ts_t                               jump_amount,
     input  logic    [          15:0]          horizon,
     output logic                              advance_valid,
     output logic    [      CH_W-1:0]          advance_channel,
@@ -27,10 +29,13 @@ module ftr_grant_rate
     output logic    [ CHANNEL_W-1:0]          req_channel,
     output logic    [    TICK_W-1:0]          req_boundary,
     output logic    [       K_W-1:0]          req_k,
-    output logic    [COEF_SET_W-1:0]          req_coef_set
+    output logic    [COEF_SET_W-1:0]          req_coef_set,
+    output logic    [    TICK_W-1:0]          req_slack
 );
 
   localparam int TICKS_W = SAMPLE_TOTAL_W + K_MAX + 1;
+  localparam int FRACTION_W = 18;
+  localparam int WHOLE_W = FRACTION_W - 8;
 
   // k_now of a channel that has had no rate since reset
   localparam logic [K_W-1:0] K_UNSET = '0;
@@ -40,6 +45,36 @@ module ftr_grant_rate
   assign unused_grant_bits = ^{in_grant.tag, in_grant.profile};
 
   // ===========================================================================
+  // Timestamp and jumps
+  // ===========================================================================
+
+  // The timestamp is taken a cycle late, far inside the 64 ticks either way that the planning
+  // limits allow, to keep the port off the lead subtract.
+  logic [TICK_W-1:0] now_q;
+  logic              jump_q;
+  ts_t               jump_amount_q;
+  logic [TICK_W-1:0] jump_total;
+  logic [TICK_W-1:0] now_kept;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now_q         <= '0;
+      jump_q        <= 1'b0;
+      jump_amount_q <= '0;
+      jump_total    <= '0;
+      now_kept      <= '0;
+    end else begin
+      now_q         <= now;
+      jump_q        <= jump;
+      jump_amount_q <= jump_amount;
+      now_kept      <= now_q - jump_total;
+      if (jump_q) begin
+        jump_total <= jump_total + jump_amount_q.tick + TICK_W'(|jump_amount_q.frac);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Stage 1: window extent in samples
   // ===========================================================================
 
@@ -47,10 +82,12 @@ module ftr_grant_rate
   logic [           CH_W-1:0] s1_channel;
   logic                       s1_skip;
   logic [         TICK_W-1:0] s1_t_start;
+  logic [         TICK_W-1:0] s1_accepted;
   logic [            K_W-1:0] s1_k;
   logic [     COEF_SET_W-1:0] s1_coef_set;
   logic [WINDOW_SAMPLE_W-1:0] s1_pre_samples;
   logic [ SAMPLE_TOTAL_W-1:0] s1_late_samples;
+  logic                       s1_jumped;
 
   logic [WINDOW_SAMPLE_W-1:0] pre_samples;
   logic [WINDOW_SAMPLE_W-1:0] post_samples;
@@ -77,45 +114,52 @@ module ftr_grant_rate
     s1_channel      <= in_channel;
     s1_skip         <= in_grant.invalid;
     s1_t_start      <= in_grant.t_start;
+    s1_accepted     <= in_grant.accepted;
     s1_k            <= in_grant.k;
     s1_coef_set     <= in_grant.coef_set;
     s1_pre_samples  <= pre_samples;
     s1_late_samples <= (SAMPLE_TOTAL_W'(in_grant.length) << 1) + SAMPLE_TOTAL_W'(post_samples);
+    s1_jumped       <= jump || jump_q;
   end
 
   // ===========================================================================
-  // Stage 2: earliest window start and latest burst end in ticks
+  // Stage 2: window start and latest end in ticks, channel state
   // ===========================================================================
 
-  logic                  s2_valid;
-  logic [      CH_W-1:0] s2_channel;
-  logic                  s2_skip;
-  logic [       K_W-1:0] s2_k;
-  logic [COEF_SET_W-1:0] s2_coef_set;
-  logic [    TICK_W-1:0] s2_t_start;
-  logic [    TICK_W-1:0] s2_start;
-  logic [    TICK_W-1:0] s2_end;
-  logic [    TICK_W-1:0] s2_lead;
-  logic [    TICK_W-1:0] s2_reach;
-  logic [    TICK_W-1:0] s2_behind;
+  // Kept per channel: the last grant that took part, with its latest end held in kept time (ticks
+  // less the jump total), so that a jump moves it like the anchors.
+  logic [  CHANNELS-1:0][    TICK_W-1:0] last_end;
+  logic [  CHANNELS-1:0][       K_W-1:0] last_k;
+  logic [  CHANNELS-1:0][COEF_SET_W-1:0] last_coef_set;
+  logic [  CHANNELS-1:0]                 last_valid;
+  logic [  CHANNELS-1:0]                 held;
+
+  logic                                  s2_valid;
+  logic                                  s2_jumped;
+  logic [      CH_W-1:0]                 s2_channel;
+  logic                                  s2_skip;
+  logic [       K_W-1:0]                 s2_k;
+  logic [COEF_SET_W-1:0]                 s2_coef_set;
+  logic [    TICK_W-1:0]                 s2_start;
+  logic [    TICK_W-1:0]                 s2_end;
+  logic [    TICK_W-1:0]                 s2_lead;
+  logic [    TICK_W-1:0]                 s2_reach;
+  logic [    TICK_W-1:0]                 s2_behind;
+  logic [    TICK_W-1:0]                 s2_notice;
+  logic [    TICK_W-1:0]                 s2_jump_total;
+  logic [    TICK_W-1:0]                 s2_previous_end;
+  logic                                  s2_kept;
+  logic                                  s2_held;
+  logic [       K_W-1:0]                 s2_last_k;
+  logic [COEF_SET_W-1:0]                 s2_last_coef_set;
+  logic [       K_W-1:0]                 s2_k_now;
+  logic [          15:0]                 s2_calibration;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s2_valid <= 1'b0;
     end else begin
       s2_valid <= s1_valid;
-    end
-  end
-
-  // The timestamp is taken a cycle late, far inside the 64 ticks either way that the horizon and
-  // late limits allow, to keep the port off the lead subtract.
-  logic [TICK_W-1:0] now_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      now_q <= '0;
-    end else begin
-      now_q <= now;
     end
   end
 
@@ -126,37 +170,40 @@ module ftr_grant_rate
   assign pre_ticks  = (TICKS_W'(s1_pre_samples) << s1_k) >> 1;
   assign late_ticks = (TICKS_W'(s1_late_samples) << s1_k) >> 1;
 
+  // A later entry of the same channel is read at least RATE_HOLD cycles after the last stage has
+  // written the channel state, so the state is read here and not bypassed.
   always_ff @(posedge clk) begin
-    s2_channel  <= s1_channel;
-    s2_skip     <= s1_skip;
-    s2_k        <= s1_k;
-    s2_coef_set <= s1_coef_set;
-    s2_t_start  <= s1_t_start;
-    s2_start    <= s1_t_start - TICK_W'(pre_ticks);
-    s2_end      <= s1_t_start + TICK_W'(late_ticks);
-    s2_lead     <= s1_t_start - now_q - TICK_W'(pre_ticks);
-    s2_reach    <= TICK_W'(horizon) << (s1_k - K_W'(1));
-    s2_behind   <= TICK_W'(0) - (TICK_W'(LAST_SAMPLE_OFFSET) << (s1_k - K_W'(1)));
+    s2_channel       <= s1_channel;
+    s2_jumped        <= s1_jumped || jump;
+    s2_skip          <= s1_skip;
+    s2_k             <= s1_k;
+    s2_coef_set      <= s1_coef_set;
+    s2_start         <= s1_t_start - TICK_W'(pre_ticks);
+    s2_end           <= s1_t_start + TICK_W'(late_ticks);
+    s2_lead          <= s1_t_start - now_q - TICK_W'(pre_ticks);
+    s2_reach         <= TICK_W'(horizon) << (s1_k - K_W'(1));
+    s2_behind        <= TICK_W'(0) - (TICK_W'(LAST_SAMPLE_OFFSET) << (s1_k - K_W'(1)));
+    s2_notice        <= s1_accepted + TICK_W'(NOTICE_TICKS);
+    s2_jump_total    <= jump_total;
+    s2_previous_end  <= last_end[s1_channel] + jump_total;
+    s2_kept          <= last_valid[s1_channel];
+    s2_held          <= held[s1_channel];
+    s2_last_k        <= last_k[s1_channel];
+    s2_last_coef_set <= last_coef_set[s1_channel];
+    s2_k_now         <= k_now[s1_channel];
+    s2_calibration   <= calibration[s1_channel];
   end
 
   // ===========================================================================
-  // Stage 3: compare with the previous grant of the channel
+  // Stage 3: marks and comparison with the kept grant
   // ===========================================================================
 
-  logic [CHANNELS-1:0][    TICK_W-1:0] last_end;
-  logic [CHANNELS-1:0][       K_W-1:0] last_k;
-  logic [CHANNELS-1:0][COEF_SET_W-1:0] last_coef_set;
-  logic [CHANNELS-1:0]                 last_valid;
-  logic [CHANNELS-1:0]                 held;
-
-  logic [  TICK_W-1:0]                 previous_end;
-  logic [     K_W-1:0]                 previous_k;
-  logic                                change;
-  logic                                early;
-  logic                                late;
-  logic                                plan;
-  logic                                unset;
-  logic                                first;
+  logic           early;
+  logic           late;
+  logic           plan;
+  logic           unset;
+  logic           change;
+  logic [K_W-1:0] previous_k;
 
   // A grant beyond the horizon or already late will be reported at once, so it plans no
   // boundary and is not kept as the previous grant of its channel. The late limit lets the window
@@ -164,68 +211,38 @@ module ftr_grant_rate
   assign late  = $signed(s2_lead) < $signed(s2_behind);
   assign early = $signed(s2_lead) > $signed(s2_reach);
   assign plan  = !s2_skip && !early && !late;
+  assign unset = !s2_kept && (s2_k_now == K_UNSET);
 
-  // A marked first grant still gives a channel without a rate its rate. The timebase installs
-  // that rate at once, so no boundary is involved.
-  assign unset = !last_valid[s2_channel] && (k_now[s2_channel] == K_UNSET);
-  assign first = !s2_skip && unset;
-
+  // Without a kept grant the comparison is with the profile in effect, which a marked first
+  // grant or an expired kept grant leaves in last_k and last_coef_set.
   always_comb begin
-    if (last_valid[s2_channel]) begin
-      previous_end = last_end[s2_channel];
-      previous_k   = last_k[s2_channel];
-      change       = (last_k[s2_channel] != s2_k) || (last_coef_set[s2_channel] != s2_coef_set);
+    if (s2_kept) begin
+      previous_k = s2_last_k;
+      change     = (s2_last_k != s2_k) || (s2_last_coef_set != s2_coef_set);
     end else begin
-      previous_end = s2_start;
-      previous_k = s2_k;
-      change       = (k_now[s2_channel] != s2_k)
-          || (held[s2_channel] && (last_coef_set[s2_channel] != s2_coef_set));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      last_valid <= '0;
-    end else if (s2_valid && plan) begin
-      last_valid[s2_channel] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s2_valid && plan) begin
-      last_end[s2_channel] <= s2_end;
-    end
-  end
-
-  // A marked first grant leaves its profile as the one in effect, which the next grant is
-  // compared with.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held <= '0;
-    end else if (s2_valid && first) begin
-      held[s2_channel] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s2_valid && (plan || first)) begin
-      last_k[s2_channel]        <= s2_k;
-      last_coef_set[s2_channel] <= s2_coef_set;
+      previous_k = unset ? s2_k : s2_k_now;
+      change     = (s2_k_now != s2_k) || (s2_held && (s2_last_coef_set != s2_coef_set));
     end
   end
 
   logic                  s3_valid;
+  logic                  s3_jumped;
   logic [      CH_W-1:0] s3_channel;
-  logic                  s3_request;
+  logic                  s3_plan;
+  logic                  s3_first;
+  logic                  s3_bounded;
+  logic                  s3_kept;
   logic                  s3_early;
   logic                  s3_late;
   logic [       K_W-1:0] s3_k;
   logic [       K_W-1:0] s3_k_max;
   logic [COEF_SET_W-1:0] s3_coef_set;
   logic [    TICK_W-1:0] s3_base;
-  logic [    TICK_W-1:0] s3_t_start;
-  logic [    TICK_W-1:0] s3_start;
   logic [    TICK_W-1:0] s3_gap;
+  logic [    TICK_W-1:0] s3_notice;
+  logic [    TICK_W-1:0] s3_end;
+  logic [    TICK_W-1:0] s3_jump_total;
+  logic [          15:0] s3_calibration;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -235,36 +252,42 @@ module ftr_grant_rate
     end
   end
 
+  // A channel without a rate takes its first grant's rate at once, so no boundary is formed.
   always_ff @(posedge clk) begin
-    s3_channel  <= s2_channel;
-    s3_request  <= (plan && change) || first;
-    s3_early    <= early;
-    s3_late     <= late;
-    s3_k        <= s2_k;
-    s3_k_max    <= (previous_k > s2_k) ? previous_k : s2_k;
-    s3_coef_set <= s2_coef_set;
-    s3_base     <= previous_end;
-    s3_t_start  <= s2_t_start;
-    s3_start    <= s2_start;
-    s3_gap      <= s2_start - previous_end;
+    s3_channel     <= s2_channel;
+    s3_jumped      <= s2_jumped || jump;
+    s3_plan        <= plan;
+    s3_first       <= !s2_skip && unset;
+    s3_bounded     <= plan && change && !unset;
+    s3_kept        <= s2_kept;
+    s3_early       <= early;
+    s3_late        <= late;
+    s3_k           <= s2_k;
+    s3_k_max       <= (previous_k > s2_k) ? previous_k : s2_k;
+    s3_coef_set    <= s2_coef_set;
+    s3_base        <= s2_kept ? s2_previous_end : s2_start;
+    s3_gap         <= s2_kept ? (s2_start - s2_previous_end) : '0;
+    s3_notice      <= s2_notice;
+    s3_end         <= s2_end;
+    s3_jump_total  <= s2_jump_total;
+    s3_calibration <= s2_calibration;
   end
 
   // ===========================================================================
-  // Stages 4 to 7: midpoint rounded up to a sample instant of both rates
+  // Stages 4 to 8: boundary rounded up to a sample instant of both rates
   // ===========================================================================
 
-  // Both ends are expected positions, which carry the channel's calibration, so the midpoint is
-  // e + gap / 2 + CALIBRATION / 256. The half tick of an odd gap and the calibration are summed
-  // as a fraction in 1/256 tick, whose whole part is added to the midpoint and whose remainder
-  // rounds it up.
-  // A previous grant whose latest end lies after this grant's expected start (an unanchored grant
-  // placed later than the grants offered behind it) would put the midpoint inside this burst, so
-  // the boundary is taken from this window's start instead, as for a channel's first grant.
-  localparam int FRACTION_W = 18;
-
+  // Both ends are expected positions and carry the channel's calibration, so the midpoint is
+  // e + gap / 2 + CALIBRATION / 256 and the floor is e + CALIBRATION / 256. The half tick of an
+  // odd gap and the calibration are summed as a fraction in 1/256 tick, whose whole part is added
+  // and whose remainder rounds up. A negative gap leaves the midpoint at the floor.
   logic                         s4_valid;
+  logic                         s4_jumped;
   logic        [      CH_W-1:0] s4_channel;
-  logic                         s4_request;
+  logic                         s4_plan;
+  logic                         s4_first;
+  logic                         s4_bounded;
+  logic                         s4_kept;
   logic                         s4_early;
   logic                         s4_late;
   logic        [       K_W-1:0] s4_k;
@@ -272,10 +295,13 @@ module ftr_grant_rate
   logic        [    TICK_W-1:0] s4_base;
   logic        [    TICK_W-1:0] s4_half;
   logic        [    TICK_W-1:0] s4_mask;
+  logic        [    TICK_W-1:0] s4_notice;
+  logic        [    TICK_W-1:0] s4_end_kept;
   logic signed [FRACTION_W-1:0] s4_fraction;
-  logic                         s3_overlap;
+  logic signed [   WHOLE_W-1:0] s4_calibration_up;
+  logic                         s3_widen;
 
-  assign s3_overlap = $signed(s3_t_start - s3_base) < 0;
+  assign s3_widen = s3_kept && !s3_gap[TICK_W-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -287,29 +313,43 @@ module ftr_grant_rate
 
   always_ff @(posedge clk) begin
     s4_channel <= s3_channel;
-    s4_request <= s3_request;
+    s4_jumped <= s3_jumped || jump;
+    s4_plan <= s3_plan;
+    s4_first <= s3_first;
+    s4_bounded <= s3_bounded;
+    s4_kept <= s3_kept;
     s4_early <= s3_early;
     s4_late <= s3_late;
     s4_k <= s3_k;
     s4_coef_set <= s3_coef_set;
-    s4_base <= s3_overlap ? s3_start : s3_base;
-    s4_half <= s3_overlap ? '0 : {s3_gap[TICK_W-1], s3_gap[TICK_W-1:1]};
+    s4_base <= s3_base;
+    s4_half <= s3_widen ? {1'b0, s3_gap[TICK_W-1:1]} : '0;
     s4_mask <= (TICK_W'(1) << (s3_k_max - K_W'(1))) - TICK_W'(1);
+    s4_notice <= s3_notice;
+    s4_end_kept <= s3_end - s3_jump_total;
     s4_fraction <= FRACTION_W'($signed(
-        calibration[s3_channel]
-    )) + ((s3_gap[0] && !s3_overlap) ? FRACTION_W'(128) : FRACTION_W'(0));
+        s3_calibration
+    )) + ((s3_widen && s3_gap[0]) ? FRACTION_W'(128) : FRACTION_W'(0));
+    s4_calibration_up <= WHOLE_W'($signed(s3_calibration) >>> 8) + WHOLE_W'(|s3_calibration[7:0]);
   end
 
   logic                         s5_valid;
+  logic                         s5_jumped;
   logic        [      CH_W-1:0] s5_channel;
-  logic                         s5_request;
+  logic                         s5_plan;
+  logic                         s5_first;
+  logic                         s5_bounded;
+  logic                         s5_kept;
   logic                         s5_early;
   logic                         s5_late;
   logic        [       K_W-1:0] s5_k;
   logic        [COEF_SET_W-1:0] s5_coef_set;
   logic        [    TICK_W-1:0] s5_middle;
+  logic        [    TICK_W-1:0] s5_floor;
   logic        [    TICK_W-1:0] s5_mask;
-  logic signed [FRACTION_W-9:0] s5_whole;
+  logic        [    TICK_W-1:0] s5_notice;
+  logic        [    TICK_W-1:0] s5_end_kept;
+  logic signed [   WHOLE_W-1:0] s5_whole;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -321,26 +361,40 @@ module ftr_grant_rate
 
   always_ff @(posedge clk) begin
     s5_channel  <= s4_channel;
-    s5_request  <= s4_request;
+    s5_jumped   <= s4_jumped || jump;
+    s5_plan     <= s4_plan;
+    s5_first    <= s4_first;
+    s5_bounded  <= s4_bounded;
+    s5_kept     <= s4_kept;
     s5_early    <= s4_early;
     s5_late     <= s4_late;
     s5_k        <= s4_k;
     s5_coef_set <= s4_coef_set;
     s5_middle   <= s4_base + s4_half;
+    s5_floor    <= s4_base + TICK_W'(s4_calibration_up);
     s5_mask     <= s4_mask;
+    s5_notice   <= (s4_notice + s4_mask) & ~s4_mask;
+    s5_end_kept <= s4_end_kept;
     // whole ticks of the fraction, plus one for any remainder
-    s5_whole    <= (FRACTION_W - 8)'(s4_fraction >>> 8) + (FRACTION_W - 8)'(|s4_fraction[7:0]);
+    s5_whole    <= WHOLE_W'(s4_fraction >>> 8) + WHOLE_W'(|s4_fraction[7:0]);
   end
 
   logic                  s6_valid;
+  logic                  s6_jumped;
   logic [      CH_W-1:0] s6_channel;
-  logic                  s6_request;
+  logic                  s6_plan;
+  logic                  s6_first;
+  logic                  s6_bounded;
+  logic                  s6_kept;
   logic                  s6_early;
   logic                  s6_late;
   logic [       K_W-1:0] s6_k;
   logic [COEF_SET_W-1:0] s6_coef_set;
   logic [    TICK_W-1:0] s6_middle;
+  logic [    TICK_W-1:0] s6_floor;
   logic [    TICK_W-1:0] s6_mask;
+  logic [    TICK_W-1:0] s6_notice;
+  logic [    TICK_W-1:0] s6_end_kept;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -352,33 +406,201 @@ module ftr_grant_rate
 
   always_ff @(posedge clk) begin
     s6_channel  <= s5_channel;
-    s6_request  <= s5_request;
+    s6_jumped   <= s5_jumped || jump;
+    s6_plan     <= s5_plan;
+    s6_first    <= s5_first;
+    s6_bounded  <= s5_bounded;
+    s6_kept     <= s5_kept;
     s6_early    <= s5_early;
     s6_late     <= s5_late;
     s6_k        <= s5_k;
     s6_coef_set <= s5_coef_set;
     s6_middle   <= s5_middle + TICK_W'(s5_whole);
+    s6_floor    <= (s5_floor + s5_mask) & ~s5_mask;
     s6_mask     <= s5_mask;
+    s6_notice   <= s5_notice;
+    s6_end_kept <= s5_end_kept;
   end
+
+  logic                  s7_valid;
+  logic                  s7_jumped;
+  logic [      CH_W-1:0] s7_channel;
+  logic                  s7_plan;
+  logic                  s7_first;
+  logic                  s7_bounded;
+  logic                  s7_kept;
+  logic                  s7_early;
+  logic                  s7_late;
+  logic [       K_W-1:0] s7_k;
+  logic [COEF_SET_W-1:0] s7_coef_set;
+  logic [    TICK_W-1:0] s7_middle;
+  logic [    TICK_W-1:0] s7_floor;
+  logic [    TICK_W-1:0] s7_notice;
+  logic [    TICK_W-1:0] s7_end_kept;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s7_valid <= 1'b0;
+    end else begin
+      s7_valid <= s6_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s7_channel  <= s6_channel;
+    s7_jumped   <= s6_jumped || jump;
+    s7_plan     <= s6_plan;
+    s7_first    <= s6_first;
+    s7_bounded  <= s6_bounded;
+    s7_kept     <= s6_kept;
+    s7_early    <= s6_early;
+    s7_late     <= s6_late;
+    s7_k        <= s6_k;
+    s7_coef_set <= s6_coef_set;
+    s7_middle   <= (s6_middle + s6_mask) & ~s6_mask;
+    s7_floor    <= s6_floor;
+    s7_notice   <= s6_notice;
+    s7_end_kept <= s6_end_kept;
+  end
+
+  // Both candidates are on the grid, so the later one is the boundary.
+  logic                  s8_valid;
+  logic                  s8_jumped;
+  logic [      CH_W-1:0] s8_channel;
+  logic                  s8_plan;
+  logic                  s8_first;
+  logic                  s8_bounded;
+  logic                  s8_kept;
+  logic                  s8_early;
+  logic                  s8_late;
+  logic [       K_W-1:0] s8_k;
+  logic [COEF_SET_W-1:0] s8_coef_set;
+  logic [    TICK_W-1:0] s8_boundary;
+  logic [    TICK_W-1:0] s8_floor;
+  logic [    TICK_W-1:0] s8_end_kept;
+  logic [    TICK_W-1:0] notice_ahead;
+
+  assign notice_ahead = s7_notice - s7_middle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s8_valid <= 1'b0;
+    end else begin
+      s8_valid <= s7_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s8_channel  <= s7_channel;
+    s8_jumped   <= s7_jumped || jump;
+    s8_plan     <= s7_plan;
+    s8_first    <= s7_first;
+    s8_bounded  <= s7_bounded;
+    s8_kept     <= s7_kept;
+    s8_early    <= s7_early;
+    s8_late     <= s7_late;
+    s8_k        <= s7_k;
+    s8_coef_set <= s7_coef_set;
+    s8_boundary <= notice_ahead[TICK_W-1] ? s7_middle : s7_notice;
+    s8_floor    <= s7_floor;
+    s8_end_kept <= s7_end_kept;
+  end
+
+  // ===========================================================================
+  // Stage 9: planning limit and channel state
+  // ===========================================================================
+
+  logic [TICK_W-1:0] boundary_lead;
+  logic              short_lead;
+  logic              request;
+  logic              keep;
+
+  // A boundary that the timebase could not install before it is reached makes the grant late.
+  // So does a jump while the boundary is planned, because its floor would not follow the jump.
+  assign boundary_lead = s8_boundary - now_q;
+  assign short_lead = s8_bounded && (($signed(
+      boundary_lead
+  ) < $signed(
+      TICK_W'(PLAN_LEAD_TICKS)
+  )) || s8_jumped || jump);
+  assign request = (s8_bounded && !short_lead) || s8_first;
+  assign keep = s8_plan && !short_lead;
+
+  // Expiry sweep, one channel per cycle. A kept grant far behind the timestamp no longer counts,
+  // and its profile stays as the one in effect.
+  logic [  CH_W-1:0] sweep;
+  logic [TICK_W-1:0] sweep_age;
+  logic              expire;
+
+  assign sweep_age = now_kept - last_end[sweep];
+  assign expire = last_valid[sweep] && (sweep_age[TICK_W-1:RATE_EXPIRY_BIT] == 2'b01)
+      && !(s8_valid && keep && s8_channel == sweep);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep <= '0;
+    end else if (sweep == CH_W'(CHANNELS - 1)) begin
+      sweep <= '0;
+    end else begin
+      sweep <= sweep + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_valid <= '0;
+      held       <= '0;
+    end else begin
+      if (expire) begin
+        last_valid[sweep] <= 1'b0;
+        held[sweep]       <= 1'b1;
+      end
+      if (s8_valid && keep) begin
+        last_valid[s8_channel] <= 1'b1;
+      end
+      // A marked first grant leaves its profile as the one in effect.
+      if (s8_valid && s8_first) begin
+        held[s8_channel] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s8_valid && keep) begin
+      last_end[s8_channel] <= s8_end_kept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s8_valid && (keep || s8_first)) begin
+      last_k[s8_channel]        <= s8_k;
+      last_coef_set[s8_channel] <= s8_coef_set;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       advance_valid <= 1'b0;
       req_valid     <= 1'b0;
     end else begin
-      advance_valid <= s6_valid;
-      req_valid     <= s6_valid && s6_request;
+      advance_valid <= s8_valid;
+      req_valid     <= s8_valid && request;
     end
   end
 
   always_ff @(posedge clk) begin
-    advance_channel <= s6_channel;
-    advance_early   <= s6_early;
-    advance_late    <= s6_late;
-    req_channel     <= CHANNEL_W'(s6_channel);
-    req_k           <= s6_k;
-    req_coef_set    <= s6_coef_set;
-    req_boundary    <= (s6_middle + s6_mask) & ~s6_mask;
+    advance_channel <= s8_channel;
+    advance_early   <= s8_early;
+    advance_late    <= s8_late || short_lead;
+    req_channel     <= CHANNEL_W'(s8_channel);
+    req_k           <= s8_k;
+    req_coef_set    <= s8_coef_set;
+    req_boundary    <= s8_boundary;
+    req_slack       <= s8_kept ? (s8_boundary - s8_floor) : SLACK_NONE;
   end
 
 endmodule

@@ -68,6 +68,23 @@ package ftr_pkg;
   typedef logic [IDX_FIX_W-1:0] idx_fix_t;
 
   // ===========================================================================
+  // Rate boundaries
+  // ===========================================================================
+
+  // A boundary lies at least NOTICE ticks after its grant's acceptance. A grant whose boundary is
+  // less than PLAN_LEAD ticks ahead of the timestamp when it is planned is late.
+  localparam int NOTICE_TICKS = 128;
+  localparam int PLAN_LEAD_TICKS = 64;
+
+  // The kept end of a channel's last grant expires 2^30 ticks behind the timestamp, and the index
+  // of an installed boundary 2^29 ticks after it, well before a signed difference wraps.
+  localparam int RATE_EXPIRY_BIT = 30;
+  localparam int BOUNDARY_EXPIRY_BIT = 29;
+
+  // slack of a boundary that has no floor
+  localparam logic [TICK_W-1:0] SLACK_NONE = TICK_W'(2 ** RATE_EXPIRY_BIT);
+
+  // ===========================================================================
   // Samples
   // ===========================================================================
 

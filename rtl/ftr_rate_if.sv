@@ -14,6 +14,7 @@ interface ftr_rate_if #(
   logic [    TICK_W-1:0]                 req_boundary;
   logic [       K_W-1:0]                 req_k;
   logic [COEF_SET_W-1:0]                 req_coef_set;
+  logic [    TICK_W-1:0]                 req_slack;
 
   // profile in effect, per channel
   logic [  CHANNELS-1:0][       K_W-1:0] k_now;
@@ -22,14 +23,21 @@ interface ftr_rate_if #(
   logic [  CHANNELS-1:0]                 switch_pending;
   logic [  CHANNELS-1:0][     IDX_W-1:0] switch_index;
 
+  // first new-rate sample of the last installed switch
+  logic [  CHANNELS-1:0][     IDX_W-1:0] boundary_index;
+  logic [  CHANNELS-1:0]                 boundary_recent;
+
   modport grant(
       output req_valid,
       output req_channel,
       output req_boundary,
       output req_k,
       output req_coef_set,
+      output req_slack,
       input k_now,
-      input switch_pending
+      input switch_pending,
+      input boundary_index,
+      input boundary_recent
   );
   modport tbase(
       input req_valid,
@@ -37,11 +45,14 @@ interface ftr_rate_if #(
       input req_boundary,
       input req_k,
       input req_coef_set,
+      input req_slack,
       output k_now,
       output coef_now,
       output coef_next,
       output switch_pending,
-      output switch_index
+      output switch_index,
+      output boundary_index,
+      output boundary_recent
   );
   modport mf(input coef_now, input coef_next, input switch_pending, input switch_index);
 endinterface

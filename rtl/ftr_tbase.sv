@@ -566,6 +566,7 @@ module ftr_tbase
   logic  [       RATE_STAGES:1][      CH_W-1:0] rate_channel;
   logic  [       RATE_STAGES:1][       K_W-1:0] rate_k;
   logic  [       RATE_STAGES:1][COEF_SET_W-1:0] rate_coef;
+  logic  [       RATE_STAGES:1][    TICK_W-1:0] rate_slack;
   time_t [       RATE_STAGES:1]                 rate_bound;
   logic  [     LATENCY_TOP-1:0]                 rate_latency_1;
   logic  [       LATENCY_TOP:0]                 rate_low;
@@ -576,8 +577,12 @@ module ftr_tbase
   logic                                         rate_anchored;
 
   // A jump after a boundary's conversion to NCO time is applied at its write. One in the write
-  // cycle itself reaches the written switch through the shift of pending switches.
+  // cycle itself reaches the written switch through the shift of pending switches. A request
+  // that arrives with ts.jump was planned before the jump, so it is converted with the previous
+  // jump total and shifted like the others.
   logic  [       RATE_STAGES:1]                 rate_jumped;
+  logic  [          TICK_W-1:0]                 rate_jump_tick;
+  logic  [          FRAC_W-1:0]                 rate_jump_frac_neg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -585,7 +590,17 @@ module ftr_tbase
       rate_jumped <= '0;
     end else begin
       rate_valid  <= {rate_valid[RATE_STAGES-1:1], rate.req_valid};
-      rate_jumped <= {rate_jumped[RATE_STAGES-1:1] | {(RATE_STAGES - 1) {jump_c}}, 1'b0};
+      rate_jumped <= {rate_jumped[RATE_STAGES-1:1] | {(RATE_STAGES - 1) {jump_c}}, jump_c};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rate_jump_tick     <= '0;
+      rate_jump_frac_neg <= '0;
+    end else begin
+      rate_jump_tick     <= jump_tick_c;
+      rate_jump_frac_neg <= jump_frac_neg_c;
     end
   end
 
@@ -593,7 +608,14 @@ module ftr_tbase
     rate_channel <= {rate_channel[RATE_STAGES-1:1], CH_W'(rate.req_channel)};
     rate_k <= {rate_k[RATE_STAGES-1:1], rate.req_k};
     rate_coef <= {rate_coef[RATE_STAGES-1:1], rate.req_coef_set};
-    rate_bound <= {rate_bound[RATE_STAGES-1:1], {rate.req_boundary - jump_tick_c, jump_frac_neg_c}};
+    rate_slack <= {rate_slack[RATE_STAGES-1:1], rate.req_slack};
+    rate_bound <= {
+      rate_bound[RATE_STAGES-1:1],
+      {
+        rate.req_boundary - (jump_c ? rate_jump_tick : jump_tick_c),
+        jump_c ? rate_jump_frac_neg : jump_frac_neg_c
+      }
+    };
     rate_latency_1 <= LATENCY_TOP'({cfg.chan[CH_W'(rate.req_channel)].latency, LATENCY_FRAC_W'(0)});
     rate_late <= {rate_high, rate_low[LATENCY_TOP-1:FRAC_W]};
     rate_install <= {rate_install[RATE_STAGES-1:3], rate_late + TICK_W'(INSTALL_MARGIN_TICKS)};
@@ -624,6 +646,8 @@ module ftr_tbase
 
   assign install_wait = nco_time[FRAC_W+:TICK_W] - pend_install[scan_channel];
   assign install = pend_valid[scan_channel] && !install_wait[TICK_W-1];
+  assign boundary_old = !pend_valid[scan_channel]
+      && (install_wait[TICK_W-1:BOUNDARY_EXPIRY_BIT] == 3'b001);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -641,12 +665,18 @@ module ftr_tbase
 
   // A boundary not yet reached keeps its tick value across a jump, like the window of the grant
   // after it. It moves by the whole number of current-rate samples nearest to -J, so the pending
-  // anchor stays on a sample instant. The shift is applied one cycle after ts.jump, from
-  // registered amounts, to keep one carry chain per stage.
-  logic                       jump_d;
-  logic [K_MAX:0][ IDX_W-1:0] jump_samples;
-  logic [K_MAX:0][TICK_W-1:0] jump_ticks;
-  logic                       rate_shift;
+  // anchor stays on a sample instant, but never before its floor, pend_slack ticks earlier, which
+  // protects the burst before it. The floor is compared one cycle after the shift is due and the
+  // shift applied in the next, from registered amounts, to keep one carry chain per stage.
+  logic                            jump_d;
+  logic [     K_MAX:0][ IDX_W-1:0] jump_samples;
+  logic [     K_MAX:0][TICK_W-1:0] jump_ticks;
+  logic                            rate_shift;
+
+  logic [CHANNELS-1:0][TICK_W-1:0] pend_slack;
+  logic [CHANNELS-1:0]             shift_due;
+  logic [CHANNELS-1:0]             shift_apply;
+  logic [CHANNELS-1:0]             shift_floor;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -671,6 +701,29 @@ module ftr_tbase
 
   assign rate_shift = rate_jumped[RATE_STAGES];
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shift_apply <= '0;
+    end else begin
+      shift_apply <= shift_due;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      shift_floor[c] <= $signed(jump_ticks[cur_k[c]]) > $signed(pend_slack[c]);
+    end
+  end
+
+  // Index of the last installed boundary, which bounds the windows opened after it. It is
+  // dropped 2^29 ticks after the install, before a modular index compare could wrap.
+  logic [CHANNELS-1:0][IDX_W-1:0] boundary_index;
+  logic [CHANNELS-1:0]            boundary_recent;
+  logic                           boundary_old;
+
+  assign rate.boundary_index  = boundary_index;
+  assign rate.boundary_recent = boundary_recent;
+
   // ===========================================================================
   // Anchor updates
   // ===========================================================================
@@ -681,11 +734,16 @@ module ftr_tbase
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cur_valid  <= '0;
-      pend_valid <= '0;
-      k_now      <= '0;
-      coef_now   <= '0;
+      cur_valid       <= '0;
+      pend_valid      <= '0;
+      k_now           <= '0;
+      coef_now        <= '0;
+      shift_due       <= '0;
+      boundary_recent <= '0;
     end else begin
+      if (boundary_old) begin
+        boundary_recent[scan_channel] <= 1'b0;
+      end
       for (int c = 0; c < CHANNELS; c++) begin
         logic sync_here;
         logic rate_here;
@@ -694,13 +752,22 @@ module ftr_tbase
         rate_here    = rate_valid[RATE_STAGES] && (rate_channel[RATE_STAGES] == CH_W'(c));
         install_here = install && (scan_channel == CH_W'(c));
 
-        // jump before the boundary
-        if (jump_d && pend_valid[c] && !switch_reached[c]) begin
-          pend_bound[c] <= {
-            pend_bound[c][FRAC_W+:TICK_W] - jump_ticks[cur_k[c]], pend_bound[c][FRAC_W-1:0]
-          };
-          pend_index[c] <= pend_index[c] - jump_samples[cur_k[c]];
-          pend_install[c] <= pend_install[c] - jump_ticks[cur_k[c]];
+        // jump before the boundary, stopped at the floor
+        shift_due[c] <= jump_d && pend_valid[c] && !switch_reached[c];
+        if (shift_apply[c]) begin
+          logic [TICK_W-1:0] shift_ticks;
+          logic [ IDX_W-1:0] shift_samples;
+          if (shift_floor[c]) begin
+            shift_ticks   = pend_slack[c];
+            shift_samples = IDX_W'(pend_slack[c] >> (cur_k[c] - K_W'(1)));
+          end else begin
+            shift_ticks   = jump_ticks[cur_k[c]];
+            shift_samples = jump_samples[cur_k[c]];
+          end
+          pend_bound[c] <= {pend_bound[c][FRAC_W+:TICK_W] - shift_ticks, pend_bound[c][FRAC_W-1:0]};
+          pend_index[c] <= pend_index[c] - shift_samples;
+          pend_install[c] <= pend_install[c] - shift_ticks;
+          pend_slack[c] <= pend_slack[c] - shift_ticks;
         end
 
         // sync beat: current or pending anchor
@@ -718,34 +785,31 @@ module ftr_tbase
 
         // pending switch becomes current
         if (install_here) begin
-          cur_valid[c]  <= 1'b1;
-          cur_index[c]  <= pend_index[c];
-          cur_bound[c]  <= pend_bound[c];
-          cur_k[c]      <= pend_k[c];
-          k_now[c]      <= pend_k[c];
-          coef_now[c]   <= pend_coef[c];
-          pend_valid[c] <= 1'b0;
+          boundary_index[c]  <= pend_index[c];
+          boundary_recent[c] <= 1'b1;
+          cur_valid[c]       <= 1'b1;
+          cur_index[c]       <= pend_index[c];
+          cur_bound[c]       <= pend_bound[c];
+          cur_k[c]           <= pend_k[c];
+          k_now[c]           <= pend_k[c];
+          coef_now[c]        <= pend_coef[c];
+          pend_valid[c]      <= 1'b0;
         end
 
         // A request on a channel without a usable anchor takes effect at once. An anchor taken
         // before the first request keeps its n and B and gets the new rate.
         if (rate_here) begin
+          // A request converted before a jump and written after it takes the jump's shift
+          // through the same floor compare as the pending switches.
           if (rate_anchored) begin
-            pend_valid[c] <= 1'b1;
-            pend_k[c]     <= rate_k[RATE_STAGES];
-            pend_coef[c]  <= rate_coef[RATE_STAGES];
-            if (rate_shift) begin
-              pend_index[c] <= rate_switch_index - jump_samples[cur_k[c]];
-              pend_bound[c] <= {
-                rate_bound[RATE_STAGES][FRAC_W+:TICK_W] - jump_ticks[cur_k[c]],
-                rate_bound[RATE_STAGES][FRAC_W-1:0]
-              };
-              pend_install[c] <= rate_install[RATE_STAGES] - jump_ticks[cur_k[c]];
-            end else begin
-              pend_index[c]   <= rate_switch_index;
-              pend_bound[c]   <= rate_bound[RATE_STAGES];
-              pend_install[c] <= rate_install[RATE_STAGES];
-            end
+            pend_valid[c]   <= 1'b1;
+            pend_k[c]       <= rate_k[RATE_STAGES];
+            pend_coef[c]    <= rate_coef[RATE_STAGES];
+            pend_index[c]   <= rate_switch_index;
+            pend_bound[c]   <= rate_bound[RATE_STAGES];
+            pend_install[c] <= rate_install[RATE_STAGES];
+            pend_slack[c]   <= rate_slack[RATE_STAGES];
+            shift_due[c]    <= rate_shift;
           end else begin
             k_now[c]      <= rate_k[RATE_STAGES];
             coef_now[c]   <= rate_coef[RATE_STAGES];

@@ -13,6 +13,7 @@
 ../../rtl/checkers/ftr_mf_chk.sv
 ../../rtl/checkers/ftr_pdet_chk.sv
 ../../rtl/checkers/ftr_grant_chk.sv
+../../rtl/checkers/ftr_grant_rate_chk.sv
 ../../rtl/checkers/ftr_interp_chk.sv
 ../../rtl/checkers/ftr_carrier_chk.sv
 ../../rtl/checkers/ftr_carrier_track_chk.sv

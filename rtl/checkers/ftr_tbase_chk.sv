@@ -8,16 +8,21 @@ module ftr_tbase_chk
 #(
     parameter int CHANNELS = 32
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                step,
-    input logic [    TS_W-1:0] now,
-    input logic                jump,
-    input logic [ EPOCH_W-1:0] epoch,
-    input logic                req_valid,
-    input logic                resp_valid,
-    input logic [CHANNELS-1:0] switch_pending,
-    input logic [CHANNELS-1:0] anchored
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            step,
+    input logic [    TS_W-1:0]             now,
+    input logic                            jump,
+    input logic [ EPOCH_W-1:0]             epoch,
+    input logic                            req_valid,
+    input logic                            resp_valid,
+    input logic [CHANNELS-1:0]             switch_pending,
+    input logic [CHANNELS-1:0]             anchored,
+    input logic [CHANNELS-1:0][TICK_W-1:0] pend_slack,
+    input logic [  TICK_W-1:0]             nco_tick,
+    input logic                            rate_write,
+    input logic                            rate_shift,
+    input logic [  TICK_W-1:0]             rate_bound
 );
 
   localparam int JUMP_DELAY = 3;
@@ -63,6 +68,20 @@ module ftr_tbase_chk
   a_pending_anchored :
   assert property (switch_pending == (switch_pending & anchored));
 
+  // ===========================================================================
+  // Rate switches
+  // ===========================================================================
+
+  // A switch is written ahead of its boundary unless a jump has moved it since it was planned.
+  a_switch_ahead :
+  assert property (rate_write && !rate_shift |-> $signed(rate_bound - nco_tick) > 0);
+
+  // A pending boundary never lies before its floor.
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_floor
+    a_floor_kept :
+    assert property (switch_pending[c] |-> !pend_slack[c][TICK_W-1]);
+  end
+
 endmodule
 
 bind ftr_tbase ftr_tbase_chk #(
@@ -77,5 +96,10 @@ bind ftr_tbase ftr_tbase_chk #(
     .req_valid     (conv.req_valid),
     .resp_valid    (conv.resp_valid),
     .switch_pending(rate.switch_pending),
-    .anchored      (anchor.anchored)
+    .anchored      (anchor.anchored),
+    .pend_slack    (pend_slack),
+    .nco_tick      (nco_time[FRAC_W+:TICK_W]),
+    .rate_write    (rate_valid[RATE_STAGES] && rate_anchored),
+    .rate_shift    (rate_shift),
+    .rate_bound    (rate_bound[RATE_STAGES][FRAC_W+:TICK_W])
 );

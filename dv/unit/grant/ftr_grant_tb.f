@@ -4,4 +4,5 @@
 // =============================================================================
 -F ftr_grant_rtl.f
 ../../../rtl/checkers/ftr_grant_chk.sv
+../../../rtl/checkers/ftr_grant_rate_chk.sv
 ftr_grant_tb.sv

@@ -555,14 +555,14 @@ module ftr_grant_tb
     end else begin
       a_end  = b_start;
       change = (k != k_initial[c]) || (coef_held[c] && coef != last_coef[c]);
-      k_max  = k;
+      k_max  = (k > k_initial[c]) ? k : k_initial[c];
     end
     if (change) begin
       // midpoint of the expected positions in 1/512 tick, calibration included
+      // never before the previous grant's latest end
       gap = longint'($signed(b_start - a_end));
-      if ($signed(g.t_start - a_end) < 0) begin
-        a_end = b_start;
-        gap   = 0;
+      if (gap < 0) begin
+        gap = 0;
       end
       middle = 2 * longint'(a_end) * 256 + gap * 256 + 2 * longint'(calibration_of[c]);
       step = (longint'(1) << (k_max - 1)) * 512;

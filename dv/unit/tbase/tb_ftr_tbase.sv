@@ -30,6 +30,7 @@ module tb_ftr_tbase;
     longint index;
     longint bound;
     int     k;
+    longint slack;
   } anchor_t;
 
   anchor_t                         cur_model          [CHANNELS];
@@ -130,7 +131,8 @@ module tb_ftr_tbase;
         for (int c = 0; c < CHANNELS; c++) begin
           cur_model[c].bound = cur_model[c].bound + longint'(ts.jump_amount);
           pend_model[c].bound = pend_model[c].bound + longint'(ts.jump_amount);
-          // a boundary not yet reached keeps its tick value, to the nearest sample
+          // A boundary not yet reached keeps its tick value, to the nearest sample, but never
+          // moves before its floor.
           if (pend_model[c].valid && cur_model[c].k >= K_MIN && $signed(
                   TS_W'(longint'(seen_now[seen_now.size()-2]) - pend_model[c].bound
                         + longint'(ts.jump_amount))
@@ -138,8 +140,12 @@ module tb_ftr_tbase;
             longint samples;
             samples = (longint'($signed(TS_W'(ts.jump_amount))) +
                        (longint'(1) << (14 + cur_model[c].k))) >>> (15 + cur_model[c].k);
+            if ((samples << (15 + cur_model[c].k)) > pend_model[c].slack) begin
+              samples = pend_model[c].slack >>> (15 + cur_model[c].k);
+            end
             pend_model[c].index = pend_model[c].index - samples;
             pend_model[c].bound = pend_model[c].bound - (samples << (15 + cur_model[c].k));
+            pend_model[c].slack = pend_model[c].slack - (samples << (15 + cur_model[c].k));
           end
         end
       end
@@ -318,6 +324,9 @@ module tb_ftr_tbase;
     wait_cycles(8);
   endtask
 
+  // ticks the next switch may move back across a jump
+  logic [TICK_W-1:0] next_slack = SLACK_NONE;
+
   task automatic set_rate(int channel, int k, int coef, logic [TICK_W-1:0] boundary);
     @(negedge clk);
     rate.req_valid = 1'b1;
@@ -325,6 +334,8 @@ module tb_ftr_tbase;
     rate.req_k = K_W'(k);
     rate.req_coef_set = COEF_SET_W'(coef);
     rate.req_boundary = boundary;
+    rate.req_slack = next_slack;
+    pend_model[channel].slack = longint'(next_slack) << FRAC_W;
     @(negedge clk);
     rate.req_valid = 1'b0;
   endtask
@@ -711,6 +722,69 @@ module tb_ftr_tbase;
     end
   endtask
 
+  // Pending switches with floors 0, 40 and 5,000 ticks behind the boundary and one without,
+  // through a jump of +1,000 ticks and one of -500.5 ticks. The strobes, switch indices and
+  // installed boundary indices follow the model.
+  task automatic run_floor();
+    logic [TICK_W-1:0] slack[4];
+    slack = '{TICK_W'(0), TICK_W'(40), TICK_W'(5000), SLACK_NONE};
+    for (int c = 0; c < 4; c++) begin
+      set_rate(c, 1, 0, '0);
+    end
+    step({32'hFFFF_FF00, 16'h0000});
+    anchor_all(10);
+
+    for (int c = 0; c < 4; c++) begin
+      logic [TICK_W-1:0] boundary;
+      boundary = ((tick_now() + 32'd2000 + TICK_W'(c * 8)) >> 3) << 3;
+      next_slack = slack[c];
+      set_rate(c, 2 + c % 2, 1, boundary);
+      pend_model[c].index = (model_index(c, longint'(boundary) << 16) + 4096) >> 13;
+      pend_model[c].valid = 1'b1;
+      pend_model[c].bound = (longint'(boundary) << 16);
+      pend_model[c].k     = 2 + c % 2;
+    end
+    next_slack = SLACK_NONE;
+
+    wait_cycles(10);
+    step({32'd1000, 16'h0000});
+    wait_cycles(10);
+    check_switches();
+    convert_random(100, 3000);
+    step({32'hFFFF_FE0B, 16'h8000});
+    wait_cycles(10);
+    check_switches();
+    convert_random(100, 3000);
+
+    wait_cycles(38 * (2000 + 32 + 700 + 64 + INSTALL_MARGIN_TICKS + 8) + 100);
+    for (int c = 0; c < 4; c++) begin
+      if (rate.switch_pending[c] || rate.k_now[c] != K_W'(2 + c % 2)
+          || !rate.boundary_recent[c] || rate.boundary_index[c] != IDX_W'(pend_model[c].index))
+      begin
+        $error("channel %0d: switch not installed at index %0d (boundary index %0d, recent %b)",
+               c, IDX_W'(pend_model[c].index), rate.boundary_index[c], rate.boundary_recent[c]);
+        errors++;
+      end
+      cur_model[c] = pend_model[c];
+      pend_model[c].valid = 1'b0;
+    end
+    if (rate.boundary_recent[4]) begin
+      $error("channel 4: boundary index kept without a switch");
+      errors++;
+    end
+    convert_random(300, 5000);
+  endtask
+
+  task automatic check_switches();
+    for (int c = 0; c < 4; c++) begin
+      if (!rate.switch_pending[c] || rate.switch_index[c] != IDX_W'(pend_model[c].index)) begin
+        $error("channel %0d: switch pending %b index %0d expected %0d", c, rate.switch_pending[c],
+               rate.switch_index[c], IDX_W'(pend_model[c].index));
+        errors++;
+      end
+    end
+  endtask
+
   // Reset in mid-traffic, a conversion in the first cycle after it, then a fresh start
   task automatic run_reset();
     for (int c = 0; c < CHANNELS; c++) begin
@@ -769,6 +843,7 @@ module tb_ftr_tbase;
     rate.req_boundary = '0;
     rate.req_k = '0;
     rate.req_coef_set = '0;
+    rate.req_slack = SLACK_NONE;
     setup_channels();
     wait_cycles(5);
     @(negedge clk);
@@ -783,6 +858,7 @@ module tb_ftr_tbase;
       "tbase_rate": run_rate();
       "tbase_strobe_rate": run_strobe_rate();
       "tbase_reset": run_reset();
+      "tbase_floor": run_floor();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
