@@ -549,7 +549,9 @@ Boundaries and jumps
 
 e_A is fixed on the channel's samples from the cycle in which A is taken for rate planning. A jump of
 J after that moves it with the anchors, by J rounded up to a whole tick, whether or not A's window has
-opened. A jump within 64 ticks of A's planning may find e_A in either scale.
+opened. A jump within 64 ticks of A's planning may find e_A in either scale. A grant with a rate
+boundary that is taken for rate planning within 64 ticks of a jump may be reported late, as if its
+boundary lay less than PLAN_LEAD ahead, and then takes no part in rate changes.
 
 A boundary that has not been reached when a jump of J is made keeps its tick value, because the later
 grant's window opens after the boundary is installed (section `Anchors`_) and is read in the new scale.

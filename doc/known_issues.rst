@@ -141,13 +141,6 @@ not a measurement.
      - A counter read is served only in a cycle without an event for that counter. Overflow events
        can arrive every cycle while many channels of both lanes read lost ring words, and a read of
        that counter, with the APB transfer behind it, then waits until the overflow stops
-   * - Rate change after a long idle channel
-     - The rate stage takes the gap between the last grant's end and the new window start as a
-       signed 32-bit tick difference, and keeps the last grant as its reference however old it is.
-       After 2^31 ticks or more (210 s) the boundary lands 2^31 ticks from the midpoint. After
-       shorter idle gaps the specified midpoint already lies in the past when the grant arrives, so
-       the switch is installed at once from an anchor taken at that past instant, which a
-       channelizer told of the grant only then cannot match
    * - Grant just inside the horizon at rate planning
      - The rate stage measures the horizon in ticks from the timestamp, and the decision in samples
        from the write index, which lags the timestamp by the channelizer latency. A grant whose
@@ -155,11 +148,6 @@ not a measurement.
        is planned can plan a boundary and then be reported early, if it reaches the head of the
        window queue at once. Its switch then stays pending for at most about the horizon, which
        holds the channel's later grants in the rate stage for that long
-   * - Previous grant's end across a jump at rate planning
-     - The rate stage keeps the latest end of a channel's previous grant in ticks and does not move it
-       by a jump. If that grant's window opened before a jump and the next grant is accepted after
-       it, the midpoint is off by J/2, and a negative jump can put the boundary inside the next
-       grant's window
    * - Sync beat in the cycle of a rate switch install
      - ftr_tbase drops a sync beat of the channel whose pending switch is installed in the same
        cycle. A slip that only this beat would show is corrected at the channel's next sync beat
@@ -211,12 +199,6 @@ Not built or not run
      - make coverage checks 90% of lines and branches per file in every run of the test command, but
        the figures in the README and doc/coverage.rst were measured on commit 07fcc9b. The files added
        since (ftr_carrier_sums, ftr_carrier_track, ftr_ted_range) have no row of their own there
-   * - Rate boundary across a jump
-     - The rule that keeps a pending boundary at its tick value across a jump places it inside a
-       burst in progress when the jump exceeds the gap between two grants of different rate or
-       coefficient set (stress_jump, section `Failing tests`_). The rule and the timebase's shift of
-       pending switches have to be restated together, so the 32-channel build is not released while
-       this stands
    * - Layout of the full block
      - Not laid out. The units are laid out alone (doc/layout.rst), as the full block is far past the
        40,000 cells of one layout

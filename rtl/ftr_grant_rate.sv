@@ -532,7 +532,10 @@ module ftr_grant_rate
   logic [TICK_W-1:0] sweep_age;
   logic              expire;
 
+  logic              unused_age_bits;
+
   assign sweep_age = now_kept - last_end[sweep];
+  assign unused_age_bits = ^sweep_age[RATE_EXPIRY_BIT-1:0];
   assign expire = last_valid[sweep] && (sweep_age[TICK_W-1:RATE_EXPIRY_BIT] == 2'b01)
       && !(s8_valid && keep && s8_channel == sweep);
 

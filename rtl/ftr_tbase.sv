@@ -639,6 +639,15 @@ module ftr_tbase
   // Switch installation
   // ===========================================================================
 
+  // Index of the last installed boundary, which bounds the windows opened after it. It is
+  // dropped 2^29 ticks after the install, before a modular index compare could wrap.
+  logic [CHANNELS-1:0][IDX_W-1:0] boundary_index;
+  logic [CHANNELS-1:0]            boundary_recent;
+  logic                           boundary_old;
+
+  assign rate.boundary_index  = boundary_index;
+  assign rate.boundary_recent = boundary_recent;
+
   // One channel is checked per cycle, which delays an install by at most CHANNELS cycles.
   logic [  CH_W-1:0] scan_channel;
   logic              install;
@@ -714,15 +723,6 @@ module ftr_tbase
       shift_floor[c] <= $signed(jump_ticks[cur_k[c]]) > $signed(pend_slack[c]);
     end
   end
-
-  // Index of the last installed boundary, which bounds the windows opened after it. It is
-  // dropped 2^29 ticks after the install, before a modular index compare could wrap.
-  logic [CHANNELS-1:0][IDX_W-1:0] boundary_index;
-  logic [CHANNELS-1:0]            boundary_recent;
-  logic                           boundary_old;
-
-  assign rate.boundary_index  = boundary_index;
-  assign rate.boundary_recent = boundary_recent;
 
   // ===========================================================================
   // Anchor updates

@@ -51,13 +51,17 @@ Every anchor (n, B, k) is stored with B in NCO time, which is the actual time mi
 A jump therefore moves every anchor in the cycle it is applied, and so does an anchor that is still in
 the sync pipeline, because its B was converted with the jump total of its own stamp.
 
-A pending rate switch is the exception. Its boundary keeps its tick value, so in the cycle after
-ts.jump every pending switch whose boundary has not been reached moves back in NCO time by the whole
-number of current-rate samples nearest to J. Its index and install time move with it. The sample
-counts and tick shifts for k = 1 to 6 are registered from ts.jump_amount, so the update is one 32-bit
-subtraction. A request that was converted to NCO time before the jump and is written after it takes
-the same shift at its write. A switch written in the cycle of ts.jump is shifted in the next cycle
-with the pending switches.
+A pending rate switch is the exception. Its boundary keeps its tick value, so after ts.jump every
+pending switch whose boundary has not been reached moves back in NCO time by the whole number of
+current-rate samples nearest to J, but never past its floor. The floor lies pend_slack ticks before
+the boundary, as req_slack gave it, and is fixed in NCO time like the burst before it. The sample
+counts and tick shifts for k = 1 to 6 are registered from ts.jump_amount. In the cycle after ts.jump
+each such switch is marked due, in the next the shift is compared with pend_slack, and in the third
+the boundary, index, install time and slack all move by the shift, or by the whole slack where the
+shift would pass the floor. Each stage has one 32-bit carry chain. A request that was converted to
+NCO time before the jump is written unshifted and marked due, so it takes the same steps. A request
+that arrives with ts.jump was planned in the old scale, so it is converted with the jump total of
+the cycle before and marked as well.
 
 A sync beat reaches the timebase two cycles after its port cycle. The timebase keeps ts.now and the jump
 total of the last two cycles, so the stamp T is the timestamp of the port cycle. The check takes seven
@@ -120,7 +124,14 @@ channel is examined per cycle, so installation is at most CHANNELS cycles later.
 sample has passed coefficient selection in the matched filter. Installation makes the pending anchor
 current and copies the rate and coefficient set into k_now and coef_now. It changes no conversion of a
 time at or after the boundary and raises no change event. A new request for a channel with a pending
-switch replaces it, and a jump moves a pending boundary together with the anchors.
+switch replaces it.
+
+Installation also copies the switch index into rate.boundary_index and sets rate.boundary_recent,
+which the grant unit uses to cut every later window at the boundary. The install scan clears
+boundary_recent once NCO time lies 2^29 ticks (BOUNDARY_EXPIRY_BIT) past the install time with no
+switch pending, before a modular index compare against it could wrap. The checker asserts that no
+pending switch lies before its floor and that a switch written without a jump's shift lies ahead of
+NCO time.
 
 Sample front end
 ================
@@ -257,6 +268,10 @@ them pass. The tests are listed below.
    * - tbase_strobe_rate
      - Switches between every pair of rates on anchored channels, a fractional jump with switches
        pending, strobes checked every cycle against the rate in effect at each boundary
+   * - tbase_floor
+     - Pending switches whose floors lie 0, 40 and 5,000 ticks behind the boundary and one without a
+       floor, through jumps of +1,000 and -500.5 ticks. Strobes, switch indices and the installed
+       boundary index follow the model
    * - tbase_reset
      - clk reset in mid-traffic, a conversion in the first cycle after it, a fresh start
    * - mf_random

@@ -50,8 +50,8 @@ The words are written at the times given below.
      - Content
    * - 0
      - When the grant is accepted
-     - tag, length, t_start, class, profile, window W, invalid, and the profile's K, coefficient set,
-       WINDOW_PRE and WINDOW_POST
+     - tag, length, t_start, class, profile, window W, invalid, the profile's K, coefficient set,
+       WINDOW_PRE and WINDOW_POST, and ts.now.tick of the acceptance
    * - 0
      - When the window decision is made
      - The same grant fields, the full profile snapshot, the expected index x, the deadline, the skip
@@ -130,49 +130,83 @@ initial-ranging window W of 0 or above 1,024. The PRE_LENGTH test is repeated on
 Rate stage
 ----------
 
-The rate stage reads word 0 of the entry at the rate pointer and compares it with the last valid grant
-of the channel, whose latest burst end, K and coefficient set it keeps in flops. Invalid grants pass
-without effect. When K or the coefficient set differs, it sends one request on rate.req_* with the
-boundary
+The rate stage reads word 0 of the entry at the rate pointer and compares it with the last grant of
+the channel that took part in rate changes. It keeps that grant's latest end, K and coefficient set
+in flops. Invalid grants pass without effect. When K or the coefficient set differs, it sends one
+request on rate.req_* with the boundary
 
 .. math::
 
-   \mathrm{boundary} = \left\lceil \frac{e_A + (s_B - e_A)/2 + c/256}{2^{m-1}} \right\rceil
-   2^{m-1} \bmod 2^{32}, \qquad m = \max(k_A, k_B)
+   \mathrm{boundary} = \left\lceil \frac{\max\left(e_A + \max(s_B - e_A, 0)/2 + c/256,\;
+   t_\mathrm{acc} + \mathrm{NOTICE}\right)}{2^{m-1}} \right\rceil 2^{m-1} \bmod 2^{32},
+   \qquad m = \max(k_A, k_B)
 
 where e_A = t_A + (post_A + 2 x length_A) x 2^(kA-1) is A's latest possible burst end and
-s_B = t_B - pre_B x 2^(kB-1) is B's earliest window start, in ticks, with pre and post in samples as in
-the specification (W each for initial ranging). An odd W still spans a whole number of ticks at every
-rate and needs no rounding. c is the channel's CALIBRATION in 1/256 tick, because the specification
-places both ends at expected positions, which carry it. s_B - e_A is a signed 32-bit difference. The
-half tick of an odd gap and c are summed as a fraction in 1/256 tick, and any remainder rounds the
-midpoint up, so the boundary is exact. The first valid grant after a clk reset has no predecessor. It is
-compared with rate.k_now, and when the rate differs the boundary is s_B + c/256 rounded up to a multiple
-of 2^(kB-1).
+s_B = t_B - pre_B x 2^(kB-1) is B's earliest window start, in ticks, with pre and post in samples as
+in the specification (W each for initial ranging). c is the channel's CALIBRATION in 1/256 tick, and
+t_acc is the timestamp written into word 0 when B was accepted. NOTICE is 128 ticks
+(NOTICE_TICKS). A negative gap leaves the midpoint at e_A + c/256, so the boundary never lies
+before A's latest end. The half tick of an odd gap and c are summed as a fraction in 1/256 tick, and
+any remainder rounds up. The two candidates are rounded to the grid separately and the later one is
+taken, which is the same as rounding the later one.
 
-When t_B - e_A is negative (A's latest end after B's expected start), e_A is replaced by s_B and the
-gap by zero, so the boundary is s_B + c/256 rounded up to a multiple of 2^(m-1) and never lands inside
-B's burst. The difference is formed in stage 4 from the registered t_B and e_A, and selects the
-midpoint inputs there.
+Each request also carries req_slack, the ticks from the boundary back to its floor, the first grid
+point at or after e_A + c/256. The timebase never moves a pending boundary further back than that
+across a jump. A boundary without a kept grant has no floor and carries SLACK_NONE (2^30 ticks).
 
-The stage also marks a grant early or late for the specification's rule at rate planning. It
-compares s_B with ts.now.tick as a signed difference. A lead below -62 x 2^(kB-1) ticks marks the
-grant late, and a lead above HORIZON x 2^(kB-1) ticks marks it early. The late limit is not zero
-because the correlator can still search a window whose start lies up to 62 samples behind the
-write index. A marked grant is handled like an invalid one. It sends no request and does not replace
-the last grant of the channel, so the grant after it is compared with the grant before it.
+Without a kept grant (the first valid grant after a clk reset, or an expired one) B is compared with
+the profile in effect, rate.k_now and the set left by the last grant, and the boundary is the first
+multiple of 2^(m-1) at or after the later of s_B + c/256 and t_acc + NOTICE, with m the larger of
+kB and rate.k_now. A channel whose rate.k_now is still 0 takes the first valid grant's request at
+once, whatever its marks.
 
-The one exception is the first valid grant after a clk reset on a channel whose rate.k_now is still
-0. It still sends its request, which the timebase installs at once, but is not kept as the last
-grant either. Its K and coefficient set are held, and a later grant with no last grant is compared
-with them and gets the first-grant boundary above. The marks are kept in two flop bits per entry,
-written when the rate pointer moves, and travel into the decision in the flags field of the entry.
+The latest end is kept in kept time, the tick value less a running sum of jumps, each rounded up to a
+whole tick. A jump therefore moves it like the anchors. A sweep of one channel per cycle drops a kept
+grant whose end lies 2^30 ticks (RATE_EXPIRY_BIT) behind the timestamp and leaves its profile as the
+one in effect, so no signed gap of 32 bits ever wraps.
+
+The stage marks a grant late or early for the specification's rules at rate planning. Against
+ts.now.tick, taken a cycle late, a window start below -62 x 2^(kB-1) ticks marks it late and one
+above HORIZON x 2^(kB-1) ticks marks it early. A boundary less than 64 ticks (PLAN_LEAD_TICKS) ahead
+of the timestamp also marks it late, because the timebase could not install it in time. So does a
+jump while the entry is in the stage, from the cycle before its read to the cycle before its
+request, because its boundary would then miss the jump's shift and its floor. A marked grant sends no
+request and does not replace the kept grant.
+
+The stages are listed below. The entry is read at the rate pointer, and its results are written at
+the end, so the state of a channel is read at least RATE_HOLD cycles after its last write.
+
+.. list-table:: Rate stage pipeline
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Operation
+   * - 1
+     - Window extent and latest end in samples
+   * - 2
+     - s_B, e_B, the lead and the limits in ticks, t_acc + NOTICE, and the kept grant of the channel
+       converted to ticks
+   * - 3
+     - Marks, comparison with the kept grant, the gap s_B - e_A
+   * - 4
+     - Half gap, grid mask, fraction of the half tick and c, e_B in kept time
+   * - 5
+     - Midpoint, floor before rounding, t_acc + NOTICE rounded up
+   * - 6, 7
+     - Midpoint plus the fraction, floor and midpoint rounded up
+   * - 8
+     - The later candidate
+   * - 9
+     - PLAN_LEAD check, kept grant update, request and marks registered
 
 The stage handles a channel only while rate.switch_pending is low, and holds the channel for 8 cycles
-after each request. The next request of that channel therefore never replaces a switch before it shows
-as pending, which the timebase does within 6 cycles. The entry's conversion also waits for the hold, so
-it is made with the pending anchor. The stage takes one entry per cycle from any channel and has a
-latency of 7 cycles from the RAM read data.
+after each request, within which the timebase shows the switch as pending. The entry's conversion also
+waits for the hold, so it is made with the pending anchor. The grant that requested a pending switch
+is not converted until the switch is installed. Its index is then taken with the new anchor, and
+its window opens after the boundary, so a jump can't move a pending boundary into an open window. The
+marks are kept in two flop bits per entry, written when the rate pointer moves, and travel into the
+decision in the flags field of the entry.
 
 Window decision
 ---------------
@@ -201,7 +235,11 @@ first preamble position of a burst expected at x is therefore ceil(x) + 8 (MF_DE
    \mathrm{post} + 8
 
 in samples (pre and post as in the specification). If start lies before the stop of the channel's
-previous window, start is moved to that stop, and stop is raised to start if it is lower. The stops
+previous window, start is moved to that stop, and stop is raised to start if it is lower. If start
+then lies before rate.boundary_index + 8, the index of the first sample after the channel's last
+installed boundary, start is moved there and the entry gets out of window in its flags. A cut that
+leaves no position makes the grant late. The timebase drops boundary_recent 2^29 ticks after the
+install, before the index compare could wrap. The stops
 are compared as modular 32-bit indices, so the deadline scan also forgets a channel's last window once
 level.write_index is 2^30 samples past its stop. An old stop is then never taken for one ahead of a
 new window, however long the channel stays idle. With w the channel's level.write_index when the
@@ -220,14 +258,14 @@ decision is made, the outcome is chosen in this order.
    * - resp_anchored low
      - unanchored
      - Skip job, expected index 0
-   * - Marked late, or start + 62 < w + 8 (signed)
+   * - Marked late, start + 62 < w + 8 (signed), or no position left after the boundary cut
      - late
      - Skip job
    * - Marked early, or start - w > HORIZON (signed)
      - early
      - Skip job
    * - Otherwise
-     -
+     - out of window if cut
      - Window opened
 
 A committed decision writes word 0 through a 4-entry write-back queue, moves the window pointer and, for
@@ -393,3 +431,20 @@ read for a decision before its opening time. The unit tests are listed below.
      - Two grants whose window starts lie 100 ticks outside and inside the horizon when they are
        planned, and well inside it when they reach the head of the window queue. The outer one is
        reported early and the inner one opens its window (same testbench)
+   * - grant_rate_notice
+     - A grant with another coefficient set after an idle gap of 100,000 ticks, accepted 100 ticks
+       before its start. Its boundary is NOTICE after the acceptance, inside its wide window, which
+       is cut there with out of window set (dv/unit/grant/ftr_grant_rate_tb.sv)
+   * - grant_rate_no_room
+     - The same grant accepted 20 ticks before its start. The cut leaves no position, so it is
+       reported late and still switches the channel (same testbench)
+   * - grant_rate_floor
+     - A grant one minislot after the previous one, before its latest end. The boundary is that end
+       with no slack, and the window is cut there (same testbench)
+   * - grant_rate_jump
+     - A jump of +300.5 ticks between the planning of two grants moves the kept end by 301 ticks
+       (same testbench)
+   * - grant_rate_expiry
+     - Idle gaps of 1.25 x 2^30 and 2.25 x 2^30 ticks with time stepping 2^24 per cycle. The kept
+       grant expires, and the next grant with another set has its boundary at its own window start
+       (same testbench)

@@ -145,6 +145,8 @@ module ftr_grant_edge_tb;
   assign rate.coef_now     = '0;
   assign rate.coef_next    = '0;
   assign rate.switch_index = '0;
+  assign rate.boundary_index = '0;
+  assign rate.boundary_recent = '0;
 
   // ===========================================================================
   // Correlator: a record with nothing found once the window's last beat has passed

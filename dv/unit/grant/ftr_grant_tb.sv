@@ -457,6 +457,8 @@ module ftr_grant_tb
   assign rate.coef_now = '0;
   assign rate.coef_next = '0;
   assign rate.switch_index = '0;
+  assign rate.boundary_index = '0;
+  assign rate.boundary_recent = '0;
   assign anchor.sync_valid = 1'b0;
   assign anchor.sync_channel = '0;
   assign anchor.sync_index = '0;

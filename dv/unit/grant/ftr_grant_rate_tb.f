@@ -1,0 +1,8 @@
+// =============================================================================
+// ftr_grant_rate_tb.f
+// Grant unit rate boundary testbench file list
+// =============================================================================
+-F ftr_grant_rtl.f
+../../../rtl/checkers/ftr_grant_chk.sv
+../../../rtl/checkers/ftr_grant_rate_chk.sv
+ftr_grant_rate_tb.sv
