@@ -39,17 +39,14 @@ lengths, offsets and profiles. The tests that still fail are listed below.
        true timing the same symbols lie within 0.018 of their points. Every other burst of the case
        is within the bound, and at 30 dB every RTL soft symbol of the case lies within 11 (in Q2.13) of
        the float model's (ted_soft)
-   * - stress_jump
-     - A software jump of +4,096 ticks lands in the preamble of burst 8205 (channel 1, coefficient set
-       2), while the boundary to the next grant 8206 (set 0) is pending, planned before the jump. The
-       specification's rule for a jump (Rate changes) keeps an unreached boundary at its tick value,
-       so it moves 4,096 samples earlier, is already behind and takes effect at once. Symbols 77 to
-       262 of 8205 are filtered with set 0, up to 1,156 (in Q2.13) from the float receiver's values,
-       MER 22.9 dB against 27.0 dB. The RTL follows the specification, and the float receiver with
-       the same switch matches the RTL within 7.5. The rule places a boundary inside a burst in
-       progress whenever a jump exceeds the gap between two grants of different sets, and has to be
-       restated, for example by never placing a boundary before the earlier grant's latest end.
-       Reports, flags and symbol counts match, and no burst is truncated
+   * - top_rate_guard
+     - Grant 179 follows grant 178 at the minimum guard, and 178's latest possible end (x + post +
+       2 x length) lies at 179's expected start. The rate rule now places the boundary there and
+       cuts 179's window to the positions after it (interface specification, Rate changes), so the
+       burst, which arrives 6.4 ticks late, is reported with out of window and not found, and its
+       symbols are taken at the expected position. The case's expected report, fields and symbols
+       were written by the reference model under the previous rule and have to be written again
+       from the restated one
    * - grant_random, grant_horizon_edge
      - Both pass in the simulator (make test) and fail in the coverage run under Verilator, whose
        random initial state also fills the testbench and every RAM. grant_horizon_edge sees a job
@@ -57,7 +54,10 @@ lengths, offsets and profiles. The tests that still fail are listed below.
        a_done_with_job fails with it. grant_random places the window of channel 20's grant 0x501 at
        [22678, 22686) against the model's [23019, 23027). The cause is not found, so state of the
        grant unit that a reset leaves undefined is not ruled out. Both run in make test, and are
-       left out of make coverage while they are listed here
+       left out of make coverage while they are listed here. The job of grant_horizon_edge matches
+       one that the testbench's lane model takes in the first cycle, before reset, from the lanes'
+       random state: ftr_grant_rate_tb.sv, which ignores jobs during reset, showed the same failure
+       on one seed before it did
 
 The reference model's own test that fails is marked as an expected failure in
 dv/model/tests/test_case.py, so ``make model-test`` prints it as xfailed and still passes.
@@ -71,8 +71,8 @@ dv/model/tests/test_case.py, so ``make model-test`` prints it as xfailed and sti
      - The float receiver misses grants 16395, 4123 and 8218, which the case names in the new time
        scale just after the -512 tick jump. check_case.py takes such a grant's window as open at the
        jump and places it 512 ticks off, while the case writer places it in the new scale. The RTL
-       reports all three as expected. Which scale a minislot named next to a backward jump refers to
-       is not settled by the specification
+       reports all three as expected. The specification now fixes the scale by the instant at which
+       each window opens (Anchors), and check_case.py has yet to follow it
 
 Missed targets
 ==============

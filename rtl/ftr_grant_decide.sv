@@ -254,8 +254,8 @@ module ftr_grant_decide
   logic             s4_last_behind_cut;
 
   assign cut              = boundary_index[s3_channel] + IDX_W'(MF_DELAY);
-  assign start_behind_cut = s3_start - cut;
-  assign last_behind_cut  = last_stop[s3_channel] - cut;
+  assign start_behind_cut = s3_start - boundary_index[s3_channel] - IDX_W'(MF_DELAY);
+  assign last_behind_cut  = last_stop[s3_channel] - boundary_index[s3_channel] - IDX_W'(MF_DELAY);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
