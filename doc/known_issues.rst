@@ -39,17 +39,14 @@ lengths, offsets and profiles. The tests that still fail are listed below.
        true timing the same symbols lie within 0.018 of their points. Every other burst of the case
        is within the bound, and at 30 dB every RTL soft symbol of the case lies within 11 (in Q2.13) of
        the float model's (ted_soft)
-   * - stress_jump
-     - A software jump of +4,096 ticks lands in the preamble of burst 8205 (channel 1, coefficient set
-       2), while the boundary to the next grant 8206 (set 0) is pending, planned before the jump. The
-       specification's rule for a jump (Rate changes) keeps an unreached boundary at its tick value,
-       so it moves 4,096 samples earlier, is already behind and takes effect at once. Symbols 77 to
-       262 of 8205 are filtered with set 0, up to 1,156 (in Q2.13) from the float receiver's values,
-       MER 22.9 dB against 27.0 dB. The RTL follows the specification, and the float receiver with
-       the same switch matches the RTL within 7.5. The rule places a boundary inside a burst in
-       progress whenever a jump exceeds the gap between two grants of different sets, and has to be
-       restated, for example by never placing a boundary before the earlier grant's latest end.
-       Reports, flags and symbol counts match, and no burst is truncated
+   * - top_rate_guard
+     - Grant 179 follows grant 178 at the minimum guard, and 178's latest possible end (x + post +
+       2 x length) lies at 179's expected start. The rate rule now places the boundary there and
+       cuts 179's window to the positions after it (interface specification, Rate changes), so the
+       burst, which arrives 6.4 ticks late, is reported with out of window and not found, and its
+       symbols are taken at the expected position. The case's expected report, fields and symbols
+       were written by the reference model under the previous rule and have to be written again
+       from the restated one
    * - grant_random, grant_horizon_edge
      - Both pass in the simulator (make test) and fail in the coverage run under Verilator, whose
        random initial state also fills the testbench and every RAM. grant_horizon_edge sees a job
@@ -57,7 +54,10 @@ lengths, offsets and profiles. The tests that still fail are listed below.
        a_done_with_job fails with it. grant_random places the window of channel 20's grant 0x501 at
        [22678, 22686) against the model's [23019, 23027). The cause is not found, so state of the
        grant unit that a reset leaves undefined is not ruled out. Both run in make test, and are
-       left out of make coverage while they are listed here
+       left out of make coverage while they are listed here. The job of grant_horizon_edge matches
+       one that the testbench's lane model takes in the first cycle, before reset, from the lanes'
+       random state: ftr_grant_rate_tb.sv, which ignores jobs during reset, showed the same failure
+       on one seed before it did
 
 The reference model's own test that fails is marked as an expected failure in
 dv/model/tests/test_case.py, so ``make model-test`` prints it as xfailed and still passes.
@@ -71,8 +71,8 @@ dv/model/tests/test_case.py, so ``make model-test`` prints it as xfailed and sti
      - The float receiver misses grants 16395, 4123 and 8218, which the case names in the new time
        scale just after the -512 tick jump. check_case.py takes such a grant's window as open at the
        jump and places it 512 ticks off, while the case writer places it in the new scale. The RTL
-       reports all three as expected. Which scale a minislot named next to a backward jump refers to
-       is not settled by the specification
+       reports all three as expected. The specification now fixes the scale by the instant at which
+       each window opens (Anchors), and check_case.py has yet to follow it
 
 Missed targets
 ==============
@@ -132,13 +132,6 @@ not a measurement.
 
    * - Case
      - Reason
-   * - Rate change after a long idle channel
-     - The rate stage takes the gap between the last grant's end and the new window start as a
-       signed 32-bit tick difference, and keeps the last grant as its reference however old it is.
-       After 2^31 ticks or more (210 s) the boundary lands 2^31 ticks from the midpoint. After
-       shorter idle gaps the specified midpoint already lies in the past when the grant arrives, so
-       the switch is installed at once from an anchor taken at that past instant, which a
-       channelizer told of the grant only then cannot match
    * - Grant just inside the horizon at rate planning
      - The rate stage measures the horizon in ticks from the timestamp, and the decision in samples
        from the write index, which lags the timestamp by the channelizer latency. A grant whose
@@ -146,11 +139,6 @@ not a measurement.
        is planned can plan a boundary and then be reported early, if it reaches the head of the
        window queue at once. Its switch then stays pending for at most about the horizon, which
        holds the channel's later grants in the rate stage for that long
-   * - Previous grant's end across a jump at rate planning
-     - The rate stage keeps the latest end of a channel's previous grant in ticks and does not move it
-       by a jump. If that grant's window opened before a jump and the next grant is accepted after
-       it, the midpoint is off by J/2, and a negative jump can put the boundary inside the next
-       grant's window
    * - Sync beat in the cycle of a rate switch install
      - ftr_tbase drops a sync beat of the channel whose pending switch is installed in the same
        cycle. A slip that only this beat would show is corrected at the channel's next sync beat
@@ -202,12 +190,6 @@ Not built or not run
      - make coverage checks 90% of lines and branches per file in every run of the test command, but
        the figures in the README and doc/coverage.rst were measured on commit 07fcc9b. The files added
        since (ftr_carrier_sums, ftr_carrier_track, ftr_ted_range) have no row of their own there
-   * - Rate boundary across a jump
-     - The rule that keeps a pending boundary at its tick value across a jump places it inside a
-       burst in progress when the jump exceeds the gap between two grants of different rate or
-       coefficient set (stress_jump, section `Failing tests`_). The rule and the timebase's shift of
-       pending switches have to be restated together, so the 32-channel build is not released while
-       this stands
    * - Layout of the full block
      - Not laid out. The units are laid out alone (doc/layout.rst), as the full block is far past the
        40,000 cells of one layout

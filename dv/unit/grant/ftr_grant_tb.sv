@@ -457,6 +457,8 @@ module ftr_grant_tb
   assign rate.coef_now = '0;
   assign rate.coef_next = '0;
   assign rate.switch_index = '0;
+  assign rate.boundary_index = '0;
+  assign rate.boundary_recent = '0;
   assign anchor.sync_valid = 1'b0;
   assign anchor.sync_channel = '0;
   assign anchor.sync_index = '0;
@@ -555,14 +557,14 @@ module ftr_grant_tb
     end else begin
       a_end  = b_start;
       change = (k != k_initial[c]) || (coef_held[c] && coef != last_coef[c]);
-      k_max  = k;
+      k_max  = (k > k_initial[c]) ? k : k_initial[c];
     end
     if (change) begin
       // midpoint of the expected positions in 1/512 tick, calibration included
+      // never before the previous grant's latest end
       gap = longint'($signed(b_start - a_end));
-      if ($signed(g.t_start - a_end) < 0) begin
-        a_end = b_start;
-        gap   = 0;
+      if (gap < 0) begin
+        gap = 0;
       end
       middle = 2 * longint'(a_end) * 256 + gap * 256 + 2 * longint'(calibration_of[c]);
       step = (longint'(1) << (k_max - 1)) * 512;
