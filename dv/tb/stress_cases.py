@@ -689,10 +689,12 @@ def stress_jump():
                 clear = False
         if clear:
             shift[g.tag] = moved
+            slot.scale = moved
             kept.append((slot, count))
         else:
             built.slots.remove(slot)
 
+    built.jumps = list(JUMPS)
     built.place()
     place_arrivals(built, rng, kept)
     built.build()
@@ -754,6 +756,9 @@ RESET_FULL_OTHER = 4
 RESET_FULL_CLEAR = 500
 RESET_FULL_RESUME = 130_000
 
+# A coefficient set change needs the specification's notice of 128 ticks before its window
+RESET_FULL_LEAD = 250
+
 
 def stress_reset_full():
     """clk reset while channel 0's grant queue is full and the grant port is blocked.
@@ -799,7 +804,7 @@ def stress_reset_full():
 
         while traffic.sample < traffic.stop:
             traffic.add(int(rng.integers(33, 100)), DATA, int(rng.choice(MIX_RATE_PROFILES[k])),
-                        lead=150)
+                        lead=RESET_FULL_LEAD)
         plans += traffic.plans
 
     built.place()
@@ -950,6 +955,13 @@ def new_scale(slot, ticks=DIRECTED_JUMP_TICKS):
     slot.grant.minislot = (slot.grant.minislot + ticks // MINISLOT_TICKS) % model_case.WRAP
 
 
+def directed_jump(built, renamed, ticks=DIRECTED_JUMP_TICKS):
+    """Tells the model of the case's jump and of the grants named in the new scale."""
+    built.jumps = [(DIRECTED_JUMP_CYCLE, ticks)]
+    for slot in renamed:
+        slot.scale = ticks
+
+
 def jump_in_burst():
     """Forward jump of 4,096 ticks in the middle of a 400-symbol burst on channel 0.
 
@@ -965,6 +977,7 @@ def jump_in_burst():
              built.grant(1, 0x0A12, 1700, 64, DATA, 0, offer=1500)]
     for slot in first + later:
         arrive(slot, rng.uniform(-5, 5))
+    directed_jump(built, later)
     built.build()
     for slot in later:
         new_scale(slot)
@@ -993,10 +1006,94 @@ def jump_coef_boundary():
         slot = built.grant(channel, tag + 2, 2200, 64, DATA, profile, offer=2000)
         arrive(slot, rng.uniform(-5, 5))
         later.append(slot)
+    directed_jump(built, queued + later)
     built.build()
     for slot in queued + later:
         new_scale(slot)
     built.events = [(DIRECTED_JUMP_CYCLE, "jump", DIRECTED_JUMP_TICKS * 65536)]
+    return built
+
+
+# Jumps larger than the gap between two grants of different coefficient sets
+COEF_JUMP_GAP = 100
+COEF_JUMP_BACK_TICKS = -512
+COEF_JUMP_BURST = 200
+COEF_JUMP_WINDOW = 300
+
+
+def coef_jump_pair(built, channel, tag, profile, lead_offset, later_class=DATA):
+    """A 200-symbol burst of set 0 across the jump, then a grant of the profile given.
+
+    The later grant's earliest window start lies COEF_JUMP_GAP ticks after the
+    first grant's latest possible end. Both are accepted before the jump.
+    """
+    first = built.grant(channel, tag, 350, COEF_JUMP_BURST, DATA, 0, offer=250)
+    arrive(first, lead_offset)
+    latest_end = 350 + 8 + 2 * COEF_JUMP_BURST
+    if later_class == INITIAL:
+        sample = latest_end + COEF_JUMP_GAP + COEF_JUMP_WINDOW
+        second = built.grant(channel, tag + 1, sample, 48, INITIAL, profile,
+                             ir_window=COEF_JUMP_WINDOW, offer=260)
+    else:
+        second = built.grant(channel, tag + 1, latest_end + COEF_JUMP_GAP + 8, 64, DATA, profile,
+                             offer=260)
+    third = built.grant(channel, tag + 2, 1900, 64, DATA, profile, offer=1000)
+    return first, second, third
+
+
+def jump_coef_forward():
+    """Forward jump of 4,096 ticks in a burst of set 0, followed by a grant of set 1.
+
+    The second grant is named in the new scale, so before the jump it reads
+    4,096 ticks later and its boundary is planned near that. The jump keeps
+    the boundary's tick value, which would put it 2,000 ticks inside the
+    first burst, and the boundary stops at its floor, the first burst's
+    latest possible end. The first burst lies 3 symbols early, so none of its
+    symbols needs a filtered sample past that end. Channel 1 has the same
+    grants with set 0 throughout.
+    """
+    built, rng = directed_jump_case("jump_coef_forward", 75)
+    renamed = []
+    for channel, profile in ((0, 11), (1, 0)):
+        first, second, third = coef_jump_pair(built, channel, 0x0B41 + 0x10 * channel, profile, -6)
+        arrive(second, rng.uniform(-5, 5))
+        arrive(third, rng.uniform(-5, 5))
+        renamed += [second, third]
+    directed_jump(built, renamed)
+    built.build()
+    for slot in renamed:
+        new_scale(slot)
+    built.events = [(DIRECTED_JUMP_CYCLE, "jump", DIRECTED_JUMP_TICKS * 65536)]
+    return built
+
+
+def jump_coef_back():
+    """Backward jump of 512 ticks in a burst of set 0, followed by a grant of set 1.
+
+    Named in the new scale, the second grant reads 512 ticks earlier before
+    the jump, inside the first burst, so its boundary is planned on its
+    floor, the first burst's latest possible end. The jump keeps that tick
+    value, which moves the boundary 512 ticks later on the samples. On
+    channel 0 the second grant has an initial-ranging window of 300 symbols,
+    which the boundary cuts 412 samples in, and its burst lies 200 samples
+    after the expected position, so it is found with out of window. On
+    channel 1 the second grant's data window lies wholly before the boundary,
+    so it is reported late. A third grant of set 1 is found on both channels.
+    """
+    built, rng = directed_jump_case("jump_coef_back", 76)
+    renamed = []
+    for channel, later_class in ((0, INITIAL), (1, DATA)):
+        first, second, third = coef_jump_pair(built, channel, 0x0B61 + 0x10 * channel, 11,
+                                              rng.uniform(-5, 5), later_class)
+        if later_class == INITIAL:
+            arrive(second, 200)
+        arrive(third, rng.uniform(-5, 5))
+        renamed += [second, third]
+    directed_jump(built, renamed, COEF_JUMP_BACK_TICKS)
+    built.build()
+    for slot in renamed:
+        new_scale(slot, COEF_JUMP_BACK_TICKS)
+    built.events = [(DIRECTED_JUMP_CYCLE, "jump", COEF_JUMP_BACK_TICKS * 65536)]
     return built
 
 
@@ -1015,6 +1112,8 @@ CASES = {
     "stress_jump": stress_jump,
     "jump_in_burst": jump_in_burst,
     "jump_coef_boundary": jump_coef_boundary,
+    "jump_coef_forward": jump_coef_forward,
+    "jump_coef_back": jump_coef_back,
     "stall_short": stall_short,
     "stall_report": stall_report,
     "ir_max_window": ir_max_window,

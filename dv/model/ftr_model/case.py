@@ -9,7 +9,7 @@ from pathlib import Path
 
 import numpy as np
 
-from . import burst, expect
+from . import burst, expect, rate
 from .regs import Channel, Profile, RegisterImage
 
 CYCLES_PER_TICK = 75 / 2
@@ -60,6 +60,9 @@ class Slot:
     x: float = 0.0
     span: tuple = (0, 0)
     immediate: int = 0  # flags of a grant reported at once
+    scale: int = 0  # ticks added to the minislot, which names the grant after jumps
+    cut: bool = False  # window raised to the channel's last rate boundary
+    boundary: float = None  # case timeline instant of the grant's rate switch
 
 
 @dataclass
@@ -76,6 +79,8 @@ class Case:
     bound_symbol: float = expect.BOUND_SYMBOL  # offset tolerance of one report
     keys: dict = field(default_factory=dict)  # extra case.txt keys
     generator: str = "dv/model/make_case.py"
+    jumps: list = field(default_factory=list)  # software jumps as (case cycle, ticks)
+    origins: dict = field(default_factory=dict)  # instant of sample 0 per channel, where known
 
     def __post_init__(self):
         self.rng = np.random.default_rng(self.seed)
@@ -112,6 +117,8 @@ class Case:
 
     def first_instant(self, number):
         """Instant of the channel's sample 0, the first sync boundary with room for its latency."""
+        if number in self.origins:
+            return self.origins[number]
         step = 1 << self.regs.sync_shift
         earliest = self.time_at_cycle(FIRST_SAMPLE_CYCLE) - self.channel_config(number).latency
         return math.ceil(earliest / step) * step
@@ -148,10 +155,89 @@ class Case:
             lo, hi = expect.window(g, profile, slot.x)
             lo = max(lo, last_stop.get(g.channel, lo))
             slot.span = (lo, max(hi, lo))
+            slot.cut, slot.boundary = False, None
             slot.immediate = self.immediate(slot, profile)
             if slot.immediate:
                 continue
             last_stop[g.channel] = slot.span[1]
+        self.plan_rates()
+
+    def tick_shift(self, cycle):
+        """Jumps made by a case cycle, the timestamp less the case timeline."""
+        return rate.jump_shift(self.jumps, -math.inf, cycle + 1)
+
+    def offered_cycle(self, slot):
+        """Case cycle at which a grant is offered, estimated before the beats exist."""
+        if slot.grant.cycle:
+            return slot.grant.cycle
+        period = 1 << (self.regs.profiles[slot.grant.profile].k - 1)
+        config = self.channel_config(slot.grant.channel)
+        instant = self.first_instant(slot.grant.channel) + slot.offer * period + config.latency
+        return (instant - self.ts_start) * CYCLES_PER_TICK
+
+    def plan_rates(self, channels=None):
+        """Rate boundaries of every channel and the windows they cut.
+
+        Instants are kept on the case timeline. A grant is planned at its
+        offer, or once the switch pending on its channel is installed.
+        """
+        state = {}
+        for slot in self.slots:
+            g = slot.grant
+            if slot.immediate & (expect.INVALID | expect.UNANCHORED):
+                continue
+            if channels is not None and g.channel not in channels:
+                continue
+            profile = self.regs.profiles[g.profile]
+            mode = (profile.k, profile.coef_set)
+            period = 1 << (profile.k - 1)
+            config = self.channel_config(g.channel)
+            first = self.first_instant(g.channel)
+            channel = state.setdefault(g.channel, dict(mode=None, last=None, installed=None, ready=-math.inf,
+                                                        noticed=False))
+            if slot.immediate:
+                if channel["mode"] is None:
+                    channel["mode"] = mode
+                continue
+
+            offered = self.offered_cycle(slot)
+            planned = max(offered, channel["ready"])
+            latest = channel["last"]
+            if latest is not None and rate.expired(latest[0], self.time_at_cycle(planned)):
+                latest = None
+            reference = latest[1] if latest is not None else channel["mode"]
+            if reference is not None and mode != reference:
+                m = max(profile.k, reference[0])
+                shift = self.tick_shift(planned)
+                pre = g.ir_window if g.grant_class == expect.CLASS_INITIAL else 2 * profile.window_pre
+                window_start = first + (slot.x - pre) * period + slot.scale
+                accepted = self.time_at_cycle(offered) + self.tick_shift(offered)
+                end = None if latest is None else latest[0] + shift
+                tick = rate.boundary(end, window_start, accepted, m)
+                channel["noticed"] = tick == rate.grid_ceil(accepted + rate.NOTICE_TICKS, m)
+                if tick - (self.time_at_cycle(planned) + shift) < rate.PLAN_LEAD_TICKS:
+                    slot.immediate = expect.LATE
+                    continue
+                floor = -math.inf if end is None else rate.grid_ceil(end, m) - shift
+                slot.boundary = rate.install(tick, floor, planned, self.jumps, self.time_at_cycle)
+                channel["installed"] = (slot.boundary - first) / period
+                channel["ready"] = ((slot.boundary + config.latency + 4 - self.ts_start)
+                                    * CYCLES_PER_TICK)
+            channel["mode"] = mode
+            channel["last"] = (first + (slot.x + 2 * profile.window_post + 2 * g.length) * period
+                               if g.grant_class != expect.CLASS_INITIAL
+                               else first + (slot.x + g.ir_window + 2 * g.length) * period, mode)
+
+            # Positions below the last installed boundary are not searched
+            lo, hi = slot.span
+            if channel["installed"] is not None and lo < channel["installed"]:
+                lo = math.ceil(channel["installed"])
+                if lo >= hi:
+                    slot.immediate = expect.LATE
+                    continue
+                if channel["noticed"]:
+                    raise ValueError(f"grant {g.tag}: window cut by the notice after its acceptance")
+                slot.span, slot.cut = (lo, hi), True
 
     def immediate(self, slot, profile):
         """Flags of a grant reported at once, with margins that leave no doubt."""
@@ -274,6 +360,8 @@ class Case:
             positions = self._positions(g.channel)
             arrivals = [(pos, level, (pos - slot.x) * period) for pos, level, _ in positions]
             report = expect.report(g, profile, self.channels, slot.span, arrivals, profile.k)
+            if slot.cut:
+                report.flags |= expect.OUT_OF_WINDOW
             if report.flags & expect.FOUND:
                 report.tolerance = expect.offset_tolerance(profile.k, self.bound_symbol)
             out.append(report)

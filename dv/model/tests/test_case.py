@@ -251,18 +251,7 @@ def has_timed_writes(folder):
 
 # The float receiver takes its registers from regs.txt only, so a case that rewrites registers
 # during the run is left out here. Its expectations are built per grant by dv/tb/hand_cases.py.
-# The float receiver places grants named just after a backward jump in the old time scale, where
-# the case writer places them in the new one (doc/known_issues.rst).
-RECEIVER_KNOWN = {"stress_jump": "grants named in the new scale just after the -512 tick jump"}
-
-
-def receiver_case(name):
-    if name in RECEIVER_KNOWN:
-        return pytest.param(name, marks=pytest.mark.xfail(reason=RECEIVER_KNOWN[name]))
-    return name
-
-
-@pytest.mark.parametrize("folder", [receiver_case(p.name) for p in sorted(CASES_DIR.iterdir())
+@pytest.mark.parametrize("folder", [p.name for p in sorted(CASES_DIR.iterdir())
                                     if (p / "case.txt").exists() and not has_timed_writes(p.name)])
 def test_committed_case_agrees_with_float_receiver(folder):
     assert check_case.check(CASES_DIR / folder) == 0
@@ -341,3 +330,11 @@ def test_grants_shorter_than_the_preamble(length):
     seen = receiver.receive(case, fields=True)
     assert set(seen) == {1, 2}
     assert all(np.isfinite(value) for result in seen.values() for value in result[2:])
+
+
+def test_grant_accepted_after_a_backward_jump_is_read_in_the_new_scale():
+    jumps = [(30000, -512.0)]
+    ts_start = 1 << 24
+    instant = ts_start + 30000 / 37.5
+    assert check_case.timeline_start(instant + 100, jumps, ts_start, 8, accepted=31000) == instant + 612
+    assert check_case.timeline_start(instant + 100, jumps, ts_start, 8, accepted=29000) == instant + 100
