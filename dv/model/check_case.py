@@ -307,7 +307,7 @@ def check(folder):
             misses += 1
             print(f"{g.channel:3d} {g.tag:6d} {'late' if late else 'cut'} at the rate boundary, "
                   f"flags {flags:04x} MISS")
-        if slot.immediate:
+        if slot.immediate or not int(report[3], 16) & expect.FOUND:
             continue
         found, measured, _, mer = seen[g.tag]
         want = bool(flags & expect.FOUND)

@@ -37,6 +37,7 @@ CFO_TOLERANCE = 1024
 POWER_TOLERANCE = 128
 PREAMBLE_SYMBOLS = 32
 DEADLINE_MARGIN = 256
+NOTICE_TICKS = 128
 REPORT_LATENCY = 512
 REPORT_TAIL_SAMPLES = 8
 
@@ -183,6 +184,7 @@ class Burst:
         self.minislot = None
         self.dropped = False
         self.symbols = []
+        self.cut = None
 
 
 class Case:
@@ -274,9 +276,16 @@ def plan_channel(case, channel):
                       + previous.length * previous.symbol_ticks)
             earliest = burst.t_start + channel.calibration / 256.0 - pre_ticks
             grid = 2 ** (max(previous.k, burst.k) - 1)
-            boundary = math.ceil((latest + earliest) / 2.0 / grid) * grid
+            accepted = math.floor(case.ticks_of(burst.grant_cycle))
+            boundary = math.ceil(max(latest, (latest + earliest) / 2.0, accepted + NOTICE_TICKS)
+                                 / grid) * grid
             segments.append((boundary, burst.k))
             case.boundaries.setdefault(channel.number, []).append((boundary, burst.k))
+
+            # Window positions before the boundary are not searched
+            if boundary > earliest:
+                closing = burst.t_start + channel.calibration / 256.0 + post_ticks
+                burst.cut = "late" if boundary >= closing else "cut"
         post_samples = post_ticks // burst.sample_ticks
         burst.deadline = (burst.t_start + (post_samples // 2 + burst.length + 16)
                           * burst.symbol_ticks + DEADLINE_MARGIN)
@@ -323,6 +332,11 @@ def waveform(channel, instants, rates, rng):
 
 
 def expected_report(channel, burst):
+    if burst.cut == "late":
+        return LATE, ALL_FLAGS, 0, 0, 0
+    if burst.cut == "cut":
+        # Whether the correlator still finds a burst at the cut edge is not computed here
+        return OUT_OF_WINDOW, ALL_FLAGS & ~(FOUND | NO_ENERGY | COLLISION), 0, 0, burst.length
     if burst.flags is not None:
         flags = burst.flags
     elif burst.arrivals:
@@ -710,6 +724,30 @@ def rate_guard():
     guard = (window * 2 + 8 * 2) // 2 + 8
     channel.bursts.append(Burst(tag=0xC2, length=48, arrivals=[(0.6, 1.0)], guard_symbols=guard,
                                 mode=(1, 0, 0, 0)))
+    case.channels.append(channel)
+    return case
+
+
+# One millisecond of idle channel before the rate change, and the MAC's lead
+IDLE_GRANT_CYCLE = 400_000
+IDLE_LEAD_SYMBOLS = 200
+
+
+def rate_idle():
+    """Rate and coefficient set change after 1 ms without grants on the channel.
+
+    Grant 0x61 runs at k = 1 with set 0. Grant 0x62 (k = 2, set 1) is
+    accepted about 1 ms after the first burst's latest end and 800 ticks
+    before its own window, so the midpoint between the two lies in the past.
+    The boundary is then placed NOTICE after the acceptance, which the
+    channelizer computes from the grant's cycle as the MAC would tell it.
+    """
+    case = Case("rate_idle", ts_start=0x0610_0000)
+    channel = Channel(0, k=1, profile=0, latency=3.0, calibration=30)
+    channel.bursts.append(Burst(tag=0x61, length=64, arrivals=[(0.3, 1.0)]))
+    channel.bursts.append(Burst(tag=0x62, length=64, arrivals=[(-0.45, 1.0)], mode=(2, 1, 1, 0),
+                                grant_cycle=IDLE_GRANT_CYCLE, start_cycle=IDLE_GRANT_CYCLE,
+                                lead_symbols=IDLE_LEAD_SYMBOLS))
     case.channels.append(channel)
     return case
 
@@ -1515,6 +1553,7 @@ CASES = {
     "rate_switch": rate_switch,
     "wrap": wrap,
     "rate_guard": rate_guard,
+    "rate_idle": rate_idle,
     "link_stress": link_stress,
     "failover": failover,
     "jump_queued": jump_queued,
