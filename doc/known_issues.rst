@@ -59,21 +59,6 @@ lengths, offsets and profiles. The tests that still fail are listed below.
        grant unit that a reset leaves undefined is not ruled out. Both run in make test, and are
        left out of make coverage while they are listed here
 
-The reference model's own test that fails is marked as an expected failure in
-dv/model/tests/test_case.py, so ``make model-test`` prints it as xfailed and still passes.
-
-.. list-table:: Known failing model tests
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - test_committed_case_agrees_with_float_receiver[stress_jump]
-     - The float receiver misses grants 16395, 4123 and 8218, which the case names in the new time
-       scale just after the -512 tick jump. check_case.py takes such a grant's window as open at the
-       jump and places it 512 ticks off, while the case writer places it in the new scale. The RTL
-       reports all three as expected. Which scale a minislot named next to a backward jump refers to
-       is not settled by the specification
-
 Missed targets
 ==============
 

@@ -550,7 +550,13 @@ and one burst carries BPSK data. SYNC_SHIFT is 5 in every case.
      - Channel 0 changes from k = 5 (set 0) to k = 6 (set 1) and back at the minimum guard of 8
        symbols. Channel 1 has an initial-ranging grant at k = 2 (window of 32 symbols, modem 10 symbols
        late), then a data grant at k = 1 whose window starts 8 symbols after the latest end of the first
-       burst (R2-2)
+       burst (R2-2). The boundary back to k = 5 lies on the latest end of 0xB2, 2 samples past the
+       expected start of 0xB3, so the window of 0xB3 is cut and its burst, 0.4 sample late, lies below
+       the cut. Out of window is expected, and found, no energy and collision are not compared
+   * - rate_idle
+     - Channel 0 at k = 1 (set 0), then about 1 ms later a grant at k = 2 (set 1) accepted 800 ticks
+       before its window, when the midpoint between the two grants lies in the past. The channelizer
+       switches NOTICE after the grant's acceptance cycle
    * - profile_snapshot
      - Channel 0 at k = 1 with grant 0xD1 (coefficient set 0) followed at the minimum guard of 8
        symbols by 0xD2 (set 1 at half gain, so a symbol filtered with the wrong set misses the symbol
@@ -752,6 +758,9 @@ and top_prof_start_reduced is ftr_tb_apb_regs.
      - +case=dv/tests/cases/rate_guard
      - Rate and coefficient set change at the minimum guard between k = 5 and 6, initial ranging
        followed by another rate, strobes across both
+   * - top_rate_idle
+     - +case=dv/tests/cases/rate_idle
+     - Rate and coefficient set change after an idle channel, boundary placed from the acceptance
    * - top_profile_snapshot
      - +case=dv/tests/cases/profile_snapshot
      - Coefficient set change at the same rate, profiles rewritten while a grant is open or
@@ -881,7 +890,8 @@ grants cannot bring it inside. Unanchored grants go to a channel that gets no sa
        seven waiting grants are taken as the reset ends, before either channel's next sync beat, and
        are reported unanchored. They use profile k - 1, which runs at the channel's own rate with
        the registers at their reset values. Grants offered 130,000 cycles after the reset are
-       compared in full
+       compared in full. They are offered 250 samples ahead, which leaves the notice of a
+       coefficient set change before their windows
    * - reset_coef_boundary
      - Channel 0 at k = 1 with an unanchored grant in the first cycle after a clk reset, then two
        grants of coefficient set 1 once the registers are written again. Channel 1 keeps set 0
@@ -916,6 +926,17 @@ grants cannot bring it inside. Unanchored grants go to a channel that gets no sa
      - Reduced from stress_jump. Grants of coefficient sets 0 and then 1 on channel 0, both
        accepted before a jump of +4,096 ticks that comes between the first burst and the second
        window, then a third grant of set 1. Channel 1 has the same grants with set 0 throughout
+   * - jump_coef_forward
+     - Channel 0 with a 200-symbol burst of set 0, 3 symbols early, and a grant of set 1 whose
+       window starts 100 ticks after the first grant's latest end, both accepted before a jump of
+       +4,096 ticks in the middle of the burst. The second grant is named in the new scale, so the
+       boundary planned before the jump stops on its floor, the first grant's latest end. A third
+       grant of set 1 follows. Channel 1 has the same grants with set 0 throughout
+   * - jump_coef_back
+     - As jump_coef_forward with a jump of -512 ticks, which moves the boundary 412 samples past the
+       second grant's window start. On channel 0 that grant has an initial-ranging window of 300
+       symbols and a burst 200 samples late, found with out of window. On channel 1 its data window
+       lies wholly before the boundary and it is reported late
 
 The tests of these cases are listed below.
 
@@ -955,6 +976,11 @@ The tests of these cases are listed below.
    * - jump_in_burst, jump_coef_boundary
      - +case=dv/tests/cases/<name>
      - The two faults found by stress_jump, one each
+   * - jump_coef_forward, jump_coef_back
+     - +case=dv/tests/cases/<name>
+     - A jump larger than the gap between two grants of different coefficient sets while the
+       earlier burst is in progress, the boundary on its floor, a window cut by the boundary and a
+       window cut to nothing
    * - stall_short, stall_report
      - +case=dv/tests/cases/<name>
      - Stalls of the output ports that lose no sample only delay the reports and symbols
@@ -963,10 +989,11 @@ The tests of these cases are listed below.
      - Bursts at both ends of the widest initial-ranging window, read from the ring after the whole
        window has been searched
 
-Every test of this table passes except stress_jump, which is listed in doc/known_issues.rst. Because
-the cases sit in dv/tests/cases/, ``make model-test`` also runs the float receiver over them
-(check_case.py), and it agrees with every found flag and offset of their expect.txt except three grants
-of stress_jump named next to its backward jump, also listed there.
+Because the cases sit in dv/tests/cases/, ``make model-test`` also runs the float receiver over them
+(check_case.py), and it agrees with every found flag and offset of their expect.txt. check_case.py
+reads a grant accepted after a jump, or one that waits for a rate switch installed after it, in the
+new scale, and plans the rate boundaries of a case with jumps by the model's rule (ftr_model/rate.py)
+to find the windows that a boundary cuts.
 
 The cases that the reference model writes (dv/tests/cases/model_*) run on the same testbench with the
 same line format, one test per case folder. model_rolloffs runs 30 bursts at
@@ -1353,6 +1380,10 @@ The cover points of the top-level plan are listed below with the test that reach
      - top_jump_queued
    * - Commanded jump with a window open and a burst in demodulation
      - top_jump_open, top_jump_open_back
+   * - Jump across a pending coefficient set change, boundary on its floor, window cut by the boundary
+     - jump_coef_forward, jump_coef_back
+   * - Rate change after an idle channel, boundary placed NOTICE after the acceptance
+     - top_rate_idle
    * - Server frames with CRC errors, cable asymmetry, 20 ppm, stamp noise, link drop and holdover
      - top_link_stress
    * - Link 1, failover with a bias, holdover with both links down, return of a link after holdover
