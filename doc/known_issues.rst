@@ -39,17 +39,6 @@ lengths, offsets and profiles. The tests that still fail are listed below.
        true timing the same symbols lie within 0.018 of their points. Every other burst of the case
        is within the bound, and at 30 dB every RTL soft symbol of the case lies within 11 (in Q2.13) of
        the float model's (ted_soft)
-   * - stress_jump
-     - A software jump of +4,096 ticks lands in the preamble of burst 8205 (channel 1, coefficient set
-       2), while the boundary to the next grant 8206 (set 0) is pending, planned before the jump. The
-       specification's rule for a jump (Rate changes) keeps an unreached boundary at its tick value,
-       so it moves 4,096 samples earlier, is already behind and takes effect at once. Symbols 77 to
-       262 of 8205 are filtered with set 0, up to 1,156 (in Q2.13) from the float receiver's values,
-       MER 22.9 dB against 27.0 dB. The RTL follows the specification, and the float receiver with
-       the same switch matches the RTL within 7.5. The rule places a boundary inside a burst in
-       progress whenever a jump exceeds the gap between two grants of different sets, and has to be
-       restated, for example by never placing a boundary before the earlier grant's latest end.
-       Reports, flags and symbol counts match, and no burst is truncated
    * - grant_random, grant_horizon_edge
      - Both pass in the simulator (make test) and fail in the coverage run under Verilator, whose
        random initial state also fills the testbench and every RAM. grant_horizon_edge sees a job
