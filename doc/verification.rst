@@ -898,8 +898,9 @@ grants cannot bring it inside. Unanchored grants go to a channel that gets no sa
    * - unanchored_coef_overlap
      - Channels 0 and 1 at k = 1 with SYNC_SHIFT 10. Channel 0 is offered a grant at case cycle
        5,000, before its first sync beat, which is reported unanchored. Its minislot lies after the
-       channel's next two grants, of coefficient set 2, so it ends after their windows start. Both
-       must be demodulated with set 2. Channel 1 has the same two grants with set 0
+       channel's next two grants, of coefficient set 2, so it ends after their windows start. It was
+       planned like any grant, and the boundary to set 2 never lies before its latest end, so both
+       later grants are reported late. Channel 1 has the same two grants with set 0, found
    * - stress_jump
      - Random traffic on channels 0 to 3 at k = 1, 1, 2 and 3 across the 2^32 tick wrap (case
        cycle 225,000), with commanded jumps of +4,096 ticks at case cycle 140,000 and -512 ticks

@@ -599,6 +599,8 @@ def stress_reset():
         if channel == 0:
             prompt = built.forced_grant(0, 0x0F00, traffic.sample + 400, 64, DATA, 0,
                                         expect.UNANCHORED)
+            prompt.planned = False
+        resumed = len(traffic.plans)
 
         resume = sample_estimate(built, channel, k, reset_cycle + RESET_RESUME)
         traffic.sample = max(traffic.sample, resume) + 200
@@ -607,6 +609,7 @@ def stress_reset():
             slot = traffic.add(int(rng.integers(33, 100)), DATA, int(rng.choice(profiles)),
                                lead=150)
             slot.offer = max(slot.offer, resume)
+        traffic.plans[resumed][0].restart = True
         plans += traffic.plans
 
     built.place()
@@ -794,9 +797,11 @@ def stress_reset_full():
                 overrides[tag] = DROPPED
             else:
                 # Taken with the registers at reset, where profile p runs at K = p mod 6 + 1,
-                # so the profile number gives the channel's own rate
-                built.forced_grant(channel, tag, first + 180 * n, 64, DATA, k - 1,
-                                   expect.UNANCHORED, offer=offer)
+                # so the profile number gives the channel's own rate. The timestamp restarts
+                # from zero, so they are early at rate planning and take no part in it.
+                waiting = built.forced_grant(channel, tag, first + 180 * n, 64, DATA, k - 1,
+                                             expect.UNANCHORED, offer=offer)
+                waiting.planned = False
         traffic.plans = []
         # The model keeps the dropped windows, so later windows must not overlap them
         traffic.sample = sample_estimate(built, channel, k, reset_cycle + RESET_FULL_RESUME) + 200
@@ -805,6 +810,7 @@ def stress_reset_full():
         while traffic.sample < traffic.stop:
             traffic.add(int(rng.integers(33, 100)), DATA, int(rng.choice(MIX_RATE_PROFILES[k])),
                         lead=RESET_FULL_LEAD)
+        traffic.plans[0][0].restart = True
         plans += traffic.plans
 
     built.place()
@@ -838,10 +844,12 @@ def reset_coef_boundary():
         arrive(built.grant(channel, tag, 300, 64, DATA, 0, offer=250), rng.uniform(-5, 5))
         if channel == 0:
             prompt = built.forced_grant(0, tag + 1, 3000, 64, DATA, 0, expect.UNANCHORED)
+            prompt.planned = False
         resume = sample_estimate(built, channel, 1, reset_cycle + RESET_RESUME)
         for n in range(2):
             slot = built.grant(channel, tag + 2 + n, resume + 300 + 300 * n, 64, DATA, profile,
                                offer=resume + 150 + 300 * n)
+            slot.restart = n == 0
             arrive(slot, rng.uniform(-5, 5))
     built.build()
     syncs = [b[0] for b in built.beats if b[1] == 0 and b[4]]

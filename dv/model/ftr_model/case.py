@@ -63,6 +63,8 @@ class Slot:
     scale: int = 0  # ticks added to the minislot, which names the grant after jumps
     cut: bool = False  # window raised to the channel's last rate boundary
     boundary: float = None  # case timeline instant of the grant's rate switch
+    planned: bool = True  # False where the grant is late or early at rate planning
+    restart: bool = False  # first grant of its channel after a clk reset
 
 
 @dataclass
@@ -184,7 +186,7 @@ class Case:
         state = {}
         for slot in self.slots:
             g = slot.grant
-            if slot.immediate & (expect.INVALID | expect.UNANCHORED):
+            if slot.immediate & expect.INVALID:
                 continue
             if channels is not None and g.channel not in channels:
                 continue
@@ -193,9 +195,12 @@ class Case:
             period = 1 << (profile.k - 1)
             config = self.channel_config(g.channel)
             first = self.first_instant(g.channel)
+            if slot.restart:
+                state.pop(g.channel, None)
             channel = state.setdefault(g.channel, dict(mode=None, last=None, installed=None, ready=-math.inf,
                                                         noticed=False))
-            if slot.immediate:
+            # A grant found unanchored at the head of the queue was planned like any other
+            if slot.immediate & ~expect.UNANCHORED or not slot.planned:
                 if channel["mode"] is None:
                     channel["mode"] = mode
                 continue
@@ -216,7 +221,7 @@ class Case:
                 tick = rate.boundary(end, window_start, accepted, m)
                 channel["noticed"] = tick == rate.grid_ceil(accepted + rate.NOTICE_TICKS, m)
                 if tick - (self.time_at_cycle(planned) + shift) < rate.PLAN_LEAD_TICKS:
-                    slot.immediate = expect.LATE
+                    slot.immediate = slot.immediate or expect.LATE
                     continue
                 floor = -math.inf if end is None else rate.grid_ceil(end, m) - shift
                 slot.boundary = rate.install(tick, floor, planned, self.jumps, self.time_at_cycle)
@@ -229,6 +234,8 @@ class Case:
                                else first + (slot.x + g.ir_window + 2 * g.length) * period, mode)
 
             # Positions below the last installed boundary are not searched
+            if slot.immediate:
+                continue
             lo, hi = slot.span
             if channel["installed"] is not None and lo < channel["installed"]:
                 lo = math.ceil(channel["installed"])
