@@ -283,8 +283,10 @@ def plan_channel(case, channel):
             case.boundaries.setdefault(channel.number, []).append((boundary, burst.k))
 
             # Window positions before the boundary are not searched
-            if boundary > earliest:
+            opening = math.ceil(earliest / burst.sample_ticks) * burst.sample_ticks
+            if boundary > opening:
                 closing = burst.t_start + channel.calibration / 256.0 + post_ticks
+                closing = math.ceil(closing / burst.sample_ticks) * burst.sample_ticks
                 burst.cut = "late" if boundary >= closing else "cut"
         post_samples = post_ticks // burst.sample_ticks
         burst.deadline = (burst.t_start + (post_samples // 2 + burst.length + 16)
