@@ -39,14 +39,6 @@ lengths, offsets and profiles. The tests that still fail are listed below.
        true timing the same symbols lie within 0.018 of their points. Every other burst of the case
        is within the bound, and at 30 dB every RTL soft symbol of the case lies within 11 (in Q2.13) of
        the float model's (ted_soft)
-   * - top_rate_guard
-     - Grant 179 follows grant 178 at the minimum guard, and 178's latest possible end (x + post +
-       2 x length) lies at 179's expected start. The rate rule now places the boundary there and
-       cuts 179's window to the positions after it (interface specification, Rate changes), so the
-       burst, which arrives 6.4 ticks late, is reported with out of window and not found, and its
-       symbols are taken at the expected position. The case's expected report, fields and symbols
-       were written by the reference model under the previous rule and have to be written again
-       from the restated one
    * - grant_random, grant_horizon_edge
      - Both pass in the simulator (make test) and fail in the coverage run under Verilator, whose
        random initial state also fills the testbench and every RAM. grant_horizon_edge sees a job
@@ -58,21 +50,6 @@ lengths, offsets and profiles. The tests that still fail are listed below.
        one that the testbench's lane model takes in the first cycle, before reset, from the lanes'
        random state: ftr_grant_rate_tb.sv, which ignores jobs during reset, showed the same failure
        on one seed before it did
-
-The reference model's own test that fails is marked as an expected failure in
-dv/model/tests/test_case.py, so ``make model-test`` prints it as xfailed and still passes.
-
-.. list-table:: Known failing model tests
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - test_committed_case_agrees_with_float_receiver[stress_jump]
-     - The float receiver misses grants 16395, 4123 and 8218, which the case names in the new time
-       scale just after the -512 tick jump. check_case.py takes such a grant's window as open at the
-       jump and places it 512 ticks off, while the case writer places it in the new scale. The RTL
-       reports all three as expected. The specification now fixes the scale by the instant at which
-       each window opens (Anchors), and check_case.py has yet to follow it
 
 Missed targets
 ==============
