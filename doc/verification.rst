@@ -300,6 +300,10 @@ rms_limit_symbol, model_rms_symbol and symbol_ticks (ticks per symbol of its one
      - none
      - e0 of the burst RMS bound, the largest of the case's bursts, written by the model's case
        builder. A case below 60 dB that lists soft symbols must give it
+   * - apb_wait_limit
+     - 2000
+     - pclk cycles after which the APB requester gives up on PREADY, raised where a read is
+       expected to stall so that its wait is measured
 
 Every case places its timestamps on one timeline. The timestamp in case cycle c is
 
@@ -366,6 +370,9 @@ The events of events.txt run in their case cycle, one after another. The events 
    * - stall s n
      - Holds tready of the symbol sink (s = 0) or the report sink (s = 1) low for n cycles from the
        next clock edge. The event does not wait for the stall to end
+   * - apb_poll e f n
+     - Reads registers back to back until case cycle e, beside the other events (section
+       `Statistics and interrupts`_)
 
 The scratch register is CHAN_CALIBRATION of the last channel, which the hand-made cases do not use.
 The reset events check the outcomes of doc/interface.rst and doc/registers.rst as follows.
@@ -400,6 +407,15 @@ IRQ_STATUS is then read. SYNC_SLIP must be clear, and OVERFLOW too when no repor
 case without a link and without events, JUMP must be set by the software jump and LOCK, UNLOCK,
 HOLDOVER, FAILOVER and LINK_DOWN must be clear. The link events are checked by irq events during the
 case.
+
+The apb_poll event reads registers under traffic. It takes the channels f to f + n - 1 in turn, and
+for each reads the low and high word of OVERFLOW followed by one of ID, STATUS, TS_LO with TS_HI, or
+GRANTS. Every read must be answered within the register access time of doc/interface.rst (section
+Register access time), measured as it states. An OVERFLOW count must never fall, ID must read its value, and GRANTS must equal the grants
+taken at the port when none was taken during the read. After a case with this event, every channel
+with a truncated report and no deadline report must have a nonzero OVERFLOW, and the OVERFLOW bit of
+IRQ_STATUS must be set. The run prints the number of reads, those over the bound and the longest
+wait.
 
 Timestamp checks
 ================
@@ -909,6 +925,13 @@ grants cannot bring it inside. Unanchored grants go to a channel that gets no sa
      - Channels 0 to 3 at k = 1, two initial-ranging grants each with W = 1,024, the widest, whose
        windows are open at the same time. Bursts lie 2.2 samples after the first and 3.3 samples before the last window
        position or in the middle, and one window is empty with ENERGY_THR 20,000
+   * - stats_overrun
+     - All 32 channels at k = 1, one 512-symbol grant each. The symbol port stalls for 142,000
+       cycles from case cycle 4,000, before any window opens, and the rings are written over past
+       the end of every burst before it ends. Each burst must be reported truncated without
+       deadline, with its 512 symbols. An invalid grant per channel near the end of the stall keeps
+       the samples coming. Registers are polled from case cycle 140,000 to 200,000, while the lanes
+       demodulate nothing but lost ring words
    * - jump_in_burst
      - Reduced from stress_jump. A jump of +4,096 ticks in the middle of a 400-symbol burst on
        channel 0 whose window has closed. Every grant is expected found without truncation
@@ -939,6 +962,10 @@ The tests of these cases are listed below.
    * - stress_overrun
      - +case=dv/tests/cases/stress_overrun
      - Full grant queues, long stalls of both output ports, ring overrun and the recovery after it
+   * - stats_overrun
+     - +case=dv/tests/cases/stats_overrun
+     - Register access time while every channel reads lost ring words, statistics counts after a
+       ring overrun on every channel
    * - stress_reset
      - +case=dv/tests/cases/stress_reset
      - clk reset with both output ports stalled and grants in flight, grant and APB read in the

@@ -23,9 +23,11 @@ module ftr_tb_apb
 
   int errors = 0;
   int transfers = 0;
+  int wait_limit = APB_WAIT_LIMIT;
 
-  // pclk edges of the last transfer: setup phase and completion
+  // pclk edges of the last transfer: setup phase, its end and completion
   realtime setup_time;
+  realtime access_time;
   realtime done_time;
 
   initial begin
@@ -61,19 +63,20 @@ module ftr_tb_apb
     pprot   <= 3'b000;
 
     @(posedge pclk);
+    access_time = $realtime;
     penable <= 1'b1;
 
     waits = 0;
     do begin
       @(posedge pclk);
       waits++;
-    end while (!pready && waits < APB_WAIT_LIMIT);
+    end while (!pready && waits < wait_limit);
     done_time = $realtime;
 
     read_data = prdata;
     error = pslverr;
     if (!pready) begin
-      $error("apb: no pready within %0d pclk cycles at 0x%04h", APB_WAIT_LIMIT, address);
+      $error("apb: no pready within %0d pclk cycles at 0x%04h", wait_limit, address);
       errors++;
       error = 1'b1;
     end

@@ -30,6 +30,9 @@ module ftr_tb_counts
 
   longint counts[CHANNELS][COUNTERS];
 
+  // Reports with deadline set, which truncate without a ring overrun
+  longint deadline_reports[CHANNELS];
+
   // A clk reset clears the statistics, so it clears the counts too
   always @(posedge clk) begin
     report_t report;
@@ -38,6 +41,7 @@ module ftr_tb_counts
 
     if (!rst_n) begin
       foreach (counts[c, t]) counts[c][t] = 0;
+      foreach (deadline_reports[c]) deadline_reports[c] = 0;
     end else begin
       if (s_grant_tvalid === 1'b1 && s_grant_tready === 1'b1) begin
         grant   = grant_t'(s_grant_tdata);
@@ -52,6 +56,7 @@ module ftr_tb_counts
         if (report.flags[FLAG_NO_ENERGY]) counts[channel][STAT_NO_ENERGY]++;
         if (report.flags[FLAG_COLLISION]) counts[channel][STAT_COLLISION]++;
         if (report.flags[FLAG_TRUNCATED]) counts[channel][STAT_TRUNCATED]++;
+        if (report.flags[FLAG_DEADLINE]) deadline_reports[channel]++;
       end
     end
   end

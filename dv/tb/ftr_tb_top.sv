@@ -727,6 +727,10 @@ module ftr_tb_top
         if (record.values[0] == 0) u_sym_sink.hold(record.values[1]);
         else u_rpt_sink.hold(record.values[1]);
       end
+      "apb_poll":
+      fork
+        apb_poll(record.values[0], int'(record.values[1]), int'(record.values[2]));
+      join_none
       "write": begin
         text = $sformatf("case: cycle %0d, write 0x%08h to 0x%04h", record.at,
                          APB_DATA_W'(record.values[1]), APB_ADDR_W'(record.values[0]));
@@ -1193,6 +1197,7 @@ module ftr_tb_top
     load_events({case_path, "/events.txt"}, count);
     if (count > 0) $display("case: %0d timing events", count);
 
+    u_apb.wait_limit = int'(key_value("apb_wait_limit", APB_WAIT_LIMIT));
     program_registers({case_path, "/regs.txt"});
 
     @(negedge clk);
@@ -1216,6 +1221,7 @@ module ftr_tb_top
     repeat (DRAIN_CYCLES) @(posedge clk);
     check_statistics();
     check_end_interrupts();
+    check_overflow();
     case_summary();
   endtask
 
@@ -1279,6 +1285,130 @@ module ftr_tb_top
     u_apb.read(REG_IRQ_STATUS, status);
     check((status & mask) === (expected & mask), $sformatf(
           "case: IRQ_STATUS 0x%08h at the end, expected 0x%08h under 0x%08h", status, expected, mask));
+  endtask
+
+  // ===========================================================================
+  // Register reads under traffic
+  // ===========================================================================
+
+  localparam logic [APB_ADDR_W-1:0] REG_TS_LO = 16'h0044;
+  localparam int STAT_GRANTS = 0;
+  localparam int LATE_READS_SHOWN = 10;
+
+  longint                  poll_reads = 0;
+  longint                  poll_late = 0;
+  realtime                 poll_longest = 0;
+  logic   [APB_ADDR_W-1:0] poll_longest_address;
+  longint                  poll_longest_cycle;
+
+  function automatic logic [APB_ADDR_W-1:0] stat_address(input int channel, input int counter);
+    return APB_ADDR_W'(REG_STATS + 16'h40 * channel + 8 * counter);
+  endfunction
+
+  // The wait runs from the pclk edge that ends the setup phase to the edge
+  // that samples PREADY high.
+  task automatic timed_read(input logic [APB_ADDR_W-1:0] address,
+                            output logic [APB_DATA_W-1:0] data);
+    realtime waited;
+    realtime bound;
+    longint  started;
+
+    bound = 2.0 * (ACCESS_PCLK_CYCLES * PCLK_HALF + ACCESS_CLK_CYCLES * CLK_HALF);
+    started = cycle - case_origin;
+    u_apb.read(address, data);
+    waited = u_apb.done_time - u_apb.access_time;
+    poll_reads++;
+    if (waited > poll_longest) begin
+      poll_longest = waited;
+      poll_longest_address = address;
+      poll_longest_cycle = started;
+    end
+    if (waited > bound) begin
+      poll_late++;
+      errors++;
+      if (poll_late <= LATE_READS_SHOWN)
+        $error("apb: read of 0x%04h from case cycle %0d waited %0.1f clk cycles, bound %0.1f",
+               address, started, waited / (2.0 * CLK_HALF), bound / (2.0 * CLK_HALF));
+    end
+  endtask
+
+  // Reads OVERFLOW of each channel in turn, low word first, until a case
+  // cycle, with an identification, status, timestamp or GRANTS read between
+  // them. A counter never decreases, and ID and a settled GRANTS are known.
+  task automatic apb_poll(input longint last_cycle, input int first, input int count);
+    logic   [APB_DATA_W-1:0] low;
+    logic   [APB_DATA_W-1:0] high;
+    longint                  value;
+    longint                  overflow     [int];
+    longint                  grants;
+    int                      channel;
+    int                      step;
+
+    step = 0;
+    while (cycle - case_origin < last_cycle) begin
+      channel = first + step % count;
+
+      timed_read(stat_address(channel, STAT_OVERFLOW), low);
+      timed_read(stat_address(channel, STAT_OVERFLOW) + 4, high);
+      value = longint'({high, low});
+      if (overflow.exists(channel))
+        check(value >= overflow[channel], $sformatf(
+              "apb: OVERFLOW of channel %0d fell from %0d to %0d", channel, overflow[channel],
+              value));
+      overflow[channel] = value;
+
+      case (step % 4)
+        0: begin
+          timed_read(REG_ID, low);
+          check(low === ID_VALUE, $sformatf("apb: ID read 0x%08h under traffic", low));
+        end
+        1: timed_read(REG_STATUS, low);
+        2: begin
+          timed_read(REG_TS_LO, low);
+          timed_read(REG_TS_LO + 4, high);
+        end
+        default: begin
+          grants = u_counts.counts[channel][STAT_GRANTS];
+          timed_read(stat_address(channel, STAT_GRANTS), low);
+          timed_read(stat_address(channel, STAT_GRANTS) + 4, high);
+          if (grants == u_counts.counts[channel][STAT_GRANTS])
+            check(longint'({high, low}) == grants, $sformatf(
+                  "apb: GRANTS of channel %0d reads %0d under traffic, %0d taken", channel,
+                  longint'({high, low}), grants));
+        end
+      endcase
+      step++;
+    end
+  endtask
+
+  // Every truncation of a channel without deadline comes from a ring overrun,
+  // so its OVERFLOW counter and the interrupt bit must have counted it.
+  task automatic check_overflow();
+    logic [APB_DATA_W-1:0] low;
+    logic [APB_DATA_W-1:0] high;
+    int                    overrun;
+
+    if (poll_reads == 0) return;
+    overrun = 0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (u_counts.counts[c][u_counts.STAT_TRUNCATED] == 0 || u_counts.deadline_reports[c] > 0)
+        continue;
+      overrun++;
+      u_apb.read(stat_address(c, STAT_OVERFLOW), low);
+      u_apb.read(stat_address(c, STAT_OVERFLOW) + 4, high);
+      $display("case: channel %0d, %0d truncated reports, OVERFLOW %0d", c,
+               u_counts.counts[c][u_counts.STAT_TRUNCATED], longint'({high, low}));
+      check({high, low} != 0, $sformatf(
+            "case: OVERFLOW of channel %0d is zero after %0d reports truncated by an overrun", c,
+            u_counts.counts[c][u_counts.STAT_TRUNCATED]));
+    end
+    if (overrun > 0) begin
+      u_apb.read(REG_IRQ_STATUS, low);
+      check(low[IRQ_OVERFLOW], $sformatf("case: IRQ_STATUS 0x%08h without OVERFLOW", low));
+    end
+    $display("apb: %0d reads under traffic, %0d over the bound, longest %0.1f clk cycles at 0x%04h",
+             poll_reads, poll_late, poll_longest / (2.0 * CLK_HALF), poll_longest_address);
+    $display("apb: longest read started at case cycle %0d", poll_longest_cycle);
   endtask
 
   task automatic case_summary();

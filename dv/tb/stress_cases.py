@@ -553,6 +553,76 @@ def mask_overrun(report):
 
 
 # =============================================================================
+# Register reads through a sustained ring overrun
+# =============================================================================
+
+# Every channel gets one long burst while the symbol port is stalled, and the
+# stall lasts until the ring has been written over past the end of every
+# burst. When it ends, the lanes read nothing but lost ring words for a long
+# time, and the register reads run through it.
+STATS_CHANNELS = 32
+STATS_LENGTH = 512
+STATS_FIRST_SAMPLE = 300
+STATS_LEAD = 150
+STATS_STALL_CYCLE = 4_000
+STATS_STALL = 142_000
+STATS_POLL_CYCLE = 140_000
+STATS_POLL_END = 200_000
+STATS_WAIT_LIMIT = 200_000
+
+# Samples of one channel's ring
+RING_SAMPLES = 2304
+
+
+def stats_overrun():
+    """All 32 channels at k = 1 lose a whole 512-symbol burst each to a ring overrun.
+
+    Every burst must be reported truncated without deadline and with all its
+    symbols, and APB reads of the statistics, ID, status and timestamp run
+    from just before the stall ends until long after it.
+    """
+    channels = {channel: 1 for channel in range(STATS_CHANNELS)}
+    built, rng = stalled_case("stats_overrun", 81, channels)
+    plans = []
+    for channel in channels:
+        traffic = Traffic(built, rng, channel, 1, STATS_FIRST_SAMPLE, STATS_FIRST_SAMPLE + 1,
+                          0x100 * (channel + 1))
+        traffic.add(STATS_LENGTH, DATA, 0, lead=STATS_LEAD)
+        plans += traffic.plans
+
+        # An invalid grant offered near the end of the stall keeps the samples coming
+        last = sample_estimate(built, channel, 1, STATS_STALL_CYCLE + STATS_STALL - 4_000)
+        built.forced_grant(channel, traffic.next_tag(), last, 0, DATA, 0, expect.INVALID,
+                           offer=last)
+
+    built.place()
+    place_arrivals(built, rng, plans)
+    built.build()
+
+    stall_end = STATS_STALL_CYCLE + STATS_STALL
+    for slot, _ in plans:
+        g = slot.grant
+        first = built.sample_cycle(g.channel, math.floor(slot.span[0]))
+        rewritten = built.sample_cycle(g.channel, math.ceil(slot.span[1]) + 2 * g.length
+                                       + RING_SAMPLES)
+        if first < STATS_STALL_CYCLE or rewritten > stall_end - 2_000:
+            raise ValueError(f"grant {g.tag} is not wholly lost inside the stall")
+
+    finish_reports(built, {slot.grant.tag: mask_lost for slot, _ in plans})
+    built.keys["apb_wait_limit"] = STATS_WAIT_LIMIT
+    built.events = [
+        (STATS_STALL_CYCLE, "stall", 0, STATS_STALL),
+        (STATS_POLL_CYCLE, "apb_poll", STATS_POLL_END, 0, STATS_CHANNELS),
+    ]
+    return built
+
+
+def mask_lost(report):
+    report.flags = expect.TRUNCATED
+    report.mask = IMMEDIATE | expect.DEADLINE | expect.TRUNCATED
+
+
+# =============================================================================
 # clk reset with both output ports stalled
 # =============================================================================
 
@@ -1011,6 +1081,7 @@ CASES = {
     "stress_mix": stress_mix,
     "stress_channel_range": stress_channel_range,
     "stress_overrun": stress_overrun,
+    "stats_overrun": stats_overrun,
     "stress_reset": stress_reset,
     "stress_jump": stress_jump,
     "jump_in_burst": jump_in_burst,
