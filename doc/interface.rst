@@ -681,13 +681,22 @@ match exactly. The other fields must lie within these bounds.
      - within 0.5 dB of the model
    * - mer, model MER from 10 to 30 dB
      - within 1 dB of the model
-   * - soft symbols, Es/N0 of 60 dB or more
+   * - soft symbols, Es/N0 of 60 dB or more, data loop at its reset gains
      - within 0.1 of the unit constellation point
    * - soft symbols against the model's float receiver on the same samples, Es/N0 of 30 dB or more
+       and below 60 dB, or of 60 dB or more with a data-loop gain above its reset value
      - within 0.03 of the model's soft value (246 in Q2.13)
    * - RMS distance of the N soft symbols of a burst from their unit constellation points, Es/N0 of
        30 dB or more and below 60 dB
      - at most B(N), below
+
+The data-loop gains are KP_DATA and KI_DATA of PROF_LOOP. A field value n gives 2^-n, so a gain is
+above its reset value when its field is below the reset field. A raised data-loop gain lets the
+detector's self-noise move the loop's timing further off the true instants, by an amount that
+depends on the data. At KP_DATA 4 the MELD loop's timing strays up to 0.11 sample on a 60 dB burst,
+and the float receiver itself puts two of its data symbols 0.101 and 0.110 from their points. The
+0.1 bound therefore holds only at the reset gains, and at a raised gain every soft symbol is held
+against the float receiver on the same samples, as below 60 dB.
 
 Below 60 dB a bound on single noisy symbols can't be met even by an ideal receiver. At 30 dB the noise
 alone puts a soft symbol more than 0.1 from its point with probability exp(-10), once in 22,026

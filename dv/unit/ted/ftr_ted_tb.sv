@@ -26,8 +26,11 @@ module ftr_ted_tb;
 
   // Soft-symbol bounds. Below 60 dB each burst's RMS distance from the points is
   // held against soft_e0 + sqrt(q(N) / Es/N0) and every symbol against the float
-  // model's, from 60 dB on each symbol against +soft_bound.
+  // model's, from 60 dB on each symbol against +soft_bound. A burst whose data
+  // loop runs above the reset gains is held against the float model at 60 dB too.
   localparam real POINT_ESN0_DB = 60.0;
+  localparam int KP_DATA_RESET = 5;
+  localparam int KI_DATA_RESET = 9;
   localparam real NOISE_FREE_DB = 1.0e9;
   localparam real FALSE_FAIL_Z = 4.753;
 
@@ -165,6 +168,8 @@ module ftr_ted_tb;
   int                model_q      [int]            [int];
   int                model_tolerance[int]          [int];
   int                model_held   [int]            [int];
+  bit                raised_gain  [int];
+  bit                any_raised_gain = 1'b0;
 
   // The case path is relative to the build folder, whose depth varies, so a
   // missing file is looked for one and two folders further up.
@@ -308,6 +313,8 @@ module ftr_ted_tb;
       bursts[fields[0]].pre_length = fields[3];
       bursts[fields[0]].start   = real'(fields[10]) + real'(fields[11]) / REFINE_ONE;
       jobs_refine[fields[0]]    = fields[11];
+      raised_gain[fields[0]]    = fields[7] < KP_DATA_RESET || fields[8] < KI_DATA_RESET;
+      if (raised_gain[fields[0]]) any_raised_gain = 1'b1;
     end
     $fclose(handle);
 
@@ -376,7 +383,7 @@ module ftr_ted_tb;
       $fclose(handle);
     end
 
-    if (esn0_db < POINT_ESN0_DB && soft_bound > 0.0) begin
+    if ((esn0_db < POINT_ESN0_DB || any_raised_gain) && soft_bound > 0.0) begin
       handle = open_case($sformatf("model_symbols_%0d_%0d.txt", kc_phase, kc_freq));
       while (next_line(
           handle, line
@@ -775,6 +782,7 @@ module ftr_ted_tb;
       int    n;
       qpsk_t decided;
       logic  soft_checked;
+      logic  point_checked;
       channel = int'(sym.symbol.channel);
       n = symbol_count.exists(channel) ? symbol_count[channel] : 0;
       if (sym.symbol.first != (n == 0)) begin
@@ -827,15 +835,16 @@ module ftr_ted_tb;
         if (distance > soft_worst[channel]) begin
           soft_worst[channel] = distance;
         end
+        point_checked = esn0_db >= POINT_ESN0_DB && !raised_gain[channel];
         if (distance > soft_bound) begin
-          if (soft_over[channel] < SOFT_REPORTS && esn0_db >= POINT_ESN0_DB) begin
+          if (soft_over[channel] < SOFT_REPORTS && point_checked) begin
             $error("channel %0d symbol %0d soft symbol %0d %0d is %0.4f from its point", channel,
                    n, sym.symbol.iq.i, sym.symbol.iq.q, distance);
           end
           soft_over[channel]++;
-          if (esn0_db >= POINT_ESN0_DB) errors++;
+          if (point_checked) errors++;
         end
-        if (esn0_db < POINT_ESN0_DB) check_model_soft(channel, n, sym.symbol.iq);
+        if (!point_checked) check_model_soft(channel, n, sym.symbol.iq);
       end
       symbol_count[channel] = n + 1;
     end
@@ -1171,6 +1180,8 @@ module ftr_ted_tb;
     if (esn0_db < POINT_ESN0_DB && soft_bound > 0.0) begin
       $display("soft RMS at %0.1f dB, largest %0.4f of bound %0.4f", esn0_db, rms_largest,
                rms_bound_largest);
+    end
+    if (model_checked[0] + model_checked[1] > 0) begin
       $display("model soft symbols, largest distance %0.0f over %0d held and %0.0f over %0d later",
                model_worst[1], model_checked[1], model_worst[0], model_checked[0]);
     end

@@ -114,7 +114,8 @@ def second_estimate(filtered, start, reference, half, held):
     return np.angle(first) + freq * (3 * half + 1) / 2, freq
 
 
-def soft_check(filtered, start, reference, codes, rolloff, detector, gain, truth, bound=0.1):
+def soft_check(filtered, start, reference, codes, rolloff, detector, gain, truth, bound=0.1,
+               shifts=GAIN_SHIFTS):
     """Float model's data soft symbols against their points, and what limits them.
 
     The data take the second estimate's phase and frequency and the start
@@ -128,7 +129,7 @@ def soft_check(filtered, start, reference, codes, rolloff, detector, gain, truth
     held = len(reference)
     y = filtered[None, :].astype(complex)
     phase, freq = second_estimate(filtered, start, reference, PDET_SYMBOLS // 2, held)
-    gains = ranging.LoopGains.from_shifts(*(GAIN_SHIFTS[k] for k in GAIN_SHIFTS))
+    gains = ranging.LoopGains.from_shifts(*(shifts[k] for k in GAIN_SHIFTS))
     result = ranging.demodulate(
         y, np.array([start]), reference, len(codes), rolloff,
         np.array([phase - freq * held]), np.array([freq]), gain, detector=detector, gains=gains,
@@ -152,19 +153,76 @@ def soft_check(filtered, start, reference, codes, rolloff, detector, gain, truth
             np.abs(loop_time - true_time).max(), misses)
 
 
-def model_soft(filtered, start, reference, length, rolloff, detector, carrier, phase_gains):
+def model_soft(filtered, start, reference, length, rolloff, detector, carrier, phase_gains,
+               shifts=GAIN_SHIFTS):
     """Float soft symbols of one burst as the testbench runs it.
 
     The loop gains are the job's, the ranging sums S = L - 1 and C = 0 as the
     testbench writes them, and the data take the second carrier estimate.
     """
     phase, freq, gain = carrier
-    gains = ranging.LoopGains.from_shifts(*(GAIN_SHIFTS[k] for k in GAIN_SHIFTS))
+    gains = ranging.LoopGains.from_shifts(*(shifts[k] for k in GAIN_SHIFTS))
     result = ranging.demodulate(
         filtered[None, :].astype(complex), np.array([start]), reference, length, rolloff,
         phase, freq, gain, detector=detector, ranging=ranging.RangingConfig(nominal=True),
         gains=gains, phase_gains=phase_gains, second_step=True, preamble=reference)
     return result.soft[0]
+
+
+def start_and_carrier(filtered, peak, refine_q, reference, rolloff):
+    """Loop start of the float model after its start pass, and the pass's carrier."""
+    preamble = len(reference)
+    start_count = min(preamble - 1, PDET_SYMBOLS)
+    constants = start_constants(reference, rolloff, start_count)
+    # Up to 33 symbols the block takes RANGE_SLOPE and RANGE_OFFSET, which the
+    # testbench writes as S = L - 1 and C = 0.
+    offset_constants = constants
+    if preamble <= PDET_SYMBOLS + 1:
+        offset_constants = ((preamble - 1) * ranging.RANGE_SLOPE_ONE, 0)
+
+    start = peak + refine_q / REFINE_ONE
+    phase, freq, gain, first_angle, second_angle = start_pass(
+        filtered, start, reference, PDET_SYMBOLS // 2)
+    start += start_offset(filtered, start, reference, PDET_SYMBOLS // 2,
+                          (first_angle, second_angle), gain[0], rolloff,
+                          start_count, offset_constants)
+    return start, (phase, freq, gain), constants
+
+
+def model_symbols_of_case(folder, rolloff, carrier_gains):
+    """model_symbols_P_F.txt for a case folder, from its own jobs, samples and preamble."""
+    def rows(name):
+        with open(os.path.join(folder, name)) as lines:
+            return [line.split() for line in lines if line.strip() and not line.startswith("#")]
+
+    codes_pre = np.array([int(row[0]) for row in rows("preamble.txt")])
+    samples = {}
+    for channel, index, i, q in rows("samples.txt"):
+        samples.setdefault(int(channel), {})[int(index)] = int(i) + 1j * int(q)
+    names = {number: name for name, number in DETECTORS.items()}
+    origin = (f"# written by dv/unit/ted/gen_ted_case.py --from-case {folder} --rolloff {rolloff} "
+              f"--carrier-gains {' '.join('%d,%d' % gains for gains in carrier_gains)}\n")
+    outputs = {gains: open(os.path.join(folder, "model_symbols_%d_%d.txt" % gains), "w")
+               for gains in carrier_gains}
+    for out in outputs.values():
+        out.write(origin)
+        out.write("# channel n i q tolerance held (float soft symbols, Q2.13)\n")
+    for job in rows("jobs.txt"):
+        channel, length, preamble, detector = (int(v) for v in job[0:1] + job[2:5])
+        shifts = dict(zip(GAIN_SHIFTS, (int(v) for v in job[5:9])))
+        peak, refine_q = int(job[10]), int(job[11])
+        indexed = samples[channel]
+        filtered = np.array([indexed[k] for k in range(len(indexed))])
+        reference = burst.qpsk(codes_pre[:preamble])
+        start, carrier, _ = start_and_carrier(filtered, peak, refine_q, reference, rolloff)
+        for gains, out in outputs.items():
+            soft = model_soft(filtered, start, reference, length, rolloff, names[detector],
+                              carrier, gains, shifts)
+            for n, value in enumerate(soft * UNIT_ONE):
+                out.write(f"{channel} {n} {round(value.real)} {round(value.imag)} "
+                          f"{MODEL_SOFT_TOLERANCE} {int(n < preamble)}\n")
+    for out in outputs.values():
+        out.close()
 
 
 def unit_amplitude(rolloff, coefficients):
@@ -177,7 +235,10 @@ def unit_amplitude(rolloff, coefficients):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--out", required=True)
+    parser.add_argument("--out", default=None)
+    parser.add_argument("--from-case", default=None,
+                        help="write only the float soft symbols of --carrier-gains for the jobs "
+                             "and samples of this case folder")
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--esn0", type=float, default=30.0)
     parser.add_argument("--noise-free", action="store_true")
@@ -189,6 +250,8 @@ def main():
     parser.add_argument("--pdet-shift", type=int, default=7)
     parser.add_argument("--cfo", type=float, default=2e-4,
                         help="largest carrier offset, cycles per sample")
+    parser.add_argument("--kp-data", type=int, default=GAIN_SHIFTS["kp_data"],
+                        help="KP_DATA of every job, 5 is the reset gain")
     parser.add_argument("--soft-check", action="store_true",
                         help="print the float model's data soft symbols against their points")
     parser.add_argument("--fractions", default=None,
@@ -197,6 +260,13 @@ def main():
                         help="KC_PHASE,KC_FREQ pairs, one model_symbols_P_F.txt of float soft "
                              "symbols each")
     options = parser.parse_args()
+    carrier_gains = [tuple(int(v) for v in pair.split(",")) for pair in options.carrier_gains]
+    if options.from_case:
+        model_symbols_of_case(options.from_case, options.rolloff, carrier_gains)
+        return
+    if not options.out:
+        parser.error("--out is needed unless --from-case is given")
+    shifts = dict(GAIN_SHIFTS, kp_data=options.kp_data)
 
     rng = np.random.default_rng(options.seed)
     codes_pre = burst.default_preamble(PDET_SYMBOLS)
@@ -216,7 +286,7 @@ def main():
     os.makedirs(options.out, exist_ok=True)
     origin = f"--seed {options.seed} --esn0 {options.esn0} --rolloff {options.rolloff}"
     for option in ("data", "preamble", "detectors", "pdet_shift", "fractions", "noise_free", "cfo",
-                   "carrier_gains"):
+                   "kp_data", "carrier_gains"):
         value = getattr(options, option)
         if value is True:
             origin += f" --{option.replace('_', '-')}"
@@ -230,7 +300,6 @@ def main():
     expect = open(os.path.join(options.out, "expect.txt"), "w")
     symbols_out = open(os.path.join(options.out, "symbols.txt"), "w")
     start_out = open(os.path.join(options.out, "start.txt"), "w")
-    carrier_gains = [tuple(int(v) for v in pair.split(",")) for pair in options.carrier_gains]
     soft_out = {gains: open(os.path.join(options.out, "model_symbols_%d_%d.txt" % gains), "w")
                 for gains in carrier_gains}
     for out in (jobs, samples, expect, symbols_out, start_out, *soft_out.values()):
@@ -255,13 +324,6 @@ def main():
     start_out.write("# channel phase_of_symbol_0 (rad) unit_amplitude (filtered sample units) "
                     "phase_of_first_data_symbol (rad) frequency (rad per symbol)\n")
     amplitude = unit_amplitude(options.rolloff, coefficients)
-    start_count = min(options.preamble - 1, PDET_SYMBOLS)
-    constants = start_constants(reference, options.rolloff, start_count)
-    # Up to 33 symbols the block takes RANGE_SLOPE and RANGE_OFFSET, which the
-    # testbench writes as S = L - 1 and C = 0.
-    offset_constants = constants
-    if options.preamble <= PDET_SYMBOLS + 1:
-        offset_constants = ((options.preamble - 1) * ranging.RANGE_SLOPE_ONE, 0)
 
     with open(os.path.join(options.out, "preamble.txt"), "w") as out:
         out.write(origin)
@@ -289,12 +351,8 @@ def main():
             filtered, codes_pre, options.pdet_shift, int(round(true_peak)))
 
         # Float model from the same start, after a start pass
-        start = peak + refine_q / REFINE_ONE
-        phase, freq, gain, first_angle, second_angle = start_pass(
-            filtered, start, reference, PDET_SYMBOLS // 2)
-        start += start_offset(filtered, start, reference, PDET_SYMBOLS // 2,
-                              (first_angle, second_angle), gain[0], options.rolloff,
-                              start_count, offset_constants)
+        start, (phase, freq, gain), constants = start_and_carrier(
+            filtered, peak, refine_q, reference, options.rolloff)
         result = ranging.demodulate(
             filtered[None, :].astype(complex),
             np.array([start]), reference, length, options.rolloff,
@@ -309,8 +367,8 @@ def main():
         power = np.mean(np.abs(on_time) ** 2) / 2**16
 
         jobs.write(f"{channel} {0x100 + index} {length} {options.preamble} {DETECTORS[name]} "
-                   f"{GAIN_SHIFTS['kp_pre']} {GAIN_SHIFTS['ki_pre']} {GAIN_SHIFTS['kp_data']} "
-                   f"{GAIN_SHIFTS['ki_data']} 1 {peak} {refine_q} "
+                   f"{shifts['kp_pre']} {shifts['ki_pre']} {shifts['kp_data']} "
+                   f"{shifts['ki_data']} 1 {peak} {refine_q} "
                    f"{int(corr.real)} {int(corr.imag)} {int(c1.real)} {int(c1.imag)} "
                    f"{int(c2.real)} {int(c2.imag)} {options.pdet_shift} "
                    f"{constants[0]} {constants[1]}\n")
@@ -324,7 +382,7 @@ def main():
             symbols_out.write(f"{channel} {n} {int(code)}\n")
         for gains, out in soft_out.items():
             soft = model_soft(filtered, start, reference, length, options.rolloff, name,
-                              (phase, freq, gain), gains)
+                              (phase, freq, gain), gains, shifts)
             for n, value in enumerate(soft * UNIT_ONE):
                 out.write(f"{channel} {n} {round(value.real)} {round(value.imag)} "
                           f"{MODEL_SOFT_TOLERANCE} {int(n < options.preamble)}\n")
@@ -335,7 +393,8 @@ def main():
         if options.soft_check:
             truth = (true_peak, phase_0 + 2 * np.pi * cfo * tau, cfo, amplitude)
             at_true, at_loop, block, wander, misses = soft_check(
-                filtered, start, reference, codes, options.rolloff, name, gain, truth)
+                filtered, start, reference, codes, options.rolloff, name, gain, truth,
+                shifts=shifts)
             print(f"{name}: channel {channel} data soft worst {at_true:.4f} at the true instants, "
                   f"{at_loop:.4f} at the loop's, {block:.4f} as the block; loop timing error "
                   f"up to {wander:.4f} sample")
