@@ -411,7 +411,8 @@ case.
 The apb_poll event reads registers under traffic. It takes the channels f to f + n - 1 in turn, and
 for each reads the low and high word of OVERFLOW followed by one of ID, STATUS, TS_LO with TS_HI, or
 GRANTS. Every read must be answered within the register access time of doc/interface.rst (section
-Register access time), measured as it states. An OVERFLOW count must never fall, ID must read its value, and GRANTS must equal the grants
+Register access time), measured as it states, with the longer bound for statistics low words and the
+shorter one for every other register. An OVERFLOW count must never fall, ID must read its value, and GRANTS must equal the grants
 taken at the port when none was taken during the read. After a case with this event, every channel
 with a truncated report and no deadline report must have a nonzero OVERFLOW, and the OVERFLOW bit of
 IRQ_STATUS must be set. The run prints the number of reads, those over the bound and the longest

@@ -23,9 +23,11 @@ package ftr_tb_pkg;
 
   localparam int APB_WAIT_LIMIT = 2000;
 
-  // Register access time, from the end of the setup phase to PREADY
+  // Register access time, from the end of the setup phase to PREADY. A
+  // statistics low word may take longer than any other register.
   localparam int ACCESS_PCLK_CYCLES = 7;
-  localparam int ACCESS_CLK_CYCLES = 46;
+  localparam int ACCESS_CLK_CYCLES = 15;
+  localparam int ACCESS_STATS_CLK_CYCLES = 46;
   localparam int RESET_CYCLES = 16;
   localparam int SMOKE_CYCLES = 2000;
   localparam int DRAIN_CYCLES = 4000;

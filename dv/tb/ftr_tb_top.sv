@@ -1314,6 +1314,8 @@ module ftr_tb_top
     longint  started;
 
     bound = 2.0 * (ACCESS_PCLK_CYCLES * PCLK_HALF + ACCESS_CLK_CYCLES * CLK_HALF);
+    if (address >= REG_STATS && address < REG_STATS + 16'h40 * CHANNELS && !address[2])
+      bound = 2.0 * (ACCESS_PCLK_CYCLES * PCLK_HALF + ACCESS_STATS_CLK_CYCLES * CLK_HALF);
     started = cycle - case_origin;
     u_apb.read(address, data);
     waited = u_apb.done_time - u_apb.access_time;
