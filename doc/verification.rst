@@ -412,11 +412,11 @@ The apb_poll event reads registers under traffic. It takes the channels f to f +
 for each reads the low and high word of OVERFLOW followed by one of ID, STATUS, TS_LO with TS_HI, or
 GRANTS. Every read must be answered within the register access time of doc/interface.rst (section
 Register access time), measured as it states, with the longer bound for statistics low words and the
-shorter one for every other register. An OVERFLOW count must never fall, ID must read its value, and GRANTS must equal the grants
-taken at the port when none was taken during the read. After a case with this event, every channel
-with a truncated report and no deadline report must have a nonzero OVERFLOW, and the OVERFLOW bit of
-IRQ_STATUS must be set. The run prints the number of reads, those over the bound and the longest
-wait.
+shorter one for every other register. An OVERFLOW count must never fall, ID must read its value, and
+GRANTS must equal the grants taken at the port when none was taken during the read. After a case
+with this event, every channel with a truncated report and no deadline report must have a nonzero
+OVERFLOW, and the OVERFLOW bit of IRQ_STATUS must be set. The run prints the number of reads, those
+over the bound and the longest wait.
 
 Timestamp checks
 ================
@@ -1188,8 +1188,8 @@ to the other bursts. Every job of gen_ted_case.py runs at KP_DATA 4 unless --kp-
 so the 60 dB and noise-free cases of ted_soft_60db, ted_pre256_60db, ted_pre256_wide_60db, ted_long
 and ted_start_r25, _r50 and _r100 carry model_symbols files. The noise-free case folders do not
 record the generator's command line, so gen_ted_case.py --from-case computes theirs from the folder's
-own jobs, samples and preamble. ted_soft_60db_reset runs the burst of ted_soft_60db at
-the reset gains (--kp-data 5) under the 0.1 bound.
+own jobs, samples and preamble. ted_soft_60db_reset runs the burst of ted_soft_60db at the reset
+gains (--kp-data 5) under the 0.1 bound.
 
 The soft-symbol results of the tests that were written for the per-symbol bound at 30 dB, and of their
 60 dB copies, are listed below (make test). The RMS column gives the burst with the largest ratio of
