@@ -1427,6 +1427,8 @@ The cover points of the top-level plan are listed below with the test that reach
      - latency_one_33_w8, latency_lane_40_w4
    * - Report time of 48-, 64- and 256-symbol grants, windows of plus or minus 4 and 8 symbols
      - latency_one_48_w4, latency_lane_64_w8, latency_lane_256_w4
+   * - Ring overrun on all 32 channels, register reads while both lanes read lost ring words
+     - stats_overrun
 
 Top-level timing results
 ========================
