@@ -28,6 +28,7 @@ package ftr_tb_pkg;
   localparam int ACCESS_PCLK_CYCLES = 7;
   localparam int ACCESS_CLK_CYCLES = 15;
   localparam int ACCESS_STATS_CLK_CYCLES = 46;
+
   localparam int RESET_CYCLES = 16;
   localparam int SMOKE_CYCLES = 2000;
   localparam int DRAIN_CYCLES = 4000;
