@@ -300,6 +300,10 @@ rms_limit_symbol, model_rms_symbol and symbol_ticks (ticks per symbol of its one
      - none
      - e0 of the burst RMS bound, the largest of the case's bursts, written by the model's case
        builder. A case below 60 dB that lists soft symbols must give it
+   * - apb_wait_limit
+     - 2000
+     - pclk cycles after which the APB requester gives up on PREADY, raised where a read is
+       expected to stall so that its wait is measured
 
 Every case places its timestamps on one timeline. The timestamp in case cycle c is
 
@@ -366,6 +370,9 @@ The events of events.txt run in their case cycle, one after another. The events 
    * - stall s n
      - Holds tready of the symbol sink (s = 0) or the report sink (s = 1) low for n cycles from the
        next clock edge. The event does not wait for the stall to end
+   * - apb_poll e f n
+     - Reads registers back to back until case cycle e, beside the other events (section
+       `Statistics and interrupts`_)
 
 The scratch register is CHAN_CALIBRATION of the last channel, which the hand-made cases do not use.
 The reset events check the outcomes of doc/interface.rst and doc/registers.rst as follows.
@@ -400,6 +407,16 @@ IRQ_STATUS is then read. SYNC_SLIP must be clear, and OVERFLOW too when no repor
 case without a link and without events, JUMP must be set by the software jump and LOCK, UNLOCK,
 HOLDOVER, FAILOVER and LINK_DOWN must be clear. The link events are checked by irq events during the
 case.
+
+The apb_poll event reads registers under traffic. It takes the channels f to f + n - 1 in turn, and
+for each reads the low and high word of OVERFLOW followed by one of ID, STATUS, TS_LO with TS_HI, or
+GRANTS. Every read must be answered within the register access time of doc/interface.rst (section
+Register access time), measured as it states, with the longer bound for statistics low words and the
+shorter one for every other register. An OVERFLOW count must never fall, ID must read its value, and
+GRANTS must equal the grants taken at the port when none was taken during the read. After a case
+with this event, every channel with a truncated report and no deadline report must have a nonzero
+OVERFLOW, and the OVERFLOW bit of IRQ_STATUS must be set. The run prints the number of reads, those
+over the bound and the longest wait.
 
 Timestamp checks
 ================
@@ -920,6 +937,13 @@ grants cannot bring it inside. Unanchored grants go to a channel that gets no sa
      - Channels 0 to 3 at k = 1, two initial-ranging grants each with W = 1,024, the widest, whose
        windows are open at the same time. Bursts lie 2.2 samples after the first and 3.3 samples before the last window
        position or in the middle, and one window is empty with ENERGY_THR 20,000
+   * - stats_overrun
+     - All 32 channels at k = 1, one 512-symbol grant each. The symbol port stalls for 142,000
+       cycles from case cycle 4,000, before any window opens, and the rings are written over past
+       the end of every burst before it ends. Each burst must be reported truncated without
+       deadline, with its 512 symbols. An invalid grant per channel near the end of the stall keeps
+       the samples coming. Registers are polled from case cycle 140,000 to 200,000, while the lanes
+       demodulate nothing but lost ring words
    * - jump_in_burst
      - Reduced from stress_jump. A jump of +4,096 ticks in the middle of a 400-symbol burst on
        channel 0 whose window has closed. Every grant is expected found without truncation
@@ -961,6 +985,10 @@ The tests of these cases are listed below.
    * - stress_overrun
      - +case=dv/tests/cases/stress_overrun
      - Full grant queues, long stalls of both output ports, ring overrun and the recovery after it
+   * - stats_overrun
+     - +case=dv/tests/cases/stats_overrun
+     - Register access time while every channel reads lost ring words, statistics counts after a
+       ring overrun on every channel
    * - stress_reset
      - +case=dv/tests/cases/stress_reset
      - clk reset with both output ports stalled and grants in flight, grant and APB read in the
@@ -1182,6 +1210,15 @@ symbols from model_symbols_<KC_PHASE>_<KC_FREQ>.txt, written by gen_ted_case.py 
 that the test programs, and requires one for every symbol. The burst RMS is taken over all symbols of a
 burst. The 60 dB copies of its cases are in dv/tests/cases/ted/.
 
+From 60 dB on, and in a noise-free case, a burst whose job has KP_DATA or KI_DATA below its reset
+field is held against the float model's soft symbols as below 60 dB, and the 0.1 bound applies only
+to the other bursts. Every job of gen_ted_case.py runs at KP_DATA 4 unless --kp-data says otherwise,
+so the 60 dB and noise-free cases of ted_soft_60db, ted_pre256_60db, ted_pre256_wide_60db, ted_long
+and ted_start_r25, _r50 and _r100 carry model_symbols files. The noise-free case folders do not
+record the generator's command line, so gen_ted_case.py --from-case computes theirs from the folder's
+own jobs, samples and preamble. ted_soft_60db_reset runs the burst of ted_soft_60db at the reset
+gains (--kp-data 5) under the 0.1 bound.
+
 The soft-symbol results of the tests that were written for the per-symbol bound at 30 dB, and of their
 60 dB copies, are listed below (make test). The RMS column gives the burst with the largest ratio of
 RMS error to its bound.
@@ -1203,7 +1240,12 @@ RMS error to its bound.
    * - ted_soft_60db
      - 60 dB
      - not applied
-     - 0.111, fails
+     - 0.111, not applied
+     - 11
+   * - ted_soft_60db_reset
+     - 60 dB
+     - not applied
+     - 0.097
      - not applied
    * - ted_pre256
      - 30 dB
@@ -1213,8 +1255,8 @@ RMS error to its bound.
    * - ted_pre256_60db
      - 60 dB
      - not applied
-     - 0.077
-     - not applied
+     - 0.077, not applied
+     - 12
    * - ted_pre256_wide
      - 30 dB
      - 0.0395 of 0.0859
@@ -1223,8 +1265,8 @@ RMS error to its bound.
    * - ted_pre256_wide_60db
      - 60 dB
      - not applied
-     - 0.081
-     - not applied
+     - 0.081, not applied
+     - 12
    * - top_carrier_pre64, _60db
      - 30, 60 dB
      - 0.0404 of 0.0695
@@ -1256,7 +1298,8 @@ RMS error to its bound.
      - 0.099, 0.048
      - 57, 61
 
-Only ted_soft_60db fails (doc/known_issues.rst). A distance past 0.1 at 30 dB is not an error.
+No test of the table fails. A distance past 0.1 at 30 dB, or at 60 dB with a raised data-loop gain,
+is not an error.
 
 Profile registers
 -----------------
@@ -1416,6 +1459,8 @@ The cover points of the top-level plan are listed below with the test that reach
      - latency_one_33_w8, latency_lane_40_w4
    * - Report time of 48-, 64- and 256-symbol grants, windows of plus or minus 4 and 8 symbols
      - latency_one_48_w4, latency_lane_64_w8, latency_lane_256_w4
+   * - Ring overrun on all 32 channels, register reads while both lanes read lost ring words
+     - stats_overrun
 
 Top-level timing results
 ========================
@@ -1716,8 +1761,8 @@ them, and each names the rows it kills.
    * - ted_long
      - Detector loop on 16 noise-free QPSK bursts with a 64-symbol preamble, so that symbols 32 to 63
        are read from the preamble store. The ranging estimate must be within 0.01 sample of the model,
-       every soft symbol within the specification's 0.1 of its point, and both carrier estimates
-       within 0.05 rad and 5 percent of the true phase and gain
+       every soft symbol within 0.03 of the float model's (the data loop runs at KP_DATA 4), and both
+       carrier estimates within 0.05 rad and 5 percent of the true phase and gain
      - M34
    * - top_carrier_start_unused
      - PROF_START holds 0x7FFF0001 on profiles with 32- and 33-symbol preambles, which the block must
