@@ -335,7 +335,7 @@ channel number of CHANNELS or more is dropped and counted (STRAY_SAMPLES). Each 
 arrive in order. The rate of channel c is set by its grants (section `Rate changes`_).
 
 The channelizer raises sync on a sample whose sampling instant is a multiple of 2^S ticks, where S is
-SYNC_SHIFT (5 to 31). It raises it again on the first sample after a rate change.
+SYNC_SHIFT (5 to 30). It raises it again on the first sample after a rate change.
 
 Anchors
 -------
@@ -353,6 +353,10 @@ channel's channelizer latency, 16.8 ticks). If the channel has a valid anchor an
 changes. Otherwise the anchor becomes (n, B, k) and, if it was valid, a sync slip is counted. An anchor
 is valid from the first sync beat after a clk reset until the next clk reset. A jump of J adds J to every
 anchor's B in the same cycle.
+
+A sync beat whose index is the first new-rate sample n_R of a pending rate boundary, or of the last
+installed one, changes nothing and counts no slip. That sample lies on the boundary, which need not be
+a multiple of 2^S, and the anchor at the boundary is set by the rate change (section `Rate changes`_).
 
 A jump changes the time scale in which the ticks of queued grants are read. A grant whose search
 window opened before the jump keeps its window, its deadline and its burst on the same samples. A grant
@@ -513,25 +517,39 @@ new anchor, also where t_start lies before the boundary.
 Boundary of a grant
 ~~~~~~~~~~~~~~~~~~~
 
-For grant B after grant A with another rate or coefficient set, where A is the last earlier grant of
-the channel that took part in rate changes, the boundary is the first multiple of 2^(m-1) ticks,
-m = max(kA, kB), at or after the latest of these instants:
+Boundaries lie on the grid of multiples of 2^(m-1) ticks, where m is the larger of the two rates, so
+every boundary is a sample instant of both. For grant B after grant A with another rate or coefficient
+set, where A is the last earlier grant of the channel that took part in rate changes, m = max(kA, kB)
+and these instants are used:
 
 - A's latest possible burst end e_A, the instant of sample x_A + post_A + 2 x length_A in A's ticks;
-- the midpoint between e_A and B's earliest window start s_B, the instant of sample x_B - pre_B;
-- t_acc + NOTICE, where t_acc is ts_tick in the cycle in which B was accepted and NOTICE is 128 ticks.
+- B's earliest window start s_B, the instant of sample x_B - pre_B;
+- t_acc, ts_tick in the cycle in which B was accepted.
 
-Both e_A and s_B are expected positions and carry CALIBRATION_c / 256. B's boundary therefore never
-lies before A's latest possible end, and a boundary that lies after s_B cuts B's window. t_acc is seen
-at the grant port, so a channelizer that is told of the grant by the MAC computes the same boundary.
-NOTICE covers the 64 ticks within which a grant is taken for rate planning and PLAN_LEAD, so a grant
-planned at once is never late for its boundary, and it gives the channelizer 12.5 us of notice.
+Both e_A and s_B are expected positions and carry CALIBRATION_c / 256. From them the block forms the
+floor F, the first grid point at or after e_A, the cap C, the last grid point at or before s_B, the
+midpoint M, the first grid point at or after (e_A + s_B) / 2, and the notice point N, the first grid
+point at or after t_acc + NOTICE, where NOTICE is 128 ticks. The boundary is
 
-After a clk reset a channel has no rate until its first valid grant reaches the rate planning, and
-that grant's rate and coefficient set take effect at once. A later grant B with another rate or
-coefficient set and no earlier grant that took part has its boundary at the first multiple of
-2^(m-1) ticks at or after the later of s_B and t_acc + NOTICE, where m is the larger of kB and the
-rate in effect. Such a boundary has no floor across a jump (section `Boundaries and jumps`_).
+.. math::
+
+   \mathrm{boundary} = \max\left(F,\ \min(M, C),\ N\right)
+
+with the instants compared as signed differences. B's boundary therefore never lies before A's latest
+possible end, and it cuts B's window only where F or N lies after s_B. t_acc is seen at the grant
+port, so a channelizer that is told of the grant by the MAC computes the same boundary. NOTICE covers
+the 64 ticks within which a grant is taken for rate planning and PLAN_LEAD, so a grant planned at once
+is never late for its boundary, and it gives the channelizer 12.5 us of notice.
+
+A grant takes its rate and coefficient set from its profile when it is accepted (section
+`Registers`_). After a clk reset a channel has no rate until its first valid grant reaches the rate
+planning, which is within 64 ticks of its acceptance. That grant's rate is applied to the channel's
+anchor as it stands, so the channelizer must already run at that rate. Its coefficient set is used by
+the matched filter from the rate planning on, so a window that needs samples filtered within 64 ticks
+of the acceptance may see either set. A later
+grant B with another rate or coefficient set and no earlier grant that took part has the boundary
+max(C, N), where m is the larger of kB and the rate in effect. Such a boundary has no floor across a
+jump (section `Boundaries and jumps`_).
 
 An invalid grant, and a grant that is late or early when taken for rate planning (section `Search
 window`_), takes no part in rate changes. It has no boundary, and the next grant's boundary is placed
@@ -539,10 +557,10 @@ from the last grant of the channel before it that took part. A grant that turns 
 the head of the window queue keeps the boundary planned for it. A channel without a rate still takes
 the rate and coefficient set of its first valid grant at once when that grant is late or early.
 
-The latest end e_A is kept until it lies more than 2^30 ticks behind ts_tick. After that A counts as
-no earlier grant that took part, and B is compared with the rate and coefficient set in effect. A grant
-taken for rate planning within 64 ticks of that instant may find A kept or expired, and the outcome is
-free.
+A is no earlier grant that took part for B when t_acc of B lies more than 2^30 ticks after e_A, with
+e_A read in the time scale in effect when B is taken for rate planning. B is then compared with the rate
+and coefficient set in effect. t_acc keeps its tick value across a jump, like t_start, and the
+expiry is judged from t_acc and e_A alone, so it never depends on when B is planned.
 
 Boundaries and jumps
 ~~~~~~~~~~~~~~~~~~~~
@@ -553,15 +571,28 @@ opened. A jump within 64 ticks of A's planning may find e_A in either scale. A g
 boundary that is taken for rate planning within 64 ticks of a jump may be reported late, as if its
 boundary lay less than PLAN_LEAD ahead, and then takes no part in rate changes.
 
-A boundary that has not been reached when a jump of J is made keeps its tick value, because the later
-grant's window opens after the boundary is installed (section `Anchors`_) and is read in the new scale.
-Against A's anchor the boundary moves by the whole number of A's samples nearest to -J, which is
-exactly -J when J is a multiple of 2^(m-1) ticks. It never moves before its floor, the first multiple
-of 2^(m-1) ticks at or after e_A as it was when B was planned, which moves with the anchors like A's
-burst. A jump that would move the boundary before its floor places it on the floor. A burst whose
-window has opened therefore keeps its rate and coefficient set up to its latest possible end. A
-boundary that the jump leaves behind the timestamp takes effect at once. The channelizer must switch
-at the same instant.
+A boundary is reached when ts_tick reaches it. From then on it moves with the anchors. A boundary
+that has not been reached when a jump of J is made keeps its tick value up to a fraction of a sample,
+because the later grant's window opens after the boundary is installed (section `Anchors`_) and is
+read in the new scale. Against the anchor in effect, at rate k, the boundary moves back by the whole
+number of samples nearest to J / 2^(k-1), a tie rounded up. Its tick value therefore changes by
+J minus that number of samples, at most half a sample, and it is kept exactly when J is a multiple of
+2^(k-1) ticks. The boundary never moves before its floor F as it was when B was planned, which moves
+with the anchors like A's burst. A jump that would move the boundary before F places it on F. A burst
+whose window has opened therefore keeps its rate and coefficient set up to its latest possible end.
+
+The jump is then checked against the boundary as moved, with t_J the timestamp in the first cycle
+whose timestamp includes the jump. These cases apply in order:
+
+- A boundary at or before t_J (left behind) is moved later by the least multiple of 2^(m-1) ticks that
+  places it at or after t_J + NOTICE. The channelizer must switch there.
+- A boundary more than HORIZON x 2^(kB-1) ticks after t_J is dropped. The channel keeps the rate and
+  coefficient set in effect, B is reported early, and the next grant finds no earlier grant that took
+  part. Whole ticks are compared, so a boundary within one tick of the limit may be kept or dropped.
+- Any other boundary stays where the move left it.
+
+A boundary that is left behind or dropped has no sample that the channelizer has already produced at
+the new rate, and a backward jump never holds a channel's planning for longer than the horizon.
 
 Bursts and symbols
 ==================

@@ -142,6 +142,38 @@ not a measurement.
    * - Sync beat in the cycle of a rate switch install
      - ftr_tbase drops a sync beat of the channel whose pending switch is installed in the same
        cycle. A slip that only this beat would show is corrected at the channel's next sync beat
+   * - Latest end short of the filter and correlator reach
+     - e_A is the instant of sample x_A + post_A + 2 x length_A, but the matched filter of A's last
+       symbol reads 8 samples past it, the interpolator a few more, and the last correlator position
+       of A's window reads raw samples up to ceil(x_A + post_A) + 69. With A at k = 3, x_A = 0, 64
+       symbols and plus or minus 8 samples, and B at k = 2 one 8-symbol guard later, the boundary
+       lies on sample 136 of A. A burst that arrives 5 samples late then filters its last symbol over
+       4 samples of the new rate, and no flag is set. Moving e_A to cover that reach moves the
+       boundary of every rate change, which the channelizers and the reference model follow, so it
+       is left for a later revision of the rate rule
+   * - Third grant of a short rate sequence
+     - A channel plans its next grant only after the pending switch is installed, at the boundary
+       plus LATENCY_c plus 4 ticks. When B and C both change the rate and C's boundary lies less than
+       about 85 ticks after B's (a middle grant under about 26 symbols at k = 1), C is planned less
+       than PLAN_LEAD before its boundary and is always reported late. Planning C early needs a queue
+       of pending boundaries per channel in the timebase, with the anchor and floor handling of each
+   * - Grant reported at once between two grants
+     - A grant X that is reported at once opens no window, but the next grant still waits for X's
+       report, which leaves behind A's report. A stall of the report port after A therefore delays
+       B's window and can make B late. Passing A's close on to B past X needs a second close record
+       per channel in the window stage
+   * - Window opening band
+     - The window of a grant opens within 64 ticks of the latest of its opening instants, but the
+       real latency is set by the detection record copy and the conversion queue, which are shared
+       by the channels, and has no tighter bound in the design. At k = 1 and 2 a grant whose first
+       position lies close to the late limit at its predecessor's close may therefore be found late
+       or not
+   * - Latest end moved by a jump before A opens
+     - e_A and the floor F move with the anchors from A's rate planning, also when A's window opens
+       after a jump and is read in the new scale. A forward jump of J between A's planning and its
+       opening therefore places B's boundary up to J later than A's real end, and B's window can be
+       cut or made late (with out of window or late set). Keeping the tick value of e_A and F until
+       A's opening tick needs that tick per channel in the rate stage and the timebase
 
 Not built or not run
 ====================

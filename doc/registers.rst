@@ -376,7 +376,7 @@ The burst registers apply to every channel and are listed below.
      - BURST_CTRL
      - RW
      - 0x0000060A
-     - SYNC_SHIFT in bits 4:0 (5 to 31), PDET_SHIFT in bits 10:8
+     - SYNC_SHIFT in bits 4:0 (5 to 30), PDET_SHIFT in bits 10:8
    * - 0x0144
      - HORIZON
      - RW
@@ -389,7 +389,8 @@ The burst registers apply to every channel and are listed below.
      - Deadline margin in ticks, bits 15:0
 
 SYNC_SHIFT is the S of the anchor rule and must match the channelizer, so it is written before samples
-flow. PDET_SHIFT is the right shift that takes matched-filter samples to the correlator's 8-bit samples,
+flow. A value of 31 is taken as 30, because idx(t) reads t - B as a signed 32-bit difference and a sync
+interval of 2^31 ticks would wrap it. PDET_SHIFT is the right shift that takes matched-filter samples to the correlator's 8-bit samples,
 with saturation. HORIZON is read when a grant is taken for rate planning and again when it reaches
 the head of the window queue. DEADLINE_MARGIN is read at the head.
 
