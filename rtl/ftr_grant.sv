@@ -398,6 +398,8 @@ module ftr_grant
       .in_channel     (read_channel),
       .in_grant       (read_grant),
       .k_now          (k_now),
+      .coef_now       (rate.coef_now),
+      .switch_dropped (rate.switch_dropped),
       .calibration    (calibration),
       .now            (ts.now.tick),
       .jump           (ts.jump),
@@ -428,9 +430,17 @@ module ftr_grant
     if (!rst_n) begin
       marked_early <= '0;
       marked_late  <= '0;
-    end else if (rate_advance) begin
-      marked_early[rate_advance_channel][rate_slot] <= rate_advance_early;
-      marked_late[rate_advance_channel][rate_slot]  <= rate_advance_late;
+    end else begin
+      // A switch dropped after a jump makes the grant behind it early.
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (rate.switch_dropped[c]) begin
+          marked_early[c][SLOT_W'(rate_ptr[c]-1'b1)] <= 1'b1;
+        end
+      end
+      if (rate_advance) begin
+        marked_early[rate_advance_channel][rate_slot] <= rate_advance_early;
+        marked_late[rate_advance_channel][rate_slot]  <= rate_advance_late;
+      end
     end
   end
 

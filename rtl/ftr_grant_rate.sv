@@ -10,27 +10,29 @@ module ftr_grant_rate
     parameter int CHANNELS = 32,
     parameter int CH_W     = $clog2(CHANNELS)
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              in_valid,
-    input  logic    [      CH_W-1:0]          in_channel,
-    input  queued_t                           in_grant,
-    input  logic    [  CHANNELS-1:0][K_W-1:0] k_now,
-    input  logic    [  CHANNELS-1:0][   15:0] calibration,
-    input  logic    [    TICK_W-1:0]          now,
-    input  logic                              jump,
-    input  ts_t                               jump_amount,
-    input  logic    [          15:0]          horizon,
-    output logic                              advance_valid,
-    output logic    [      CH_W-1:0]          advance_channel,
-    output logic                              advance_early,
-    output logic                              advance_late,
-    output logic                              req_valid,
-    output logic    [ CHANNEL_W-1:0]          req_channel,
-    output logic    [    TICK_W-1:0]          req_boundary,
-    output logic    [       K_W-1:0]          req_k,
-    output logic    [COEF_SET_W-1:0]          req_coef_set,
-    output logic    [    TICK_W-1:0]          req_slack
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     in_valid,
+    input  logic    [      CH_W-1:0]                 in_channel,
+    input  queued_t                                  in_grant,
+    input  logic    [  CHANNELS-1:0][       K_W-1:0] k_now,
+    input  logic    [  CHANNELS-1:0][COEF_SET_W-1:0] coef_now,
+    input  logic    [  CHANNELS-1:0]                 switch_dropped,
+    input  logic    [  CHANNELS-1:0][          15:0] calibration,
+    input  logic    [    TICK_W-1:0]                 now,
+    input  logic                                     jump,
+    input  ts_t                                      jump_amount,
+    input  logic    [          15:0]                 horizon,
+    output logic                                     advance_valid,
+    output logic    [      CH_W-1:0]                 advance_channel,
+    output logic                                     advance_early,
+    output logic                                     advance_late,
+    output logic                                     req_valid,
+    output logic    [ CHANNEL_W-1:0]                 req_channel,
+    output logic    [    TICK_W-1:0]                 req_boundary,
+    output logic    [       K_W-1:0]                 req_k,
+    output logic    [COEF_SET_W-1:0]                 req_coef_set,
+    output logic    [    TICK_W-1:0]                 req_slack
 );
 
   localparam int TICKS_W = SAMPLE_TOTAL_W + K_MAX + 1;
@@ -83,6 +85,7 @@ module ftr_grant_rate
   logic                       s1_skip;
   logic [         TICK_W-1:0] s1_t_start;
   logic [         TICK_W-1:0] s1_accepted;
+  logic [         TICK_W-1:0] s1_accepted_kept;
   logic [            K_W-1:0] s1_k;
   logic [     COEF_SET_W-1:0] s1_coef_set;
   logic [WINDOW_SAMPLE_W-1:0] s1_pre_samples;
@@ -111,15 +114,16 @@ module ftr_grant_rate
   end
 
   always_ff @(posedge clk) begin
-    s1_channel      <= in_channel;
-    s1_skip         <= in_grant.invalid;
-    s1_t_start      <= in_grant.t_start;
-    s1_accepted     <= in_grant.accepted;
-    s1_k            <= in_grant.k;
-    s1_coef_set     <= in_grant.coef_set;
-    s1_pre_samples  <= pre_samples;
-    s1_late_samples <= (SAMPLE_TOTAL_W'(in_grant.length) << 1) + SAMPLE_TOTAL_W'(post_samples);
-    s1_jumped       <= jump || jump_q;
+    s1_channel       <= in_channel;
+    s1_skip          <= in_grant.invalid;
+    s1_t_start       <= in_grant.t_start;
+    s1_accepted      <= in_grant.accepted;
+    s1_accepted_kept <= in_grant.accepted - jump_total;
+    s1_k             <= in_grant.k;
+    s1_coef_set      <= in_grant.coef_set;
+    s1_pre_samples   <= pre_samples;
+    s1_late_samples  <= (SAMPLE_TOTAL_W'(in_grant.length) << 1) + SAMPLE_TOTAL_W'(post_samples);
+    s1_jumped        <= jump || jump_q;
   end
 
   // ===========================================================================
@@ -149,9 +153,10 @@ module ftr_grant_rate
   logic [    TICK_W-1:0]                 s2_jump_total;
   logic [    TICK_W-1:0]                 s2_previous_end;
   logic                                  s2_kept;
-  logic                                  s2_held;
+  logic [    TICK_W-1:0]                 s2_age;
   logic [       K_W-1:0]                 s2_last_k;
   logic [COEF_SET_W-1:0]                 s2_last_coef_set;
+  logic                                  s2_held;
   logic [       K_W-1:0]                 s2_k_now;
   logic [          15:0]                 s2_calibration;
 
@@ -187,10 +192,11 @@ module ftr_grant_rate
     s2_jump_total    <= jump_total;
     s2_previous_end  <= last_end[s1_channel] + jump_total;
     s2_kept          <= last_valid[s1_channel];
-    s2_held          <= held[s1_channel];
+    s2_age           <= s1_accepted_kept - last_end[s1_channel];
     s2_last_k        <= last_k[s1_channel];
     s2_last_coef_set <= last_coef_set[s1_channel];
     s2_k_now         <= k_now[s1_channel];
+    s2_held          <= held[s1_channel];
     s2_calibration   <= calibration[s1_channel];
   end
 
@@ -201,6 +207,7 @@ module ftr_grant_rate
   logic           early;
   logic           late;
   logic           plan;
+  logic           kept;
   logic           unset;
   logic           change;
   logic [K_W-1:0] previous_k;
@@ -208,20 +215,25 @@ module ftr_grant_rate
   // A grant beyond the horizon or already late will be reported at once, so it plans no
   // boundary and is not kept as the previous grant of its channel. The late limit lets the window
   // start run 62 samples behind the timestamp, as far as the correlator can still search it.
-  assign late  = $signed(s2_lead) < $signed(s2_behind);
+  assign late = $signed(s2_lead) < $signed(s2_behind);
   assign early = $signed(s2_lead) > $signed(s2_reach);
-  assign plan  = !s2_skip && !early && !late;
-  assign unset = !s2_kept && (s2_k_now == K_UNSET);
+  assign plan = !s2_skip && !early && !late;
+
+  // The kept grant expires for a grant accepted more than 2^30 ticks after its latest end, so
+  // the outcome follows from the grant port and not from the planning time.
+  assign kept = s2_kept &&
+      !(!s2_age[TICK_W-1] && s2_age[RATE_EXPIRY_BIT] && (|s2_age[RATE_EXPIRY_BIT-1:0]));
+  assign unset = !kept && (s2_k_now == K_UNSET);
 
   // Without a kept grant the comparison is with the profile in effect, which a marked first
-  // grant or an expired kept grant leaves in last_k and last_coef_set.
+  // grant, an expired kept grant or a dropped switch leaves in last_k and last_coef_set.
   always_comb begin
-    if (s2_kept) begin
+    if (kept) begin
       previous_k = s2_last_k;
       change     = (s2_last_k != s2_k) || (s2_last_coef_set != s2_coef_set);
     end else begin
       previous_k = unset ? s2_k : s2_k_now;
-      change     = (s2_k_now != s2_k) || (s2_held && (s2_last_coef_set != s2_coef_set));
+      change = (s2_k_now != s2_k) || ((s2_held || s2_kept) && (s2_last_coef_set != s2_coef_set));
     end
   end
 
@@ -238,6 +250,7 @@ module ftr_grant_rate
   logic [       K_W-1:0] s3_k_max;
   logic [COEF_SET_W-1:0] s3_coef_set;
   logic [    TICK_W-1:0] s3_base;
+  logic [    TICK_W-1:0] s3_start;
   logic [    TICK_W-1:0] s3_gap;
   logic [    TICK_W-1:0] s3_notice;
   logic [    TICK_W-1:0] s3_end;
@@ -259,14 +272,15 @@ module ftr_grant_rate
     s3_plan        <= plan;
     s3_first       <= !s2_skip && unset;
     s3_bounded     <= plan && change && !unset;
-    s3_kept        <= s2_kept;
+    s3_kept        <= kept;
     s3_early       <= early;
     s3_late        <= late;
     s3_k           <= s2_k;
     s3_k_max       <= (previous_k > s2_k) ? previous_k : s2_k;
     s3_coef_set    <= s2_coef_set;
-    s3_base        <= s2_kept ? s2_previous_end : s2_start;
-    s3_gap         <= s2_kept ? (s2_start - s2_previous_end) : '0;
+    s3_base        <= kept ? s2_previous_end : s2_start;
+    s3_start       <= s2_start;
+    s3_gap         <= kept ? (s2_start - s2_previous_end) : '0;
     s3_notice      <= s2_notice;
     s3_end         <= s2_end;
     s3_jump_total  <= s2_jump_total;
@@ -299,6 +313,7 @@ module ftr_grant_rate
   logic        [    TICK_W-1:0] s4_end_kept;
   logic signed [FRACTION_W-1:0] s4_fraction;
   logic signed [   WHOLE_W-1:0] s4_calibration_up;
+  logic        [    TICK_W-1:0] s4_cap;
   logic                         s3_widen;
 
   assign s3_widen = s3_kept && !s3_gap[TICK_W-1];
@@ -331,6 +346,7 @@ module ftr_grant_rate
         s3_calibration
     )) + ((s3_widen && s3_gap[0]) ? FRACTION_W'(128) : FRACTION_W'(0));
     s4_calibration_up <= WHOLE_W'($signed(s3_calibration) >>> 8) + WHOLE_W'(|s3_calibration[7:0]);
+    s4_cap <= s3_start + TICK_W'($signed(s3_calibration) >>> 8);
   end
 
   logic                         s5_valid;
@@ -350,6 +366,7 @@ module ftr_grant_rate
   logic        [    TICK_W-1:0] s5_notice;
   logic        [    TICK_W-1:0] s5_end_kept;
   logic signed [   WHOLE_W-1:0] s5_whole;
+  logic        [    TICK_W-1:0] s5_cap;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -377,6 +394,7 @@ module ftr_grant_rate
     s5_end_kept <= s4_end_kept;
     // whole ticks of the fraction, plus one for any remainder
     s5_whole    <= WHOLE_W'(s4_fraction >>> 8) + WHOLE_W'(|s4_fraction[7:0]);
+    s5_cap      <= s4_cap & ~s4_mask;
   end
 
   logic                  s6_valid;
@@ -395,6 +413,7 @@ module ftr_grant_rate
   logic [    TICK_W-1:0] s6_mask;
   logic [    TICK_W-1:0] s6_notice;
   logic [    TICK_W-1:0] s6_end_kept;
+  logic [    TICK_W-1:0] s6_cap;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -420,6 +439,7 @@ module ftr_grant_rate
     s6_mask     <= s5_mask;
     s6_notice   <= s5_notice;
     s6_end_kept <= s5_end_kept;
+    s6_cap      <= s5_cap;
   end
 
   logic                  s7_valid;
@@ -437,6 +457,17 @@ module ftr_grant_rate
   logic [    TICK_W-1:0] s7_floor;
   logic [    TICK_W-1:0] s7_notice;
   logic [    TICK_W-1:0] s7_end_kept;
+  logic [    TICK_W-1:0] s7_cap;
+  logic                  s7_cap_below_floor;
+  logic                  s7_notice_over_cap;
+  logic                  s7_notice_over_floor;
+  logic [    TICK_W-1:0] cap_less_floor;
+  logic [    TICK_W-1:0] notice_less_cap;
+  logic [    TICK_W-1:0] notice_less_floor;
+
+  assign cap_less_floor    = s6_cap - s6_floor;
+  assign notice_less_cap   = s6_notice - s6_cap;
+  assign notice_less_floor = s6_notice - s6_floor;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -447,23 +478,29 @@ module ftr_grant_rate
   end
 
   always_ff @(posedge clk) begin
-    s7_channel  <= s6_channel;
-    s7_jumped   <= s6_jumped || jump;
-    s7_plan     <= s6_plan;
-    s7_first    <= s6_first;
-    s7_bounded  <= s6_bounded;
-    s7_kept     <= s6_kept;
-    s7_early    <= s6_early;
-    s7_late     <= s6_late;
-    s7_k        <= s6_k;
-    s7_coef_set <= s6_coef_set;
-    s7_middle   <= (s6_middle + s6_mask) & ~s6_mask;
-    s7_floor    <= s6_floor;
-    s7_notice   <= s6_notice;
-    s7_end_kept <= s6_end_kept;
+    s7_channel           <= s6_channel;
+    s7_jumped            <= s6_jumped || jump;
+    s7_plan              <= s6_plan;
+    s7_first             <= s6_first;
+    s7_bounded           <= s6_bounded;
+    s7_kept              <= s6_kept;
+    s7_early             <= s6_early;
+    s7_late              <= s6_late;
+    s7_k                 <= s6_k;
+    s7_coef_set          <= s6_coef_set;
+    s7_middle            <= (s6_middle + s6_mask) & ~s6_mask;
+    s7_floor             <= s6_floor;
+    s7_notice            <= s6_notice;
+    s7_end_kept          <= s6_end_kept;
+    s7_cap               <= s6_cap;
+    s7_cap_below_floor   <= cap_less_floor[TICK_W-1];
+    s7_notice_over_cap   <= !notice_less_cap[TICK_W-1];
+    s7_notice_over_floor <= !notice_less_floor[TICK_W-1];
   end
 
-  // Both candidates are on the grid, so the later one is the boundary.
+  // Every candidate is on the grid. The midpoint is capped at the last grid point before the
+  // window start, the cap raised to the floor, and the later of that and the notice point taken.
+  // Without a kept grant the cap alone stands against the notice point.
   logic                  s8_valid;
   logic                  s8_jumped;
   logic [      CH_W-1:0] s8_channel;
@@ -479,8 +516,28 @@ module ftr_grant_rate
   logic [    TICK_W-1:0] s8_floor;
   logic [    TICK_W-1:0] s8_end_kept;
   logic [    TICK_W-1:0] notice_ahead;
+  logic [    TICK_W-1:0] middle_less_cap;
+  logic [    TICK_W-1:0] capped;
+  logic                  notice_over_capped;
 
-  assign notice_ahead = s7_notice - s7_middle;
+  assign notice_ahead    = s7_notice - s7_middle;
+  assign middle_less_cap = s7_middle - s7_cap;
+
+  always_comb begin
+    if (!s7_kept) begin
+      capped             = s7_cap;
+      notice_over_capped = s7_notice_over_cap;
+    end else if (s7_cap_below_floor) begin
+      capped             = s7_floor;
+      notice_over_capped = s7_notice_over_floor;
+    end else if (!middle_less_cap[TICK_W-1]) begin
+      capped             = s7_cap;
+      notice_over_capped = s7_notice_over_cap;
+    end else begin
+      capped             = s7_middle;
+      notice_over_capped = !notice_ahead[TICK_W-1];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -501,7 +558,7 @@ module ftr_grant_rate
     s8_late     <= s7_late;
     s8_k        <= s7_k;
     s8_coef_set <= s7_coef_set;
-    s8_boundary <= notice_ahead[TICK_W-1] ? s7_middle : s7_notice;
+    s8_boundary <= notice_over_capped ? s7_notice : capped;
     s8_floor    <= s7_floor;
     s8_end_kept <= s7_end_kept;
   end
@@ -526,8 +583,8 @@ module ftr_grant_rate
   assign request = (s8_bounded && !short_lead) || s8_first;
   assign keep = s8_plan && !short_lead;
 
-  // Expiry sweep, one channel per cycle. A kept grant far behind the timestamp no longer counts,
-  // and its profile stays as the one in effect.
+  // Expiry sweep, one channel per cycle. Expiry itself is judged from the acceptance time in
+  // stage 3. The sweep only drops a kept grant 1.5 x 2^30 ticks old, before its age could wrap.
   logic [  CH_W-1:0] sweep;
   logic [TICK_W-1:0] sweep_age;
   logic              expire;
@@ -535,8 +592,8 @@ module ftr_grant_rate
   logic              unused_age_bits;
 
   assign sweep_age = now_kept - last_end[sweep];
-  assign unused_age_bits = ^sweep_age[RATE_EXPIRY_BIT-1:0];
-  assign expire = last_valid[sweep] && (sweep_age[TICK_W-1:RATE_EXPIRY_BIT] == 2'b01)
+  assign unused_age_bits = ^sweep_age[RATE_EXPIRY_BIT-2:0];
+  assign expire = last_valid[sweep] && (sweep_age[TICK_W-1:RATE_EXPIRY_BIT-1] == 3'b011)
       && !(s8_valid && keep && s8_channel == sweep);
 
   always_ff @(posedge clk) begin
@@ -549,11 +606,14 @@ module ftr_grant_rate
     end
   end
 
+  // A switch that the timebase drops after a jump takes its grant out of the rate changes.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_valid <= '0;
       held       <= '0;
     end else begin
+      last_valid <= last_valid & ~switch_dropped;
+      held       <= held | switch_dropped;
       if (expire) begin
         last_valid[sweep] <= 1'b0;
         held[sweep]       <= 1'b1;
@@ -575,6 +635,12 @@ module ftr_grant_rate
   end
 
   always_ff @(posedge clk) begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (switch_dropped[c]) begin
+        last_k[c]        <= k_now[c];
+        last_coef_set[c] <= coef_now[c];
+      end
+    end
     if (s8_valid && (keep || s8_first)) begin
       last_k[s8_channel]        <= s8_k;
       last_coef_set[s8_channel] <= s8_coef_set;

@@ -21,6 +21,7 @@ interface ftr_rate_if #(
   logic [  CHANNELS-1:0][COEF_SET_W-1:0] coef_now;
   logic [  CHANNELS-1:0][COEF_SET_W-1:0] coef_next;
   logic [  CHANNELS-1:0]                 switch_pending;
+  logic [  CHANNELS-1:0]                 switch_dropped;
   logic [  CHANNELS-1:0][     IDX_W-1:0] switch_index;
 
   // first new-rate sample of the last installed switch
@@ -35,7 +36,9 @@ interface ftr_rate_if #(
       output req_coef_set,
       output req_slack,
       input k_now,
+      input coef_now,
       input switch_pending,
+      input switch_dropped,
       input boundary_index,
       input boundary_recent
   );
@@ -50,6 +53,7 @@ interface ftr_rate_if #(
       output coef_now,
       output coef_next,
       output switch_pending,
+      output switch_dropped,
       output switch_index,
       output boundary_index,
       output boundary_recent

@@ -34,6 +34,8 @@ module ftr_tbase
   // Rate of a channel that has had no rate request since reset
   localparam logic [K_W-1:0] K_UNSET = '0;
 
+  localparam int SYNC_SHIFT_MAX = 30;
+
   // Ingest presents a sync beat this many cycles after its port cycle.
   localparam int SYNC_STAMP_DELAY = 2;
 
@@ -292,6 +294,11 @@ module ftr_tbase
   logic  [CHANNELS-1:0][    TICK_W-1:0] pend_install;
   logic  [CHANNELS-1:0][COEF_SET_W-1:0] coef_now;
 
+  // Index of the last installed boundary, which bounds the windows opened after it. It is
+  // dropped 2^29 ticks after the install, before a modular index compare could wrap.
+  logic  [CHANNELS-1:0][     IDX_W-1:0] boundary_index;
+  logic  [CHANNELS-1:0]                 boundary_recent;
+
   assign anchor.anchored     = cur_valid;
   assign rate.k_now          = k_now;
   assign rate.coef_now       = coef_now;
@@ -503,10 +510,16 @@ module ftr_tbase
     sync_index   <= {sync_index[SYNC_STAGES-1:1], anchor.sync_index};
   end
 
-  // Rounding constants of SYNC_SHIFT, registered so that no shifter sits in front of an add
+  // Rounding constants of SYNC_SHIFT, registered so that no shifter sits in front of an add. A
+  // shift of 31 is taken as 30, because a sync interval of 2^31 ticks would wrap t - B.
+  logic [SYNC_SHIFT_W-1:0] sync_shift;
+
+  assign sync_shift = (cfg.burst.sync_shift > SYNC_SHIFT_W'(SYNC_SHIFT_MAX)) ?
+      SYNC_SHIFT_W'(SYNC_SHIFT_MAX) : cfg.burst.sync_shift;
+
   always_ff @(posedge clk) begin
-    sync_mask <= {TICK_W{1'b1}} << int'(cfg.burst.sync_shift);
-    sync_half <= TS_W'(1) << (FRAC_W + int'(cfg.burst.sync_shift) - 1);
+    sync_mask <= {TICK_W{1'b1}} << int'(sync_shift);
+    sync_half <= TS_W'(1) << (FRAC_W + int'(sync_shift) - 1);
   end
 
   // T + half a step, minus latency, then down to a multiple of 2^S (ties round up). The latency
@@ -545,11 +558,14 @@ module ftr_tbase
   end
 
   // The first new-rate sample after a switch carries sync but sits on the rate boundary rather
-  // than on a multiple of 2^S, so a beat at the pending switch index is taken as confirmation.
+  // than on a multiple of 2^S, so a beat at the switch index, pending or installed, is taken as
+  // confirmation.
   always_comb begin
     logic confirm;
-    confirm = pend_valid[sync_channel[SYNC_STAGES]] &&
-        (sync_index[SYNC_STAGES] == pend_index[sync_channel[SYNC_STAGES]]);
+    confirm = (pend_valid[sync_channel[SYNC_STAGES]] &&
+        (sync_index[SYNC_STAGES] == pend_index[sync_channel[SYNC_STAGES]])) ||
+        (boundary_recent[sync_channel[SYNC_STAGES]] &&
+        (sync_index[SYNC_STAGES] == boundary_index[sync_channel[SYNC_STAGES]]));
     sync_write = sync_valid[SYNC_STAGES] && !confirm &&
         !(sync_anchored && (sync_rounded == sync_index[SYNC_STAGES]));
     sync_to_pending = sync_pending;
@@ -639,22 +655,19 @@ module ftr_tbase
   // Switch installation
   // ===========================================================================
 
-  // Index of the last installed boundary, which bounds the windows opened after it. It is
-  // dropped 2^29 ticks after the install, before a modular index compare could wrap.
-  logic [CHANNELS-1:0][IDX_W-1:0] boundary_index;
-  logic [CHANNELS-1:0]            boundary_recent;
-  logic                           boundary_old;
+  logic boundary_old;
 
   assign rate.boundary_index  = boundary_index;
   assign rate.boundary_recent = boundary_recent;
 
   // One channel is checked per cycle, which delays an install by at most CHANNELS cycles.
-  logic [  CH_W-1:0] scan_channel;
-  logic              install;
-  logic [TICK_W-1:0] install_wait;
+  logic [    CH_W-1:0] scan_channel;
+  logic                install;
+  logic [  TICK_W-1:0] install_wait;
+  logic [CHANNELS-1:0] settling;
 
   assign install_wait = nco_time[FRAC_W+:TICK_W] - pend_install[scan_channel];
-  assign install = pend_valid[scan_channel] && !install_wait[TICK_W-1];
+  assign install = pend_valid[scan_channel] && !install_wait[TICK_W-1] && !settling[scan_channel];
   assign boundary_old = !pend_valid[scan_channel]
       && (install_wait[TICK_W-1:BOUNDARY_EXPIRY_BIT] == 3'b001);
 
@@ -725,6 +738,86 @@ module ftr_tbase
   end
 
   // ===========================================================================
+  // Boundaries left behind or pushed out by a jump
+  // ===========================================================================
+
+  // After its shift a boundary is checked against t_J, the timestamp of the first cycle that
+  // includes the jump. One at or before t_J is moved on by whole grid steps to t_J + NOTICE, so
+  // the channelizer can still switch there. One beyond the horizon is dropped, so a backward
+  // jump does not hold the channel's planning for the length of the jump.
+  time_t                            nco_b;
+  time_t                            nco_c;
+  time_t                            jump_nco;
+  logic  [  TICK_W-1:0]             jump_notice;
+  logic  [     K_MAX:0][TICK_W-1:0] jump_reach;
+
+  logic  [CHANNELS-1:0]             check_due;
+  logic  [CHANNELS-1:0]             check_ready;
+  logic  [CHANNELS-1:0][TICK_W-1:0] check_behind;
+  logic  [CHANNELS-1:0][TICK_W-1:0] check_ahead;
+  logic  [CHANNELS-1:0]             check_frac_up;
+  logic  [CHANNELS-1:0]             check_frac_low;
+  logic  [CHANNELS-1:0]             move_left;
+  logic  [CHANNELS-1:0]             move_drop;
+  logic  [CHANNELS-1:0][TICK_W-1:0] move_ticks;
+  logic  [CHANNELS-1:0]             switch_dropped;
+
+  assign rate.switch_dropped = switch_dropped;
+
+  always_ff @(posedge clk) begin
+    nco_b <= nco_time;
+    nco_c <= nco_b;
+    if (jump_c) begin
+      jump_nco <= nco_c;
+    end
+    jump_notice <= jump_nco[FRAC_W+:TICK_W] + TICK_W'(NOTICE_TICKS);
+    jump_reach  <= '0;
+    for (int k = K_MIN; k <= K_MAX; k++) begin
+      jump_reach[k] <= TICK_W'(cfg.burst.horizon) << (k - 1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_due   <= '0;
+      check_ready <= '0;
+      move_left   <= '0;
+      move_drop   <= '0;
+    end else begin
+      check_due   <= shift_apply;
+      check_ready <= check_due;
+      for (int c = 0; c < CHANNELS; c++) begin
+        logic left;
+        left = ($signed(check_behind[c]) > $signed(TICK_W'(NOTICE_TICKS))) ||
+            ((check_behind[c] == TICK_W'(NOTICE_TICKS)) && !check_frac_low[c]);
+        move_left[c] <= check_ready[c] && left;
+        move_drop[c] <= check_ready[c] && !left && ($signed(
+            check_ahead[c]
+        ) > $signed(
+            jump_reach[pend_k[c]]
+        ));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      logic [K_W-1:0] grid_k;
+      logic [TICK_W-1:0] grid_mask;
+      check_behind[c]   <= jump_notice - pend_bound[c][FRAC_W+:TICK_W];
+      check_ahead[c]    <= pend_bound[c][FRAC_W+:TICK_W] - jump_nco[FRAC_W+:TICK_W];
+      check_frac_up[c]  <= jump_nco[FRAC_W-1:0] > pend_bound[c][FRAC_W-1:0];
+      check_frac_low[c] <= jump_nco[FRAC_W-1:0] < pend_bound[c][FRAC_W-1:0];
+      grid_k = (pend_k[c] > cur_k[c]) ? pend_k[c] : cur_k[c];
+      grid_mask = (TICK_W'(1) << (grid_k - K_W'(1))) - TICK_W'(1);
+      move_ticks[c] <= (check_behind[c] + TICK_W'(check_frac_up[c]) + grid_mask) & ~grid_mask;
+    end
+  end
+
+  // No install while a jump is still being applied to the channel's switch
+  assign settling = shift_due | shift_apply | check_due | check_ready | move_left | move_drop;
+
+  // ===========================================================================
   // Anchor updates
   // ===========================================================================
 
@@ -740,6 +833,7 @@ module ftr_tbase
       coef_now        <= '0;
       shift_due       <= '0;
       boundary_recent <= '0;
+      switch_dropped  <= '0;
     end else begin
       if (boundary_old) begin
         boundary_recent[scan_channel] <= 1'b0;
@@ -768,6 +862,20 @@ module ftr_tbase
           pend_index[c] <= pend_index[c] - shift_samples;
           pend_install[c] <= pend_install[c] - shift_ticks;
           pend_slack[c] <= pend_slack[c] - shift_ticks;
+        end
+
+        // left behind, or beyond the horizon
+        switch_dropped[c] <= move_drop[c] && !rate_here;
+        if (move_left[c]) begin
+          pend_bound[c] <= {
+            pend_bound[c][FRAC_W+:TICK_W] + move_ticks[c], pend_bound[c][FRAC_W-1:0]
+          };
+          pend_index[c] <= pend_index[c] + IDX_W'(move_ticks[c] >> (cur_k[c] - K_W'(1)));
+          pend_install[c] <= pend_install[c] + move_ticks[c];
+          pend_slack[c] <= pend_slack[c] + move_ticks[c];
+        end
+        if (move_drop[c]) begin
+          pend_valid[c] <= 1'b0;
         end
 
         // sync beat: current or pending anchor

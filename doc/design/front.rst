@@ -63,12 +63,21 @@ NCO time before the jump is written unshifted and marked due, so it takes the sa
 that arrives with ts.jump was planned in the old scale, so it is converted with the jump total of
 the cycle before and marked as well.
 
+Three more stages then compare each shifted switch with the NCO time of the cycle of ts.jump. The
+first forms the tick distances to that time plus NOTICE and from it, with the fraction compares
+beside them. The second decides. A boundary at or before the jump is moved on by the distance to
+NOTICE past it, rounded up to the grid of the larger rate, and a boundary more than HORIZON
+samples of the new rate ahead is dropped. The third applies the move to the boundary, index,
+install time and slack, or clears the switch and pulses rate.switch_dropped for the grant unit.
+No switch of the channel is installed from the jump until the last of these stages.
+
 A sync beat reaches the timebase two cycles after its port cycle. The timebase keeps ts.now and the jump
 total of the last two cycles, so the stamp T is the timestamp of the port cycle. The check takes seven
 cycles: T - LATENCY_c, the nearest multiple of 2^S (a tie rounds up), conversion to NCO time,
 idx(B) from the anchor in force at B, rounding to the nearest sample, then the compare and the write.
-A beat whose index equals the switch index of a pending rate switch confirms the switch and changes
-nothing, because the first new-rate sample lies on the rate boundary and not on a multiple of 2^S.
+A beat whose index equals the switch index of a pending rate switch, or rate.boundary_index while
+boundary_recent is set, confirms the switch and changes nothing, because the first new-rate sample
+lies on the rate boundary and not on a multiple of 2^S. A SYNC_SHIFT of 31 is taken as 30.
 
 anchor.change reports every anchor write and every rate request, one channel per cycle. Changes that
 meet in one cycle are flagged per channel and reported on following cycles in channel order.
@@ -272,6 +281,13 @@ them pass. The tests are listed below.
      - Pending switches whose floors lie 0, 40 and 5,000 ticks behind the boundary and one without a
        floor, through jumps of +1,000 and -500.5 ticks. Strobes, switch indices and the installed
        boundary index follow the model
+   * - tbase_left_behind
+     - Switches 300 ticks ahead, one with a floor 2,000 ticks back, left behind by a jump of
+       +1,000.25 ticks. Each moves on to NOTICE past the jump's timestamp on the grid of both
+       rates, installs at its new index, and its first new-rate sample confirms it without a slip
+   * - tbase_drop
+     - A jump of -26,384 ticks drops the switches to k = 2, which then lie past the horizon, with a
+       pulse on rate.switch_dropped, and keeps the switch to k = 6
    * - tbase_reset
      - clk reset in mid-traffic, a conversion in the first cycle after it, a fresh start
    * - mf_random

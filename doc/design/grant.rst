@@ -137,9 +137,16 @@ request on rate.req_* with the boundary
 
 .. math::
 
-   \mathrm{boundary} = \left\lceil \frac{\max\left(e_A + \max(s_B - e_A, 0)/2 + c/256,\;
-   t_\mathrm{acc} + \mathrm{NOTICE}\right)}{2^{m-1}} \right\rceil 2^{m-1} \bmod 2^{32},
-   \qquad m = \max(k_A, k_B)
+   \mathrm{boundary} = \max\left(F,\ \min(M, C),\ N\right) \bmod 2^{32}, \qquad m = \max(k_A, k_B)
+
+on the grid of 2^(m-1) ticks, with
+
+.. math::
+
+   F = \lceil e_A + c/256 \rceil_m, \quad
+   M = \lceil e_A + \max(s_B - e_A, 0)/2 + c/256 \rceil_m, \quad
+   C = \lfloor s_B + c/256 \rfloor_m, \quad
+   N = \lceil t_\mathrm{acc} + \mathrm{NOTICE} \rceil_m
 
 where e_A = t_A + (post_A + 2 x length_A) x 2^(kA-1) is A's latest possible burst end and
 s_B = t_B - pre_B x 2^(kB-1) is B's earliest window start, in ticks, with pre and post in samples as
@@ -147,23 +154,31 @@ in the specification (W each for initial ranging). c is the channel's CALIBRATIO
 t_acc is the timestamp written into word 0 when B was accepted. NOTICE is 128 ticks
 (NOTICE_TICKS). A negative gap leaves the midpoint at e_A + c/256, so the boundary never lies
 before A's latest end. The half tick of an odd gap and c are summed as a fraction in 1/256 tick, and
-any remainder rounds up. The two candidates are rounded to the grid separately and the later one is
-taken, which is the same as rounding the later one.
+any remainder rounds up. C takes the whole ticks of c rounded down. The four points are formed
+separately, and the choice is made from compares of every pair, registered one stage ahead of the
+midpoint compare, so that each stage holds one carry chain.
 
 Each request also carries req_slack, the ticks from the boundary back to its floor, the first grid
 point at or after e_A + c/256. The timebase never moves a pending boundary further back than that
 across a jump. A boundary without a kept grant has no floor and carries SLACK_NONE (2^30 ticks).
 
 Without a kept grant (the first valid grant after a clk reset, or an expired one) B is compared with
-the profile in effect, rate.k_now and the set left by the last grant, and the boundary is the first
-multiple of 2^(m-1) at or after the later of s_B + c/256 and t_acc + NOTICE, with m the larger of
-kB and rate.k_now. A channel whose rate.k_now is still 0 takes the first valid grant's request at
-once, whatever its marks.
+the profile in effect, rate.k_now and the set left by the last grant, and the boundary is max(C, N),
+with m the larger of kB and rate.k_now. A channel whose rate.k_now is still 0 takes the first valid
+grant's request at once, whatever its marks.
 
 The latest end is kept in kept time, the tick value less a running sum of jumps, each rounded up to a
-whole tick. A jump therefore moves it like the anchors. A sweep of one channel per cycle drops a kept
-grant whose end lies 2^30 ticks (RATE_EXPIRY_BIT) behind the timestamp and leaves its profile as the
-one in effect, so no signed gap of 32 bits ever wraps.
+whole tick. A jump therefore moves it like the anchors. The acceptance time is brought into kept time
+in stage 1, and a kept grant whose end lies more than 2^30 ticks (RATE_EXPIRY_BIT) before it counts as
+expired, so the outcome never depends on when the grant is planned. A sweep of one channel per cycle
+also drops a kept grant 1.5 x 2^30 ticks behind the timestamp and leaves its profile as the one in
+effect, so no signed age of 32 bits ever wraps.
+
+A pulse on rate.switch_dropped means that the timebase has dropped the pending switch after a jump.
+The channel's kept grant is then cleared, and rate.k_now and rate.coef_now become the profile to
+compare with. ftr_grant marks the entry that requested the switch, the one just behind the rate
+pointer, as early. Its conversion has waited for the switch, so the mark is in place before its
+decision.
 
 The stage marks a grant late or early for the specification's rules at rate planning. Against
 ts.now.tick, taken a cycle late, a window start below -62 x 2^(kB-1) ticks marks it late and one
@@ -448,3 +463,13 @@ read for a decision before its opening time. The unit tests are listed below.
      - Idle gaps of 1.25 x 2^30 and 2.25 x 2^30 ticks with time stepping 2^24 per cycle. The kept
        grant expires, and the next grant with another set has its boundary at its own window start
        (same testbench)
+   * - grant_rate_cap
+     - A first grant at k = 2 with a calibration of +0.25 tick has its boundary on the last grid
+       point at or before its window start (same testbench)
+   * - grant_rate_expiry_accept
+     - The kept end counts for a grant accepted 2^30 - 2,500 ticks after it, whose boundary is NOTICE
+       after its acceptance, and not for one accepted 2^30 + 100 ticks after the next end (same
+       testbench)
+   * - grant_rate_drop
+     - The timebase drops a pending switch. Its grant is reported early, and the next grant on the
+       same set gets a boundary against the set still in effect (same testbench)

@@ -22,7 +22,10 @@ module ftr_tbase_chk
     input logic [  TICK_W-1:0]             nco_tick,
     input logic                            rate_write,
     input logic                            rate_shift,
-    input logic [  TICK_W-1:0]             rate_bound
+    input logic [  TICK_W-1:0]             rate_bound,
+    input logic [CHANNELS-1:0]             switch_dropped,
+    input logic [CHANNELS-1:0]             move_left,
+    input logic [CHANNELS-1:0][  TS_W-1:0] pend_bound
 );
 
   localparam int JUMP_DELAY = 3;
@@ -80,6 +83,14 @@ module ftr_tbase_chk
   for (genvar c = 0; c < CHANNELS; c++) begin : g_floor
     a_floor_kept :
     assert property (switch_pending[c] |-> !pend_slack[c][TICK_W-1]);
+
+    // Only a pending switch is dropped, and it is gone in the same cycle.
+    a_drop_pending :
+    assert property (switch_dropped[c] |-> $past(switch_pending[c]) && !switch_pending[c]);
+
+    // A switch left behind by a jump is moved ahead of the timestamp.
+    a_moved_ahead :
+    assert property (move_left[c] |=> $signed(pend_bound[c][FRAC_W+:TICK_W] - nco_tick) > 0);
   end
 
 endmodule
@@ -101,5 +112,8 @@ bind ftr_tbase ftr_tbase_chk #(
     .nco_tick      (nco_time[FRAC_W+:TICK_W]),
     .rate_write    (rate_valid[RATE_STAGES] && rate_anchored),
     .rate_shift    (rate_shift),
-    .rate_bound    (rate_bound[RATE_STAGES][FRAC_W+:TICK_W])
+    .rate_bound    (rate_bound[RATE_STAGES][FRAC_W+:TICK_W]),
+    .switch_dropped(rate.switch_dropped),
+    .move_left     (move_left),
+    .pend_bound    (pend_bound)
 );

@@ -143,6 +143,7 @@ module ftr_grant_edge_tb;
   end
 
   assign rate.coef_now     = '0;
+  assign rate.switch_dropped = '0;
   assign rate.coef_next    = '0;
   assign rate.switch_index = '0;
   assign rate.boundary_index = '0;

@@ -127,6 +127,8 @@ module ftr_grant_rate_tb;
   logic   [CHANNELS-1:0][TICK_W-1:0] boundary;
   logic   [CHANNELS-1:0][   K_W-1:0] next_k;
 
+  logic   [CHANNELS-1:0]             drop_switch;
+
   longint                            request_tick    [$];
   longint                            request_slack   [$];
   int                                rate_requests = 0;
@@ -134,11 +136,15 @@ module ftr_grant_rate_tb;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rate.switch_pending  <= '0;
+      rate.switch_dropped  <= '0;
       rate.boundary_recent <= '0;
       for (int c = 0; c < CHANNELS; c++) begin
         rate.k_now[c] <= 3'd1;
       end
     end else begin
+      // a switch dropped after a jump, as the test commands it
+      rate.switch_dropped <= drop_switch & rate.switch_pending;
+      rate.switch_pending <= rate.switch_pending & ~drop_switch;
       for (int c = 0; c < CHANNELS; c++) begin
         if (rate.switch_pending[c] && $signed(tick - boundary[c] - INSTALL_MARGIN) >= 0) begin
           rate.switch_pending[c]  <= 1'b0;
@@ -510,6 +516,89 @@ module ftr_grant_rate_tb;
     expect_job("grant after 2.25 x 2^30 ticks", 16'h2403, 1'b0, '0);
   endtask
 
+  // Time runs ahead to the target tick, in idle steps and one last step of the remainder.
+  task automatic idle_to(input longint target);
+    longint left;
+    @(negedge clk);
+    left = longint'($signed(TICK_W'(target) - tick));
+    while (left > IDLE_STEP) begin
+      idle_skip = TICK_W'(IDLE_STEP);
+      @(negedge clk);
+      left = longint'($signed(TICK_W'(target) - tick));
+    end
+    if (left > 1) begin
+      idle_skip = TICK_W'(left - 1);
+      @(negedge clk);
+    end
+    idle_skip = '0;
+    repeat (40) @(negedge clk);
+  endtask
+
+  // With a calibration of +0.25 tick and no earlier grant, a first grant at k = 2 has its
+  // boundary on the last grid point at or before its window start, not on the next one, so the
+  // window is not cut.
+  task automatic run_cap();
+    logic [31:0] t_start;
+    t_start = slot_after(GRANT_LEAD);
+    offer_at(16'h2501, PROFILE_K2, t_start);
+    expect_request("boundary capped at the window start", longint'(t_start) - 16, SLACK_NONE);
+    expect_job("grant at its window start", 16'h2501, 1'b0, '0);
+  endtask
+
+  // The kept end counts for a grant accepted 2^30 - 2,500 ticks after it, whose boundary is then
+  // NOTICE after the acceptance, and not for one accepted 2^30 + 100 ticks after the next end.
+  task automatic run_expiry_accept();
+    logic [31:0] t_first;
+    logic [31:0] t_second;
+    logic [31:0] t_third;
+    longint      end_first;
+    longint      end_second;
+    t_first = slot_after(GRANT_LEAD);
+    end_first = latest_end(t_first, PROFILE_SET0);
+    offer_at(16'h2601, PROFILE_SET0, t_first);
+    expect_job("first grant", 16'h2601, 1'b0, '0);
+    idle_to(end_first + (64'd1 << 30) - 2500);
+    t_second = slot_after(GRANT_LEAD);
+    end_second = latest_end(t_second, PROFILE_SET1);
+    offer_at(16'h2602, PROFILE_SET1, t_second);
+    expect_request("kept end 2^30 - 2,500 ticks back", accepted_tick + NOTICE_TICKS,
+                   accepted_tick + NOTICE_TICKS - end_first);
+    expect_job("grant with the kept end", 16'h2602, 1'b0, '0);
+    idle_to(end_second + (64'd1 << 30) + 100);
+    t_third = slot_after(GRANT_LEAD);
+    offer_at(16'h2603, PROFILE_SET0, t_third);
+    expect_request("kept end 2^30 + 100 ticks back", longint'(t_third) - 8, SLACK_NONE);
+    expect_job("grant after the expiry", 16'h2603, 1'b0, '0);
+  endtask
+
+  // The timebase drops the second grant's switch, as after a backward jump past the horizon. The
+  // grant is reported early, and the third grant, on the same set, is compared with the set
+  // still in effect and gets a boundary of its own.
+  task automatic run_drop();
+    logic [31:0] t_first;
+    logic [31:0] t_second;
+    logic [31:0] t_third;
+    longint      end_first;
+    longint      middle;
+    t_first = slot_after(GRANT_LEAD);
+    offer_at(16'h2701, PROFILE_SET0, t_first);
+    expect_job("first grant", 16'h2701, 1'b0, '0);
+    t_second = slot_after(GRANT_LEAD);
+    end_first = latest_end(t_first, PROFILE_SET0);
+    middle = end_first + (longint'(t_second) - 8 - end_first + 1) / 2;
+    offer_at(16'h2702, PROFILE_SET1, t_second);
+    expect_request("switch to be dropped", middle, middle - end_first);
+    repeat (20) @(negedge clk);
+    drop_switch[0] = 1'b1;
+    @(negedge clk);
+    drop_switch[0] = 1'b0;
+    expect_job("grant of the dropped switch", 16'h2702, 1'b1, FLAGS_W'(1 << FLAG_EARLY));
+    t_third = slot_after(GRANT_LEAD);
+    offer_at(16'h2703, PROFILE_SET1, t_third);
+    expect_request("boundary against the set in effect", longint'(t_third) - 8, SLACK_NONE);
+    expect_job("grant after the drop", 16'h2703, 1'b0, '0);
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -522,6 +611,10 @@ module ftr_grant_rate_tb;
     idle_skip  = '0;
     jump_now   = 1'b0;
     jump_value = '0;
+    drop_switch = '0;
+    if (test == "grant_rate_cap") begin
+      cfg.chan[0].calibration = 16'sd64;
+    end
     repeat (8) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
@@ -532,6 +625,9 @@ module ftr_grant_rate_tb;
       "grant_rate_floor":   run_floor();
       "grant_rate_jump":    run_jump_end();
       "grant_rate_expiry":  run_expiry();
+      "grant_rate_cap":     run_cap();
+      "grant_rate_expiry_accept": run_expiry_accept();
+      "grant_rate_drop":    run_drop();
       default: begin
         $error("no test %s", test);
         errors++;

@@ -455,6 +455,7 @@ module ftr_grant_tb
   end
 
   assign rate.coef_now = '0;
+  assign rate.switch_dropped = '0;
   assign rate.coef_next = '0;
   assign rate.switch_index = '0;
   assign rate.boundary_index = '0;
@@ -535,6 +536,8 @@ module ftr_grant_tb
     longint gap;
     longint half;
     longint middle;
+    longint cap;
+    longint floor_end;
     longint step;
     longint lead;
     bit marked;
@@ -563,12 +566,23 @@ module ftr_grant_tb
       // midpoint of the expected positions in 1/512 tick, calibration included
       // never before the previous grant's latest end
       gap = longint'($signed(b_start - a_end));
+      // capped at the last grid point at or before the window start, never below the floor
+      cap = 2 * (longint'(a_end) + gap) * 256 + 2 * longint'(calibration_of[c]);
+      floor_end = 2 * longint'(a_end) * 256 + 2 * longint'(calibration_of[c]);
       if (gap < 0) begin
         gap = 0;
       end
       middle = 2 * longint'(a_end) * 256 + gap * 256 + 2 * longint'(calibration_of[c]);
       step = (longint'(1) << (k_max - 1)) * 512;
       half = (middle >= 0) ? (middle + step - 1) / step : -((-middle) / step);
+      cap = (cap >= 0) ? cap / step : -((-cap + step - 1) / step);
+      floor_end = (floor_end >= 0) ? (floor_end + step - 1) / step : -((-floor_end) / step);
+      if (!last_valid[c] || cap < half) begin
+        half = cap;
+      end
+      if (last_valid[c] && half < floor_end) begin
+        half = floor_end;
+      end
       r.channel = CHANNEL_W'(c);
       r.boundary = 32'(half * (longint'(1) << (k_max - 1)));
       r.k = k;

@@ -40,6 +40,11 @@ module tb_ftr_tbase;
   int                              slips_seen         [CHANNELS];
   int                              changes_seen       [CHANNELS];
   int                              writes_expected    [CHANNELS];
+  int                              moves_expected     [CHANNELS];
+  int                              drops_expected     [CHANNELS];
+  int                              drops_seen         [CHANNELS];
+  bit                              installed_valid    [CHANNELS];
+  longint                          installed_index    [CHANNELS];
   bit                              sync_expect_change;
   logic    [CHANNELS-1:0][K_W-1:0] k_previous;
 
@@ -126,6 +131,11 @@ module tb_ftr_tbase;
       if (anchor.change) begin
         changes_seen[anchor.change_channel]++;
       end
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (rate.switch_dropped[c]) begin
+          drops_seen[c]++;
+        end
+      end
       if (ts.jump) begin
         model_time_set = 1'b1;
         for (int c = 0; c < CHANNELS; c++) begin
@@ -146,6 +156,7 @@ module tb_ftr_tbase;
             pend_model[c].index = pend_model[c].index - samples;
             pend_model[c].bound = pend_model[c].bound - (samples << (15 + cur_model[c].k));
             pend_model[c].slack = pend_model[c].slack - (samples << (15 + cur_model[c].k));
+            model_left_or_far(c);
           end
         end
       end
@@ -303,6 +314,33 @@ module tb_ftr_tbase;
     return (a.index * 8192 + (difference >>> (a.k + 2))) & ((64'd1 << IDX_FIX_W) - 1);
   endfunction
 
+  // After its shift a boundary at or before the jump's timestamp moves on by whole grid steps to
+  // NOTICE past it, and one beyond the horizon is dropped.
+  task automatic model_left_or_far(int c);
+    longint now_jump;
+    longint grid;
+    longint need;
+    longint ahead;
+    int     k_grid;
+    now_jump = longint'(ts.now);
+    k_grid = (pend_model[c].k > cur_model[c].k) ? pend_model[c].k : cur_model[c].k;
+    grid = longint'(1) << (15 + k_grid);
+    if ($signed(TS_W'(now_jump - pend_model[c].bound)) >= 0) begin
+      need = longint'($signed(TS_W'(now_jump - pend_model[c].bound))) + (longint'(NOTICE_TICKS) << 16);
+      need = ((need + grid - 1) / grid) * grid;
+      pend_model[c].bound = pend_model[c].bound + need;
+      pend_model[c].index = pend_model[c].index + (need >>> (15 + cur_model[c].k));
+      pend_model[c].slack = pend_model[c].slack + need;
+      moves_expected[c]++;
+    end else begin
+      ahead = longint'($signed(TS_W'(pend_model[c].bound - now_jump))) >>> 16;
+      if (ahead > (longint'(cfg.burst.horizon) << (pend_model[c].k - 1))) begin
+        pend_model[c].valid = 1'b0;
+        drops_expected[c]++;
+      end
+    end
+  endtask
+
   function automatic bit model_anchored(int channel);
     return (cur_model[channel].valid && cur_model[channel].k != 0) || pend_model[channel].valid;
   endfunction
@@ -376,6 +414,9 @@ module tb_ftr_tbase;
       mismatch = !model_anchored(channel) ||
           ((predicted & 32'hFFFF_FFFF) != (index & 32'hFFFF_FFFF));
       if (pend_model[channel].valid && index == pend_model[channel].index) begin
+        mismatch = 1'b0;
+      end
+      if (installed_valid[channel] && index == installed_index[channel]) begin
         mismatch = 1'b0;
       end
     end
@@ -775,6 +816,112 @@ module tb_ftr_tbase;
     convert_random(300, 5000);
   endtask
 
+  // Switches 300 ticks ahead are left behind by a jump of +1,000.25 ticks and move on to NOTICE
+  // past the jump's timestamp, one of them against a floor 2,000 ticks back. Each installs at its
+  // new index, and its first new-rate sample then confirms it without a slip.
+  task automatic run_left_behind();
+    for (int c = 0; c < CHANNELS; c++) begin
+      set_rate(c, 1 + c % 6, 0, '0);
+    end
+    step({32'hFFFF_FF00, 16'h0000});
+    anchor_all(10);
+
+    for (int c = 0; c < 4; c++) begin
+      int k_new;
+      int k_max;
+      logic [TICK_W-1:0] grid;
+      logic [TICK_W-1:0] boundary;
+      k_new = 1 + (c + 2) % 6;
+      k_max = (k_new > 1 + c % 6) ? k_new : 1 + c % 6;
+      grid = TICK_W'(1) << (k_max - 1);
+      boundary = ((tick_now() + TICK_W'(300 + 8 * c) + grid - 1'b1) / grid) * grid;
+      next_slack = (c == 1) ? TICK_W'(2000) : SLACK_NONE;
+      set_rate(c, k_new, 1, boundary);
+      pend_model[c].index = (model_index(c, longint'(boundary) << 16) + 4096) >> 13;
+      pend_model[c].valid = 1'b1;
+      pend_model[c].bound = (longint'(boundary) << 16);
+      pend_model[c].k     = k_new;
+    end
+    next_slack = SLACK_NONE;
+
+    wait_cycles(10);
+    step({32'd1000, 16'h4000});
+    wait_cycles(20);
+    check_switches();
+    for (int c = 0; c < 4; c++) begin
+      if (moves_expected[c] != 1) begin
+        $error("channel %0d: switch not left behind by the jump", c);
+        errors++;
+      end
+    end
+    convert_random(100, 3000);
+
+    wait_cycles(38 * (NOTICE_TICKS + 32 + 64 + INSTALL_MARGIN_TICKS + 8) + 100);
+    for (int c = 0; c < 4; c++) begin
+      if (rate.switch_pending[c] || rate.k_now[c] != K_W'(pend_model[c].k)
+          || rate.boundary_index[c] != IDX_W'(pend_model[c].index)) begin
+        $error("channel %0d: switch not installed at index %0d (boundary index %0d)", c,
+               IDX_W'(pend_model[c].index), rate.boundary_index[c]);
+        errors++;
+      end
+      cur_model[c] = pend_model[c];
+      pend_model[c].valid = 1'b0;
+      installed_valid[c] = 1'b1;
+      installed_index[c] = cur_model[c].index;
+    end
+    for (int c = 0; c < 4; c++) begin
+      sync_beat(c, installed_index[c], 1'b0);
+    end
+    wait_cycles(20);
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (slips_seen[c] != 0) begin
+        $error("channel %0d: %0d slips", c, slips_seen[c]);
+        errors++;
+      end
+    end
+    convert_random(300, 5000);
+  endtask
+
+  // A jump of -26,384 ticks puts switches at k = 2 past the horizon (8,192 samples), so they are
+  // dropped and the channel keeps its rate. The switch at k = 6 stays within its horizon.
+  task automatic run_drop();
+    for (int c = 0; c < CHANNELS; c++) begin
+      set_rate(c, 1, 0, '0);
+    end
+    step({32'hFFFF_FF00, 16'h0000});
+    anchor_all(10);
+
+    for (int c = 0; c < 4; c++) begin
+      int k_new;
+      logic [TICK_W-1:0] boundary;
+      k_new = (c == 3) ? 6 : 2;
+      boundary = ((tick_now() + TICK_W'(2000 + 64 * c)) >> 5) << 5;
+      set_rate(c, k_new, 1, boundary);
+      pend_model[c].index = (model_index(c, longint'(boundary) << 16) + 4096) >> 13;
+      pend_model[c].valid = 1'b1;
+      pend_model[c].bound = (longint'(boundary) << 16);
+      pend_model[c].k     = k_new;
+    end
+
+    wait_cycles(10);
+    step({-32'sd26384, 16'h0000});
+    wait_cycles(20);
+    for (int c = 0; c < 4; c++) begin
+      if (rate.switch_pending[c] != pend_model[c].valid || rate.k_now[c] != K_W'(1)
+          || (pend_model[c].valid && rate.switch_index[c] != IDX_W'(pend_model[c].index))) begin
+        $error("channel %0d: pending %b k %0d index %0d, expected pending %b k 1 index %0d", c,
+               rate.switch_pending[c], rate.k_now[c], rate.switch_index[c], pend_model[c].valid,
+               IDX_W'(pend_model[c].index));
+        errors++;
+      end
+      if (drops_expected[c] != ((c == 3) ? 0 : 1)) begin
+        $error("channel %0d: %0d drops in the model", c, drops_expected[c]);
+        errors++;
+      end
+    end
+    convert_random(300, 5000);
+  endtask
+
   task automatic check_switches();
     for (int c = 0; c < 4; c++) begin
       if (!rate.switch_pending[c] || rate.switch_index[c] != IDX_W'(pend_model[c].index)) begin
@@ -828,6 +975,7 @@ module tb_ftr_tbase;
       test_name = "tbase_nco";
     end
     cfg.burst.sync_shift = SYNC_SHIFT_W'(SYNC_SHIFT);
+    cfg.burst.horizon    = 16'h2000;
     cfg.jump_valid = 1'b0;
     nco.correction = '0;
     nco.step = 1'b0;
@@ -859,6 +1007,8 @@ module tb_ftr_tbase;
       "tbase_strobe_rate": run_strobe_rate();
       "tbase_reset": run_reset();
       "tbase_floor": run_floor();
+      "tbase_left_behind": run_left_behind();
+      "tbase_drop": run_drop();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
@@ -871,6 +1021,13 @@ module tb_ftr_tbase;
       if (changes_seen[c] != writes_expected[c] || anchor.anchored[c] != cur_model[c].valid) begin
         $error("channel %0d: %0d change events for %0d writes, anchored %b", c, changes_seen[c],
                writes_expected[c], anchor.anchored[c]);
+        errors++;
+      end
+    end
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (drops_seen[c] != drops_expected[c]) begin
+        $error("channel %0d: %0d switches dropped, %0d expected", c, drops_seen[c],
+               drops_expected[c]);
         errors++;
       end
     end
