@@ -565,9 +565,12 @@ expiry is judged from t_acc and e_A alone, so it never depends on when B is plan
 Boundaries and jumps
 ~~~~~~~~~~~~~~~~~~~~
 
-e_A is fixed on the channel's samples from the cycle in which A is taken for rate planning. A jump of
-J after that moves it with the anchors, by J rounded up to a whole tick, whether or not A's window has
-opened. A jump within 64 ticks of A's planning may find e_A in either scale. A grant with a rate
+A's opening tick o_A is t_A - pre_A x 2^(kA-1) - 256 ticks, the earliest instant at which its window
+can open (section `Anchors`_). Until ts_tick reaches o_A, e_A and the floor F keep their tick values
+across a jump, because A's window is then read in the new scale. From o_A on, or from A's rate
+planning if that is later, e_A is fixed on the channel's samples, and a jump of J moves it and F with
+the anchors, by J rounded up to a whole tick. A jump within one tick of o_A, or within 64 ticks of
+A's planning when that comes after o_A, may find e_A in either form. A grant with a rate
 boundary that is taken for rate planning within 64 ticks of a jump may be reported late, as if its
 boundary lay less than PLAN_LEAD ahead, and then takes no part in rate changes.
 
@@ -580,6 +583,7 @@ J minus that number of samples, at most half a sample, and it is kept exactly wh
 2^(k-1) ticks. The boundary never moves before its floor F as it was when B was planned, which moves
 with the anchors like A's burst. A jump that would move the boundary before F places it on F. A burst
 whose window has opened therefore keeps its rate and coefficient set up to its latest possible end.
+Before o_A the floor keeps its tick like the boundary, so it does not stop the move.
 
 The jump is then checked against the boundary as moved, with t_J the timestamp in the first cycle
 whose timestamp includes the jump. These cases apply in order:

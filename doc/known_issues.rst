@@ -168,12 +168,13 @@ not a measurement.
        by the channels, and has no tighter bound in the design. At k = 1 and 2 a grant whose first
        position lies close to the late limit at its predecessor's close may therefore be found late
        or not
-   * - Latest end moved by a jump before A opens
-     - e_A and the floor F move with the anchors from A's rate planning, also when A's window opens
-       after a jump and is read in the new scale. A forward jump of J between A's planning and its
-       opening therefore places B's boundary up to J later than A's real end, and B's window can be
-       cut or made late (with out of window or late set). Keeping the tick value of e_A and F until
-       A's opening tick needs that tick per channel in the rate stage and the timebase
+   * - Jump between a grant's opening tick and its late window opening
+     - e_A and the floor keep their tick values only until A's opening tick. When A's window opens
+       later, because its predecessor's window is still open, a jump in between reads A in the new
+       scale while e_A has already moved with the anchors. B's boundary then lies up to J after A's
+       real end, and B's window can be cut or made late (with out of window or late set). Keeping
+       the tick value up to the real opening needs the window decision to report it to the rate
+       stage and the timebase
 
 Not built or not run
 ====================

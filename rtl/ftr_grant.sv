@@ -414,7 +414,8 @@ module ftr_grant
       .req_boundary   (rate.req_boundary),
       .req_k          (rate.req_k),
       .req_coef_set   (rate.req_coef_set),
-      .req_slack      (rate.req_slack)
+      .req_slack      (rate.req_slack),
+      .req_open       (rate.req_open)
   );
 
   assign rate.req_channel = rate_req_channel;

@@ -32,7 +32,8 @@ module ftr_grant_rate
     output logic    [    TICK_W-1:0]                 req_boundary,
     output logic    [       K_W-1:0]                 req_k,
     output logic    [COEF_SET_W-1:0]                 req_coef_set,
-    output logic    [    TICK_W-1:0]                 req_slack
+    output logic    [    TICK_W-1:0]                 req_slack,
+    output logic    [    TICK_W-1:0]                 req_open
 );
 
   localparam int TICKS_W = SAMPLE_TOTAL_W + K_MAX + 1;
@@ -137,6 +138,8 @@ module ftr_grant_rate
   logic [  CHANNELS-1:0][COEF_SET_W-1:0] last_coef_set;
   logic [  CHANNELS-1:0]                 last_valid;
   logic [  CHANNELS-1:0]                 held;
+  logic [  CHANNELS-1:0][    TICK_W-1:0] last_open;
+  logic [  CHANNELS-1:0]                 last_fixed;
 
   logic                                  s2_valid;
   logic                                  s2_jumped;
@@ -145,6 +148,7 @@ module ftr_grant_rate
   logic [       K_W-1:0]                 s2_k;
   logic [COEF_SET_W-1:0]                 s2_coef_set;
   logic [    TICK_W-1:0]                 s2_start;
+  logic [    TICK_W-1:0]                 s2_open;
   logic [    TICK_W-1:0]                 s2_end;
   logic [    TICK_W-1:0]                 s2_lead;
   logic [    TICK_W-1:0]                 s2_reach;
@@ -153,6 +157,7 @@ module ftr_grant_rate
   logic [    TICK_W-1:0]                 s2_jump_total;
   logic [    TICK_W-1:0]                 s2_previous_end;
   logic                                  s2_kept;
+  logic [    TICK_W-1:0]                 s2_previous_open;
   logic [    TICK_W-1:0]                 s2_age;
   logic [       K_W-1:0]                 s2_last_k;
   logic [COEF_SET_W-1:0]                 s2_last_coef_set;
@@ -178,26 +183,29 @@ module ftr_grant_rate
   // A later entry of the same channel is read at least RATE_HOLD cycles after the last stage has
   // written the channel state, so the state is read here and not bypassed.
   always_ff @(posedge clk) begin
-    s2_channel       <= s1_channel;
-    s2_jumped        <= s1_jumped || jump;
-    s2_skip          <= s1_skip;
-    s2_k             <= s1_k;
-    s2_coef_set      <= s1_coef_set;
-    s2_start         <= s1_t_start - TICK_W'(pre_ticks);
-    s2_end           <= s1_t_start + TICK_W'(late_ticks);
-    s2_lead          <= s1_t_start - now_q - TICK_W'(pre_ticks);
-    s2_reach         <= TICK_W'(horizon) << (s1_k - K_W'(1));
-    s2_behind        <= TICK_W'(0) - (TICK_W'(LAST_SAMPLE_OFFSET) << (s1_k - K_W'(1)));
-    s2_notice        <= s1_accepted + TICK_W'(NOTICE_TICKS);
-    s2_jump_total    <= jump_total;
-    s2_previous_end  <= last_end[s1_channel] + jump_total;
-    s2_kept          <= last_valid[s1_channel];
-    s2_age           <= s1_accepted_kept - last_end[s1_channel];
-    s2_last_k        <= last_k[s1_channel];
+    s2_channel <= s1_channel;
+    s2_jumped <= s1_jumped || jump;
+    s2_skip <= s1_skip;
+    s2_k <= s1_k;
+    s2_coef_set <= s1_coef_set;
+    s2_start <= s1_t_start - TICK_W'(pre_ticks);
+    s2_open <= s1_t_start - TICK_W'(pre_ticks) - TICK_W'(OPEN_LEAD_TICKS);
+    s2_end <= s1_t_start + TICK_W'(late_ticks);
+    s2_lead <= s1_t_start - now_q - TICK_W'(pre_ticks);
+    s2_reach <= TICK_W'(horizon) << (s1_k - K_W'(1));
+    s2_behind <= TICK_W'(0) - (TICK_W'(LAST_SAMPLE_OFFSET) << (s1_k - K_W'(1)));
+    s2_notice <= s1_accepted + TICK_W'(NOTICE_TICKS);
+    s2_jump_total <= jump_total;
+    s2_previous_end  <= last_fixed[s1_channel] ? last_end[s1_channel] + jump_total
+                                                 : last_end[s1_channel];
+    s2_kept <= last_valid[s1_channel];
+    s2_previous_open <= last_open[s1_channel];
+    s2_age <= (last_fixed[s1_channel] ? s1_accepted_kept : s1_accepted) - last_end[s1_channel];
+    s2_last_k <= last_k[s1_channel];
     s2_last_coef_set <= last_coef_set[s1_channel];
-    s2_k_now         <= k_now[s1_channel];
-    s2_held          <= held[s1_channel];
-    s2_calibration   <= calibration[s1_channel];
+    s2_k_now <= k_now[s1_channel];
+    s2_held <= held[s1_channel];
+    s2_calibration <= calibration[s1_channel];
   end
 
   // ===========================================================================
@@ -254,8 +262,14 @@ module ftr_grant_rate
   logic [    TICK_W-1:0] s3_gap;
   logic [    TICK_W-1:0] s3_notice;
   logic [    TICK_W-1:0] s3_end;
-  logic [    TICK_W-1:0] s3_jump_total;
-  logic [          15:0] s3_calibration;
+  logic [    TICK_W-1:0] s3_open;
+  logic                  s3_opened;
+  logic [    TICK_W-1:0] s3_previous_open;
+  logic [    TICK_W-1:0] open_wait;
+
+  assign open_wait = now_q - s2_open;
+  logic [TICK_W-1:0] s3_jump_total;
+  logic [      15:0] s3_calibration;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -267,24 +281,27 @@ module ftr_grant_rate
 
   // A channel without a rate takes its first grant's rate at once, so no boundary is formed.
   always_ff @(posedge clk) begin
-    s3_channel     <= s2_channel;
-    s3_jumped      <= s2_jumped || jump;
-    s3_plan        <= plan;
-    s3_first       <= !s2_skip && unset;
-    s3_bounded     <= plan && change && !unset;
-    s3_kept        <= kept;
-    s3_early       <= early;
-    s3_late        <= late;
-    s3_k           <= s2_k;
-    s3_k_max       <= (previous_k > s2_k) ? previous_k : s2_k;
-    s3_coef_set    <= s2_coef_set;
-    s3_base        <= kept ? s2_previous_end : s2_start;
-    s3_start       <= s2_start;
-    s3_gap         <= kept ? (s2_start - s2_previous_end) : '0;
-    s3_notice      <= s2_notice;
-    s3_end         <= s2_end;
-    s3_jump_total  <= s2_jump_total;
-    s3_calibration <= s2_calibration;
+    s3_channel       <= s2_channel;
+    s3_jumped        <= s2_jumped || jump;
+    s3_plan          <= plan;
+    s3_first         <= !s2_skip && unset;
+    s3_bounded       <= plan && change && !unset;
+    s3_kept          <= kept;
+    s3_early         <= early;
+    s3_late          <= late;
+    s3_k             <= s2_k;
+    s3_k_max         <= (previous_k > s2_k) ? previous_k : s2_k;
+    s3_coef_set      <= s2_coef_set;
+    s3_base          <= kept ? s2_previous_end : s2_start;
+    s3_start         <= s2_start;
+    s3_gap           <= kept ? (s2_start - s2_previous_end) : '0;
+    s3_notice        <= s2_notice;
+    s3_end           <= s2_end;
+    s3_open          <= s2_open;
+    s3_opened        <= !open_wait[TICK_W-1];
+    s3_previous_open <= s2_previous_open;
+    s3_jump_total    <= s2_jump_total;
+    s3_calibration   <= s2_calibration;
   end
 
   // ===========================================================================
@@ -311,6 +328,10 @@ module ftr_grant_rate
   logic        [    TICK_W-1:0] s4_mask;
   logic        [    TICK_W-1:0] s4_notice;
   logic        [    TICK_W-1:0] s4_end_kept;
+  logic        [    TICK_W-1:0] s4_end_tick;
+  logic        [    TICK_W-1:0] s4_open;
+  logic                         s4_opened;
+  logic        [    TICK_W-1:0] s4_previous_open;
   logic signed [FRACTION_W-1:0] s4_fraction;
   logic signed [   WHOLE_W-1:0] s4_calibration_up;
   logic        [    TICK_W-1:0] s4_cap;
@@ -342,6 +363,10 @@ module ftr_grant_rate
     s4_mask <= (TICK_W'(1) << (s3_k_max - K_W'(1))) - TICK_W'(1);
     s4_notice <= s3_notice;
     s4_end_kept <= s3_end - s3_jump_total;
+    s4_end_tick <= s3_end;
+    s4_open <= s3_open;
+    s4_opened <= s3_opened;
+    s4_previous_open <= s3_previous_open;
     s4_fraction <= FRACTION_W'($signed(
         s3_calibration
     )) + ((s3_widen && s3_gap[0]) ? FRACTION_W'(128) : FRACTION_W'(0));
@@ -365,6 +390,10 @@ module ftr_grant_rate
   logic        [    TICK_W-1:0] s5_mask;
   logic        [    TICK_W-1:0] s5_notice;
   logic        [    TICK_W-1:0] s5_end_kept;
+  logic        [    TICK_W-1:0] s5_end_tick;
+  logic        [    TICK_W-1:0] s5_open;
+  logic                         s5_opened;
+  logic        [    TICK_W-1:0] s5_previous_open;
   logic signed [   WHOLE_W-1:0] s5_whole;
   logic        [    TICK_W-1:0] s5_cap;
 
@@ -377,24 +406,28 @@ module ftr_grant_rate
   end
 
   always_ff @(posedge clk) begin
-    s5_channel  <= s4_channel;
-    s5_jumped   <= s4_jumped || jump;
-    s5_plan     <= s4_plan;
-    s5_first    <= s4_first;
-    s5_bounded  <= s4_bounded;
-    s5_kept     <= s4_kept;
-    s5_early    <= s4_early;
-    s5_late     <= s4_late;
-    s5_k        <= s4_k;
-    s5_coef_set <= s4_coef_set;
-    s5_middle   <= s4_base + s4_half;
-    s5_floor    <= s4_base + TICK_W'(s4_calibration_up);
-    s5_mask     <= s4_mask;
-    s5_notice   <= (s4_notice + s4_mask) & ~s4_mask;
-    s5_end_kept <= s4_end_kept;
+    s5_channel       <= s4_channel;
+    s5_jumped        <= s4_jumped || jump;
+    s5_plan          <= s4_plan;
+    s5_first         <= s4_first;
+    s5_bounded       <= s4_bounded;
+    s5_kept          <= s4_kept;
+    s5_early         <= s4_early;
+    s5_late          <= s4_late;
+    s5_k             <= s4_k;
+    s5_coef_set      <= s4_coef_set;
+    s5_middle        <= s4_base + s4_half;
+    s5_floor         <= s4_base + TICK_W'(s4_calibration_up);
+    s5_mask          <= s4_mask;
+    s5_notice        <= (s4_notice + s4_mask) & ~s4_mask;
+    s5_end_kept      <= s4_end_kept;
+    s5_end_tick      <= s4_end_tick;
+    s5_open          <= s4_open;
+    s5_opened        <= s4_opened;
+    s5_previous_open <= s4_previous_open;
     // whole ticks of the fraction, plus one for any remainder
-    s5_whole    <= WHOLE_W'(s4_fraction >>> 8) + WHOLE_W'(|s4_fraction[7:0]);
-    s5_cap      <= s4_cap & ~s4_mask;
+    s5_whole         <= WHOLE_W'(s4_fraction >>> 8) + WHOLE_W'(|s4_fraction[7:0]);
+    s5_cap           <= s4_cap & ~s4_mask;
   end
 
   logic                  s6_valid;
@@ -413,6 +446,10 @@ module ftr_grant_rate
   logic [    TICK_W-1:0] s6_mask;
   logic [    TICK_W-1:0] s6_notice;
   logic [    TICK_W-1:0] s6_end_kept;
+  logic [    TICK_W-1:0] s6_end_tick;
+  logic [    TICK_W-1:0] s6_open;
+  logic                  s6_opened;
+  logic [    TICK_W-1:0] s6_previous_open;
   logic [    TICK_W-1:0] s6_cap;
 
   always_ff @(posedge clk) begin
@@ -424,22 +461,26 @@ module ftr_grant_rate
   end
 
   always_ff @(posedge clk) begin
-    s6_channel  <= s5_channel;
-    s6_jumped   <= s5_jumped || jump;
-    s6_plan     <= s5_plan;
-    s6_first    <= s5_first;
-    s6_bounded  <= s5_bounded;
-    s6_kept     <= s5_kept;
-    s6_early    <= s5_early;
-    s6_late     <= s5_late;
-    s6_k        <= s5_k;
-    s6_coef_set <= s5_coef_set;
-    s6_middle   <= s5_middle + TICK_W'(s5_whole);
-    s6_floor    <= (s5_floor + s5_mask) & ~s5_mask;
-    s6_mask     <= s5_mask;
-    s6_notice   <= s5_notice;
-    s6_end_kept <= s5_end_kept;
-    s6_cap      <= s5_cap;
+    s6_channel       <= s5_channel;
+    s6_jumped        <= s5_jumped || jump;
+    s6_plan          <= s5_plan;
+    s6_first         <= s5_first;
+    s6_bounded       <= s5_bounded;
+    s6_kept          <= s5_kept;
+    s6_early         <= s5_early;
+    s6_late          <= s5_late;
+    s6_k             <= s5_k;
+    s6_coef_set      <= s5_coef_set;
+    s6_middle        <= s5_middle + TICK_W'(s5_whole);
+    s6_floor         <= (s5_floor + s5_mask) & ~s5_mask;
+    s6_mask          <= s5_mask;
+    s6_notice        <= s5_notice;
+    s6_end_kept      <= s5_end_kept;
+    s6_end_tick      <= s5_end_tick;
+    s6_open          <= s5_open;
+    s6_opened        <= s5_opened;
+    s6_previous_open <= s5_previous_open;
+    s6_cap           <= s5_cap;
   end
 
   logic                  s7_valid;
@@ -457,6 +498,10 @@ module ftr_grant_rate
   logic [    TICK_W-1:0] s7_floor;
   logic [    TICK_W-1:0] s7_notice;
   logic [    TICK_W-1:0] s7_end_kept;
+  logic [    TICK_W-1:0] s7_end_tick;
+  logic [    TICK_W-1:0] s7_open;
+  logic                  s7_opened;
+  logic [    TICK_W-1:0] s7_previous_open;
   logic [    TICK_W-1:0] s7_cap;
   logic                  s7_cap_below_floor;
   logic                  s7_notice_over_cap;
@@ -492,6 +537,10 @@ module ftr_grant_rate
     s7_floor             <= s6_floor;
     s7_notice            <= s6_notice;
     s7_end_kept          <= s6_end_kept;
+    s7_end_tick          <= s6_end_tick;
+    s7_open              <= s6_open;
+    s7_opened            <= s6_opened;
+    s7_previous_open     <= s6_previous_open;
     s7_cap               <= s6_cap;
     s7_cap_below_floor   <= cap_less_floor[TICK_W-1];
     s7_notice_over_cap   <= !notice_less_cap[TICK_W-1];
@@ -515,6 +564,10 @@ module ftr_grant_rate
   logic [    TICK_W-1:0] s8_boundary;
   logic [    TICK_W-1:0] s8_floor;
   logic [    TICK_W-1:0] s8_end_kept;
+  logic [    TICK_W-1:0] s8_end_tick;
+  logic [    TICK_W-1:0] s8_open;
+  logic                  s8_opened;
+  logic [    TICK_W-1:0] s8_previous_open;
   logic [    TICK_W-1:0] notice_ahead;
   logic [    TICK_W-1:0] middle_less_cap;
   logic [    TICK_W-1:0] capped;
@@ -548,19 +601,23 @@ module ftr_grant_rate
   end
 
   always_ff @(posedge clk) begin
-    s8_channel  <= s7_channel;
-    s8_jumped   <= s7_jumped || jump;
-    s8_plan     <= s7_plan;
-    s8_first    <= s7_first;
-    s8_bounded  <= s7_bounded;
-    s8_kept     <= s7_kept;
-    s8_early    <= s7_early;
-    s8_late     <= s7_late;
-    s8_k        <= s7_k;
-    s8_coef_set <= s7_coef_set;
-    s8_boundary <= notice_over_capped ? s7_notice : capped;
-    s8_floor    <= s7_floor;
-    s8_end_kept <= s7_end_kept;
+    s8_channel       <= s7_channel;
+    s8_jumped        <= s7_jumped || jump;
+    s8_plan          <= s7_plan;
+    s8_first         <= s7_first;
+    s8_bounded       <= s7_bounded;
+    s8_kept          <= s7_kept;
+    s8_early         <= s7_early;
+    s8_late          <= s7_late;
+    s8_k             <= s7_k;
+    s8_coef_set      <= s7_coef_set;
+    s8_boundary      <= notice_over_capped ? s7_notice : capped;
+    s8_floor         <= s7_floor;
+    s8_end_kept      <= s7_end_kept;
+    s8_end_tick      <= s7_end_tick;
+    s8_open          <= s7_open;
+    s8_opened        <= s7_opened;
+    s8_previous_open <= s7_previous_open;
   end
 
   // ===========================================================================
@@ -583,15 +640,22 @@ module ftr_grant_rate
   assign request = (s8_bounded && !short_lead) || s8_first;
   assign keep = s8_plan && !short_lead;
 
-  // Expiry sweep, one channel per cycle. Expiry itself is judged from the acceptance time in
+  // Sweep of one channel per cycle. A kept end is held as a tick value until the kept grant's
+  // opening time, because a jump before it moves the grant's window in samples and not in ticks,
+  // and is brought into kept time there. Expiry itself is judged from the acceptance time in
   // stage 3. The sweep only drops a kept grant 1.5 x 2^30 ticks old, before its age could wrap.
   logic [  CH_W-1:0] sweep;
   logic [TICK_W-1:0] sweep_age;
+  logic [TICK_W-1:0] sweep_open;
   logic              expire;
+  logic              fix;
 
   logic              unused_age_bits;
 
-  assign sweep_age = now_kept - last_end[sweep];
+  assign sweep_age = (last_fixed[sweep] ? now_kept : now_q) - last_end[sweep];
+  assign sweep_open = now_q - last_open[sweep];
+  assign fix = last_valid[sweep] && !last_fixed[sweep] && !sweep_open[TICK_W-1] && !jump && !jump_q
+      && !(s8_valid && keep && s8_channel == sweep);
   assign unused_age_bits = ^sweep_age[RATE_EXPIRY_BIT-2:0];
   assign expire = last_valid[sweep] && (sweep_age[TICK_W-1:RATE_EXPIRY_BIT-1] == 3'b011)
       && !(s8_valid && keep && s8_channel == sweep);
@@ -629,8 +693,25 @@ module ftr_grant_rate
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_fixed <= '0;
+    end else begin
+      if (fix) begin
+        last_fixed[sweep] <= 1'b1;
+      end
+      if (s8_valid && keep) begin
+        last_fixed[s8_channel] <= s8_opened;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fix) begin
+      last_end[sweep] <= last_end[sweep] - jump_total;
+    end
     if (s8_valid && keep) begin
-      last_end[s8_channel] <= s8_end_kept;
+      last_end[s8_channel]  <= s8_opened ? s8_end_kept : s8_end_tick;
+      last_open[s8_channel] <= s8_open;
     end
   end
 
@@ -670,6 +751,7 @@ module ftr_grant_rate
     req_coef_set    <= s8_coef_set;
     req_boundary    <= s8_boundary;
     req_slack       <= s8_kept ? (s8_boundary - s8_floor) : SLACK_NONE;
+    req_open        <= s8_previous_open;
   end
 
 endmodule

@@ -15,6 +15,7 @@ interface ftr_rate_if #(
   logic [       K_W-1:0]                 req_k;
   logic [COEF_SET_W-1:0]                 req_coef_set;
   logic [    TICK_W-1:0]                 req_slack;
+  logic [    TICK_W-1:0]                 req_open;
 
   // profile in effect, per channel
   logic [  CHANNELS-1:0][       K_W-1:0] k_now;
@@ -35,6 +36,7 @@ interface ftr_rate_if #(
       output req_k,
       output req_coef_set,
       output req_slack,
+      output req_open,
       input k_now,
       input coef_now,
       input switch_pending,
@@ -49,6 +51,7 @@ interface ftr_rate_if #(
       input req_k,
       input req_coef_set,
       input req_slack,
+      input req_open,
       output k_now,
       output coef_now,
       output coef_next,

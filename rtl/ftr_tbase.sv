@@ -583,6 +583,7 @@ module ftr_tbase
   logic  [       RATE_STAGES:1][       K_W-1:0] rate_k;
   logic  [       RATE_STAGES:1][COEF_SET_W-1:0] rate_coef;
   logic  [       RATE_STAGES:1][    TICK_W-1:0] rate_slack;
+  logic  [       RATE_STAGES:1][    TICK_W-1:0] rate_open;
   time_t [       RATE_STAGES:1]                 rate_bound;
   logic  [     LATENCY_TOP-1:0]                 rate_latency_1;
   logic  [       LATENCY_TOP:0]                 rate_low;
@@ -625,6 +626,7 @@ module ftr_tbase
     rate_k <= {rate_k[RATE_STAGES-1:1], rate.req_k};
     rate_coef <= {rate_coef[RATE_STAGES-1:1], rate.req_coef_set};
     rate_slack <= {rate_slack[RATE_STAGES-1:1], rate.req_slack};
+    rate_open <= {rate_open[RATE_STAGES-1:1], rate.req_open};
     rate_bound <= {
       rate_bound[RATE_STAGES-1:1],
       {
@@ -696,6 +698,10 @@ module ftr_tbase
   logic                            rate_shift;
 
   logic [CHANNELS-1:0][TICK_W-1:0] pend_slack;
+  logic [CHANNELS-1:0][TICK_W-1:0] pend_open;
+  logic [CHANNELS-1:0]             open_later;
+  logic [  TICK_W-1:0]             tick_before;
+  logic [  TICK_W-1:0]             jump_from;
   logic [CHANNELS-1:0]             shift_due;
   logic [CHANNELS-1:0]             shift_apply;
   logic [CHANNELS-1:0]             shift_floor;
@@ -731,8 +737,21 @@ module ftr_tbase
     end
   end
 
+  // The floor belongs to the grant before the boundary. Before that grant's opening tick a jump
+  // moves its window in samples, so the floor then keeps its tick like the boundary, and the
+  // shift is not limited by it.
+  always_ff @(posedge clk) begin
+    tick_before <= now_c[FRAC_W+:TICK_W];
+    if (jump_c) begin
+      jump_from <= tick_before;
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int c = 0; c < CHANNELS; c++) begin
+      logic [TICK_W-1:0] open_wait;
+      open_wait = jump_from - pend_open[c];
+      open_later[c]  <= open_wait[TICK_W-1];
       shift_floor[c] <= $signed(jump_ticks[cur_k[c]]) > $signed(pend_slack[c]);
     end
   end
@@ -851,7 +870,7 @@ module ftr_tbase
         if (shift_apply[c]) begin
           logic [TICK_W-1:0] shift_ticks;
           logic [ IDX_W-1:0] shift_samples;
-          if (shift_floor[c]) begin
+          if (shift_floor[c] && !open_later[c]) begin
             shift_ticks   = pend_slack[c];
             shift_samples = IDX_W'(pend_slack[c] >> (cur_k[c] - K_W'(1)));
           end else begin
@@ -861,7 +880,9 @@ module ftr_tbase
           pend_bound[c] <= {pend_bound[c][FRAC_W+:TICK_W] - shift_ticks, pend_bound[c][FRAC_W-1:0]};
           pend_index[c] <= pend_index[c] - shift_samples;
           pend_install[c] <= pend_install[c] - shift_ticks;
-          pend_slack[c] <= pend_slack[c] - shift_ticks;
+          if (!open_later[c]) begin
+            pend_slack[c] <= pend_slack[c] - shift_ticks;
+          end
         end
 
         // left behind, or beyond the horizon
@@ -917,6 +938,7 @@ module ftr_tbase
             pend_bound[c]   <= rate_bound[RATE_STAGES];
             pend_install[c] <= rate_install[RATE_STAGES];
             pend_slack[c]   <= rate_slack[RATE_STAGES];
+            pend_open[c]    <= rate_open[RATE_STAGES];
             shift_due[c]    <= rate_shift;
           end else begin
             k_now[c]      <= rate_k[RATE_STAGES];

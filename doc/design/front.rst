@@ -63,6 +63,10 @@ NCO time before the jump is written unshifted and marked due, so it takes the sa
 that arrives with ts.jump was planned in the old scale, so it is converted with the jump total of
 the cycle before and marked as well.
 
+The floor follows the jump only when the timestamp before the jump had reached req_open, the
+opening tick of the grant ahead of the boundary. Before that tick the floor keeps its tick like the
+boundary, so the shift is not limited and pend_slack is left as it was.
+
 Three more stages then compare each shifted switch with the NCO time of the cycle of ts.jump. The
 first forms the tick distances to that time plus NOTICE and from it, with the fraction compares
 beside them. The second decides. A boundary at or before the jump is moved on by the distance to
@@ -285,6 +289,9 @@ them pass. The tests are listed below.
      - Switches 300 ticks ahead, one with a floor 2,000 ticks back, left behind by a jump of
        +1,000.25 ticks. Each moves on to NOTICE past the jump's timestamp on the grid of both
        rates, installs at its new index, and its first new-rate sample confirms it without a slip
+   * - tbase_floor_open
+     - As tbase_floor, with the opening tick of the grant ahead after the jump on two channels. Their
+       boundaries move by the whole jump and keep their slack, and the other two stop at the floor
    * - tbase_drop
      - A jump of -26,384 ticks drops the switches to k = 2, which then lie past the horizon, with a
        pulse on rate.switch_dropped, and keeps the switch to k = 6

@@ -168,7 +168,11 @@ with m the larger of kB and rate.k_now. A channel whose rate.k_now is still 0 ta
 grant's request at once, whatever its marks.
 
 The latest end is kept in kept time, the tick value less a running sum of jumps, each rounded up to a
-whole tick. A jump therefore moves it like the anchors. The acceptance time is brought into kept time
+whole tick. A jump therefore moves it like the anchors. Until the kept grant's opening tick,
+t_start - pre x 2^(k-1) - OPEN_LEAD_TICKS, the end is held as a tick value instead, because a jump
+before that tick moves the grant's window in samples. The channel sweep brings it into kept time once
+the timestamp reaches that tick, in no cycle of a jump. Each request carries the kept grant's opening
+tick on req_open, so the timebase can tell which jumps the floor follows. The acceptance time is brought into kept time
 in stage 1, and a kept grant whose end lies more than 2^30 ticks (RATE_EXPIRY_BIT) before it counts as
 expired, so the outcome never depends on when the grant is planned. A sweep of one channel per cycle
 also drops a kept grant 1.5 x 2^30 ticks behind the timestamp and leaves its profile as the one in
@@ -457,8 +461,11 @@ read for a decision before its opening time. The unit tests are listed below.
      - A grant one minislot after the previous one, before its latest end. The boundary is that end
        with no slack, and the window is cut there (same testbench)
    * - grant_rate_jump
-     - A jump of +300.5 ticks between the planning of two grants moves the kept end by 301 ticks
-       (same testbench)
+     - A jump of +300.5 ticks between the planning of two grants, before the first grant's opening
+       tick, leaves the kept end on its tick value (same testbench)
+   * - grant_rate_jump_open
+     - The same jump after the first grant's opening tick moves the kept end by 301 ticks (same
+       testbench)
    * - grant_rate_expiry
      - Idle gaps of 1.25 x 2^30 and 2.25 x 2^30 ticks with time stepping 2^24 per cycle. The kept
        grant expires, and the next grant with another set has its boundary at its own window start

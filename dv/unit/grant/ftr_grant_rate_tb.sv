@@ -474,9 +474,11 @@ module ftr_grant_rate_tb;
                   longint'(t_first) + 64 + 2 * WIDE_SYMS + MF_DELAY);
   endtask
 
-  // A jump of +300.5 ticks after the first grant is planned moves its kept end by 301 ticks, so
-  // the midpoint to the second grant moves by half of that.
-  task automatic run_jump_end();
+  // A jump of +300.5 ticks after the first grant is planned, but before its opening tick, leaves
+  // its kept end on its tick value, because the grant's window is then read in the new scale. With
+  // opened set the jump comes after the opening tick and moves the kept end by 301 ticks, so the
+  // midpoint to the second grant moves by half of that.
+  task automatic run_jump_end(input bit opened);
     logic [31:0] t_first;
     logic [31:0] t_second;
     longint      end_first;
@@ -486,8 +488,13 @@ module ftr_grant_rate_tb;
     end_first = latest_end(t_first, PROFILE_SET0);
     offer_at(16'h2301, PROFILE_SET0, t_first);
     repeat (100) @(negedge clk);
+    if (opened) begin
+      wait_tick(t_first - 32'd8 - 32'd256 + 32'd4);
+    end
     jump('{tick: 32'd300, frac: 16'h8000});
-    end_first += 301;
+    if (opened) begin
+      end_first += 301;
+    end
     t_second = t_first + 32'd1024;
     start_second = longint'(t_second) - 8;
     middle = end_first + (start_second - end_first + 1) / 2;
@@ -623,7 +630,8 @@ module ftr_grant_rate_tb;
       "grant_rate_notice":  run_notice();
       "grant_rate_no_room": run_no_room();
       "grant_rate_floor":   run_floor();
-      "grant_rate_jump":    run_jump_end();
+      "grant_rate_jump":    run_jump_end(1'b0);
+      "grant_rate_jump_open": run_jump_end(1'b1);
       "grant_rate_expiry":  run_expiry();
       "grant_rate_cap":     run_cap();
       "grant_rate_expiry_accept": run_expiry_accept();

@@ -303,6 +303,7 @@ module tb_ftr_front;
     rate.req_coef_set = '0;
     rate.req_boundary = '0;
     rate.req_slack = SLACK_NONE;
+    rate.req_open = '0;
     ring[0].req_valid = 1'b0;
     ring[0].req_channel = '0;
     ring[0].req_index = '0;

@@ -31,6 +31,7 @@ module tb_ftr_tbase;
     longint bound;
     int     k;
     longint slack;
+    longint open;
   } anchor_t;
 
   anchor_t                         cur_model          [CHANNELS];
@@ -148,14 +149,19 @@ module tb_ftr_tbase;
                         + longint'(ts.jump_amount))
               ) < 0) begin
             longint samples;
+            bit     opened;
             samples = (longint'($signed(TS_W'(ts.jump_amount))) +
                        (longint'(1) << (14 + cur_model[c].k))) >>> (15 + cur_model[c].k);
-            if ((samples << (15 + cur_model[c].k)) > pend_model[c].slack) begin
+            // before the opening tick of the grant ahead the floor keeps its tick as well
+            opened = $signed(TICK_W'((seen_now[seen_now.size()-2] >> 16) - pend_model[c].open)) >= 0;
+            if (opened && (samples << (15 + cur_model[c].k)) > pend_model[c].slack) begin
               samples = pend_model[c].slack >>> (15 + cur_model[c].k);
             end
             pend_model[c].index = pend_model[c].index - samples;
             pend_model[c].bound = pend_model[c].bound - (samples << (15 + cur_model[c].k));
-            pend_model[c].slack = pend_model[c].slack - (samples << (15 + cur_model[c].k));
+            if (opened) begin
+              pend_model[c].slack = pend_model[c].slack - (samples << (15 + cur_model[c].k));
+            end
             model_left_or_far(c);
           end
         end
@@ -362,8 +368,10 @@ module tb_ftr_tbase;
     wait_cycles(8);
   endtask
 
-  // ticks the next switch may move back across a jump
+  // ticks the next switch may move back across a jump, and the opening tick of the grant ahead
   logic [TICK_W-1:0] next_slack = SLACK_NONE;
+  bit                next_open_set = 1'b0;
+  logic [TICK_W-1:0] next_open;
 
   task automatic set_rate(int channel, int k, int coef, logic [TICK_W-1:0] boundary);
     @(negedge clk);
@@ -373,7 +381,9 @@ module tb_ftr_tbase;
     rate.req_coef_set = COEF_SET_W'(coef);
     rate.req_boundary = boundary;
     rate.req_slack = next_slack;
+    rate.req_open = next_open_set ? next_open : tick_now();
     pend_model[channel].slack = longint'(next_slack) << FRAC_W;
+    pend_model[channel].open = longint'(rate.req_open);
     @(negedge clk);
     rate.req_valid = 1'b0;
   endtask
@@ -922,6 +932,46 @@ module tb_ftr_tbase;
     convert_random(300, 5000);
   endtask
 
+  // As tbase_floor, with the opening tick of the grant ahead 5,000 ticks after the jump on
+  // channels 0 and 1. Their floors keep their tick, so the jump of +1,000 ticks moves the boundary
+  // by the whole jump and leaves the slack as it was. Channels 2 and 3 stop at the floor as before.
+  task automatic run_floor_open();
+    for (int c = 0; c < 4; c++) begin
+      set_rate(c, 1, 0, '0);
+    end
+    step({32'hFFFF_FF00, 16'h0000});
+    anchor_all(10);
+
+    for (int c = 0; c < 4; c++) begin
+      logic [TICK_W-1:0] boundary;
+      boundary = ((tick_now() + 32'd2000 + TICK_W'(c * 8)) >> 3) << 3;
+      next_slack = (c % 2 == 0) ? TICK_W'(0) : TICK_W'(40);
+      next_open_set = (c < 2);
+      next_open = tick_now() + 32'd5000;
+      set_rate(c, 2 + c % 2, 1, boundary);
+      pend_model[c].index = (model_index(c, longint'(boundary) << 16) + 4096) >> 13;
+      pend_model[c].valid = 1'b1;
+      pend_model[c].bound = (longint'(boundary) << 16);
+      pend_model[c].k     = 2 + c % 2;
+    end
+    next_slack = SLACK_NONE;
+    next_open_set = 1'b0;
+
+    wait_cycles(10);
+    step({32'd1000, 16'h0000});
+    wait_cycles(20);
+    check_switches();
+    for (int c = 0; c < 4; c++) begin
+      logic [TICK_W-1:0] slack_expected;
+      slack_expected = (c < 2) ? ((c % 2 == 0) ? TICK_W'(0) : TICK_W'(40)) : TICK_W'(0);
+      if (dut.pend_slack[c] != slack_expected) begin
+        $error("channel %0d: slack %0d, expected %0d", c, dut.pend_slack[c], slack_expected);
+        errors++;
+      end
+    end
+    convert_random(100, 3000);
+  endtask
+
   task automatic check_switches();
     for (int c = 0; c < 4; c++) begin
       if (!rate.switch_pending[c] || rate.switch_index[c] != IDX_W'(pend_model[c].index)) begin
@@ -992,6 +1042,7 @@ module tb_ftr_tbase;
     rate.req_k = '0;
     rate.req_coef_set = '0;
     rate.req_slack = SLACK_NONE;
+    rate.req_open = '0;
     setup_channels();
     wait_cycles(5);
     @(negedge clk);
@@ -1009,6 +1060,7 @@ module tb_ftr_tbase;
       "tbase_floor": run_floor();
       "tbase_left_behind": run_left_behind();
       "tbase_drop": run_drop();
+      "tbase_floor_open": run_floor_open();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
