@@ -15,12 +15,14 @@ interface ftr_rate_if #(
   logic [       K_W-1:0]                 req_k;
   logic [COEF_SET_W-1:0]                 req_coef_set;
   logic [    TICK_W-1:0]                 req_slack;
+  logic [    TICK_W-1:0]                 req_open;
 
   // profile in effect, per channel
   logic [  CHANNELS-1:0][       K_W-1:0] k_now;
   logic [  CHANNELS-1:0][COEF_SET_W-1:0] coef_now;
   logic [  CHANNELS-1:0][COEF_SET_W-1:0] coef_next;
   logic [  CHANNELS-1:0]                 switch_pending;
+  logic [  CHANNELS-1:0]                 switch_dropped;
   logic [  CHANNELS-1:0][     IDX_W-1:0] switch_index;
 
   // first new-rate sample of the last installed switch
@@ -34,8 +36,11 @@ interface ftr_rate_if #(
       output req_k,
       output req_coef_set,
       output req_slack,
+      output req_open,
       input k_now,
+      input coef_now,
       input switch_pending,
+      input switch_dropped,
       input boundary_index,
       input boundary_recent
   );
@@ -46,10 +51,12 @@ interface ftr_rate_if #(
       input req_k,
       input req_coef_set,
       input req_slack,
+      input req_open,
       output k_now,
       output coef_now,
       output coef_next,
       output switch_pending,
+      output switch_dropped,
       output switch_index,
       output boundary_index,
       output boundary_recent
