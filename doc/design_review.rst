@@ -11,7 +11,10 @@ change that added the second carrier estimate and the start-pass ranging constan
 was reviewed in the same way, and its findings are S2-1 to S2-11. The change that tracks the held
 preamble against its known symbols was reviewed in the same way, and its findings are S3-1 to S3-7. A
 reading of the burst half's RTL and the report path before release found RL-1 to RL-3, and
-the random and stall tests written for the release found RL-4 to RL-7. Each fault,
+the random and stall tests written for the release found RL-4 to RL-7. The release candidate's
+failing and listed cases gave RL-8 to RL-17. The restated rate rules of RL-9 to RL-12 were reviewed
+in the same way as the plan, by a reader of the requirements and the changed rules only, and its
+findings are RV-1 to RV-13. Each fault,
 its fix and the test or run that covers it are listed below. Severity is high where a report, a symbol
 count or a target would be wrong in normal operation, medium where it would be wrong after an error or a
 reconfiguration, and low where it needs a rare edge case.
@@ -467,6 +470,176 @@ reconfiguration, and low where it needs a rare edge case.
        against the model's 39.0 dB
      - medium
      - When the previous grant's latest end lies after B's expected start, B's boundary is the first
-       sample instant of both rates at or after B's earliest window start (interface specification,
-       Rate changes)
+       sample instant of both rates at or after B's earliest window start. Replaced by the floor of
+       RL-9, under which B's window is cut at the boundary instead
      - unanchored_coef_overlap, stress_reset_full, grant_random
+   * - RL-8
+     - grant_random and grant_horizon_edge under Verilator's random initial state. The edge testbench
+       took a job from the lane outputs at the first clock edge of reset, before the unit had reset
+       them, and the main testbench placed a window against the previous anchor without the
+       channel's pending switch when an anchor move met the window's opening
+     - low
+     - Both testbenches fixed, and their models start from the state a reset leaves. No RTL fault was
+       found. Every unit testbench was run once more from a random initial state on a second seed in
+       the simulator and under Verilator, and only the listed ted_soft_60db failed
+     - grant_random, grant_horizon_edge (make test and make coverage)
+   * - RL-9
+     - stress_jump: a jump of +4,096 ticks in the preamble of burst 8205 (coefficient set 2) while the
+       boundary to grant 8206 (set 0) was pending. The boundary kept its tick value, fell behind the
+       timestamp and switched at once, so symbols 77 to 262 of 8205 were filtered with set 0 and the
+       report carried no flag
+     - high
+     - A boundary is never placed before the earlier grant's latest possible end in that grant's
+       samples, by planning or by a jump (its floor). A later window that then starts before the
+       boundary is cut at it with out of window set, or reported late when nothing is left
+       (interface specification, Search window and Rate changes)
+     - stress_jump, jump_coef_forward, jump_coef_back, tbase_floor, grant_rate_floor
+   * - RL-10
+     - Grants 16395, 4123 and 8218 of stress_jump, named just after a jump of -512 ticks. The float
+       receiver read them in the old scale and the case writer in the new one
+     - medium
+     - A window that opened before a jump keeps its samples, and one that opens after it is read in
+       the new scale. The opening instant and its band are stated (interface specification,
+       Anchors), and the float receiver follows it
+     - test_committed_case_agrees_with_float_receiver[stress_jump], jump_coef_back
+   * - RL-11
+     - The rate stage kept the previous grant's latest end in ticks across a jump, so a grant
+       accepted after a jump placed its midpoint J/2 off, and a negative jump could put the boundary
+       inside its window
+     - medium
+     - The latest end is kept on the channel's samples from the earlier grant's opening tick, and
+       keeps its tick value before it (RV-6)
+     - grant_rate_jump, grant_rate_jump_open, tbase_floor_open
+   * - RL-12
+     - A rate change after an idle channel. The midpoint between the old grant's end and the new
+       window lies in the past when the grant arrives, so the switch was installed at once from an
+       anchor taken at an instant a channelizer told of the grant only then cannot match
+     - high
+     - The boundary is never before the acceptance tick plus NOTICE (128 ticks), and a grant whose
+       boundary is less than PLAN_LEAD ahead when it is planned is late (interface specification,
+       Rate changes)
+     - top_rate_idle, grant_rate_notice, grant_rate_no_room
+   * - RL-13
+     - A channel idle for 2^31 ticks or more. The signed gap to the kept latest end wrapped and the
+       boundary landed 2^31 ticks from the midpoint
+     - low
+     - The kept end expires once the acceptance tick lies more than 2^30 ticks after it, and a sweep
+       of one channel per cycle retires it before any difference can wrap
+     - grant_rate_expiry, grant_rate_expiry_accept
+   * - RL-14
+     - An APB read of an OVERFLOW counter while lost ring words are counted every cycle. A counter read
+       was served only in a cycle without an event for it, so the read and the APB port waited as
+       long as the overrun lasted (7,669 clk cycles in stats_overrun)
+     - high
+     - A waiting read takes the counter's slot, and the event of that cycle is held in a bit per
+       channel and added with the channel's next slot. Every register access is answered within 7
+       pclk cycles plus 46 clk cycles (interface specification, Register access time)
+     - stats_overrun, rpt_stats_busy, rpt_stats_busy_fast, a_stats_read_bound
+   * - RL-15
+     - A peak whose neighbour, under the peak threshold, is larger than the peak. 2b - l - r turned
+       negative and wrapped in the unsigned denominator, so the refinement came out near zero
+     - medium
+     - The denominator is signed, and when it is not positive the refinement is half a sample toward
+       the larger neighbour (interface specification, Bursts and symbols)
+     - pdet_refine
+   * - RL-16
+     - ted_soft_60db: two symbols of a MELD burst 0.102 and 0.111 from their points at 60 dB with the
+       data loop at twice its reset gain. The float receiver misses them by the same amount
+     - low
+     - The 0.1 bound at 60 dB applies at the reset data-loop gains. Above them every soft symbol is held
+       within 0.03 of the float receiver (interface specification, Verification bounds)
+     - ted_soft_60db, ted_soft_60db_reset
+   * - RL-17
+     - ftr_grant laid out alone missed setup at WC by 44.5 ps on paths from its timestamp input port,
+       and the proof of ftr_tbase's routed netlist gave no answer
+     - low
+     - The timestamp is registered once at ftr_grant's input for every user. ftr_tbase is split into
+       modules and its routed netlist is proved part by part
+     - make pnr (doc/layout.rst)
+   * - RV-1
+     - The sync beat on the first sample of a new rate, boundary 10,172 with SYNC_SHIFT 10. Read by the
+       text as any sync beat, it rounds to 10,240 and re-anchors the channel 68 samples off
+     - high
+     - The timebase already confirmed a beat on a pending boundary's index. A beat on an installed
+       boundary's index is now confirmed too, and the text states both
+     - tbase_rate, tbase_left_behind
+   * - RV-2
+     - A burst 5 samples late in its window at the minimum guard, k = 3 to k = 2. Its last symbol's
+       matched filter span reaches four samples past its latest end, which are already of the new
+       rate, with no flag
+     - high
+     - None. Placing the boundary past the filter and correlator reach moves every boundary and cuts
+       the next window at the minimum guard. Listed in the known issues
+     - none
+   * - RV-3
+     - Three grants of rates 3, 1 and 2 whose middle grant is 16 symbols long. The third is planned
+       only after the second switch is installed, less than PLAN_LEAD before its own boundary, so
+       it is always late
+     - high
+     - None. It needs a queue of pending boundaries per channel. Listed in the known issues
+     - none
+   * - RV-4
+     - Back-to-back one-minislot grants at k = 1. The 64-tick band in which a window opens is wider
+       than the margin before the next window turns late, so the model cannot predict its flag
+     - high
+     - None. The opening latency depends on the conversion and detection-record path shared by all
+       channels and is not bounded below 64 ticks. Listed in the known issues
+     - none
+   * - RV-5
+     - No earlier grant, k = 6 in effect, a k = 1 grant. The boundary rounded up past the window start
+       cut half of the window
+     - medium
+     - The midpoint and the no-predecessor term are capped at the last grid point at or before the
+       window start, never below the floor
+     - grant_rate_cap, grant_rate
+   * - RV-6
+     - A forward jump of 200 ticks before the earlier grant's window opens. Its latest end moved with
+       the anchors although its window is read in the new scale, and the later grant was reported
+       late
+     - medium
+     - The latest end and the floor keep their tick value until the earlier grant's opening tick, which
+       travels with the rate request. A jump between that tick and a later real opening is listed
+     - grant_rate_jump, grant_rate_jump_open, tbase_floor_open
+   * - RV-7
+     - Expiry and the scale of the acceptance tick were decided inside free bands, so whether a
+       boundary existed could differ between the block and a channelizer
+     - medium
+     - Expiry is judged from the acceptance tick, which keeps its tick value across a jump
+     - grant_rate_expiry_accept, grant_rate_expiry
+   * - RV-8
+     - A forward jump of 100 ticks that leaves a pending boundary behind the timestamp. It switched at
+       once on samples already received, and the later grant's anchor was 201 ticks off
+     - medium
+     - A boundary is reached when the timestamp reaches it. One that a jump leaves behind moves on by
+       grid steps to the jump's first tick plus NOTICE, and the later window is cut by the same rule
+     - tbase_left_behind, jump_coef_forward
+   * - RV-9
+     - A backward jump of 1 s with a boundary pending. The boundary kept its tick value and held the
+       channel's planning, and then the grant port, for 1 s
+     - medium
+     - A pending boundary that a jump puts beyond the horizon is dropped and its grant reported early
+     - tbase_drop, grant_rate_drop
+   * - RV-10
+     - A grant reported at once between A and B. B opens only after that grant's report, which waits
+       for A's, so a long report stall makes B late
+     - medium
+     - None. It needs a second close record per channel. Listed in the known issues
+     - none
+   * - RV-11
+     - SYNC_SHIFT 31 with k of 2 or more. t - B reaches -2^31 and the index wraps
+     - low
+     - SYNC_SHIFT is 5 to 30, and 31 is taken as 30
+     - none, by reading of ftr_tbase
+   * - RV-12
+     - A jump of 2 ticks with a pending boundary at k = 3, half a sample, and no stated tie
+     - low
+     - The text states the tie (rounds up), the change of at most half a sample and when the move is
+       exact
+     - tbase_floor, tbase_strobe_rate (no exact tie among them)
+   * - RV-13
+     - A profile rewritten just after a grant's acceptance. The text did not say when the grant's rate
+       and coefficient set are read
+     - low
+     - They are read at acceptance, as the register section already stated, and the rate section now
+       says so
+     - top_profile_snapshot
