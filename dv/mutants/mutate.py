@@ -249,7 +249,9 @@ def killed(log):
 GENERATED = [os.path.join("build", "model", "ted"), os.path.join("build", "cases")]
 
 
-def trial(row):
+def prepare(row):
+    """Copies the tree, applies the row and elaborates its tests, or gives the verdict that
+    stops the row."""
     work = os.path.join(ROOT, "build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     for part in ("rtl", "dv", "tools", "formal", "cov", "syn", "Makefile"):
@@ -274,19 +276,46 @@ def trial(row):
             return "NOBUILD", test["name"]
     if not tests:
         return "NOTEST", ""
-    for name in names:
-        result = subprocess.run(
-            [sys.executable, "dv/run_tests.py", "--list", "dv/tests.list", "--build",
-             "build/tests", "--only", name, "--timeout", "900", "--jobs", "1"],
-            cwd=work, capture_output=True, text=True)
+    return None
+
+
+def trial(row, slots, together=False):
+    with slots.slot():
+        stopped = prepare(row)
+    if stopped:
+        return stopped
+    work = os.path.join(ROOT, "build", "mutants", row["id"])
+    names = row["test"].split("+")
+
+    def verdict(name):
+        with slots.slot():
+            result = subprocess.run(
+                [sys.executable, "dv/run_tests.py", "--list", "dv/tests.list", "--build",
+                 "build/tests", "--only", name, "--timeout", "900", "--jobs", "1"],
+                cwd=work, capture_output=True, text=True)
         if result.returncode == 0:
-            continue
+            return None
         if "wall-clock" in result.stdout:
-            return "TIMEOUT", name
+            return "TIMEOUT"
         log = os.path.join(work, "build", "tests", name, "sim.log")
         if os.path.exists(log) and killed(open(log, errors="replace").read()):
-            return "KILLED", name
-        return "ERROR", name
+            return "KILLED"
+        return "ERROR"
+
+    # A row that is expected to survive runs every test anyway, so its tests run side by side.
+    # Any other row stops at its first failing test.
+    if together:
+        with concurrent.futures.ThreadPoolExecutor(len(names)) as pool:
+            verdicts = list(pool.map(verdict, names))
+    else:
+        verdicts = []
+        for name in names:
+            verdicts.append(verdict(name))
+            if verdicts[-1]:
+                break
+    for name, result in zip(names, verdicts):
+        if result:
+            return result, name
     return "SURVIVED", ""
 
 
@@ -382,16 +411,21 @@ def open_survivors():
 
 
 def judge(row, slots):
-    # The trial gives up its slot before the proof, which takes slots of its own.
-    with slots.slot():
-        verdict, test = trial(row)
-    note = test
     proofs = equivalent_rows()
+    owed = open_survivors()
     # An open row's proof is known not to finish within its limit, so it is run by
     # `mutate.py prove` alone rather than in every run.
-    if verdict == "SURVIVED" and row["id"] in proofs and row["id"] not in open_survivors():
-        proved, note = prove(row, proofs[row["id"]], slots)
-        verdict = "EQUIV" if proved else "UNPROVED"
+    proving = row["id"] in proofs and row["id"] not in owed
+    expected = proving or row["id"] in known_survivors() or row["id"] in owed
+
+    # The proof of an expected survivor starts beside its trial, and counts only if the row
+    # survives its tests.
+    with concurrent.futures.ThreadPoolExecutor(1) as side:
+        proof = side.submit(prove, row, proofs[row["id"]], slots) if proving else None
+        verdict, note = trial(row, slots, together=expected)
+        if verdict == "SURVIVED" and proof:
+            proved, note = proof.result()
+            verdict = "EQUIV" if proved else "UNPROVED"
     return verdict, note
 
 
