@@ -19,11 +19,17 @@ COV_KNOWN       ?= skip
 
 VERILATOR_COV ?= verilator
 
-# The default -Os took 9 to 16 minutes to compile the top-level testbench. -O1 on the per-cycle
-# code builds it in about 2 minutes and runs it as fast.
 COV_FLAGS      = --binary --timing --assert --coverage-line --coverage-user \
-                 --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-                 -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(COV_CCACHE)'
+                 --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style
+
+# The default -Os took 9 to 16 minutes to compile the top-level testbench. -O1 on the per-cycle
+# code builds it in about 5 CPU minutes and runs it as fast.
+COV_MAKE_FLAGS  = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(COV_CCACHE)
+
+# Builds of every other top, and the reduced builds (-G), run for seconds, so their model code is
+# compiled at -O0, in about half the time. A run leaves the same coverage data at either level.
+COV_QUICK_FLAGS = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(COV_CCACHE)
+COV_OPTIMIZE   ?= ftr_tb_top tb_servo
 
 # Every build compiles the same Verilator runtime library, about 30 CPU seconds, so builds take it
 # from a compiler cache of their own where ccache is installed.
@@ -40,7 +46,9 @@ coverage: ted-ndv-gen load-cases model-cases
 	+@CCACHE_DIR=$(abspath $(COV_BUILD))/ccache \
 	  $(PYTHON) cov/cov_run.py --list $(COV_LIST) --build $(COV_BUILD) \
 	  --jobs $(COV_JOBS) --threads $(COV_THREADS) --models "$(SIM_MODELS)" \
-	  --verilator "$(VERILATOR_COV) $(COV_FLAGS)" $(if $(COV_ONLY),--only $(COV_ONLY)) \
+	  --verilator "$(VERILATOR_COV) $(COV_FLAGS)" --optimize "$(COV_OPTIMIZE)" \
+	  --make-flags "$(COV_MAKE_FLAGS)" --quick-flags "$(COV_QUICK_FLAGS)" \
+	  $(if $(COV_ONLY),--only $(COV_ONLY)) \
 	  --skip "$(COV_SKIP)" $(if $(filter skip,$(COV_KNOWN)),--skip-known); \
 	status=$$?; \
 	$(COV_REPORT) && exit $$status

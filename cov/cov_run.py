@@ -5,8 +5,9 @@
 # =============================================================================
 
 import argparse
-import concurrent.futures
 import hashlib
+import heapq
+import itertools
 import json
 import os
 import shlex
@@ -73,8 +74,10 @@ def build(key, folder, options):
     top, flist, params = key
     os.makedirs(folder, exist_ok=True)
     log = os.path.join(folder, "build.log")
+    optimized = top in options.optimize.split() and not params
+    flags = options.make_flags if optimized else options.quick_flags
     command = (shlex.split(options.verilator)
-               + ["-j", str(options.threads), "-F", os.path.abspath(flist)]
+               + ["-MAKEFLAGS", flags, "-j", str(options.threads), "-F", os.path.abspath(flist)]
                + [os.path.abspath(m) for m in options.models.split()]
                + list(params)
                + ["--top-module", top, "-Mdir", os.path.join(folder, "obj"), "-o", "sim"])
@@ -135,6 +138,9 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--verilator", required=True)
     parser.add_argument("--models", default="")
+    parser.add_argument("--make-flags", required=True)
+    parser.add_argument("--quick-flags", required=True)
+    parser.add_argument("--optimize", default="")
     parser.add_argument("--jobs", type=int, default=cores())
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900)
@@ -175,62 +181,93 @@ def main():
             print(f"{word} {test['name']:32s} {seconds:7.1f} s  {reason}", flush=True)
 
     # Every build and run holds a job slot, so at most --jobs are busy, or under make -j the slots
-    # that make gives.
-    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        pending = []
+    # that make gives. Waiting jobs start in rank order: the largest build, simulator runs, the
+    # other builds largest first, then runs longest first by their cycle limits.
+    queue = []
+    ready = threading.Condition(lock)
+    serial = itertools.count()
+    busy = [1]
+    crashes = []
 
-        def run_one(test, binary):
-            began = time.time()
-            # Runs sit as deep as the simulator's, because some plusargs hold relative paths.
-            folder = os.path.join(options.build, test["name"])
-            with slots.slot():
-                passed, reason, log = run(test, binary, folder, options)
-            report(test, passed, reason, time.time() - began, log)
+    def put(rank, work, *args):
+        with ready:
+            heapq.heappush(queue, (rank, next(serial), work, args))
+            ready.notify()
 
-        def simulate_one(test):
-            with slots.slot():
-                _, passed, reason, seconds, log = run_tests.run(simulated[test["name"]],
-                                                                options.build, options.timeout)
-            reason = "not run under Verilator, " + ("passed in the simulator" if passed
-                                                     else f"simulator run: {reason}")
-            report(test, passed, reason, seconds, log, simulator_only=True)
+    def worker():
+        while True:
+            with ready:
+                while not queue and busy[0]:
+                    ready.wait()
+                if not queue:
+                    ready.notify_all()
+                    return
+                _, _, work, args = heapq.heappop(queue)
+                busy[0] += 1
+            try:
+                work(*args)
+            except Exception as error:
+                crashes.append(f"{work.__name__}{args[:1]}: {error!r}")
+            with ready:
+                busy[0] -= 1
+                ready.notify_all()
 
-        def build_one(key):
-            began = time.time()
-            folder = os.path.join(options.build, "builds", build_name(key))
-            with slots.slot():
-                built, log = build(key, folder, options)
-            print(f"BUILD {build_name(key):40s} {time.time() - began:7.1f} s"
-                  f"{'' if built else '  failed (' + log + ')'}", flush=True)
-            # longest runs first, by their cycle limits
-            for test in sorted(groups[key], key=lambda t: -run_tests.cycles(simulated[t["name"]])):
-                if built:
-                    with lock:
-                        pending.append(pool.submit(run_one, test,
-                                                   os.path.join(folder, "obj", "sim")))
-                else:
-                    report(test, False, f"build failed ({log})", 0.0, log)
+    def run_one(test, binary):
+        began = time.time()
+        # Runs sit as deep as the simulator's, because some plusargs hold relative paths.
+        folder = os.path.join(options.build, test["name"])
+        with slots.slot():
+            passed, reason, log = run(test, binary, folder, options)
+        report(test, passed, reason, time.time() - began, log)
 
-        simulated = {t["name"]: t for t in run_tests.parse(options.list)}
-        builds = [pool.submit(simulate_one, test) for test in skipped]
+    def simulate_one(test):
+        with slots.slot():
+            _, passed, reason, seconds, log = run_tests.run(simulated[test["name"]],
+                                                            options.build, options.timeout)
+        reason = "not run under Verilator, " + ("passed in the simulator" if passed
+                                                 else f"simulator run: {reason}")
+        report(test, passed, reason, seconds, log, simulator_only=True)
 
-        # The smallest build runs first and alone, so that the Verilator runtime library that it
-        # compiles is in the compiler cache for every other build. The rest follow largest first,
-        # so the longest compile does not start last.
-        order = sorted(groups, key=lambda key: -source_bytes(key[1]))
+    def build_one(key):
+        began = time.time()
+        folder = os.path.join(options.build, "builds", build_name(key))
+        with slots.slot():
+            built, log = build(key, folder, options)
+        print(f"BUILD {build_name(key):40s} {time.time() - began:7.1f} s"
+              f"{'' if built else '  failed (' + log + ')'}", flush=True)
+        for test in groups[key]:
+            if built:
+                put((2, -run_tests.cycles(simulated[test["name"]])), run_one, test,
+                    os.path.join(folder, "obj", "sim"))
+            else:
+                report(test, False, f"build failed ({log})", 0.0, log)
+
+    simulated = {t["name"]: t for t in run_tests.parse(options.list)}
+    for test in skipped:
+        put((0, 1), simulate_one, test)
+
+    # The smallest build runs alone beside the largest, so that the Verilator runtime library that
+    # it compiles is in the compiler cache for every other build. The largest starts at once
+    # because its runs are the longest.
+    order = sorted(groups, key=lambda key: (-source_bytes(key[1]), -len(groups[key])))
+    if len(order) > 1:
+        put((0, 0), build_one, order.pop(0))
+    workers = [threading.Thread(target=worker) for _ in range(options.jobs)]
+    for thread in workers:
+        thread.start()
+    try:
         if order:
             build_one(order.pop())
-        builds += [pool.submit(build_one, key) for key in order]
-        for future in builds:
-            future.result()
-        while True:
-            with lock:
-                waiting = [f for f in pending if not f.done()]
-            if not waiting:
-                break
-            concurrent.futures.wait(waiting)
-        for future in pending:
-            future.result()
+        for key in order:
+            put((1, -source_bytes(key[1])), build_one, key)
+    finally:
+        with ready:
+            busy[0] -= 1
+            ready.notify_all()
+    for thread in workers:
+        thread.join()
+    if crashes:
+        sys.exit("coverage runner: " + "; ".join(crashes))
 
     # A known failing test is never merged, so it is not run at all.
     for test in known:

@@ -40,8 +40,13 @@ every build, as in the simulator runs. The Verilator options are listed below.
    * - ``-Wno-fatal -Wno-lint -Wno-style``
      - Warnings do not stop the build, because lint is checked by ``make lint``
    * - ``-MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'``
-     - The top-level testbench compiles in about 2 min instead of 9 to 16 min at the default -Os, and
-       runs as fast
+     - Builds of the tops in ``COV_OPTIMIZE`` (ftr_tb_top and tb_servo) without ``-G`` parameters,
+       whose runs are long. The
+       top-level testbench compiles in about 5 CPU minutes instead of 9 to 16 min at the default
+       -Os, and runs as fast
+   * - ``-MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1'``
+     - Every other build. Their runs take seconds, and the model code compiles in about
+       half the CPU time of -O1. A run leaves the same coverage data as at -O1
    * - ``-MAKEFLAGS 'OBJCACHE=ccache'``
      - The Verilator runtime library, about 30 CPU seconds of every build, is compiled once and then
        taken from the compiler cache in build/cov/ccache. It is left out where ccache is not installed
@@ -66,9 +71,10 @@ run folder is as deep as the simulator's, so relative case paths resolve the sam
 
 One build or run per core is active at a time (``COV_JOBS``), and each build compiles with two threads
 (``COV_THREADS``). Under ``make -j`` every build and run also takes one of make's job slots, so that
-coverage shares the cores with the other targets of the test command. The smallest build runs first
-and alone, which puts the runtime library into the compiler cache. The other builds follow largest
-first, and the runs of a build start longest first, by their cycle limits. ``COV_ONLY=<test>[,<test>]``
+coverage shares the cores with the other targets of the test command. The largest build starts at
+once, beside the smallest, which puts the runtime library into the compiler cache for the others.
+The other builds follow largest first. Runs waiting for a slot start longest first by their cycle
+limits, whichever build they come from. ``COV_ONLY=<test>[,<test>]``
 runs a subset. The target first writes the generated stimulus of make ted-ndv-gen, make load-cases and
 make model-cases.
 
