@@ -20,7 +20,7 @@ PARAMS_reduced     := -GCHANNELS=4 -GLINKS=2
 RTL_FLIST := rtl/ftr_top.f
 SIM_MODELS := rtl/common/sim/fakeram_256x64.sv
 
-.PHONY: all lint lint-format elab test sim sim-one build-one lint-one model-test model-budget model-cases ranging-bias \
+.PHONY: all lint lint-format elab test test-sims sim sim-one build-one lint-one model-test model-budget model-cases ranging-bias \
         ted-ndv ted-ndv-gen mutants mutants-prove load-cases clean
 
 all: lint elab test
@@ -69,7 +69,10 @@ elab:
 # Simulation
 # =============================================================================
 
-test: model-test ted-ndv model-cases load-cases
+# The model's own tests run beside the simulations, which do not wait for them.
+test: model-test ted-ndv test-sims
+
+test-sims: model-cases load-cases
 	+$(PYTHON) dv/run_tests.py --list dv/tests.list --build $(BUILD_DIR)/tests
 
 sim: load-cases $(if $(filter model_ranging,$(TEST)),model-cases)
