@@ -207,16 +207,16 @@ class Case:
 
             offered = self.offered_cycle(slot)
             planned = max(offered, channel["ready"])
+            shift = self.tick_shift(planned)
+            accepted = self.time_at_cycle(offered) + self.tick_shift(offered)
             latest = channel["last"]
-            if latest is not None and rate.expired(latest[0], self.time_at_cycle(planned)):
+            if latest is not None and rate.expired(latest[0] + shift, accepted):
                 latest = None
             reference = latest[1] if latest is not None else channel["mode"]
             if reference is not None and mode != reference:
                 m = max(profile.k, reference[0])
-                shift = self.tick_shift(planned)
                 pre = g.ir_window if g.grant_class == expect.CLASS_INITIAL else 2 * profile.window_pre
                 window_start = first + (slot.x - pre) * period + slot.scale
-                accepted = self.time_at_cycle(offered) + self.tick_shift(offered)
                 end = None if latest is None else latest[0] + shift
                 tick = rate.boundary(end, window_start, accepted, m)
                 channel["noticed"] = tick == rate.grid_ceil(accepted + rate.NOTICE_TICKS, m)
@@ -224,7 +224,18 @@ class Case:
                     slot.immediate = slot.immediate or expect.LATE
                     continue
                 floor = -math.inf if end is None else rate.grid_ceil(end, m) - shift
-                slot.boundary = rate.install(tick, floor, planned, self.jumps, self.time_at_cycle)
+                before = 1 << (reference[0] - 1)
+                reach = self.regs.horizon * period
+                slot.boundary, dropped = rate.install(tick, floor, planned, self.jumps, self.time_at_cycle,
+                                                      before, m, reach)
+
+                # A dropped switch leaves the set in effect and no earlier grant that took part
+                if dropped is not None:
+                    slot.immediate = slot.immediate or expect.EARLY
+                    slot.boundary = None
+                    channel["last"] = None
+                    channel["ready"] = dropped
+                    continue
                 channel["installed"] = (slot.boundary - first) / period
                 channel["ready"] = ((slot.boundary + config.latency + 4 - self.ts_start)
                                     * CYCLES_PER_TICK)
