@@ -34,6 +34,9 @@ ROLLOFFS = (0.25, 0.5, 1.0)
 NOT_CHECKED = 1 << 15
 OPEN_LEAD_TICKS = 256
 
+# A sync beat's instant from its cycle, against the grid of 2^S
+SYNC_SLACK_TICKS = 1.0
+
 # ----------------------------------------------------------------------------
 # Readers
 # ----------------------------------------------------------------------------
@@ -119,7 +122,9 @@ def anchors_of(case, beats):
     """Sync beats per channel as (rate k, sample index n, boundary B), in order.
 
     The rate comes from the spacing to the channel's next beat, so anchors of
-    both sides of a rate switch are kept.
+    both sides of a rate switch are kept. The first sample after a switch lies
+    on the rate boundary, which need not be a multiple of 2^S, so a beat far
+    from that grid takes the nearest sample instant of its rate instead.
     """
     step = 1 << case.regs.sync_shift
     by_channel = {}
@@ -133,7 +138,19 @@ def anchors_of(case, beats):
                 continue
             k = 1 + round(math.log2(max(items[n + 1][0] - cycle, 1) / CYCLES_PER_TICK))
             instant = case.ts_start + cycle / CYCLES_PER_TICK - latency
-            out.setdefault(channel, []).append((k, n, round(instant / step) * step))
+            boundary = round(instant / step) * step
+            if abs(instant - boundary) > SYNC_SLACK_TICKS:
+                period = 1 << (k - 1)
+                boundary = round(instant / period) * period
+            out.setdefault(channel, []).append((k, n, boundary))
+    return out
+
+
+def rate_switches(anchors):
+    """First sample index of each run of anchors at a new rate, per channel."""
+    out = {}
+    for channel, items in anchors.items():
+        out[channel] = [b[1] for a, b in zip(items, items[1:]) if a[0] != b[0]]
     return out
 
 
@@ -170,10 +187,28 @@ def timeline_start(start, jumps, ts_start, pre_ticks, accepted=None, not_before=
 
 
 def pick_anchor(anchors, k, start):
-    """Last anchor of the rate at or before the expected start, else the first of it."""
-    same = [a for a in anchors if a[0] == k]
-    before = [a for a in same if wrap_signed(start - a[2]) >= 0]
-    return (before or same)[-1 if before else 0]
+    """Anchor of the run of rate k in effect at the expected start.
+
+    Anchors come in runs of one rate. The run is the one that holds the start,
+    else the next run of rate k, because a grant's expected index is taken
+    with the anchor of its own boundary also where its start lies before it.
+    Within the run the last anchor at or before the start is taken, else the
+    run's first.
+    """
+    runs = []
+    for anchor in anchors:
+        if runs and runs[-1][0][0] == anchor[0]:
+            runs[-1].append(anchor)
+        else:
+            runs.append([anchor])
+    same = [(n, run) for n, run in enumerate(runs) if run[0][0] == k]
+    holding = [run for n, run in same
+               if wrap_signed(start - run[0][2]) >= 0
+               and (n + 1 == len(runs) or wrap_signed(start - runs[n + 1][0][2]) < 0)]
+    later = [run for _, run in same if wrap_signed(start - run[0][2]) < 0]
+    run = (holding or later or [same[-1][1]])[0]
+    before = [a for a in run if wrap_signed(start - a[2]) >= 0]
+    return before[-1] if before else run[0]
 
 
 def load(folder):
@@ -222,6 +257,16 @@ def load(folder):
         elif not slot.immediate:
             slot.immediate = NOT_CHECKED
         case.slots.append(slot)
+
+    # Windows cut at a rate switch seen in the sample stream
+    switches = rate_switches(anchors)
+    for slot in case.slots:
+        if slot.immediate:
+            continue
+        start, stop = slot.span
+        passed = [n for n in switches.get(slot.grant.channel, []) if n < stop]
+        if passed and passed[-1] > start:
+            slot.span, slot.cut = (passed[-1], stop), True
 
     # Windows cut at a rate boundary, on channels of one rate where a jump can move the boundary
     if jumps:

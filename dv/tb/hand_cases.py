@@ -20,6 +20,7 @@ from ftr_model import expect as model_expect  # noqa: E402
 from ftr_model import ranging as model_ranging  # noqa: E402
 from ftr_model import receiver as model_receiver  # noqa: E402
 from ftr_model import regs as model_regs  # noqa: E402
+from ftr_model import rate as model_rate  # noqa: E402
 from ftr_model import rrc as model_rrc  # noqa: E402
 import check_case  # noqa: E402
 import make_case  # noqa: E402
@@ -37,7 +38,6 @@ CFO_TOLERANCE = 1024
 POWER_TOLERANCE = 128
 PREAMBLE_SYMBOLS = 32
 DEADLINE_MARGIN = 256
-NOTICE_TICKS = 128
 REPORT_LATENCY = 512
 REPORT_TAIL_SAMPLES = 8
 
@@ -275,10 +275,8 @@ def plan_channel(case, channel):
             latest = (previous.t_start + channel.calibration / 256.0 + previous_post
                       + previous.length * previous.symbol_ticks)
             earliest = burst.t_start + channel.calibration / 256.0 - pre_ticks
-            grid = 2 ** (max(previous.k, burst.k) - 1)
             accepted = math.floor(case.ticks_of(burst.grant_cycle))
-            boundary = math.ceil(max(latest, (latest + earliest) / 2.0, accepted + NOTICE_TICKS)
-                                 / grid) * grid
+            boundary = model_rate.boundary(latest, earliest, accepted, max(previous.k, burst.k))
             segments.append((boundary, burst.k))
             case.boundaries.setdefault(channel.number, []).append((boundary, burst.k))
 
@@ -287,7 +285,7 @@ def plan_channel(case, channel):
             if boundary > opening:
                 closing = burst.t_start + channel.calibration / 256.0 + post_ticks
                 closing = math.ceil(closing / burst.sample_ticks) * burst.sample_ticks
-                burst.cut = "late" if boundary >= closing else "cut"
+                burst.cut = "late" if boundary >= closing else boundary
         post_samples = post_ticks // burst.sample_ticks
         burst.deadline = (burst.t_start + (post_samples // 2 + burst.length + 16)
                           * burst.symbol_ticks + DEADLINE_MARGIN)
@@ -336,9 +334,18 @@ def waveform(channel, instants, rates, rng):
 def expected_report(channel, burst):
     if burst.cut == "late":
         return LATE, ALL_FLAGS, 0, 0, 0
-    if burst.cut == "cut":
-        # Whether the correlator still finds a burst at the cut edge is not computed here
-        return OUT_OF_WINDOW, ALL_FLAGS & ~(FOUND | NO_ENERGY | COLLISION), 0, 0, burst.length
+    if burst.cut is not None:
+        # The correlator's first position is the boundary sample, which the strongest burst must follow
+        centre = (burst.t_start + channel.calibration / 256.0
+                  + burst.arrivals[0][0] * burst.symbol_ticks)
+        if centre - burst.cut < burst.sample_ticks:
+            raise ValueError(f"burst {burst.tag:#x} lies less than a sample after its cut window's start")
+        flags, mask, offset, tolerance, symbols = found_report(burst)
+        return flags | OUT_OF_WINDOW, mask, offset, tolerance, symbols
+    return found_report(burst)
+
+
+def found_report(burst):
     if burst.flags is not None:
         flags = burst.flags
     elif burst.arrivals:
@@ -581,6 +588,8 @@ def write_case(case, root):
         for channel in case.channels:
             for burst in channel.bursts:
                 flags = expected_report(channel, burst)[0]
+                if burst.cut is not None:
+                    flags &= ~OUT_OF_WINDOW
                 if (flags != FOUND or burst.dropped or len(burst.arrivals) != 1
                         or burst.tag not in measured):
                     continue
@@ -704,7 +713,11 @@ def rate_guard():
     """Rate changes at the minimum guard at the slow end, and after initial ranging.
 
     Channel 0 changes from k = 5 (set 0) to k = 6 (set 1) and back, 8 symbols
-    after each burst's last granted symbol (DR-2). Channel 1 has an
+    after each burst's last granted symbol (DR-2). On the way back the second
+    burst's latest end lies at the third grant's expected start, so the
+    boundary cuts the third window two samples past that start. The third
+    burst arrives 1.7 symbols late, after the cut, and is found with out of
+    window. Channel 1 has an
     initial-ranging grant at k = 2 with a window of 32 symbols and a modem 10
     symbols late, then a data grant at k = 1 whose window starts 8 symbols
     after the latest end of the first burst (R2-2).
@@ -715,7 +728,7 @@ def rate_guard():
     channel.bursts.append(Burst(tag=0xB1, length=48, arrivals=[(0.3, 1.0)], lead_symbols=8))
     channel.bursts.append(Burst(tag=0xB2, length=48, arrivals=[(-0.35, 1.0)], guard_symbols=8,
                                 mode=(6, 5, 1, 0)))
-    channel.bursts.append(Burst(tag=0xB3, length=48, arrivals=[(0.2, 1.0)], guard_symbols=8))
+    channel.bursts.append(Burst(tag=0xB3, length=48, arrivals=[(1.7, 1.0)], guard_symbols=8))
     case.channels.append(channel)
 
     window = 32
