@@ -34,6 +34,9 @@ ROLLOFFS = (0.25, 0.5, 1.0)
 NOT_CHECKED = 1 << 15
 OPEN_LEAD_TICKS = 256
 
+# Raw samples past the window's stop that its last position needs: 8 - 1 + 62
+WINDOW_CLOSE_SAMPLES = 69
+
 # A sync beat's instant from its cycle, against the grid of 2^S
 SYNC_SLACK_TICKS = 1.0
 
@@ -169,8 +172,8 @@ def timeline_start(start, jumps, ts_start, pre_ticks, accepted=None, not_before=
     taken as open from OPEN_LEAD_TICKS before their first position, and never
     before the grant's acceptance, so a grant accepted after a jump is read in
     the new scale. not_before is the earliest instant on the case timeline at
-    which the window can open, the previous grant's latest end where the
-    grant waits for a rate switch.
+    which the window can open: the previous grant's window close, or its
+    latest end where the grant waits for a rate switch, whichever is later.
     """
     shift = 0.0
     for cycle, amount in jumps:
@@ -227,6 +230,7 @@ def load(folder):
     anchors = anchors_of(case, case.beats)
     jumps = jumps_of(folder)
     last_mode = {}
+    closes = {}
 
     for r in rows(folder / "grants.txt"):
         cycle, channel, tag, minislot, length, grant_class, profile, window = (int(v) for v in r[:8])
@@ -244,8 +248,9 @@ def load(folder):
         mode = (prof.k, prof.coef_set)
         previous = last_mode.get(channel)
         waits = previous[1] if previous is not None and previous[0] != mode else None
+        limits = [t for t in (waits, closes.get(channel)) if t is not None]
         start = timeline_start(start, jumps, case.ts_start, pre << prof.k, accepted=cycle,
-                               not_before=waits)
+                               not_before=max(limits) if limits else None)
         if int(report[6]):
             post = window if grant_class == 2 else 2 * prof.window_post
             last_mode[channel] = (mode, start + (post + 2 * length) * (1 << (prof.k - 1)))
@@ -254,6 +259,10 @@ def load(folder):
             _, n, boundary = pick_anchor(anchors[channel], prof.k, start)
             slot.x = n + wrap_signed(start - boundary) / (1 << (prof.k - 1))
             slot.span = expect.window(g, prof, slot.x)
+
+            # The window closes when the last raw sample of its last position is presented
+            last = slot.span[1] + WINDOW_CLOSE_SAMPLES
+            closes[channel] = boundary + (last - n) * (1 << (prof.k - 1)) + config.latency
         elif not slot.immediate:
             slot.immediate = NOT_CHECKED
         case.slots.append(slot)
