@@ -37,6 +37,9 @@ OPEN_LEAD_TICKS = 256
 # Raw samples past the window's stop that its last position needs: 8 - 1 + 62
 WINDOW_CLOSE_SAMPLES = 69
 
+# SYNC_SHIFT of 31 is taken as 30
+SYNC_SHIFT_MAX = 30
+
 # A sync beat's instant from its cycle, against the grid of 2^S
 SYNC_SLACK_TICKS = 1.0
 
@@ -64,7 +67,7 @@ def register_image(path):
     store = burst.reset_preamble_store()
     for address, data in ((int(a, 16), int(d, 16)) for a, d in rows(path)):
         if address == regs.BURST_CTRL:
-            image.sync_shift = data & 0x1F
+            image.sync_shift = min(data & 0x1F, SYNC_SHIFT_MAX)
         elif regs.PROFILE_BASE <= address < regs.COEF_BASE:
             profile = image.profiles[(address - regs.PROFILE_BASE) // regs.PROFILE_STRIDE]
             decode_profile(profile, address % regs.PROFILE_STRIDE, data)

@@ -200,6 +200,7 @@ class Case:
         self.irq_enable = 0
         self.link1_asymmetry_ns = 0.0
         self.strobes = False
+        self.sync_register = None
         self.boundaries = {}
         self.symbol_values = True
         self.coefficient_gains = {}
@@ -398,7 +399,7 @@ def strobe_windows(case, last_cycle):
 
 def registers(case):
     lines = [(REG_CTRL, 0x0 if case.keys.get("time_source", "jump") == "jump" else 0x1),
-             (REG_BURST_CTRL, case.sync_shift | (PDET_SHIFT << 8))]
+             (REG_BURST_CTRL, (case.sync_register or case.sync_shift) | (PDET_SHIFT << 8))]
     if case.irq_enable:
         lines.append((REG_IRQ_ENABLE, case.irq_enable))
     if case.keys.get("time_source") == "link":
@@ -739,6 +740,50 @@ def rate_guard():
     guard = (window * 2 + 8 * 2) // 2 + 8
     channel.bursts.append(Burst(tag=0xC2, length=48, arrivals=[(0.6, 1.0)], guard_symbols=guard,
                                 mode=(1, 0, 0, 0)))
+    case.channels.append(channel)
+    return case
+
+
+# Guard and window before the later grant, in k = 1 symbols, that leave 24 ticks from a k = 6
+# burst's latest end to the next window
+CAP_GUARD_SYMBOLS = 160
+CAP_WINDOW = (20, 4)
+
+
+def rate_cap():
+    """Rate change whose midpoint rounds past the later window's start.
+
+    Grant 0x41 runs at k = 6 and ends its latest possible burst on a
+    multiple of 32 ticks. The window of grant 0x42 at k = 1 starts 24 ticks
+    later, so the midpoint rounds up on the 32-tick grid to 8 ticks past the
+    window start. The boundary is capped at the grid point at or before the
+    window start, which is the first burst's latest end, so the window is not
+    cut. The second burst arrives 6 samples into its window, before the
+    rounded midpoint. The symbol strobes check the boundary's tick.
+    """
+    case = Case("rate_cap", ts_start=0x0710_0000)
+    case.strobes = True
+    channel = Channel(0, k=6, profile=9, latency=4.0)
+    channel.bursts.append(Burst(tag=0x41, length=32, arrivals=[(0.2, 1.0)], lead_symbols=8))
+    channel.bursts.append(Burst(tag=0x42, length=64, arrivals=[(-17.0, 1.0)],
+                                guard_symbols=CAP_GUARD_SYMBOLS, mode=(1, 0, 0, 0),
+                                fields={"window": CAP_WINDOW}))
+    case.channels.append(channel)
+    return case
+
+
+def sync_shift_max():
+    """SYNC_SHIFT written as 31, which the block takes as 30.
+
+    The channelizer raises sync on multiples of 2^30 ticks, and the channel's
+    only sync beat lies at 0x4000_0000, halfway between two multiples of
+    2^31. Both grants must be placed from that beat.
+    """
+    case = Case("sync_shift_max", ts_start=0x4000_0000 - 60, sync_shift=30)
+    case.sync_register = 31
+    channel = Channel(0, k=1, profile=0, latency=3.5)
+    channel.bursts.append(Burst(tag=0x71, length=64, arrivals=[(0.25, 1.0)]))
+    channel.bursts.append(Burst(tag=0x72, length=64, arrivals=[(-0.4, 1.0)], guard_symbols=8))
     case.channels.append(channel)
     return case
 
@@ -1569,6 +1614,8 @@ CASES = {
     "wrap": wrap,
     "rate_guard": rate_guard,
     "rate_idle": rate_idle,
+    "rate_cap": rate_cap,
+    "sync_shift_max": sync_shift_max,
     "link_stress": link_stress,
     "failover": failover,
     "jump_queued": jump_queued,

@@ -1105,6 +1105,75 @@ def jump_coef_back():
     return built
 
 
+# A forward jump that leaves a pending boundary behind, a backward one that pushes it past the horizon
+BEHIND_WINDOW = 120
+DROP_JUMP_TICKS = -12032
+DROP_LATER_GRANTS = 18
+
+
+def jump_rate_behind():
+    """Forward jump of 4,096 ticks that leaves a pending set change behind the timestamp.
+
+    The second grant of channel 0 changes to set 1 and is named in the new
+    scale, so its boundary is planned 4,096 ticks late. The jump moves the
+    boundary back onto its floor, the first burst's latest end, which lies
+    behind the timestamp, so the boundary moves on to NOTICE past the jump.
+    That cuts the second grant's initial-ranging window of 120 samples each
+    side, and its burst, 60 samples late, is found with out of window.
+    Channel 1 has the same grants on set 0 and its window is not cut.
+    """
+    built, rng = directed_jump_case("jump_rate_behind", 77)
+    renamed = []
+    for channel, profile in ((0, 11), (1, 0)):
+        tag = 0x0B81 + 0x10 * channel
+        first = built.grant(channel, tag, 300, 64, DATA, 0, offer=250)
+        arrive(first, rng.uniform(-5, 5))
+        second = built.grant(channel, tag + 1, 780, 48, INITIAL, profile, ir_window=BEHIND_WINDOW,
+                             offer=260)
+        arrive(second, 60)
+        third = built.grant(channel, tag + 2, 1100, 64, DATA, profile, offer=1000)
+        arrive(third, rng.uniform(-5, 5))
+        renamed += [second, third]
+    directed_jump(built, renamed)
+    built.build()
+    for slot in renamed:
+        new_scale(slot)
+    built.events = [(DIRECTED_JUMP_CYCLE, "jump", DIRECTED_JUMP_TICKS * 65536)]
+    return built
+
+
+def jump_rate_drop():
+    """Backward jump of 12,032 ticks that pushes a pending set change past the horizon.
+
+    Channel 0's second grant changes to set 1 with its boundary ahead of the
+    jump. The jump keeps the boundary's tick value, 12,032 samples later, past
+    HORIZON (8,192 samples), so the switch is dropped and the grant is
+    reported early. The channel stays on set 0, and the 18 later grants of set
+    1, offered after the jump and named in the new scale, get a boundary
+    against set 0 and are found. Channel 1 has later grants of set 0 beside
+    them, so the grant port must keep accepting.
+    """
+    built, rng = directed_jump_case("jump_rate_drop", 78)
+    renamed = []
+    for channel, profile in ((0, 11), (1, 0)):
+        tag = 0x0BA1 + 0x20 * channel
+        first = built.grant(channel, tag, 300, 64, DATA, 0, offer=250)
+        arrive(first, rng.uniform(-5, 5))
+        if channel == 0:
+            built.grant(channel, tag + 1, 1100, 64, DATA, profile, offer=260)
+        for n in range(DROP_LATER_GRANTS):
+            later = built.grant(channel, tag + 2 + n, 1500 + 200 * n, 64, DATA, profile,
+                                offer=1000 + 200 * n)
+            arrive(later, rng.uniform(-5, 5))
+            renamed.append(later)
+    directed_jump(built, renamed, DROP_JUMP_TICKS)
+    built.build()
+    for slot in renamed:
+        new_scale(slot, DROP_JUMP_TICKS)
+    built.events = [(DIRECTED_JUMP_CYCLE, "jump", DROP_JUMP_TICKS * 65536)]
+    return built
+
+
 def window_pre(built, slot):
     g = slot.grant
     if g.grant_class == INITIAL:
@@ -1122,6 +1191,8 @@ CASES = {
     "jump_coef_boundary": jump_coef_boundary,
     "jump_coef_forward": jump_coef_forward,
     "jump_coef_back": jump_coef_back,
+    "jump_rate_behind": jump_rate_behind,
+    "jump_rate_drop": jump_rate_drop,
     "stall_short": stall_short,
     "stall_report": stall_report,
     "ir_max_window": ir_max_window,
