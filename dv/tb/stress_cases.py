@@ -874,8 +874,10 @@ def unanchored_coef_overlap():
     unanchored. Its minislot lies after the channel's next two grants, which
     are offered once the channel is anchored and use profile 12
     (coefficient set 2). Their rate boundary therefore follows a grant that
-    ends after their windows start. Channel 1 has the same grants on profile
-    0. Both bursts of channel 0 must be demodulated with set 2.
+    ends after their windows start. The boundary to set 2 never lies before
+    that end, so both are reported late. A third grant of each channel lies
+    after the unanchored grant's latest end, and channel 0's must be
+    demodulated with set 2. Channel 1 has the same grants on profile 0.
     """
     built, rng = directed_jump_case("unanchored_coef_overlap", 74)
     built.profile(12, k=1, coef_set=2)
@@ -886,6 +888,9 @@ def unanchored_coef_overlap():
             slot = built.grant(channel, tag + 2 + n, 1350 + 300 * n, 64, DATA, profile,
                                offer=1200 + 300 * n)
             arrive(slot, rng.uniform(-5, 5))
+    for channel, profile in ((0, 12), (1, 0)):
+        slot = built.grant(channel, 0x0E25 + 0x10 * channel, 2400, 64, DATA, profile, offer=2000)
+        arrive(slot, rng.uniform(-5, 5))
     prompt = built.forced_grant(0, 0x0E22, 2050, 64, DATA, 0, expect.UNANCHORED)
     built.slots.remove(prompt)
     built.slots.insert(0, prompt)
