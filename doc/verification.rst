@@ -551,8 +551,17 @@ and one burst carries BPSK data. SYNC_SHIFT is 5 in every case.
        symbols. Channel 1 has an initial-ranging grant at k = 2 (window of 32 symbols, modem 10 symbols
        late), then a data grant at k = 1 whose window starts 8 symbols after the latest end of the first
        burst (R2-2). The boundary back to k = 5 lies on the latest end of 0xB2, 2 samples past the
-       expected start of 0xB3, so the window of 0xB3 is cut and its burst, 0.4 sample late, lies below
-       the cut. Out of window is expected, and found, no energy and collision are not compared
+       expected start of 0xB3, so the window of 0xB3 is cut. Its burst is 1.7 symbols late, after
+       the cut, and is expected found with out of window and its offset, fields and symbols
+   * - rate_cap
+     - Channel 0 at k = 6 (set 0), then a grant at k = 1 whose window of -20 to +4 symbols starts 24
+       ticks after the first burst's latest end, which lies on the 32-tick grid. The midpoint rounds
+       to 8 ticks past that window start, so the boundary is capped on the latest end and the window
+       is not cut. The burst lies 6 samples into the window. Symbol strobes are checked across the
+       boundary
+   * - sync_shift_max
+     - Channel 0 at k = 1 with SYNC_SHIFT written as 31, which is taken as 30. The channel's one sync
+       beat lies at tick 0x4000_0000, halfway between two multiples of 2^31, and two grants follow it
    * - rate_idle
      - Channel 0 at k = 1 (set 0), then about 1 ms later a grant at k = 2 (set 1) accepted 800 ticks
        before its window, when the midpoint between the two grants lies in the past. The channelizer
@@ -761,6 +770,12 @@ and top_prof_start_reduced is ftr_tb_apb_regs.
    * - top_rate_idle
      - +case=dv/tests/cases/rate_idle
      - Rate and coefficient set change after an idle channel, boundary placed from the acceptance
+   * - top_rate_cap
+     - +case=dv/tests/cases/rate_cap
+     - Boundary capped at the grid point at or before the later window's start, strobes across it
+   * - top_sync_shift_max
+     - +case=dv/tests/cases/sync_shift_max
+     - SYNC_SHIFT of 31 taken as 30
    * - top_profile_snapshot
      - +case=dv/tests/cases/profile_snapshot
      - Coefficient set change at the same rate, profiles rewritten while a grant is open or
@@ -900,7 +915,8 @@ grants cannot bring it inside. Unanchored grants go to a channel that gets no sa
        5,000, before its first sync beat, which is reported unanchored. Its minislot lies after the
        channel's next two grants, of coefficient set 2, so it ends after their windows start. It was
        planned like any grant, and the boundary to set 2 never lies before its latest end, so both
-       later grants are reported late. Channel 1 has the same two grants with set 0, found
+       later grants are reported late. A third grant of set 2 after that end is found, demodulated
+       with set 2. Channel 1 has the same three grants with set 0, found
    * - stress_jump
      - Random traffic on channels 0 to 3 at k = 1, 1, 2 and 3 across the 2^32 tick wrap (case
        cycle 225,000), with commanded jumps of +4,096 ticks at case cycle 140,000 and -512 ticks
@@ -938,6 +954,19 @@ grants cannot bring it inside. Unanchored grants go to a channel that gets no sa
        second grant's window start. On channel 0 that grant has an initial-ranging window of 300
        symbols and a burst 200 samples late, found with out of window. On channel 1 its data window
        lies wholly before the boundary and it is reported late
+   * - jump_rate_behind
+     - Channel 0 with a 64-symbol grant of set 0, then an initial-ranging grant of set 1 (W = 120
+       samples, burst 60 samples late) named in the new scale, both accepted before a jump of +4,096
+       ticks that lands after the first burst's latest end. The boundary falls back on that end,
+       behind the timestamp, and moves on to NOTICE past the jump, which cuts the second window. It
+       is expected found with out of window. A third grant of set 1 follows. Channel 1 has the same
+       grants with set 0, not cut
+   * - jump_rate_drop
+     - Channel 0 with a grant of set 0 and a grant of set 1 whose boundary is pending at a jump of
+       -12,032 ticks. The boundary keeps its tick value, more than HORIZON samples ahead, so the
+       switch is dropped and the grant is reported early. 18 grants of set 1, offered after the jump
+       and named in the new scale, are found on set 1 from a boundary against set 0. Channel 1 has
+       18 grants of set 0 beside them
 
 The tests of these cases are listed below.
 
@@ -982,6 +1011,11 @@ The tests of these cases are listed below.
      - A jump larger than the gap between two grants of different coefficient sets while the
        earlier burst is in progress, the boundary on its floor, a window cut by the boundary and a
        window cut to nothing
+   * - jump_rate_behind, jump_rate_drop
+     - +case=dv/tests/cases/<name>
+     - A boundary that a forward jump leaves behind the timestamp moves to NOTICE past the jump and
+       cuts the window, and one that a backward jump pushes past the horizon is dropped, its grant
+       early, and the channel and the grant port keep planning and accepting
    * - stall_short, stall_report
      - +case=dv/tests/cases/<name>
      - Stalls of the output ports that lose no sample only delay the reports and symbols
@@ -992,9 +1026,12 @@ The tests of these cases are listed below.
 
 Because the cases sit in dv/tests/cases/, ``make model-test`` also runs the float receiver over them
 (check_case.py), and it agrees with every found flag and offset of their expect.txt. check_case.py
-reads a grant accepted after a jump, or one that waits for a rate switch installed after it, in the
-new scale, and plans the rate boundaries of a case with jumps by the model's rule (ftr_model/rate.py)
-to find the windows that a boundary cuts.
+reads a grant in the new scale when it was accepted after a jump, or when its window could not have
+opened before the jump because its predecessor's window had not closed or its rate switch was still
+to come. It plans the rate boundaries of a case with jumps by the model's rule (ftr_model/rate.py) to
+find the windows that a boundary cuts. On a channel whose rate changes it takes each run of one rate
+from the sample stream, places a grant with the anchor of the run in effect at its expected start, and
+cuts its window at the first sample of that run.
 
 The cases that the reference model writes (dv/tests/cases/model_*) run on the same testbench with the
 same line format, one test per case folder. model_rolloffs runs 30 bursts at
@@ -1385,6 +1422,10 @@ The cover points of the top-level plan are listed below with the test that reach
      - jump_coef_forward, jump_coef_back
    * - Rate change after an idle channel, boundary placed NOTICE after the acceptance
      - top_rate_idle
+   * - Boundary capped below a rounded midpoint, SYNC_SHIFT of 31
+     - top_rate_cap, top_sync_shift_max
+   * - Boundary left behind by a forward jump, boundary dropped past the horizon by a backward jump
+     - jump_rate_behind, jump_rate_drop
    * - Server frames with CRC errors, cable asymmetry, 20 ppm, stamp noise, link drop and holdover
      - top_link_stress
    * - Link 1, failover with a bias, holdover with both links down, return of a link after holdover
