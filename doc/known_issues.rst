@@ -51,20 +51,6 @@ listed below.
        one that the testbench's lane model takes in the first cycle, before reset, from the lanes'
        random state: ftr_grant_rate_tb.sv, which ignores jobs during reset, showed the same failure
        on one seed before it did
-   * - top_rate_cap
-     - The rate stage rounds the midpoint up to the 32-tick grid without the cap at the later window's
-       start, so the boundary lies 32 ticks after the first burst's latest end. Channel 0 keeps k = 6
-       strobes past it, and grant 0x42's burst, 6 samples into its window, is demodulated with
-       every symbol far from its point
-   * - top_sync_shift_max
-     - SYNC_SHIFT 31 is used as written. The one sync beat at tick 0x4000_0000 then anchors the channel
-       2^30 ticks away, and both grants are reported late with no symbols
-   * - jump_rate_behind
-     - A boundary that the jump leaves behind the timestamp takes effect at once instead of NOTICE past
-       the jump, so grant 0x0B82's window is not cut and its report lacks out of window
-   * - jump_rate_drop
-     - The boundary that the backward jump pushes 12,032 samples ahead is kept. Channel 0's planning
-       waits for it, so no report after 0x0BA1 leaves on that channel within the case
 
 Missed targets
 ==============
