@@ -34,9 +34,7 @@ module ftr_servo
   localparam int F_HALF_W = F_W / 2;
   localparam int WIDE_W = MUL_W + F_FRAC;
   localparam int TARGET_W = NCO_CORR_W + 3;
-  localparam int EMA_SHIFT = 4;
   localparam int HALF_W = TS_W / 2;
-  localparam int EMA_LOW_W = HALF_W + EMA_SHIFT;
   localparam int MUL_HALF_W = MUL_W / 2;
   localparam int THRESHOLD_W = 32;
   // The bias ramps at the phase rate of SLEW_LIMIT / 32 (3 x SLEW_LIMIT / 2^18 units per exchange),
@@ -46,8 +44,6 @@ module ftr_servo
   localparam int BIAS_W = BIAS_SUM_W - BIAS_SHIFT;
   localparam int CLEAN_HOLD = 16;
   localparam int CLEAN_W = 5;
-  localparam int FRESH_CYCLES = 16 * CYCLES_PER_EXCHANGE;
-  localparam int AGE_W = $clog2(FRESH_CYCLES + 1);
   localparam int STEP_WAIT = 15;
   localparam int COUNT_W = 8;
   localparam int GEAR_W = 5;
@@ -56,11 +52,11 @@ module ftr_servo
   // Link inputs
   // ===========================================================================
 
-  logic                   x_valid [LINKS_MAX];
-  logic                   x_clean [LINKS_MAX];
-  logic                   x_up    [LINKS_MAX];
-  logic signed [TS_W-1:0] x_offset[LINKS_MAX];
-  logic        [TS_W-1:0] x_delay [LINKS_MAX];
+  logic [LINKS_MAX-1:0]           x_valid;
+  logic [LINKS_MAX-1:0]           x_clean;
+  logic [LINKS_MAX-1:0]           x_up;
+  logic [LINKS_MAX-1:0][TS_W-1:0] x_offset;
+  logic [LINKS_MAX-1:0][TS_W-1:0] x_delay;
 
   assign x_valid[0]  = xchg0.valid;
   assign x_clean[0]  = xchg0.clean;
@@ -73,100 +69,24 @@ module ftr_servo
   assign x_offset[1] = xchg1.offset;
   assign x_delay[1]  = xchg1.delay;
 
-  // ===========================================================================
-  // Filtered offset per link
-  // ===========================================================================
-
-  logic signed [          TS_W-1:0] link_offset_q  [LINKS_MAX];
-  logic        [          TS_W-1:0] link_delay_q   [LINKS_MAX];
-  logic signed [          TS_W-1:0] ema_q          [LINKS_MAX];
-  logic        [       EMA_LOW_W:0] ema_diff_low_q [LINKS_MAX];
-  logic        [TS_W-EMA_LOW_W-1:0] ema_diff_high_q[LINKS_MAX];
-  logic        [          HALF_W:0] ema_low_q      [LINKS_MAX];
-  logic        [        HALF_W-1:0] ema_low_ahead  [LINKS_MAX];
-  logic                             ema_valid_q    [LINKS_MAX];
-  logic        [               1:0] ema_stage_q    [LINKS_MAX];
-  logic                             ready_q        [LINKS_MAX];
-  logic        [         AGE_W-1:0] age_q          [LINKS_MAX];
-  logic                             fresh          [LINKS_MAX];
-  logic                             current        [LINKS_MAX];
-  logic                             consume        [LINKS_MAX];
-
-  for (genvar l = 0; l < LINKS_MAX; l++) begin : g_link
-    always_ff @(posedge clk) begin
-      if (!rst_n || ts.jump) begin
-        ema_valid_q[l] <= 1'b0;
-        ema_stage_q[l] <= '0;
-        ready_q[l]     <= 1'b0;
-      end else begin
-        ema_stage_q[l] <= {ema_stage_q[l][0], x_valid[l] && x_clean[l]};
-        if (ema_stage_q[l][1]) begin
-          ema_valid_q[l] <= 1'b1;
-          ready_q[l]     <= 1'b1;
-        end else if (consume[l]) begin
-          ready_q[l] <= 1'b0;
-        end
-      end
-    end
-
-    // The difference starts on the exchange itself, one cycle ahead of the rest of the filter.
-    // This holds because the delay unit never presents exchanges closer than three cycles apart.
-    always_ff @(posedge clk) begin
-      if (x_valid[l] && x_clean[l]) begin
-        link_offset_q[l]  <= x_offset[l];
-        link_delay_q[l]   <= x_delay[l];
-        ema_diff_low_q[l] <= {1'b0, x_offset[l][EMA_LOW_W-1:0]} - {1'b0, ema_q[l][EMA_LOW_W-1:0]};
-      end
-
-      // high half of the difference, low half of the average
-      if (ema_stage_q[l][0]) begin
-        ema_diff_high_q[l] <= link_offset_q[l][TS_W-1:EMA_LOW_W] - ema_q[l][TS_W-1:EMA_LOW_W] -
-            ema_diff_low_q[l][EMA_LOW_W];
-        if (ema_valid_q[l]) begin
-          ema_low_q[l] <= {1'b0, ema_q[l][HALF_W-1:0]} +
-              {1'b0, ema_diff_low_q[l][EMA_LOW_W-1:EMA_SHIFT]};
-        end else begin
-          ema_low_q[l] <= {1'b0, link_offset_q[l][HALF_W-1:0]};
-        end
-      end
-
-      // high half of the average, both halves written together
-      if (ema_stage_q[l][1]) begin
-        ema_q[l][HALF_W-1:0] <= ema_low_q[l][HALF_W-1:0];
-        if (ema_valid_q[l]) begin
-          ema_q[l][TS_W-1:HALF_W] <= ema_q[l][TS_W-1:HALF_W] +
-              HALF_W'($signed(ema_diff_high_q[l])) + ema_low_q[l][HALF_W];
-        end else begin
-          ema_q[l][TS_W-1:HALF_W] <= link_offset_q[l][TS_W-1:HALF_W];
-        end
-      end
-    end
-
-    assign ema_low_ahead[l] = ema_stage_q[l][1] ? ema_low_q[l][HALF_W-1:0] : ema_q[l][HALF_W-1:0];
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        age_q[l] <= AGE_W'(FRESH_CYCLES);
-      end else if (x_valid[l] && x_clean[l]) begin
-        age_q[l] <= '0;
-      end else if (age_q[l] != AGE_W'(FRESH_CYCLES)) begin
-        age_q[l] <= age_q[l] + 1'b1;
-      end
-    end
-
-    assign fresh[l]   = ema_valid_q[l] && (age_q[l] != AGE_W'(FRESH_CYCLES));
-    assign current[l] = x_up[l] && fresh[l];
-  end
+  logic [LINKS_MAX-1:0] ready;
+  logic [LINKS_MAX-1:0] fresh;
+  logic [LINKS_MAX-1:0] current;
+  logic [LINKS_MAX-1:0] consume;
+  logic [     TS_W-1:0] active_offset;
+  logic [     TS_W-1:0] active_delay;
+  logic [     TS_W-1:0] active_ema;
+  logic [     TS_W-1:0] bias_candidate;
 
   // ===========================================================================
   // Configuration terms
   // ===========================================================================
 
-  logic [         2:0] freq_log_q;
-  logic [  BIAS_W-1:0] bias_max_q;
-  logic [  BIAS_W-1:0] bias_limit;
-  logic [  BIAS_W-1:0] bias_limit_neg;
-  logic [TARGET_W-1:0] lock_high_q;
+  logic [          2:0] freq_log_q;
+  logic [   BIAS_W-1:0] bias_max_q;
+  logic [   BIAS_W-1:0] bias_limit;
+  logic [   BIAS_W-1:0] bias_limit_neg;
+  logic [ TARGET_W-1:0] lock_high_q;
 
   assign bias_limit     = (bias_max_q == '0) ? BIAS_W'(1) : bias_max_q;
   assign bias_limit_neg = -bias_limit;
@@ -233,7 +153,6 @@ module ftr_servo
   logic         [         TS_W-1:0] abs_error_q;
   logic         [         TS_W-1:0] abs_ema_q;
   logic signed  [         TS_W-1:0] bias_q;
-  logic signed  [         TS_W-1:0] bias_candidate;
   logic signed  [         TS_W-1:0] bias_step_q;
   logic signed  [         TS_W-1:0] bias_next_q;
   logic         [         HALF_W:0] bias_low_q;
@@ -302,7 +221,7 @@ module ftr_servo
 
   always_comb begin
     for (int l = 0; l < LINKS_MAX; l++) begin
-      consume[l] = (seq_q == SEQ_IDLE) && enable && (LINK_W'(l) == active_q) && ready_q[l] &&
+      consume[l] = (seq_q == SEQ_IDLE) && enable && (LINK_W'(l) == active_q) && ready[l] &&
           x_up[l] && (step_wait_q == '0) && !ts.jump && (state_q != SERVO_HOLDOVER);
     end
   end
@@ -414,7 +333,7 @@ module ftr_servo
                 locked_q   <= 1'b0;
                 seq_q      <= SEQ_TARGET;
               end
-            end else if (state_q == SERVO_HOLDOVER && x_up[active_q] && ready_q[active_q]) begin
+            end else if (state_q == SERVO_HOLDOVER && x_up[active_q] && ready[active_q]) begin
               state_q      <= SERVO_PHASE;
               holdover_q   <= 1'b0;
               lock_count_q <= '0;
@@ -554,32 +473,28 @@ module ftr_servo
   end
 
   // ---------------------------------------------------------------------------
-  // Failover bias
+  // Link averages and failover bias
   // ---------------------------------------------------------------------------
 
-  // Both differences of the link averages are formed in halves, the low half from the value that
-  // the average will hold in the next cycle, so the result matches a one-cycle subtraction.
-  logic [HALF_W:0] link_diff_low_q[LINKS_MAX];
-  logic [HALF_W-1:0] link_diff_low_held_q[LINKS_MAX];
-  logic [HALF_W-1:0] link_diff_high_q[LINKS_MAX];
-  logic [LINK_W-1:0] active_held_q;
-
-  for (genvar l = 0; l < LINKS_MAX; l++) begin : g_link_diff
-    localparam int OTHER = LINKS_MAX - 1 - l;
-
-    always_ff @(posedge clk) begin
-      link_diff_low_q[l] <= {1'b0, ema_low_ahead[OTHER]} - {1'b0, ema_low_ahead[l]};
-      link_diff_low_held_q[l] <= link_diff_low_q[l][HALF_W-1:0];
-      link_diff_high_q[l]  <= ema_q[OTHER][TS_W-1:HALF_W] - ema_q[l][TS_W-1:HALF_W] -
-          link_diff_low_q[l][HALF_W];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    active_held_q <= active_q;
-  end
-
-  assign bias_candidate = {link_diff_high_q[active_held_q], link_diff_low_held_q[active_held_q]};
+  ftr_servo_link u_link (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .jump          (ts.jump),
+      .x_valid       (x_valid),
+      .x_clean       (x_clean),
+      .x_up          (x_up),
+      .x_offset      (x_offset),
+      .x_delay       (x_delay),
+      .active        (active_q),
+      .consume       (consume),
+      .ready         (ready),
+      .fresh         (fresh),
+      .current       (current),
+      .active_offset (active_offset),
+      .active_delay  (active_delay),
+      .active_ema    (active_ema),
+      .bias_candidate(bias_candidate)
+  );
 
   // ---------------------------------------------------------------------------
   // Datapath
@@ -635,11 +550,11 @@ module ftr_servo
 
     unique case (seq_q)
       SEQ_IDLE: begin
-        offset_q        <= link_offset_q[active_q];
-        delay_q         <= link_delay_q[active_q];
-        ema_act_high_q  <= ema_q[active_q][TS_W-1:HALF_W];
-        error_low_q     <= {1'b0, link_offset_q[active_q][HALF_W-1:0]} - {1'b0, bias_q[HALF_W-1:0]};
-        ema_error_low_q <= {1'b0, ema_q[active_q][HALF_W-1:0]} - {1'b0, bias_q[HALF_W-1:0]};
+        offset_q        <= active_offset;
+        delay_q         <= active_delay;
+        ema_act_high_q  <= active_ema[TS_W-1:HALF_W];
+        error_low_q     <= {1'b0, active_offset[HALF_W-1:0]} - {1'b0, bias_q[HALF_W-1:0]};
+        ema_error_low_q <= {1'b0, active_ema[HALF_W-1:0]} - {1'b0, bias_q[HALF_W-1:0]};
         if (state_q == SERVO_FREE || state_q == SERVO_STEP) begin
           half_sum_diff_q <= '0;
         end

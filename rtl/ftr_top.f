@@ -11,6 +11,7 @@ common/ftr_sync.sv
 common/ftr_div.sv
 ftr_tlink.sv
 ftr_tdelay.sv
+ftr_servo_link.sv
 ftr_servo.sv
 ftr_tbase.sv
 ftr_ingest.sv

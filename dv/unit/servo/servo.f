@@ -5,6 +5,7 @@
 -F ../../../rtl/ftr_if.f
 ../../../rtl/ftr_tlink.sv
 ../../../rtl/ftr_tdelay.sv
+../../../rtl/ftr_servo_link.sv
 ../../../rtl/ftr_servo.sv
 ../../../rtl/checkers/ftr_tlink_chk.sv
 ../../../rtl/checkers/ftr_tdelay_chk.sv
