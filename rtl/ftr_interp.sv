@@ -32,7 +32,6 @@ module ftr_interp
   localparam int STEP_W = 32;
   localparam int SLOTS = 8;
   localparam int SLOT_W = 3;
-  localparam int FETCH_FIFO_DEPTH = RING_READ_LATENCY + 4;
 
   // Farrow span is x[n-4] .. x[n+5]. The next base is at most n+3, so the
   // prefetch runs up to sample n+8 while the current symbol is in the loop.
@@ -49,7 +48,6 @@ module ftr_interp
   // job begins a word before the span of its first symbol. The buffer then
   // holds exactly the eight words from b - 6 to b + 8.
   localparam int OFFSET_REACH = 2;
-  localparam int FETCH_AHEAD = 8;
 
   // Start pass of at most 32 symbols, two halves of h
   localparam int HALF_MAX = 16;
@@ -97,19 +95,6 @@ module ftr_interp
     return CHANNEL_W'({lc, LANE[0]});
   endfunction
 
-  // Round robin: first request after the previous grant
-  function automatic logic [LC_W:0] rr_pick(input logic [LANE_CHANNELS-1:0] request,
-                                            input logic [LC_W-1:0] previous);
-    logic [LC_W-1:0] index;
-    for (int k = 1; k <= LANE_CHANNELS; k++) begin
-      index = previous + LC_W'(k);
-      if (request[index]) begin
-        return {1'b1, index};
-      end
-    end
-    return '0;
-  endfunction
-
   // ===========================================================================
   // Channel context
   // ===========================================================================
@@ -129,7 +114,6 @@ module ftr_interp
   logic [LANE_CHANNELS-1:0][PRE_OFFSET_W-1:0]                       pre_offset;
   logic [LANE_CHANNELS-1:0][   PDET_SYMS-1:0][1:0]                  pre_reference;
   logic [LANE_CHANNELS-1:0][      TICK_W-1:0]                       deadline;
-  logic [LANE_CHANNELS-1:0][      WORD_W-1:0]                       req_word;
   logic [LANE_CHANNELS-1:0][      WORD_W-1:0]                       rcv_word;
   logic [LANE_CHANNELS-1:0][       SLOTS-1:0][1:0][$bits(iq_t)-1:0] buffer;
   logic [LANE_CHANNELS-1:0][       SLOTS-1:0]                       bad;
@@ -256,7 +240,6 @@ module ftr_interp
   // Channel state views
   // ===========================================================================
 
-  logic [LANE_CHANNELS-1:0] fetch_want_q;
   logic [LANE_CHANNELS-1:0] issue_ready_q;
   logic [LANE_CHANNELS-1:0] next_last_q;
   logic [LANE_CHANNELS-1:0] next_tracked_q;
@@ -265,9 +248,7 @@ module ftr_interp
   logic [LANE_CHANNELS-1:0] expire_q;
 
   for (genvar lc = 0; lc < LANE_CHANNELS; lc++) begin : g_view
-    logic [IDX_W-1:0] write_index;
-    logic [IDX_W-1:0] fetch_room;
-    logic [IDX_W-1:0] written_room;
+    logic [IDX_W-1:1] write_index;
     logic [IDX_W-1:0] have_room;
     logic [IDX_W-1:0] have_values;
     logic [IDX_W-1:0] written_ahead;
@@ -278,11 +259,7 @@ module ftr_interp
     logic             late;
     logic             running;
 
-    assign write_index = level.write_index[2*lc+LANE];
-
-    // next word within reach of the next symbol, and both its samples written
-    assign fetch_room = base[lc] + IDX_W'(FETCH_AHEAD) - {req_word[lc], 1'b0};
-    assign written_room = write_index - {req_word[lc], 1'b0} - IDX_W'(2);
+    assign write_index = level.write_index[2*lc+LANE][IDX_W-1:1];
 
     // every word up to sample base + 5 received
     assign have_room = {rcv_word[lc], 1'b0} - base[lc] - IDX_W'(SPAN_AFTER + 2)
@@ -294,7 +271,7 @@ module ftr_interp
 
     // Only words not yet written to the ring can expire at the deadline. A job
     // held back by the output ports waits for the prefetch of written words.
-    assign written_ahead = {write_index[IDX_W-1:1], 1'b0} - base[lc];
+    assign written_ahead = {write_index, 1'b0} - base[lc];
     assign written_needed = (slope_needed ? 4'(SPAN_AFTER + 2) : 4'(VALUE_AFTER + 2))
         - 4'(!base[lc][0]);
     assign unwritten = $signed(written_ahead) < $signed({{(IDX_W - 4) {1'b0}}, written_needed});
@@ -309,7 +286,6 @@ module ftr_interp
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        fetch_want_q[lc]   <= 1'b0;
         issue_ready_q[lc]  <= 1'b0;
         expire_q[lc]       <= 1'b0;
         next_last_q[lc]    <= 1'b0;
@@ -317,8 +293,6 @@ module ftr_interp
         free_q[lc]         <= 1'b0;
         start_q[lc]        <= 1'b0;
       end else begin
-        fetch_want_q[lc] <= active[lc] && !zero_mode[lc] && !fetch_room[IDX_W-1]
-            && !written_room[IDX_W-1];
         issue_ready_q[lc] <= running && (hold_off[lc] == '0) && (zero_mode[lc] || !missing);
         expire_q[lc] <= running && !zero_mode[lc] && missing && unwritten && late;
         next_last_q[lc] <= !in_start[lc] && (count[lc] == length[lc] - LENGTH_W'(1));
@@ -328,97 +302,6 @@ module ftr_interp
       end
     end
   end
-
-  // ===========================================================================
-  // Ring prefetch
-  // ===========================================================================
-
-  typedef struct packed {
-    logic [LC_W-1:0]   lc;
-    logic [SLOT_W-1:0] slot;
-    logic              generation;
-  } fetch_tag_t;
-
-  logic                           fetch_valid_q;
-  logic       [         LC_W-1:0] fetch_lc_q;
-  logic       [       WORD_W-1:0] fetch_word_q;
-  logic                           fetch_generation_q;
-  logic                           fetch_fifo_ready;
-  logic                           fetch_accept;
-  logic                           fetch_request;
-  logic       [LANE_CHANNELS-1:0] fetch_mask;
-  logic       [           LC_W:0] fetch_pick;
-  logic                           fetch_advance;
-  logic                           fetch_fifo_valid;
-  fetch_tag_t                     fetch_fifo_tag;
-  logic                           tag_ready;
-
-  assign fetch_accept  = fetch_valid_q && ring.req_ready;
-
-  // The read word advances when the request is made, so a channel can ask for
-  // its next word two cycles later. Its want is one cycle stale meanwhile, and
-  // its pending request masks it. A request left over from an ended job still
-  // goes out, but its response is dropped by the generation bit.
-  assign fetch_advance = !fetch_valid_q || fetch_accept;
-
-  always_comb begin
-    fetch_mask = '1;
-    if (fetch_valid_q) begin
-      fetch_mask[fetch_lc_q] = 1'b0;
-    end
-  end
-
-  assign fetch_pick = rr_pick(fetch_want_q & fetch_mask & active, fetch_lc_q);
-  assign fetch_request = fetch_advance && fetch_pick[LC_W] && tag_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fetch_valid_q      <= 1'b0;
-      fetch_lc_q         <= '0;
-      fetch_word_q       <= '0;
-      fetch_generation_q <= 1'b0;
-    end else begin
-      if (fetch_advance) begin
-        fetch_valid_q <= fetch_pick[LC_W] && tag_ready;
-        if (fetch_pick[LC_W]) begin
-          fetch_lc_q <= fetch_pick[LC_W-1:0];
-          fetch_word_q <= req_word[fetch_pick[LC_W-1:0]];
-          fetch_generation_q <= generation[fetch_pick[LC_W-1:0]];
-        end
-      end
-    end
-  end
-
-  assign ring.req_valid   = fetch_valid_q;
-  assign ring.req_channel = global_channel(fetch_lc_q);
-  assign ring.req_index   = {fetch_word_q, 1'b0};
-
-  // Responses come back in request order, so the tags queue beside them.
-  logic [$clog2(FETCH_FIFO_DEPTH+1)-1:0] tag_count;
-
-  assign tag_ready = fetch_fifo_ready && (tag_count < ($clog2(
-      FETCH_FIFO_DEPTH + 1
-  ))'(FETCH_FIFO_DEPTH - 1));
-
-  ftr_fifo #(
-      .WIDTH($bits(fetch_tag_t)),
-      .DEPTH(FETCH_FIFO_DEPTH)
-  ) u_tags (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (fetch_accept),
-      .in_ready (fetch_fifo_ready),
-      .in_data  ({fetch_lc_q, fetch_word_q[SLOT_W-1:0], fetch_generation_q}),
-      .out_valid(fetch_fifo_valid),
-      .out_ready(ring.resp_valid),
-      .out_data (fetch_fifo_tag),
-      .count    (tag_count)
-  );
-
-  logic response_take;
-
-  assign response_take = ring.resp_valid && fetch_fifo_valid
-      && (fetch_fifo_tag.generation == generation[fetch_fifo_tag.lc]) && active[fetch_fifo_tag.lc];
 
   // ===========================================================================
   // Symbol issue
@@ -454,8 +337,22 @@ module ftr_interp
   // full load. Start-pass symbols fill the gaps, one channel's pass at a time
   // in turn, so that estimates land early and one by one instead of all at the
   // end of every pass.
-  assign output_pick  = rr_pick(issue_request & ~start_q, issue_lc_q);
-  assign start_pick   = rr_pick(issue_request & start_q, start_head_q);
+  ftr_interp_pick #(
+      .LANE_CHANNELS(LANE_CHANNELS)
+  ) u_output_pick (
+      .request (issue_request & ~start_q),
+      .previous(issue_lc_q),
+      .pick    (output_pick)
+  );
+
+  ftr_interp_pick #(
+      .LANE_CHANNELS(LANE_CHANNELS)
+  ) u_start_pick (
+      .request (issue_request & start_q),
+      .previous(start_head_q),
+      .pick    (start_pick)
+  );
+
   assign issue_pick   = output_pick[LC_W] ? output_pick : start_pick;
   assign issue_take   = issue_pick[LC_W];
   assign issue_last   = next_last_q[issue_pick[LC_W-1:0]];
@@ -617,6 +514,33 @@ module ftr_interp
   end
 
   // ===========================================================================
+  // Ring prefetch
+  // ===========================================================================
+
+  ftr_interp_fetch #(
+      .LANE    (LANE),
+      .CHANNELS(CHANNELS)
+  ) u_fetch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .level        (level),
+      .ring         (ring),
+      .active       (active),
+      .zero_mode    (zero_mode),
+      .generation   (generation),
+      .base         (base),
+      .start_write  (job_take && !job_skip),
+      .start_lc     (job_lc),
+      .start_word   (word_of(job_first_sample)),
+      .restart_write(issue_valid_q && read_pass_end),
+      .restart_lc   (issue_lc_q),
+      .restart_word (word_of(start_base[issue_lc_q] - IDX_W'(SPAN_BEFORE + OFFSET_REACH))),
+      .rcv_word     (rcv_word),
+      .buffer       (buffer),
+      .bad          (bad)
+  );
+
+  // ===========================================================================
   // Farrow (stages 3 to 8)
   // ===========================================================================
 
@@ -719,10 +643,8 @@ module ftr_interp
   // Context update
   // ===========================================================================
 
-  logic [LC_W-1:0] tag_lc;
   logic [LC_W-1:0] resume_lc;
 
-  assign tag_lc = fetch_fifo_tag.lc;
   assign resume_lc = farrow.resume_channel[LC_W:1];
 
   always_ff @(posedge clk) begin
@@ -810,18 +732,6 @@ module ftr_interp
       pre_offset[job_lc]    <= job.desc.profile.pre_offset;
       pre_reference[job_lc] <= job.desc.pre_reference;
       deadline[job_lc]      <= job.desc.deadline;
-      req_word[job_lc]      <= word_of(job_first_sample);
-      rcv_word[job_lc]      <= word_of(job_first_sample);
-    end
-
-    if (fetch_request) begin
-      req_word[fetch_pick[LC_W-1:0]] <= req_word[fetch_pick[LC_W-1:0]] + WORD_W'(1);
-    end
-
-    if (response_take) begin
-      rcv_word[tag_lc] <= rcv_word[tag_lc] + WORD_W'(1);
-      buffer[tag_lc][fetch_fifo_tag.slot] <= ring.resp_data;
-      bad[tag_lc][fetch_fifo_tag.slot] <= !ring.resp_ok;
     end
 
     if (issue_valid_q) begin
@@ -831,12 +741,10 @@ module ftr_interp
       end
     end
 
-    // These writes come last and win over the prefetch and the issue above.
+    // These writes come last and win over the issue above.
     if (issue_valid_q && read_pass_end) begin
-      count[issue_lc_q]    <= '0;
-      base[issue_lc_q]     <= start_base[issue_lc_q];
-      req_word[issue_lc_q] <= word_of(start_base[issue_lc_q] - IDX_W'(SPAN_BEFORE + OFFSET_REACH));
-      rcv_word[issue_lc_q] <= word_of(start_base[issue_lc_q] - IDX_W'(SPAN_BEFORE + OFFSET_REACH));
+      count[issue_lc_q] <= '0;
+      base[issue_lc_q]  <= start_base[issue_lc_q];
     end
 
     if (offset_valid_q) begin

@@ -28,6 +28,8 @@ ftr_grant_lane.sv
 ftr_grant_window.sv
 ftr_grant.sv
 ftr_cordic.sv
+ftr_interp_pick.sv
+ftr_interp_fetch.sv
 ftr_interp_farrow.sv
 ftr_interp.sv
 ftr_carrier_start.sv

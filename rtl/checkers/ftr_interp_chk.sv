@@ -207,7 +207,7 @@ bind ftr_interp ftr_interp_chk #(
     .ring_req_channel(ring.req_channel),
     .ring_req_index  (ring.req_index),
     .ring_resp_valid (ring.resp_valid),
-    .fetch_fifo_valid(fetch_fifo_valid),
+    .fetch_fifo_valid(u_fetch.fetch_fifo_valid),
     .back_valid_q    (back_valid_q),
     .back_lc_q       (back_lc_q),
     .zero_mode       (zero_mode),

@@ -3,6 +3,8 @@
 ../../../rtl/common/ftr_ram_2p.sv
 ../../../rtl/common/ftr_div.sv
 ../../../rtl/ftr_cordic.sv
+../../../rtl/ftr_interp_pick.sv
+../../../rtl/ftr_interp_fetch.sv
 ../../../rtl/ftr_interp.sv
 ../../../rtl/ftr_interp_farrow.sv
 ../../../rtl/ftr_carrier.sv
