@@ -11,7 +11,11 @@ The lane modules are listed below.
    * - Module
      - Function
    * - ftr_interp
-     - Job accept, channel context, ring prefetch, issue scheduler, loop write-back
+     - Job accept, channel context, issue scheduler, read and align, loop write-back
+   * - ftr_interp_fetch
+     - Ring requests, tag FIFO, and the read and receive words and sample buffer of each channel
+   * - ftr_interp_pick
+     - Round-robin pick over the channels of a lane, for the ring requests and the issue
    * - ftr_interp_farrow
      - Cubic Farrow for the on-time and mid-symbol points, quintic soft value and quintic
        interpolation of the derivative

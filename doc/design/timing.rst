@@ -22,6 +22,9 @@ and each unit is small. The modules are listed below.
    * - ftr_servo
      - 1
      - Step, frequency estimate, PI loop with gear shift, lock, holdover and failover
+   * - ftr_servo_link
+     - 1
+     - Exchange average and freshness of each link, difference of the averages for the failover bias
 
 Link framer and deframer
 ------------------------
@@ -160,6 +163,10 @@ The signals of ftr_xchg_if are listed below.
 
 Servo
 -----
+
+ftr_servo contains the update sequence, the PI and slew arithmetic and the outputs. Its submodule
+ftr_servo_link keeps the exchange average of each link, whether the link is fresh, and the difference
+of the two averages from which the failover bias is taken.
 
 Offsets are signed 32.16 ticks, so one unit is 2^-16 tick (1.49 ps). A correction of one unit
 (2^-40 tick per cycle) moves the phase by 3 x 2^-13 units per exchange, so an error e is removed in
