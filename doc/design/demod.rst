@@ -191,6 +191,15 @@ narrowest point at full load: with it the lanes finish their bursts, and send th
 the port drains the symbols. Backpressure on the
 symbol or report port therefore stops issue and never drops a symbol.
 
+The request rule, the ring port, the responses and the first word of the table above are placed in
+ftr_interp_fetch, which holds the read and receive words and the sample buffer of every channel.
+ftr_interp tells it when a job starts and when a start pass ends, and reads the buffer and the receive
+words for the issue rule and the read stage. The ring requests and both issue picks use
+ftr_interp_pick. The modules replaced a single ftr_interp with the same registers and stages, so the
+ports behave as before, cycle for cycle. The equivalence checker proved the synthesized netlist of the
+split unit (CHANNELS = 32, LANE = 0) equal to the split RTL. Its check against the former RTL gave no
+answer within 1,800 s, and both versions synthesize to the same cell, flop and area figures.
+
 Farrow
 ------
 

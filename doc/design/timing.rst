@@ -167,6 +167,9 @@ Servo
 ftr_servo contains the update sequence, the PI and slew arithmetic and the outputs. Its submodule
 ftr_servo_link keeps the exchange average of each link, whether the link is fresh, and the difference
 of the two averages from which the failover bias is taken.
+The two modules replaced a single ftr_servo with the same registers and stages, so the ports behave
+as before, cycle for cycle. The equivalence checker proved the synthesized netlist of the split unit
+equal to the split RTL and to the former RTL (LINKS = 2).
 
 Offsets are signed 32.16 ticks, so one unit is 2^-16 tick (1.49 ps). A correction of one unit
 (2^-40 tick per cycle) moves the phase by 3 x 2^-13 units per exchange, so an error e is removed in
