@@ -25,6 +25,8 @@ module ftr_interp_pick #(
     return '0;
   endfunction
 
-  assign pick = first_after(request, previous);
+  always_comb begin
+    pick = first_after(request, previous);
+  end
 
 endmodule
