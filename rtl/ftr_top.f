@@ -12,6 +12,12 @@ common/ftr_div.sv
 ftr_tlink.sv
 ftr_tdelay.sv
 ftr_servo.sv
+ftr_tbase_nco.sv
+ftr_tbase_strobe.sv
+ftr_tbase_core.sv
+ftr_tbase_grant.sv
+ftr_tbase_sync.sv
+ftr_tbase_anchor.sv
 ftr_tbase.sv
 ftr_ingest.sv
 ftr_mf.sv

@@ -10,6 +10,12 @@
 ../../../rtl/checkers/ftr_tdelay_chk.sv
 ../../../rtl/checkers/ftr_servo_chk.sv
 tb_servo_pkg.sv
+../../../rtl/ftr_tbase_nco.sv
+../../../rtl/ftr_tbase_strobe.sv
+../../../rtl/ftr_tbase_core.sv
+../../../rtl/ftr_tbase_grant.sv
+../../../rtl/ftr_tbase_sync.sv
+../../../rtl/ftr_tbase_anchor.sv
 ../../../rtl/ftr_tbase.sv
 ../../../rtl/checkers/ftr_tbase_chk.sv
 tb_servo_tbase.sv

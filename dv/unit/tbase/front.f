@@ -6,6 +6,12 @@
 ../../../rtl/common/ftr_ram_sp.sv
 ../../../rtl/common/ftr_ram_2p.sv
 ../../../rtl/common/ftr_fifo.sv
+../../../rtl/ftr_tbase_nco.sv
+../../../rtl/ftr_tbase_strobe.sv
+../../../rtl/ftr_tbase_core.sv
+../../../rtl/ftr_tbase_grant.sv
+../../../rtl/ftr_tbase_sync.sv
+../../../rtl/ftr_tbase_anchor.sv
 ../../../rtl/ftr_tbase.sv
 ../../../rtl/ftr_ingest.sv
 ../../../rtl/ftr_mf.sv

@@ -1,0 +1,336 @@
+// =============================================================================
+// ftr_tbase_anchor.sv
+// Channel anchors, rate switches and their jumps
+// =============================================================================
+
+module ftr_tbase_anchor
+  import ftr_pkg::*;
+#(
+    parameter int CHANNELS = 32,
+    parameter int CH_W     = (CHANNELS > 1) ? $clog2(CHANNELS) : 1
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic     [      TS_W-1:0]                 nco_time,
+    input  logic                                      jump_c,
+    input  logic     [      TS_W-1:0]                 jump_amount_c,
+    input  logic     [    TICK_W-1:0]                 jump_tick_c,
+    input  logic     [    FRAC_W-1:0]                 jump_frac_neg_c,
+    input  logic     [  CHANNELS-1:0][          23:0] latency,
+    input  logic                                      req_valid,
+    input  logic     [      CH_W-1:0]                 req_channel,
+    input  logic     [    TICK_W-1:0]                 req_boundary,
+    input  logic     [       K_W-1:0]                 req_k,
+    input  logic     [COEF_SET_W-1:0]                 req_coef_set,
+    input  logic                                      sync_write,
+    input  logic                                      sync_to_pending,
+    input  logic                                      sync_slip,
+    input  logic     [      CH_W-1:0]                 sync_channel_last,
+    input  logic     [     IDX_W-1:0]                 sync_index_last,
+    input  logic     [      TS_W-1:0]                 sync_bound_last,
+    output logic                                      core_valid,
+    output logic     [      CH_W-1:0]                 core_channel,
+    output logic     [      TS_W-1:0]                 core_time,
+    input  idx_fix_t                                  core_out_index,
+    input  logic                                      core_out_anchored,
+    output logic     [  CHANNELS-1:0]                 cur_valid,
+    output logic     [  CHANNELS-1:0][     IDX_W-1:0] cur_index,
+    output logic     [  CHANNELS-1:0][      TS_W-1:0] cur_bound,
+    output logic     [  CHANNELS-1:0][       K_W-1:0] cur_k,
+    output logic     [  CHANNELS-1:0]                 pend_valid,
+    output logic     [  CHANNELS-1:0][     IDX_W-1:0] pend_index,
+    output logic     [  CHANNELS-1:0][      TS_W-1:0] pend_bound,
+    output logic     [  CHANNELS-1:0][       K_W-1:0] pend_k,
+    output logic     [  CHANNELS-1:0][COEF_SET_W-1:0] pend_coef,
+    output logic     [  CHANNELS-1:0][       K_W-1:0] k_now,
+    output logic     [  CHANNELS-1:0][COEF_SET_W-1:0] coef_now,
+    output logic     [  CHANNELS-1:0]                 switch_reached,
+    output logic                                      change,
+    output logic     [ CHANNEL_W-1:0]                 change_channel,
+    output logic                                      slip,
+    output logic     [ CHANNEL_W-1:0]                 slip_channel
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  typedef logic [TS_W-1:0] time_t;
+
+  localparam int LATENCY_FRAC_W = 8;
+  localparam int LATENCY_TOP = 32;
+  localparam int HALF_SAMPLE = 1 << (IDX_FRAC_W - 1);
+
+  // A pending rate switch is installed this many ticks after its boundary plus the channel
+  // latency, so every old-rate sample has passed coefficient selection in the MF by then.
+  localparam int INSTALL_MARGIN_TICKS = 4;
+
+  // Every boundary is held in NCO time.
+  logic [CHANNELS-1:0][TICK_W-1:0] pend_install;
+
+  // ===========================================================================
+  // Boundary reached
+  // ===========================================================================
+
+  // switch_reached is registered beside now_b, and NCO time reaches a boundary held in NCO time in
+  // the cycle whose timestamp crosses it. The 48-bit compare is split into a tick difference and a
+  // fraction compare to keep one 32-bit carry chain in the stage.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      switch_reached <= '0;
+    end else begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        logic [TICK_W-1:0] tick_diff;
+        logic              tick_equal;
+        logic              frac_behind;
+        tick_diff   = nco_time[FRAC_W+:TICK_W] - pend_bound[c][FRAC_W+:TICK_W];
+        tick_equal  = nco_time[FRAC_W+:TICK_W] == pend_bound[c][FRAC_W+:TICK_W];
+        frac_behind = nco_time[FRAC_W-1:0] < pend_bound[c][FRAC_W-1:0];
+        switch_reached[c] <= pend_valid[c] && !tick_diff[TICK_W-1] && !(tick_equal && frac_behind);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Rate boundaries
+  // ===========================================================================
+
+  localparam int RATE_STAGES = 5;
+
+  logic  [       RATE_STAGES:1]                 rate_valid;
+  logic  [       RATE_STAGES:1][      CH_W-1:0] rate_channel;
+  logic  [       RATE_STAGES:1][       K_W-1:0] rate_k;
+  logic  [       RATE_STAGES:1][COEF_SET_W-1:0] rate_coef;
+  time_t [       RATE_STAGES:1]                 rate_bound;
+  logic  [     LATENCY_TOP-1:0]                 rate_latency_1;
+  logic  [       LATENCY_TOP:0]                 rate_low;
+  logic  [TS_W-LATENCY_TOP-1:0]                 rate_high;
+  logic  [          TICK_W-1:0]                 rate_late;
+  logic  [       RATE_STAGES:3][    TICK_W-1:0] rate_install;
+  logic  [           IDX_W-1:0]                 rate_switch_index;
+  logic                                         rate_anchored;
+
+  // A jump after a boundary's conversion to NCO time is applied at its write. One in the write
+  // cycle itself reaches the written switch through the shift of pending switches.
+  logic  [       RATE_STAGES:1]                 rate_jumped;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rate_valid  <= '0;
+      rate_jumped <= '0;
+    end else begin
+      rate_valid  <= {rate_valid[RATE_STAGES-1:1], req_valid};
+      rate_jumped <= {rate_jumped[RATE_STAGES-1:1] | {(RATE_STAGES - 1) {jump_c}}, 1'b0};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rate_channel <= {rate_channel[RATE_STAGES-1:1], req_channel};
+    rate_k <= {rate_k[RATE_STAGES-1:1], req_k};
+    rate_coef <= {rate_coef[RATE_STAGES-1:1], req_coef_set};
+    rate_bound <= {rate_bound[RATE_STAGES-1:1], {req_boundary - jump_tick_c, jump_frac_neg_c}};
+    rate_latency_1 <= LATENCY_TOP'({latency[req_channel], LATENCY_FRAC_W'(0)});
+    rate_late <= {rate_high, rate_low[LATENCY_TOP-1:FRAC_W]};
+    rate_install <= {rate_install[RATE_STAGES-1:3], rate_late + TICK_W'(INSTALL_MARGIN_TICKS)};
+  end
+
+  // boundary plus latency, the upper bits taking only the carry
+  assign rate_low = {1'b0, rate_bound[1][LATENCY_TOP-1:0]} + {1'b0, rate_latency_1};
+  assign rate_high = rate_low[LATENCY_TOP] ? rate_bound[1][TS_W-1:LATENCY_TOP] + 1'b1
+                                           : rate_bound[1][TS_W-1:LATENCY_TOP];
+
+  assign core_valid = rate_valid[1];
+  assign core_channel = rate_channel[1];
+  assign core_time = rate_bound[1];
+
+  always_ff @(posedge clk) begin
+    rate_switch_index <= IDX_W'((core_out_index + IDX_FIX_W'(HALF_SAMPLE)) >> IDX_FRAC_W);
+    rate_anchored <= core_out_anchored;
+  end
+
+  // ===========================================================================
+  // Switch installation
+  // ===========================================================================
+
+  // One channel is checked per cycle, which delays an install by at most CHANNELS cycles.
+  logic [  CH_W-1:0] scan_channel;
+  logic              install;
+  logic [TICK_W-1:0] install_wait;
+
+  assign install_wait = nco_time[FRAC_W+:TICK_W] - pend_install[scan_channel];
+  assign install = pend_valid[scan_channel] && !install_wait[TICK_W-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_channel <= '0;
+    end else if (scan_channel == CH_W'(CHANNELS - 1)) begin
+      scan_channel <= '0;
+    end else begin
+      scan_channel <= scan_channel + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Boundaries across a jump
+  // ===========================================================================
+
+  // A boundary not yet reached keeps its tick value across a jump, like the window of the grant
+  // after it. It moves by the whole number of current-rate samples nearest to -J, so the pending
+  // anchor stays on a sample instant. The shift is applied one cycle after ts.jump, from
+  // registered amounts, to keep one carry chain per stage.
+  logic                       jump_d;
+  logic [K_MAX:0][ IDX_W-1:0] jump_samples;
+  logic [K_MAX:0][TICK_W-1:0] jump_ticks;
+  logic                       rate_shift;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jump_d <= 1'b0;
+    end else begin
+      jump_d <= jump_c;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    jump_samples <= '0;
+    jump_ticks   <= '0;
+    for (int k = K_MIN; k <= K_MAX; k++) begin
+      logic signed [TICK_W+1:0] halves;
+      logic signed [TICK_W-1:0] samples;
+      halves  = (TICK_W + 2)'($signed(jump_amount_c) >>> (FRAC_W + k - 2));
+      samples = TICK_W'((halves + 'sd1) >>> 1);
+      jump_samples[k] <= IDX_W'(samples);
+      jump_ticks[k]   <= TICK_W'(samples) << (k - 1);
+    end
+  end
+
+  assign rate_shift = rate_jumped[RATE_STAGES];
+
+  // ===========================================================================
+  // Anchor updates
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cur_valid  <= '0;
+      pend_valid <= '0;
+      k_now      <= '0;
+      coef_now   <= '0;
+    end else begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        logic sync_here;
+        logic rate_here;
+        logic install_here;
+        sync_here    = sync_write && (sync_channel_last == CH_W'(c));
+        rate_here    = rate_valid[RATE_STAGES] && (rate_channel[RATE_STAGES] == CH_W'(c));
+        install_here = install && (scan_channel == CH_W'(c));
+
+        // jump before the boundary
+        if (jump_d && pend_valid[c] && !switch_reached[c]) begin
+          pend_bound[c] <= {
+            pend_bound[c][FRAC_W+:TICK_W] - jump_ticks[cur_k[c]], pend_bound[c][FRAC_W-1:0]
+          };
+          pend_index[c] <= pend_index[c] - jump_samples[cur_k[c]];
+          pend_install[c] <= pend_install[c] - jump_ticks[cur_k[c]];
+        end
+
+        // sync beat: current or pending anchor
+        if (sync_here && !install_here) begin
+          if (sync_to_pending) begin
+            pend_index[c] <= sync_index_last;
+            pend_bound[c] <= sync_bound_last;
+          end else begin
+            cur_valid[c] <= 1'b1;
+            cur_index[c] <= sync_index_last;
+            cur_bound[c] <= sync_bound_last;
+            cur_k[c]     <= k_now[c];
+          end
+        end
+
+        // pending switch becomes current
+        if (install_here) begin
+          cur_valid[c]  <= 1'b1;
+          cur_index[c]  <= pend_index[c];
+          cur_bound[c]  <= pend_bound[c];
+          cur_k[c]      <= pend_k[c];
+          k_now[c]      <= pend_k[c];
+          coef_now[c]   <= pend_coef[c];
+          pend_valid[c] <= 1'b0;
+        end
+
+        // A request on a channel without a usable anchor takes effect at once. An anchor taken
+        // before the first request keeps its n and B and gets the new rate.
+        if (rate_here) begin
+          if (rate_anchored) begin
+            pend_valid[c] <= 1'b1;
+            pend_k[c]     <= rate_k[RATE_STAGES];
+            pend_coef[c]  <= rate_coef[RATE_STAGES];
+            if (rate_shift) begin
+              pend_index[c] <= rate_switch_index - jump_samples[cur_k[c]];
+              pend_bound[c] <= {
+                rate_bound[RATE_STAGES][FRAC_W+:TICK_W] - jump_ticks[cur_k[c]],
+                rate_bound[RATE_STAGES][FRAC_W-1:0]
+              };
+              pend_install[c] <= rate_install[RATE_STAGES] - jump_ticks[cur_k[c]];
+            end else begin
+              pend_index[c]   <= rate_switch_index;
+              pend_bound[c]   <= rate_bound[RATE_STAGES];
+              pend_install[c] <= rate_install[RATE_STAGES];
+            end
+          end else begin
+            k_now[c]      <= rate_k[RATE_STAGES];
+            coef_now[c]   <= rate_coef[RATE_STAGES];
+            cur_k[c]      <= rate_k[RATE_STAGES];
+            pend_valid[c] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Anchor events
+  // ===========================================================================
+
+  logic [CHANNELS-1:0] change_flags;
+  logic                change_found;
+  logic [    CH_W-1:0] change_first;
+
+  // Changes of several channels can meet in one cycle, so they are flagged per channel and
+  // reported one per cycle.
+  always_comb begin
+    change_found = 1'b0;
+    change_first = '0;
+    for (int c = CHANNELS - 1; c >= 0; c--) begin
+      if (change_flags[c]) begin
+        change_found = 1'b1;
+        change_first = CH_W'(c);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      change_flags   <= '0;
+      change         <= 1'b0;
+      change_channel <= '0;
+      slip           <= 1'b0;
+      slip_channel   <= '0;
+    end else begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (change_found && change_first == CH_W'(c)) begin
+          change_flags[c] <= 1'b0;
+        end
+        if ((sync_write && sync_channel_last == CH_W'(c)) ||
+            (rate_valid[RATE_STAGES] && rate_channel[RATE_STAGES] == CH_W'(c))) begin
+          change_flags[c] <= 1'b1;
+        end
+      end
+      change         <= change_found;
+      change_channel <= CHANNEL_W'(change_first);
+      slip           <= sync_slip;
+      slip_channel   <= CHANNEL_W'(sync_channel_last);
+    end
+  end
+
+endmodule
