@@ -4,7 +4,7 @@
 # Routed unit netlist proved against its RTL
 # =============================================================================
 
-# usage: equiv.sh TOP DIR NETLIST CLOCKS LIBS FLISTS FILES LIBDIRS [STAGES]
+# usage: equiv.sh TOP DIR NETLIST CLOCKS LIBS FLISTS FILES LIBDIRS [STAGES [BOXES]]
 set -eu
 top=$1
 dir=$2
@@ -15,6 +15,7 @@ flists=$6
 files=$7
 libdirs=$8
 stages=${9:-}
+boxes=${10:-}
 
 # The checker refuses paths through links and inputs in its own folder.
 rm -rf "$dir"
@@ -38,11 +39,24 @@ set -- "$@" $files
 for libdir in $libdirs; do
   set -- "$@" -y "$libdir"
 done
+for box in $boxes; do
+  set -- "$@" --blackbox "$box"
+done
 if ! gatesyn ref --top "$top" "$@" +libext+.sv > "$dir/ref/ref.log" 2>&1; then
   echo "refused: reference not written, see ref/ref.log" > "$result"
   exit 4
 fi
-cp "$netlist" "$dir/net/netlist.v"
+
+# Modules proved on their own are compared at their pins, so their netlists are left out.
+if [ -n "$boxes" ]; then
+  awk -v boxes="$boxes" '
+    BEGIN { split(boxes, names, " "); for (i in names) boxed[names[i]] = 1 }
+    /^module / { name = $2; sub(/\(.*/, "", name); skip = (name in boxed) }
+    !skip { print }
+    /^endmodule/ { skip = 0 }' "$netlist" > "$dir/net/netlist.v"
+else
+  cp "$netlist" "$dir/net/netlist.v"
+fi
 
 # Synthesis stages, where synthesis kept them, only guide the search.
 if [ -n "$stages" ] && [ -d "$stages" ]; then

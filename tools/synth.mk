@@ -7,7 +7,7 @@ SYNTH         ?= gatesyn
 SYNTH_SCRIPT  ?= tools/synth.tcl
 SYNTH_THREADS ?= 3
 
-# $(call SYNTH_RUN,top,out dir,sdc,file lists,files,parameters,resets)
+# $(call SYNTH_RUN,top,out dir,sdc,file lists,files,parameters,resets,kept modules)
 SYNTH_RUN = $(SYNTH) $(SYNTH_SCRIPT) \
   "top=$(1)" \
   "out=$(2)" \
@@ -21,6 +21,7 @@ SYNTH_RUN = $(SYNTH) $(SYNTH_SCRIPT) \
   "lefs=$(SYN_LEFS)" \
   "dont_use=$(SYN_DONT_USE)" \
   "resets=$(7)" \
+  "keep=$(8)" \
   "threads=$(SYNTH_THREADS)"
 
 # slack that a build for speed would leave, from the log; empty where the clock is tight or missed

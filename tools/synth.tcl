@@ -18,6 +18,7 @@ array set opt {
   lefs     ""
   dont_use ""
   resets   ""
+  keep     ""
   sdc      ""
   out      ""
   stages   ""
@@ -105,6 +106,12 @@ set_thread_count $opt(threads)
 set_design_rules -same_polarity
 if {$opt(resets) ne ""} {
   set_reset_inputs $opt(resets)
+}
+
+# Kept modules stay as they are written, with their own ports, so that each part of a large unit
+# can be proved against its own RTL.
+if {$opt(keep) ne ""} {
+  set_keep_hierarchy -ports {*}$opt(keep)
 }
 
 set read_words [list -top $opt(top)]
@@ -212,6 +219,6 @@ foreach cell $registers {
 }
 
 set handle [open $opt(out)/summary.txt w]
-set cells [llength [get_cells *]]
+set cells [llength [get_cells -hierarchical *]]
 puts $handle [join [list $opt(top) $cells $flops $macros $area $slack_text $start $end]]
 close $handle
