@@ -56,7 +56,8 @@ pnr-layout-%: pnr-platform
 	  echo "pnr $*: die $$side um square" > $(PNR_DIR)/$*/flow.log; \
 	  $(call ROUTER_FLOW,$(abspath $(PNR_DIR)/$*),$(PNR_CONFIG),\
 	    PNR_UNIT=$* PNR_NETLIST=$(abspath $(SYN_DIR)/units/$*/netlist.v) PNR_SDC=$(PNR_SDC) \
-	    PNR_DIE_SIDE=$$side NUM_CORES=$(PNR_CORES),finish) >> $(PNR_DIR)/$*/flow.log 2>&1 \
+	    PNR_DIE_SIDE=$$side PNR_HIERARCHICAL=$(if $(SYN_PARTS_$*),1,0) NUM_CORES=$(PNR_CORES),finish) \
+	    >> $(PNR_DIR)/$*/flow.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
 
 # $(call PNR_ROW,unit): one table row from the unit's layout summary
@@ -84,14 +85,42 @@ PNR_ROW = summary=$(call PNR_REPORTS,$(1))/unit_summary.txt; \
     printf "%-12s not laid out\n" $(1); false; \
   fi
 
+# $(call PNR_EQUIV,unit,top,out dir,files,modules compared at their pins)
+PNR_EQUIV = $(call EQUIV_RUN,$(2),$(3),$(abspath $(call PNR_RESULTS,$(1)))/6_final.v,\
+  $(or $(PNR_CLOCKS_$(1)),$(PNR_CLOCKS)),$(SYN_LIBS),rtl/ftr_if.f,$(SYN_PACKAGES) $(4),\
+  $(SYN_LIBDIRS),$(abspath $(SYN_DIR)/units/$(1)/stages),$(5))
+
 pnr-equiv-%:
 	@test -f $(call PNR_RESULTS,$*)/6_final.v \
 	  || { echo "pnr $*: no routed netlist in $(call PNR_RESULTS,$*)"; exit 1; }
 	@echo "equivalence $*"
-	@$(call EQUIV_RUN,$*,$(PNR_DIR)/$*/equiv,$(abspath $(call PNR_RESULTS,$*))/6_final.v,\
-	  $(or $(PNR_CLOCKS_$*),$(PNR_CLOCKS)),$(SYN_LIBS),rtl/ftr_if.f,$(SYN_PACKAGES) rtl/$*.sv,\
-	  $(SYN_LIBDIRS),$(abspath $(SYN_DIR)/units/$*/stages)) \
-	  || { cat $(PNR_DIR)/$*/equiv/result.txt; exit 1; }
+	@$(if $(SYN_PARTS_$*),$(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-equiv-parts-$*,\
+	  $(call PNR_EQUIV,$*,$*,$(PNR_DIR)/$*/equiv,rtl/$*.sv) \
+	  || { cat $(PNR_DIR)/$*/equiv/result.txt; exit 1; })
+
+# A unit laid out in parts is proved part by part, each routed part against its own RTL, and then
+# its top with the parts as black boxes. The unit is proved only when every proof passes. The
+# first line of equiv/result.txt sums up, and one line follows for each proof.
+pnr-equiv-parts-%:
+	@rm -rf $(PNR_DIR)/$*/equiv
+	@mkdir -p $(PNR_DIR)/$*/equiv
+	@status=0; failed=""; \
+	for part in $(SYN_PARTS_$*) $*; do \
+	  if [ $$part = $* ]; then boxes="$(SYN_PARTS_$*)"; else boxes=""; fi; \
+	  $(call PNR_EQUIV,$*,$$part,$(PNR_DIR)/$*/equiv/$$part,rtl/$$part.sv,$$boxes) \
+	    || { status=1; failed="$$failed $$part"; }; \
+	  printf "%-18s %s\n" $$part "$$(head -1 $(PNR_DIR)/$*/equiv/$$part/result.txt)" \
+	    >> $(PNR_DIR)/$*/equiv/parts.txt; \
+	done; \
+	count=$(words $(SYN_PARTS_$*) $*); \
+	if [ $$status -eq 0 ]; then \
+	  echo "proved ($$count proofs), exit 0" > $(PNR_DIR)/$*/equiv/result.txt; \
+	else \
+	  echo "failed ($$(echo $$failed | tr ' ' ','), of $$count proofs), exit 1" \
+	    > $(PNR_DIR)/$*/equiv/result.txt; \
+	fi; \
+	cat $(PNR_DIR)/$*/equiv/parts.txt >> $(PNR_DIR)/$*/equiv/result.txt; \
+	cat $(PNR_DIR)/$*/equiv/result.txt; exit $$status
 
 pnr-row-%:
 	@$(call PNR_ROW,$*)

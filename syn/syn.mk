@@ -11,6 +11,11 @@ SYN_PARAMS   ?= CHANNELS=32 LINKS=2
 SYN_UNITS := ftr_tlink ftr_tdelay ftr_servo ftr_tbase ftr_ingest ftr_mf ftr_pdet ftr_grant \
              ftr_interp ftr_carrier ftr_ted ftr_rpt
 
+# Parts of a unit that synthesis keeps as modules of their own, so that layout can prove each
+# routed part against its RTL. ftr_tbase is too large for one flat proof.
+SYN_PARTS_ftr_tbase = ftr_tbase_nco ftr_tbase_strobe ftr_tbase_core ftr_tbase_grant \
+                      ftr_tbase_sync ftr_tbase_anchor
+
 # reset inputs by top
 SYN_RESETS         = rst_n
 SYN_RESETS_ftr_rpt = rst_n presetn
@@ -90,7 +95,7 @@ synth-unit-%: synth-platform
 	@test -f rtl/$*.sv \
 	  || { echo "synthesis: rtl/$*.sv not found" | tee $(SYN_DIR)/units/$*/synth.log; exit 1; }
 	@$(call SYNTH_RUN,$*,$(SYN_DIR)/units/$*,$(SYN_UNIT_SDC),rtl/ftr_if.f,$(SYN_PACKAGES) rtl/$*.sv,,\
-	  $(or $(SYN_RESETS_$*),$(SYN_RESETS))) > $(SYN_DIR)/units/$*/synth.log 2>&1 \
+	  $(or $(SYN_RESETS_$*),$(SYN_RESETS)),$(SYN_PARTS_$*)) > $(SYN_DIR)/units/$*/synth.log 2>&1 \
 	  || { tail -20 $(SYN_DIR)/units/$*/synth.log; exit 1; }
 
 synth-units: synth-platform

@@ -13,6 +13,9 @@ export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export VERILOG_FILES       = $(PNR_NETLIST)
 export SDC_FILE            = $(PNR_SDC)
 
+# A unit synthesized in parts keeps them as modules through layout (PNR_HIERARCHICAL).
+export OPENROAD_HIERARCHICAL = $(or $(PNR_HIERARCHICAL),0)
+
 # =============================================================================
 # Corners
 # =============================================================================
