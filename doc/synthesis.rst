@@ -58,6 +58,10 @@ copied into the project.
        register by register against the RTL.
    * - Reset inputs
      - rst_n, and presetn where the top has it
+   * - Hierarchy
+     - flattened, except the six parts of ftr_tbase when it is synthesized alone (SYN_PARTS_ftr_tbase
+       in syn/syn.mk). These keep their own ports, so that layout can prove each part against its
+       RTL, and no logic is optimized across those ports.
 
 Constraints
 ===========
@@ -178,7 +182,7 @@ listed below.
 
 The unit figures below were measured by ``make synth-units`` on commit ed3b443, and again by
 ``make synth-unit-<unit>`` for the units whose RTL has changed since. These are ftr_tbase on commit
-54e1b44 (pending rate boundaries kept across a jump), ftr_interp on commit 2d24752 (deadlines kept
+8cf64d2 (split into six parts, kept as modules), ftr_interp on commit 2d24752 (deadlines kept
 across a jump), and ftr_mf, ftr_pdet, ftr_grant, ftr_ted, ftr_carrier and ftr_rpt on commit 441fd8a
 (one-read one-write arrays built from two banks of single-port macros, after the carrier and ted
 splits and the grant rate changes). Areas are in um^2 and times in ps.
@@ -216,12 +220,12 @@ splits and the grant rate changes). Areas are in um^2 and times in ps.
      - 64.6
      - 888
    * - ftr_tbase
-     - 69,262
-     - 10,017
+     - 65,832
+     - 10,173
      - 0
-     - 9,981
-     - 2.2
-     - 1,339
+     - 9,571
+     - 2.4
+     - -
    * - ftr_ingest
      - 23,074
      - 4,163

@@ -4,7 +4,35 @@ Timebase
 ftr_tbase holds the timestamp NCO, the per-channel symbol and minislot strobes, the channel anchors with
 their rate switches, and the server that converts a timestamp to a fractional sample index. All of it
 runs on clk. Anchors, pending switches and the profile in effect are kept in flops, about 210 bits per
-channel.
+channel. The modules of the unit are listed below. ftr_tbase itself only connects them.
+
+.. list-table:: Timebase modules
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Module
+     - Instances
+     - Function
+   * - ftr_tbase_nco
+     - 1
+     - Timestamp NCO, jump total, ts.now, ts.jump and ts.epoch
+   * - ftr_tbase_strobe
+     - 1
+     - Symbol and minislot strobes
+   * - ftr_tbase_core
+     - 3
+     - Conversion of a time in NCO time to a 32.13 sample index, for grants, sync beats and rate
+       requests
+   * - ftr_tbase_grant
+     - 1
+     - Grant start and calibration in NCO time, response channel
+   * - ftr_tbase_sync
+     - 1
+     - Sync beat stamps, boundary, predicted index and the decision to write an anchor
+   * - ftr_tbase_anchor
+     - 1
+     - Anchor tables, rate boundaries, pending switches with their install and their shift across a
+       jump, anchor events
 
 NCO and timestamp
 -----------------

@@ -2,9 +2,9 @@ Timing client
 =============
 
 The timing client measures the local timestamp against the timing server and steers the timestamp
-NCO in ftr_tbase. Each link has its own ftr_tlink and ftr_tdelay, and one ftr_servo serves both
-links. Everything runs on clk and updates once per exchange (16 us), so the arithmetic is sequential
-and each unit is small. The modules are listed below.
+NCO of ftr_tbase (ftr_tbase_nco). Each link has its own ftr_tlink and ftr_tdelay, and one ftr_servo
+serves both links. Everything runs on clk and updates once per exchange (16 us), so the arithmetic
+is sequential and each unit is small. The modules are listed below.
 
 .. list-table:: Timing client modules
    :header-rows: 1
