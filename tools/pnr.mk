@@ -14,5 +14,8 @@ ROUTER_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 #   modules compared at their pins)
 EQUIV_RUN = sh tools/equiv.sh "$(1)" "$(2)" "$(3)" "$(4)" "$(5)" "$(6)" "$(7)" "$(8)" "$(9)" "$(10)"
 
+# $(call EQUIV_NETLIST_RUN,top,out dir,netlist,synthesized netlist,clocks,libraries)
+EQUIV_NETLIST_RUN = sh tools/equiv_netlist.sh "$(1)" "$(2)" "$(3)" "$(4)" "$(5)" "$(6)"
+
 # simulator option for netlists: cell timing checks and paths off
 SIM_NO_TIMING = -nospecify
