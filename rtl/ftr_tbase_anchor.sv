@@ -177,11 +177,12 @@ module ftr_tbase_anchor
   // A boundary not yet reached keeps its tick value across a jump, like the window of the grant
   // after it. It moves by the whole number of current-rate samples nearest to -J, so the pending
   // anchor stays on a sample instant. The shift is applied one cycle after ts.jump, from
-  // registered amounts, to keep one carry chain per stage.
-  logic                       jump_d;
-  logic [K_MAX:0][ IDX_W-1:0] jump_samples;
-  logic [K_MAX:0][TICK_W-1:0] jump_ticks;
-  logic                       rate_shift;
+  // registered amounts, to keep one carry chain per stage. Every rate code has an entry, so a
+  // channel without a valid rate reads a zero shift rather than past the end of the table.
+  logic                          jump_d;
+  logic [2**K_W-1:0][ IDX_W-1:0] jump_samples;
+  logic [2**K_W-1:0][TICK_W-1:0] jump_ticks;
+  logic                          rate_shift;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
