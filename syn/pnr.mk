@@ -85,34 +85,44 @@ PNR_ROW = summary=$(call PNR_REPORTS,$(1))/unit_summary.txt; \
     printf "%-12s not laid out\n" $(1); false; \
   fi
 
-# $(call PNR_EQUIV,unit,top,out dir,files,modules compared at their pins)
-PNR_EQUIV = $(call EQUIV_RUN,$(2),$(3),$(abspath $(call PNR_RESULTS,$(1)))/6_final.v,\
-  $(or $(PNR_CLOCKS_$(1)),$(PNR_CLOCKS)),$(SYN_LIBS),rtl/ftr_if.f,$(SYN_PACKAGES) $(4),\
-  $(SYN_LIBDIRS),$(abspath $(SYN_DIR)/units/$(1)/stages),$(5))
+# $(call PNR_EQUIV,unit,top,out dir,netlist,files,modules compared at their pins)
+PNR_EQUIV = $(call EQUIV_RUN,$(2),$(3),$(4),$(or $(PNR_CLOCKS_$(1)),$(PNR_CLOCKS)),$(SYN_LIBS),\
+  rtl/ftr_if.f,$(SYN_PACKAGES) $(5),$(SYN_LIBDIRS),$(abspath $(SYN_DIR)/units/$(1)/stages),$(6))
+
+PNR_ROUTED_NETLIST = $(abspath $(call PNR_RESULTS,$(1)))/6_final.v
+PNR_SYNTH_NETLIST  = $(abspath $(SYN_DIR)/units/$(1)/netlist.v)
 
 pnr-equiv-%:
 	@test -f $(call PNR_RESULTS,$*)/6_final.v \
 	  || { echo "pnr $*: no routed netlist in $(call PNR_RESULTS,$*)"; exit 1; }
 	@echo "equivalence $*"
 	@$(if $(SYN_PARTS_$*),$(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) pnr-equiv-parts-$*,\
-	  $(call PNR_EQUIV,$*,$*,$(PNR_DIR)/$*/equiv,rtl/$*.sv) \
+	  $(call PNR_EQUIV,$*,$*,$(PNR_DIR)/$*/equiv,$(call PNR_ROUTED_NETLIST,$*),rtl/$*.sv) \
 	  || { cat $(PNR_DIR)/$*/equiv/result.txt; exit 1; })
 
-# A unit laid out in parts is proved part by part, each routed part against its own RTL, and then
-# its top with the parts as black boxes. The unit is proved only when every proof passes. The
-# first line of equiv/result.txt sums up, and one line follows for each proof.
+# Layout adds ports to the parts that it keeps (buffered copies of clk, rst_n and nets between
+# parts), so a routed part cannot be proved alone. A unit laid out in parts is therefore proved in
+# two steps. Each part of the synthesized netlist, where nothing crosses the part's ports, is proved
+# against its own RTL module, and the top against its RTL with the parts as black boxes. The whole
+# routed netlist is then proved against the synthesized netlist. The unit is proved only when every
+# proof passes. The first line of equiv/result.txt sums up, and one line follows for each proof.
 pnr-equiv-parts-%:
 	@rm -rf $(PNR_DIR)/$*/equiv
 	@mkdir -p $(PNR_DIR)/$*/equiv
 	@status=0; failed=""; \
 	for part in $(SYN_PARTS_$*) $*; do \
 	  if [ $$part = $* ]; then boxes="$(SYN_PARTS_$*)"; else boxes=""; fi; \
-	  $(call PNR_EQUIV,$*,$$part,$(PNR_DIR)/$*/equiv/$$part,rtl/$$part.sv,$$boxes) \
-	    || { status=1; failed="$$failed $$part"; }; \
-	  printf "%-18s %s\n" $$part "$$(head -1 $(PNR_DIR)/$*/equiv/$$part/result.txt)" \
-	    >> $(PNR_DIR)/$*/equiv/parts.txt; \
+	  $(call PNR_EQUIV,$*,$$part,$(PNR_DIR)/$*/equiv/$$part,$(call PNR_SYNTH_NETLIST,$*),$(strip \
+	    rtl/$$part.sv),$$boxes) || { status=1; failed="$$failed $$part"; }; \
+	  printf "%-18s synthesized against RTL: %s\n" $$part \
+	    "$$(head -1 $(PNR_DIR)/$*/equiv/$$part/result.txt)" >> $(PNR_DIR)/$*/equiv/parts.txt; \
 	done; \
-	count=$(words $(SYN_PARTS_$*) $*); \
+	$(call EQUIV_NETLIST_RUN,$*,$(PNR_DIR)/$*/equiv/routed,$(call PNR_ROUTED_NETLIST,$*),$(strip \
+	  $(call PNR_SYNTH_NETLIST,$*)),$(or $(PNR_CLOCKS_$*),$(PNR_CLOCKS)),$(SYN_LIBS)) \
+	  || { status=1; failed="$$failed routed"; }; \
+	printf "%-18s routed against synthesized: %s\n" $* \
+	  "$$(head -1 $(PNR_DIR)/$*/equiv/routed/result.txt)" >> $(PNR_DIR)/$*/equiv/parts.txt; \
+	count=$(words $(SYN_PARTS_$*) $* routed); \
 	if [ $$status -eq 0 ]; then \
 	  echo "proved ($$count proofs), exit 0" > $(PNR_DIR)/$*/equiv/result.txt; \
 	else \
