@@ -5,12 +5,12 @@ Fafe-TR Layout
 .. sectnum::
 
 Fafe-TR is laid out unit by unit on ASAP7, because the full block (821,063 cells in ``make synth``)
-is far past the 40,000 cells that one layout takes. Each of the 12 units is synthesized alone, and its
-netlist is placed, given a clock tree and routed by the router under the stock OpenROAD flow, all from
-one configuration (syn/layout/config.mk) and the unit constraints (syn/ftr_unit.sdc). Each routed
-netlist is then proved equal to its RTL. The reduced build (CHANNELS = 4, LINKS = 1) is synthesized
-whole, and its netlist runs two top-level tests from X. The tools that run each step are listed in
-tools/README.rst.
+is far past the 40,000 cells that one layout takes. Each of the 12 units is synthesized alone, and
+its netlist is placed, given a clock tree and routed by the router under the stock OpenROAD flow,
+all from one configuration (syn/layout/config.mk) and the unit constraints (syn/ftr_unit.sdc). Each
+routed netlist is then proved equal to its RTL, ftr_tbase by way of its synthesized parts. The
+reduced build (CHANNELS = 4, LINKS = 1) is synthesized whole, and its netlist runs two top-level
+tests from X. The tools that run each step are listed in tools/README.rst.
 
 Running the layout
 ==================
@@ -74,6 +74,8 @@ that is not listed.
      - on M4 and M5, one per track (PLACE_PINS_ARGS)
    * - Placement density
      - 0.60
+   * - Hierarchy
+     - flat, except the six parts of ftr_tbase, which stay modules (OPENROAD_HIERARCHICAL = 1)
 
 A unit alone carries the whole register bundle and every interface member as ports, 7,795 to 10,673
 port bits. The pins therefore set the die size of most units, and their cells fill only a small part
@@ -112,7 +114,8 @@ A unit passes when all of the following hold on its final database:
 - the router's final DRC report lists no violation,
 - the worst setup slack and the worst hold slack are 0 or more at WC and at BC,
 - every input and output other than the clocks has a minimum and a maximum delay (check_setup),
-- the equivalence proof of the routed netlist ends with a proof.
+- the equivalence proof of the routed netlist ends with a proof (for ftr_tbase, every proof of its
+  parts, of its top and of the routed netlist against the synthesized one).
 
 A unit whose layout stops before the final report fails, and the table gives its DRC count.
 
@@ -125,6 +128,42 @@ that synthesis merged or removed do not fail the proof, and the netlist must beh
 every power-up state of the netlist. An x in the RTL is first held to whatever value it takes, and is
 taken as don't care only where that fails and the reference shows an x. Only a proof passes. A
 difference, no answer, or a search still open after 30 minutes fails.
+
+ftr_tbase is too large for one proof of the routed netlist against the RTL of the whole unit, which
+ended without an answer on commit 90eb64e. Its six parts, listed below, are kept as modules with
+their own ports by synthesis (SYN_PARTS_ftr_tbase in syn/syn.mk) and through layout
+(OPENROAD_HIERARCHICAL). Layout adds ports to the parts it keeps, for buffered copies of clk, rst_n
+and the nets between parts, so a routed part cannot be proved alone against its RTL module. The
+proof is therefore made in two steps. Each part of the synthesized netlist, where nothing crosses
+its ports, is proved against its own RTL module, and the top of the unit against ftr_tbase.sv with
+the parts as black boxes compared at their pins. The three conversion cores are instances of one
+module, which is proved once. The whole routed netlist is then proved against the synthesized
+netlist. The unit is proved only when all eight proofs pass, and equiv/result.txt gives the verdict
+of each.
+
+.. list-table:: Parts of ftr_tbase
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Content
+   * - ftr_tbase_nco
+     - timestamp NCO, jump total, timestamp output and epoch
+   * - ftr_tbase_strobe
+     - symbol and minislot strobes
+   * - ftr_tbase_core
+     - conversion of NCO time to a sample index (three instances: grant, sync, rate)
+   * - ftr_tbase_grant
+     - grant start and calibration in NCO time, response channel
+   * - ftr_tbase_sync
+     - sync beat stamps, predicted index and the write decision
+   * - ftr_tbase_anchor
+     - anchor tables, rate boundaries, pending switches, their install and their shift across a
+       jump, and anchor events
+
+No logic is optimized across the ports of the parts. On commit 2d5e873 the unit synthesized to
+65,550 cells and 10,173 flip-flops with a slack of +0.5 ps, against 69,262 cells, 10,017 flip-flops
+and +2.2 ps for the flat unit on commit 54e1b44.
 
 ftr_rpt is proved with both of its clocks counted. Glitches and clock crossings between clk and pclk
 are not checked by that proof.
@@ -171,7 +210,8 @@ previous layouts, ftr_tbase, ftr_pdet, ftr_carrier, ftr_ted, ftr_grant and ftr_i
 commit 90eb64e, three units at a time on two cores each (PNR_CORES=2), and ftr_mf was laid out
 there with them. ftr_grant was laid out a second time on commit 5476cc5, the release candidate. ftr_tlink, ftr_tdelay, ftr_servo, ftr_ingest and ftr_rpt were laid out on commits
 4fc8815 to a80033f, which hold the same RTL of those units, the same unit constraints and the same
-layout settings as 90eb64e. Cells are the instances of the routed netlist without fill, tap and decap cells, so they
+layout settings as 90eb64e. ftr_tbase was laid out again on commit f0f3b04, after its split into
+parts, on two cores (PNR_CORES=2) beside other jobs. Cells are the instances of the routed netlist without fill, tap and decap cells, so they
 include the buffers, clock tree and hold cells that the layout adds. Slacks are in ps. The wall time
 is that of the layout and the proof together, on a build machine shared with other jobs.
 
@@ -228,17 +268,17 @@ is that of the layout and the proof together, on a build machine shared with oth
      - 3.0
      - a80033f
    * - ftr_tbase
-     - 87,288
+     - 81,715
      - 0
      - all
      - 0
-     - 30.3
-     - 38.2
-     - 977.5
-     - 16.0
-     - no answer (exit 2)
-     - not kept
-     - 90eb64e
+     - 31.9
+     - 49.1
+     - 976.0
+     - 14.0
+     - proved (8 proofs)
+     - 11.5
+     - f0f3b04
    * - ftr_ingest
      - 49,714
      - 144
@@ -336,7 +376,7 @@ is that of the layout and the proof together, on a build machine shared with oth
      - 27.7
      - 4fc8815
 
-Ten units meet every criterion. ftr_grant fails one in both of its layouts. On 90eb64e its worst
+Eleven units meet every criterion. ftr_grant fails one in both of its layouts. On 90eb64e its worst
 setup slack at WC was -66.5 ps, on a path from the input port ts.now, whose input delay is 781.2 ps,
 through the subtraction s1_t_start - now - pre_ticks of ftr_grant_rate to u_rate.s2_lead. Commit
 5476cc5 registers the timestamp before that subtraction, and the second layout, on 5476cc5 and shown
@@ -347,11 +387,13 @@ Both misses start at the unit's timestamp input, which in the full block is driv
 ftr_tbase rather than by a port with 30% of the period outside it. The layout of ftr_grant on
 8976c02, before the rate stage and the deadline time read the timestamp, met with +9.5 ps.
 
-ftr_tbase meets every criterion of the layout, but the proof of its routed netlist ended with no
-answer (exit 2), so it is not counted as passing. Among the other units the tightest slacks are +14.3
-ps of setup at WC (ftr_interp) and 0.0 ps of hold. A hold slack of 0.0 ps is a path from an input
-port straight to an output port of the same unit, both of which have a minimum delay of 0. Eleven
-routed netlists are proved equal to their RTL.
+ftr_tbase meets every criterion. Its eight proofs took 1.8 minutes together, and the proof of
+ftr_tbase_anchor alone took under a minute. That proof had ended without an answer while the jump
+shift tables of the part were read past their end for a channel without a valid rate, which left
+the value open in the RTL. Commit 2d5e873 gives every rate code an entry. Among the units the
+tightest slacks are +14.3 ps of setup at WC (ftr_interp) and 0.0 ps of hold. A hold slack of 0.0 ps
+is a path from an input port straight to an output port of the same unit, both of which have a
+minimum delay of 0. All twelve routed netlists are proved equal to their RTL.
 
 The six units laid out and proved on 90eb64e took 128.0 minutes of wall time between them,
 ftr_interp 47.8 of it (20.2 for the layout and 27.7 for the proof, within the 30 minutes that a proof is given). The worst

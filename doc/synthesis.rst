@@ -148,8 +148,9 @@ Results
 Synthesis trades spare time for area, so a unit that meets the clock shows a small positive slack.
 The slack is that of the tool's layout estimate, which includes wires, the clock tree and buffer
 trees on wide nets such as RAM addresses. The speed column gives the slack that a build for speed
-would leave, and is the better guide to the headroom of a unit. A negative slack is a missed clock
-and is fixed in the RTL, never by relaxing the clock.
+would leave, and is the better guide to the headroom of a unit. Synthesis gives no speed figure
+where its own estimate comes within 3% of the clock, and the column then shows a dash. A negative
+slack is a missed clock and is fixed in the RTL, never by relaxing the clock.
 
 Each run leaves its netlist and reports in build/syn/full/ or build/syn/units/<unit>/. The files are
 listed below.
@@ -182,7 +183,7 @@ listed below.
 
 The unit figures below were measured by ``make synth-units`` on commit ed3b443, and again by
 ``make synth-unit-<unit>`` for the units whose RTL has changed since. These are ftr_tbase on commit
-8cf64d2 (split into six parts, kept as modules), ftr_interp on commit 2d24752 (deadlines kept
+2d5e873 (split into six parts, kept as modules), ftr_interp on commit 2d24752 (deadlines kept
 across a jump), and ftr_mf, ftr_pdet, ftr_grant, ftr_ted, ftr_carrier and ftr_rpt on commit 441fd8a
 (one-read one-write arrays built from two banks of single-port macros, after the carrier and ted
 splits and the grant rate changes). Areas are in um^2 and times in ps.
@@ -220,11 +221,11 @@ splits and the grant rate changes). Areas are in um^2 and times in ps.
      - 64.6
      - 888
    * - ftr_tbase
-     - 65,832
+     - 65,550
      - 10,173
      - 0
-     - 9,571
-     - 2.4
+     - 9,484
+     - 0.5
      - -
    * - ftr_ingest
      - 23,074
