@@ -100,9 +100,6 @@ Missed targets
        worst paths start at the unit's timestamp input port, which carries 30% of the period as input
        delay, and end in the rate stage's lead and the deadline time's jump total. Every other
        criterion is met and the routed netlist is proved equal (doc/layout.rst)
-   * - Routed netlist of ftr_tbase proved equal to its RTL
-     - The proof of the layout of commit 90eb64e ended with no answer (make pnr), so it does not pass.
-       The layout itself meets every criterion
    * - Soft symbols within 0.1 of the unit point at Es/N0 of 60 dB or more
      - Missed by the MELD burst of ted_soft_60db, whose data loop runs at KP_DATA 4, by the float
        model as well (section `Failing tests`_). Met by every other 60 dB test
