@@ -335,7 +335,7 @@ channel number of CHANNELS or more is dropped and counted (STRAY_SAMPLES). Each 
 arrive in order. The rate of channel c is set by its grants (section `Rate changes`_).
 
 The channelizer raises sync on a sample whose sampling instant is a multiple of 2^S ticks, where S is
-SYNC_SHIFT (5 to 31). It raises it again on the first sample after a rate change.
+SYNC_SHIFT (5 to 30). It raises it again on the first sample after a rate change.
 
 Anchors
 -------
@@ -353,6 +353,26 @@ channel's channelizer latency, 16.8 ticks). If the channel has a valid anchor an
 changes. Otherwise the anchor becomes (n, B, k) and, if it was valid, a sync slip is counted. An anchor
 is valid from the first sync beat after a clk reset until the next clk reset. A jump of J adds J to every
 anchor's B in the same cycle.
+
+A sync beat whose index is the first new-rate sample n_R of a pending rate boundary, or of the last
+installed one, changes nothing and counts no slip. That sample lies on the boundary, which need not be
+a multiple of 2^S, and the anchor at the boundary is set by the rate change (section `Rate changes`_).
+
+A jump changes the time scale in which the ticks of queued grants are read. A grant whose search
+window opened before the jump keeps its window, its deadline and its burst on the same samples. A grant
+whose window opens after the jump is read in the new scale, its minislot included. The window of a
+grant opens at the latest of these instants:
+
+- its acceptance;
+- the close of its predecessor's window (section `Report latency`_), or the predecessor's report when
+  that grant was reported at once;
+- its opening time, when ts_tick reaches t_start - pre x 2^(k-1) - 256 ticks (pre in samples);
+- for a grant with a rate boundary, the installation of its rate switch, when ts_tick reaches the
+  boundary plus LATENCY_c plus 4 ticks.
+
+The window opens within 64 ticks after the latest of these instants, so a jump in that band may find
+the window open or not, and the outcome is free. Section `Rate changes`_ gives the rule for rate
+boundaries and for the latest end of the previous grant across a jump.
 
 Grants
 ======
@@ -415,12 +435,19 @@ The search window is the half-open range of preamble start instants [x - pre, x 
 For data and periodic ranging pre and post are the profile's WINDOW_PRE and WINDOW_POST in symbols,
 times 2. For initial ranging they are W samples each, so the window is W symbols wide and centred on
 x. The correlator searches the positions [ceil(x - pre) + 8, ceil(x + post) + 8) in filtered-sample
-indices, because the matched filter delays the preamble by 8 samples. Windows of one channel must not overlap. A window that would overlap its
-predecessor's is started at the predecessor's window end.
+indices, because the matched filter delays the preamble by 8 samples.
+
+Windows of one channel must not overlap. A window that would overlap its predecessor's is started at
+the predecessor's window end. A window must also not reach back across the last rate boundary
+installed on its channel before it opens, whose first new-rate sample has the index n_R (section `Rate
+changes`_). A boundary still pending when a window opens does not bound it. Positions below
+n_R + 8 are not searched, so the first position is raised to n_R + 8 where it lies below. A grant whose
+window is cut in this way has out of window set in its report. When the cut leaves no position, the
+grant is reported late at once with no symbols.
 
 A grant with a channel of CHANNELS or more is queued and reported on channel number modulo CHANNELS,
-and its report carries the channel number modulo CHANNELS, not the grant's. A grant is reported at once, in order, with no symbols, in
-these cases:
+and its report carries the channel number modulo CHANNELS, not the grant's. A grant is reported at
+once, in order, with no symbols, in these cases:
 
 .. list-table:: Grants reported without a burst
    :header-rows: 1
@@ -435,8 +462,13 @@ these cases:
    * - Earliest window start, t_start - pre x 2^(k-1) ticks at the grant's own rate, more than
        62 x 2^(k-1) ticks behind ts_tick when the grant is taken for rate planning
      - late
+   * - Rate boundary of the grant less than PLAN_LEAD (64 ticks) ahead of ts_tick when the grant is
+       taken for rate planning
+     - late
    * - First window position can no longer be searched: the first position plus 62 is below the
        channel's write index plus 8 when the window would open
+     - late
+   * - No window position left above the channel's latest rate boundary (n_R + 8)
      - late
    * - Earliest window start more than HORIZON x 2^(k-1) ticks ahead of ts_tick when the grant is
        taken for rate planning
@@ -445,11 +477,12 @@ these cases:
      - early
 
 Where several cases apply, the flag of the first one in the table is reported. A grant is taken for
-rate planning after its acceptance, after the earlier grants of its channel, and after the boundary of
-a rate switch pending on its channel. This happens within 64 ticks of the latest of these events, so
-the outcome of a grant whose earliest window start lies within 64 ticks of either limit is free. A
-grant that is late or early when taken for rate planning is reported with that flag when it reaches
-the head of the window queue, even if its window has come within reach by then.
+rate planning after its acceptance, after the earlier grants of its channel, and after the
+installation of a rate switch pending on its channel (boundary plus LATENCY_c plus 4 ticks). This
+happens within 64 ticks of the latest of these events, so the outcome of a grant whose earliest window
+start or rate boundary lies within 64 ticks of a limit tested at rate planning is free. A grant that
+is late or early when taken for rate planning is reported with that flag when it reaches the head of
+the window queue, even if its window has come within reach by then.
 
 Deadline
 --------
@@ -475,30 +508,95 @@ Rate changes
 ------------
 
 The profile in effect on a channel (rate k and coefficient set) changes at a rate boundary, never at a
-queue event. After a clk reset a channel has no rate until its first grant reaches the head of the window
-queue, and that grant's rate and coefficient set take effect at once. For grant B after grant A with another rate or coefficient set, the boundary is the first
-multiple of 2^(max(kA, kB) - 1) ticks at or after the midpoint between A's latest possible burst end
-(x_A + post_A + 2 x length_A samples, in A's ticks) and B's earliest window start (x_B - pre_B, in ticks).
-When A's latest possible burst end lies after B's expected start t_start, the two bursts can't both
-be received. This happens when a grant reported at once is placed later than the grants offered
-after it. The boundary is then the first such multiple at or after B's earliest window start.
-The channelizer must switch at the same boundary and flag the first new-rate sample with sync. The block
-derives B's anchor from the boundary: idx(boundary) under A's anchor becomes n, the boundary becomes B.
+queue event. The channelizer must switch at the same boundary and flag the first new-rate sample with
+sync. The block derives the later grant's anchor from the boundary: idx(boundary) under the earlier
+anchor becomes n, and the boundary becomes B. This n is n_R, the index that bounds the later windows
+of the channel (section `Search window`_). The later grant's expected index x is always taken with the
+new anchor, also where t_start lies before the boundary.
 
-A boundary that has not been reached when a jump of J is made keeps its tick value, like the window
-of the grant after it, because B's minislot is read in the new time scale. Against A's anchor it
-moves by the whole number of A's samples nearest to -J, which is exactly -J when J is a multiple of
-2^(max(kA, kB) - 1) ticks. The channelizer must switch at the same instant. A boundary that the jump
-leaves behind the timestamp takes effect at once.
+Boundary of a grant
+~~~~~~~~~~~~~~~~~~~
+
+Boundaries lie on the grid of multiples of 2^(m-1) ticks, where m is the larger of the two rates, so
+every boundary is a sample instant of both. For grant B after grant A with another rate or coefficient
+set, where A is the last earlier grant of the channel that took part in rate changes, m = max(kA, kB)
+and these instants are used:
+
+- A's latest possible burst end e_A, the instant of sample x_A + post_A + 2 x length_A in A's ticks;
+- B's earliest window start s_B, the instant of sample x_B - pre_B;
+- t_acc, ts_tick in the cycle in which B was accepted.
+
+Both e_A and s_B are expected positions and carry CALIBRATION_c / 256. From them the block forms the
+floor F, the first grid point at or after e_A, the cap C, the last grid point at or before s_B, the
+midpoint M, the first grid point at or after (e_A + s_B) / 2, and the notice point N, the first grid
+point at or after t_acc + NOTICE, where NOTICE is 128 ticks. The boundary is
+
+.. math::
+
+   \mathrm{boundary} = \max\left(F,\ \min(M, C),\ N\right)
+
+with the instants compared as signed differences. B's boundary therefore never lies before A's latest
+possible end, and it cuts B's window only where F or N lies after s_B. t_acc is seen at the grant
+port, so a channelizer that is told of the grant by the MAC computes the same boundary. NOTICE covers
+the 64 ticks within which a grant is taken for rate planning and PLAN_LEAD, so a grant planned at once
+is never late for its boundary, and it gives the channelizer 12.5 us of notice.
+
+A grant takes its rate and coefficient set from its profile when it is accepted (section
+`Registers`_). After a clk reset a channel has no rate until its first valid grant reaches the rate
+planning, which is within 64 ticks of its acceptance. That grant's rate is applied to the channel's
+anchor as it stands, so the channelizer must already run at that rate. Its coefficient set is used by
+the matched filter from the rate planning on, so a window that needs samples filtered within 64 ticks
+of the acceptance may see either set. A later
+grant B with another rate or coefficient set and no earlier grant that took part has the boundary
+max(C, N), where m is the larger of kB and the rate in effect. Such a boundary has no floor across a
+jump (section `Boundaries and jumps`_).
 
 An invalid grant, and a grant that is late or early when taken for rate planning (section `Search
 window`_), takes no part in rate changes. It has no boundary, and the next grant's boundary is placed
-from the last grant of the channel before it that took part. A grant that turns late or early only
-at the head of the window queue keeps the boundary planned for it. A channel without a rate still
-takes the rate and coefficient set of its first valid grant at once when that grant is late or early.
-A later grant with another rate or coefficient set, and no earlier grant that took part, then has its
-boundary at the first multiple of 2^(kB - 1) ticks at or after its own earliest window start plus
-CALIBRATION_c / 256.
+from the last grant of the channel before it that took part. A grant that turns late or early only at
+the head of the window queue keeps the boundary planned for it. A channel without a rate still takes
+the rate and coefficient set of its first valid grant at once when that grant is late or early.
+
+A is no earlier grant that took part for B when t_acc of B lies more than 2^30 ticks after e_A, with
+e_A read in the time scale in effect when B is taken for rate planning. B is then compared with the rate
+and coefficient set in effect. t_acc keeps its tick value across a jump, like t_start, and the
+expiry is judged from t_acc and e_A alone, so it never depends on when B is planned.
+
+Boundaries and jumps
+~~~~~~~~~~~~~~~~~~~~
+
+A's opening tick o_A is t_A - pre_A x 2^(kA-1) - 256 ticks, the earliest instant at which its window
+can open (section `Anchors`_). Until ts_tick reaches o_A, e_A and the floor F keep their tick values
+across a jump, because A's window is then read in the new scale. From o_A on, or from A's rate
+planning if that is later, e_A is fixed on the channel's samples, and a jump of J moves it and F with
+the anchors, by J rounded up to a whole tick. A jump within one tick of o_A, or within 64 ticks of
+A's planning when that comes after o_A, may find e_A in either form. A grant with a rate
+boundary that is taken for rate planning within 64 ticks of a jump may be reported late, as if its
+boundary lay less than PLAN_LEAD ahead, and then takes no part in rate changes.
+
+A boundary is reached when ts_tick reaches it. From then on it moves with the anchors. A boundary
+that has not been reached when a jump of J is made keeps its tick value up to a fraction of a sample,
+because the later grant's window opens after the boundary is installed (section `Anchors`_) and is
+read in the new scale. Against the anchor in effect, at rate k, the boundary moves back by the whole
+number of samples nearest to J / 2^(k-1), a tie rounded up. Its tick value therefore changes by
+J minus that number of samples, at most half a sample, and it is kept exactly when J is a multiple of
+2^(k-1) ticks. The boundary never moves before its floor F as it was when B was planned, which moves
+with the anchors like A's burst. A jump that would move the boundary before F places it on F. A burst
+whose window has opened therefore keeps its rate and coefficient set up to its latest possible end.
+Before o_A the floor keeps its tick like the boundary, so it does not stop the move.
+
+The jump is then checked against the boundary as moved, with t_J the timestamp in the first cycle
+whose timestamp includes the jump. These cases apply in order:
+
+- A boundary at or before t_J (left behind) is moved later by the least multiple of 2^(m-1) ticks that
+  places it at or after t_J + NOTICE. The channelizer must switch there.
+- A boundary more than HORIZON x 2^(kB-1) ticks after t_J is dropped. The channel keeps the rate and
+  coefficient set in effect, B is reported early, and the next grant finds no earlier grant that took
+  part. Whole ticks are compared, so a boundary within one tick of the limit may be kept or dropped.
+- Any other boundary stays where the move left it.
+
+A boundary that is left behind or dropped has no sample that the channelizer has already produced at
+the new rate, and a backward jump never holds a channel's planning for longer than the horizon.
 
 Bursts and symbols
 ==================
@@ -523,6 +621,14 @@ the collision threshold at least 4 samples outside the main peak sets collision 
 stronger peak is used. A best position at the first or last searched position of the window sets out of window.
 If no position exceeds the threshold, or the window energy stays below ENERGY_THR, found is clear and the
 burst is demodulated at the expected position x.
+
+The best position p is refined by a parabola through the squared correlation magnitudes m(p-1), m(p)
+and m(p+1), whether or not the two neighbours exceed the threshold. With d = 2 m(p) - m(p-1) - m(p+1),
+the refinement is 0.5 (m(p+1) - m(p-1)) / d sample. Its magnitude is rounded to the nearest 1/8192
+sample, halves upward, and the result is limited to -4096 to 4095 in 1/8192 sample. When d is zero or
+negative, which happens when a neighbour under the threshold is larger than m(p), the refinement is
+the limit toward the larger neighbour (4095 when m(p+1) > m(p-1), -4096 when m(p-1) > m(p+1)) and zero
+when the neighbours are equal. A best position at a window edge has a refinement of zero.
 
 The burst then emits exactly length symbols on m_sym, in order, the first with first set and the last
 with tlast set. Symbols of different channels interleave. A symbol whose samples were overwritten in the
@@ -581,7 +687,7 @@ Each report is one 128-bit beat.
      - The window energy stayed below ENERGY_THR
    * - 2
      - out of window
-     - The peak lies at a window edge, or the offset saturated
+     - The peak lies at a window edge, the offset saturated, or the window was cut at a rate boundary
    * - 3
      - collision
      - A second peak was seen (section `Bursts and symbols`_)
@@ -681,13 +787,22 @@ match exactly. The other fields must lie within these bounds.
      - within 0.5 dB of the model
    * - mer, model MER from 10 to 30 dB
      - within 1 dB of the model
-   * - soft symbols, Es/N0 of 60 dB or more
+   * - soft symbols, Es/N0 of 60 dB or more, data loop at its reset gains
      - within 0.1 of the unit constellation point
    * - soft symbols against the model's float receiver on the same samples, Es/N0 of 30 dB or more
+       and below 60 dB, or of 60 dB or more with a data-loop gain above its reset value
      - within 0.03 of the model's soft value (246 in Q2.13)
    * - RMS distance of the N soft symbols of a burst from their unit constellation points, Es/N0 of
        30 dB or more and below 60 dB
      - at most B(N), below
+
+The data-loop gains are KP_DATA and KI_DATA of PROF_LOOP. A field value n gives 2^-n, so a gain is
+above its reset value when its field is below the reset field. A raised data-loop gain lets the
+detector's self-noise move the loop's timing further off the true instants, by an amount that
+depends on the data. At KP_DATA 4 the MELD loop's timing strays up to 0.11 sample on a 60 dB burst,
+and the float receiver itself puts two of its data symbols 0.101 and 0.110 from their points. The
+0.1 bound therefore holds only at the reset gains, and at a raised gain every soft symbol is held
+against the float receiver on the same samples, as below 60 dB.
 
 Below 60 dB a bound on single noisy symbols can't be met even by an ideal receiver. At 30 dB the noise
 alone puts a soft symbol more than 0.1 from its point with probability exp(-10), once in 22,026
@@ -765,6 +880,21 @@ Preamble symbols 32 and up of a longer preamble are read from the store when the
 store words that hold them must not be rewritten while a grant of that profile is between the head of
 the window queue and its report, or those symbols of that grant take the new values.
 
+Register access time
+--------------------
+
+Every APB transfer is answered within 7 pclk cycles plus 46 clk cycles, whatever the traffic at the
+other ports. The time is counted from the rising pclk edge that ends the setup phase to the rising pclk
+edge at which PREADY is sampled high. It holds for any ratio of the two clocks and for back-to-back
+transfers, and covers a synchronizer that resolves one cycle late on each crossing. A transfer that
+meets a reset of either domain is excluded (section `Resets of one domain`_). A transfer whose setup
+phase ends within 24 pclk cycles plus 24 clk cycles after a reset of either domain ends also waits for
+the bridge to recover, and is answered within the sum of the two bounds.
+
+The bound is set by a read of a statistics low word, which can wait for up to 31 clk cycles while
+events of other channels that were held back for earlier reads are added to the same counter. Every
+other transfer is answered within 7 pclk cycles plus 15 clk cycles.
+
 Resets of one domain
 ====================
 
@@ -841,3 +971,6 @@ Where requests can meet on one resource the outcome is fixed as follows.
        the bits written
    * - Two statistics events for one channel counter in one cycle
      - Both are counted
+   * - Statistics read and an event on the same counter in every cycle
+     - The read takes the counter's slot and is answered within the bound of section `Register access
+       time`_. Each event held back for it is added later, so no event is lost or counted twice

@@ -376,7 +376,7 @@ The burst registers apply to every channel and are listed below.
      - BURST_CTRL
      - RW
      - 0x0000060A
-     - SYNC_SHIFT in bits 4:0 (5 to 31), PDET_SHIFT in bits 10:8
+     - SYNC_SHIFT in bits 4:0 (5 to 30), PDET_SHIFT in bits 10:8
    * - 0x0144
      - HORIZON
      - RW
@@ -389,7 +389,8 @@ The burst registers apply to every channel and are listed below.
      - Deadline margin in ticks, bits 15:0
 
 SYNC_SHIFT is the S of the anchor rule and must match the channelizer, so it is written before samples
-flow. PDET_SHIFT is the right shift that takes matched-filter samples to the correlator's 8-bit samples,
+flow. A value of 31 is taken as 30, because idx(t) reads t - B as a signed 32-bit difference and a sync
+interval of 2^31 ticks would wrap it. PDET_SHIFT is the right shift that takes matched-filter samples to the correlator's 8-bit samples,
 with saturation. HORIZON is read when a grant is taken for rate planning and again when it reaches
 the head of the window queue. DEADLINE_MARGIN is read at the head.
 
@@ -726,5 +727,5 @@ are cleared by a clk reset and by CTRL.STATS_CLEAR.
      - Sync beats that moved a valid anchor
 
 Events that occur in the same cycle are all counted. The low-word read returns the count of every event
-up to a cycle within the read, and a read of a counter that has an event in every cycle waits until it
-has none. Events in the few cycles before a STATS_CLEAR write takes effect are cleared with the counts.
+up to a cycle within the read. It is served even while its counter takes an event in every cycle, and is
+answered within the bound of the interface specification (section Register access time). Events in the few cycles before a STATS_CLEAR write takes effect are cleared with the counts.

@@ -94,6 +94,9 @@ module ftr_tbase
   logic     [CHANNELS-1:0][       K_W-1:0] k_now;
   logic     [CHANNELS-1:0][COEF_SET_W-1:0] coef_now;
   logic     [CHANNELS-1:0]                 switch_reached;
+  logic     [CHANNELS-1:0]                 switch_dropped;
+  logic     [CHANNELS-1:0][     IDX_W-1:0] boundary_index;
+  logic     [CHANNELS-1:0]                 boundary_recent;
 
   logic                                    sync_write;
   logic                                    sync_to_pending;
@@ -116,16 +119,20 @@ module ftr_tbase
       .clk              (clk),
       .rst_n            (rst_n),
       .nco_time         (nco_time),
+      .tick_c           (now_c[FRAC_W+:TICK_W]),
       .jump_c           (jump_c),
       .jump_amount_c    (jump_amount_c),
       .jump_tick_c      (jump_tick_c),
       .jump_frac_neg_c  (jump_frac_neg_c),
       .latency          (latency),
+      .horizon          (cfg.burst.horizon),
       .req_valid        (rate.req_valid),
       .req_channel      (CH_W'(rate.req_channel)),
       .req_boundary     (rate.req_boundary),
       .req_k            (rate.req_k),
       .req_coef_set     (rate.req_coef_set),
+      .req_slack        (rate.req_slack),
+      .req_open         (rate.req_open),
       .sync_write       (sync_write),
       .sync_to_pending  (sync_to_pending),
       .sync_slip        (sync_slip),
@@ -149,18 +156,24 @@ module ftr_tbase
       .k_now            (k_now),
       .coef_now         (coef_now),
       .switch_reached   (switch_reached),
+      .switch_dropped   (switch_dropped),
+      .boundary_index   (boundary_index),
+      .boundary_recent  (boundary_recent),
       .change           (anchor.change),
       .change_channel   (anchor.change_channel),
       .slip             (anchor.slip),
       .slip_channel     (anchor.slip_channel)
   );
 
-  assign anchor.anchored     = cur_valid;
-  assign rate.k_now          = k_now;
-  assign rate.coef_now       = coef_now;
-  assign rate.coef_next      = pend_coef;
-  assign rate.switch_pending = pend_valid;
-  assign rate.switch_index   = pend_index;
+  assign anchor.anchored      = cur_valid;
+  assign rate.k_now           = k_now;
+  assign rate.coef_now        = coef_now;
+  assign rate.coef_next       = pend_coef;
+  assign rate.switch_pending  = pend_valid;
+  assign rate.switch_index    = pend_index;
+  assign rate.switch_dropped  = switch_dropped;
+  assign rate.boundary_index  = boundary_index;
+  assign rate.boundary_recent = boundary_recent;
 
   // ===========================================================================
   // Symbol and minislot strobes
@@ -258,6 +271,8 @@ module ftr_tbase
       .latency          (latency),
       .pend_valid       (pend_valid),
       .pend_index       (pend_index),
+      .boundary_recent  (boundary_recent),
+      .boundary_index   (boundary_index),
       .core_valid       (sync_core_valid),
       .core_channel     (sync_core_channel),
       .core_time        (sync_core_time),

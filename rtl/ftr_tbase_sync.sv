@@ -22,6 +22,8 @@ module ftr_tbase_sync
     input  logic     [    CHANNELS-1:0][     23:0] latency,
     input  logic     [    CHANNELS-1:0]            pend_valid,
     input  logic     [    CHANNELS-1:0][IDX_W-1:0] pend_index,
+    input  logic     [    CHANNELS-1:0]            boundary_recent,
+    input  logic     [    CHANNELS-1:0][IDX_W-1:0] boundary_index,
     output logic                                   core_valid,
     output logic     [        CH_W-1:0]            core_channel,
     output logic     [        TS_W-1:0]            core_time,
@@ -41,6 +43,8 @@ module ftr_tbase_sync
   localparam int LATENCY_FRAC_W = 8;
   localparam int LATENCY_TOP = 32;
   localparam int HALF_SAMPLE = 1 << (IDX_FRAC_W - 1);
+
+  localparam int SYNC_SHIFT_MAX = 30;
 
   // Ingest presents a sync beat this many cycles after its port cycle.
   localparam int SYNC_STAMP_DELAY = 2;
@@ -86,10 +90,16 @@ module ftr_tbase_sync
     sync_index   <= {sync_index[SYNC_STAGES-1:1], beat_index};
   end
 
-  // Rounding constants of SYNC_SHIFT, registered so that no shifter sits in front of an add
+  // Rounding constants of SYNC_SHIFT, registered so that no shifter sits in front of an add. A
+  // shift of 31 is taken as 30, because a sync interval of 2^31 ticks would wrap t - B.
+  logic [SYNC_SHIFT_W-1:0] shift_used;
+
+  assign shift_used = (sync_shift > SYNC_SHIFT_W'(SYNC_SHIFT_MAX)) ?
+      SYNC_SHIFT_W'(SYNC_SHIFT_MAX) : sync_shift;
+
   always_ff @(posedge clk) begin
-    sync_mask <= {TICK_W{1'b1}} << int'(sync_shift);
-    sync_half <= TS_W'(1) << (FRAC_W + int'(sync_shift) - 1);
+    sync_mask <= {TICK_W{1'b1}} << int'(shift_used);
+    sync_half <= TS_W'(1) << (FRAC_W + int'(shift_used) - 1);
   end
 
   // T + half a step, minus latency, then down to a multiple of 2^S (ties round up). The latency
@@ -126,11 +136,14 @@ module ftr_tbase_sync
   end
 
   // The first new-rate sample after a switch carries sync but sits on the rate boundary rather
-  // than on a multiple of 2^S, so a beat at the pending switch index is taken as confirmation.
+  // than on a multiple of 2^S, so a beat at the switch index, pending or installed, is taken as
+  // confirmation.
   always_comb begin
     logic confirm;
-    confirm = pend_valid[sync_channel[SYNC_STAGES]] &&
-        (sync_index[SYNC_STAGES] == pend_index[sync_channel[SYNC_STAGES]]);
+    confirm = (pend_valid[sync_channel[SYNC_STAGES]] &&
+        (sync_index[SYNC_STAGES] == pend_index[sync_channel[SYNC_STAGES]])) ||
+        (boundary_recent[sync_channel[SYNC_STAGES]] &&
+        (sync_index[SYNC_STAGES] == boundary_index[sync_channel[SYNC_STAGES]]));
     sync_write = sync_valid[SYNC_STAGES] && !confirm &&
         !(sync_anchored && (sync_rounded == sync_index[SYNC_STAGES]));
     sync_to_pending = sync_pending;

@@ -11,6 +11,7 @@ common/ftr_sync.sv
 common/ftr_div.sv
 ftr_tlink.sv
 ftr_tdelay.sv
+ftr_servo_link.sv
 ftr_servo.sv
 ftr_tbase_nco.sv
 ftr_tbase_strobe.sv
@@ -33,6 +34,8 @@ ftr_grant_lane.sv
 ftr_grant_window.sv
 ftr_grant.sv
 ftr_cordic.sv
+ftr_interp_pick.sv
+ftr_interp_fetch.sv
 ftr_interp_farrow.sv
 ftr_interp.sv
 ftr_carrier_start.sv

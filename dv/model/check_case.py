@@ -34,6 +34,15 @@ ROLLOFFS = (0.25, 0.5, 1.0)
 NOT_CHECKED = 1 << 15
 OPEN_LEAD_TICKS = 256
 
+# Raw samples past the window's stop that its last position needs: 8 - 1 + 62
+WINDOW_CLOSE_SAMPLES = 69
+
+# SYNC_SHIFT of 31 is taken as 30
+SYNC_SHIFT_MAX = 30
+
+# A sync beat's instant from its cycle, against the grid of 2^S
+SYNC_SLACK_TICKS = 1.0
+
 # ----------------------------------------------------------------------------
 # Readers
 # ----------------------------------------------------------------------------
@@ -58,7 +67,7 @@ def register_image(path):
     store = burst.reset_preamble_store()
     for address, data in ((int(a, 16), int(d, 16)) for a, d in rows(path)):
         if address == regs.BURST_CTRL:
-            image.sync_shift = data & 0x1F
+            image.sync_shift = min(data & 0x1F, SYNC_SHIFT_MAX)
         elif regs.PROFILE_BASE <= address < regs.COEF_BASE:
             profile = image.profiles[(address - regs.PROFILE_BASE) // regs.PROFILE_STRIDE]
             decode_profile(profile, address % regs.PROFILE_STRIDE, data)
@@ -119,7 +128,9 @@ def anchors_of(case, beats):
     """Sync beats per channel as (rate k, sample index n, boundary B), in order.
 
     The rate comes from the spacing to the channel's next beat, so anchors of
-    both sides of a rate switch are kept.
+    both sides of a rate switch are kept. The first sample after a switch lies
+    on the rate boundary, which need not be a multiple of 2^S, so a beat far
+    from that grid takes the nearest sample instant of its rate instead.
     """
     step = 1 << case.regs.sync_shift
     by_channel = {}
@@ -133,7 +144,19 @@ def anchors_of(case, beats):
                 continue
             k = 1 + round(math.log2(max(items[n + 1][0] - cycle, 1) / CYCLES_PER_TICK))
             instant = case.ts_start + cycle / CYCLES_PER_TICK - latency
-            out.setdefault(channel, []).append((k, n, round(instant / step) * step))
+            boundary = round(instant / step) * step
+            if abs(instant - boundary) > SYNC_SLACK_TICKS:
+                period = 1 << (k - 1)
+                boundary = round(instant / period) * period
+            out.setdefault(channel, []).append((k, n, boundary))
+    return out
+
+
+def rate_switches(anchors):
+    """First sample index of each run of anchors at a new rate, per channel."""
+    out = {}
+    for channel, items in anchors.items():
+        out[channel] = [b[1] for a, b in zip(items, items[1:]) if a[0] != b[0]]
     return out
 
 
@@ -145,26 +168,53 @@ def jumps_of(folder):
     return [(int(r[0]), int(r[2]) / 65536) for r in rows(path) if r[1] == "jump"]
 
 
-def timeline_start(start, jumps, ts_start, pre_ticks):
+def timeline_start(start, jumps, ts_start, pre_ticks, accepted=None, not_before=None):
     """Expected start on the case timeline of a minislot named after any earlier jumps.
 
     A grant whose window is open when a jump lands keeps its place. Windows are
-    taken as open from OPEN_LEAD_TICKS before their first position.
+    taken as open from OPEN_LEAD_TICKS before their first position, and never
+    before the grant's acceptance, so a grant accepted after a jump is read in
+    the new scale. not_before is the earliest instant on the case timeline at
+    which the window can open: the previous grant's window close, or its
+    latest end where the grant waits for a rate switch, whichever is later.
     """
     shift = 0.0
     for cycle, amount in jumps:
         instant = ts_start + cycle / CYCLES_PER_TICK
+        if accepted is not None and accepted > cycle:
+            shift += amount
+            continue
         opened = wrap_signed(start - shift - instant) <= pre_ticks + OPEN_LEAD_TICKS
+        if not_before is not None and wrap_signed(not_before - instant) > 0:
+            opened = False
         if wrap_signed(start - shift - amount - instant) >= 0 and not opened:
             shift += amount
     return start - shift
 
 
 def pick_anchor(anchors, k, start):
-    """Last anchor of the rate at or before the expected start, else the first of it."""
-    same = [a for a in anchors if a[0] == k]
-    before = [a for a in same if wrap_signed(start - a[2]) >= 0]
-    return (before or same)[-1 if before else 0]
+    """Anchor of the run of rate k in effect at the expected start.
+
+    Anchors come in runs of one rate. The run is the one that holds the start,
+    else the next run of rate k, because a grant's expected index is taken
+    with the anchor of its own boundary also where its start lies before it.
+    Within the run the last anchor at or before the start is taken, else the
+    run's first.
+    """
+    runs = []
+    for anchor in anchors:
+        if runs and runs[-1][0][0] == anchor[0]:
+            runs[-1].append(anchor)
+        else:
+            runs.append([anchor])
+    same = [(n, run) for n, run in enumerate(runs) if run[0][0] == k]
+    holding = [run for n, run in same
+               if wrap_signed(start - run[0][2]) >= 0
+               and (n + 1 == len(runs) or wrap_signed(start - runs[n + 1][0][2]) < 0)]
+    later = [run for _, run in same if wrap_signed(start - run[0][2]) < 0]
+    run = (holding or later or [same[-1][1]])[0]
+    before = [a for a in run if wrap_signed(start - a[2]) >= 0]
+    return before[-1] if before else run[0]
 
 
 def load(folder):
@@ -182,6 +232,8 @@ def load(folder):
     expected = {(int(r[0]), int(r[1])): r for r in rows(folder / "expect.txt")}
     anchors = anchors_of(case, case.beats)
     jumps = jumps_of(folder)
+    last_mode = {}
+    closes = {}
 
     for r in rows(folder / "grants.txt"):
         cycle, channel, tag, minislot, length, grant_class, profile, window = (int(v) for v in r[:8])
@@ -195,14 +247,52 @@ def load(folder):
         config = case.channel_config(channel)
         start = (minislot << (6 + config.minislot_shift)) % WRAP + config.calibration / 256
         pre = g.ir_window if grant_class == 2 else prof.window_pre
-        start = timeline_start(start, jumps, case.ts_start, pre << prof.k)
+        named = start
+        mode = (prof.k, prof.coef_set)
+        previous = last_mode.get(channel)
+        waits = previous[1] if previous is not None and previous[0] != mode else None
+        limits = [t for t in (waits, closes.get(channel)) if t is not None]
+        start = timeline_start(start, jumps, case.ts_start, pre << prof.k, accepted=cycle,
+                               not_before=max(limits) if limits else None)
+        if int(report[6]):
+            post = window if grant_class == 2 else 2 * prof.window_post
+            last_mode[channel] = (mode, start + (post + 2 * length) * (1 << (prof.k - 1)))
+        slot.scale = named - start
         if not slot.immediate and any(a[0] == prof.k for a in anchors.get(channel, [])):
             _, n, boundary = pick_anchor(anchors[channel], prof.k, start)
             slot.x = n + wrap_signed(start - boundary) / (1 << (prof.k - 1))
             slot.span = expect.window(g, prof, slot.x)
+
+            # The window closes when the last raw sample of its last position is presented
+            last = slot.span[1] + WINDOW_CLOSE_SAMPLES
+            closes[channel] = boundary + (last - n) * (1 << (prof.k - 1)) + config.latency
         elif not slot.immediate:
             slot.immediate = NOT_CHECKED
         case.slots.append(slot)
+
+    # Windows cut at a rate switch seen in the sample stream
+    switches = rate_switches(anchors)
+    for slot in case.slots:
+        if slot.immediate:
+            continue
+        start, stop = slot.span
+        passed = [n for n in switches.get(slot.grant.channel, []) if n < stop]
+        if passed and passed[-1] > start:
+            slot.span, slot.cut = (passed[-1], stop), True
+
+    # Windows cut at a rate boundary, on channels of one rate where a jump can move the boundary
+    if jumps:
+        case.jumps = [(cycle, amount) for cycle, amount in jumps]
+        single = [c for c, items in anchors.items() if len({a[0] for a in items}) == 1]
+        for channel in single:
+            k, n, boundary = anchors[channel][0]
+            case.origins[channel] = boundary - n * (1 << (k - 1))
+        unwrapped = [s for s in case.slots if s.grant.channel in single]
+        for slot in unwrapped:
+            if not slot.immediate:
+                flags = int(expected[slot.grant.channel, slot.grant.tag][2], 16)
+                slot.immediate = expect.LATE if flags & expect.LATE else 0
+        case.plan_rates(channels=set(single))
     return case, expected
 
 
@@ -264,10 +354,18 @@ def check(folder):
     misses = 0
     for slot in case.slots:
         g = slot.grant
-        if slot.immediate:
-            continue
         report = expected[g.channel, g.tag]
         flags, offset, tolerance = int(report[2], 16), int(report[4]), int(report[5])
+
+        # A window cut at a rate boundary, or cut to nothing, must be expected so
+        cut = slot.cut and not flags & expect.OUT_OF_WINDOW
+        late = slot.immediate == expect.LATE and not flags & expect.LATE
+        if cut or late:
+            misses += 1
+            print(f"{g.channel:3d} {g.tag:6d} {'late' if late else 'cut'} at the rate boundary, "
+                  f"flags {flags:04x} MISS")
+        if slot.immediate or not int(report[3], 16) & expect.FOUND:
+            continue
         found, measured, _, mer = seen[g.tag]
         want = bool(flags & expect.FOUND)
         miss = found != want or (want and abs(measured - offset) > tolerance)

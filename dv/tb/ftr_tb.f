@@ -9,10 +9,12 @@
 ../../rtl/checkers/ftr_tdelay_chk.sv
 ../../rtl/checkers/ftr_servo_chk.sv
 ../../rtl/checkers/ftr_tbase_chk.sv
+../../rtl/checkers/ftr_tbase_anchor_chk.sv
 ../../rtl/checkers/ftr_ingest_chk.sv
 ../../rtl/checkers/ftr_mf_chk.sv
 ../../rtl/checkers/ftr_pdet_chk.sv
 ../../rtl/checkers/ftr_grant_chk.sv
+../../rtl/checkers/ftr_grant_rate_chk.sv
 ../../rtl/checkers/ftr_interp_chk.sv
 ../../rtl/checkers/ftr_carrier_chk.sv
 ../../rtl/checkers/ftr_carrier_track_chk.sv

@@ -20,6 +20,7 @@ from ftr_model import expect as model_expect  # noqa: E402
 from ftr_model import ranging as model_ranging  # noqa: E402
 from ftr_model import receiver as model_receiver  # noqa: E402
 from ftr_model import regs as model_regs  # noqa: E402
+from ftr_model import rate as model_rate  # noqa: E402
 from ftr_model import rrc as model_rrc  # noqa: E402
 import check_case  # noqa: E402
 import make_case  # noqa: E402
@@ -183,6 +184,7 @@ class Burst:
         self.minislot = None
         self.dropped = False
         self.symbols = []
+        self.cut = None
 
 
 class Case:
@@ -198,6 +200,7 @@ class Case:
         self.irq_enable = 0
         self.link1_asymmetry_ns = 0.0
         self.strobes = False
+        self.sync_register = None
         self.boundaries = {}
         self.symbol_values = True
         self.coefficient_gains = {}
@@ -273,10 +276,17 @@ def plan_channel(case, channel):
             latest = (previous.t_start + channel.calibration / 256.0 + previous_post
                       + previous.length * previous.symbol_ticks)
             earliest = burst.t_start + channel.calibration / 256.0 - pre_ticks
-            grid = 2 ** (max(previous.k, burst.k) - 1)
-            boundary = math.ceil((latest + earliest) / 2.0 / grid) * grid
+            accepted = math.floor(case.ticks_of(burst.grant_cycle))
+            boundary = model_rate.boundary(latest, earliest, accepted, max(previous.k, burst.k))
             segments.append((boundary, burst.k))
             case.boundaries.setdefault(channel.number, []).append((boundary, burst.k))
+
+            # Window positions before the boundary are not searched
+            opening = math.ceil(earliest / burst.sample_ticks) * burst.sample_ticks
+            if boundary > opening:
+                closing = burst.t_start + channel.calibration / 256.0 + post_ticks
+                closing = math.ceil(closing / burst.sample_ticks) * burst.sample_ticks
+                burst.cut = "late" if boundary >= closing else boundary
         post_samples = post_ticks // burst.sample_ticks
         burst.deadline = (burst.t_start + (post_samples // 2 + burst.length + 16)
                           * burst.symbol_ticks + DEADLINE_MARGIN)
@@ -323,6 +333,20 @@ def waveform(channel, instants, rates, rng):
 
 
 def expected_report(channel, burst):
+    if burst.cut == "late":
+        return LATE, ALL_FLAGS, 0, 0, 0
+    if burst.cut is not None:
+        # The correlator's first position is the boundary sample, which the strongest burst must follow
+        centre = (burst.t_start + channel.calibration / 256.0
+                  + burst.arrivals[0][0] * burst.symbol_ticks)
+        if centre - burst.cut < burst.sample_ticks:
+            raise ValueError(f"burst {burst.tag:#x} lies less than a sample after its cut window's start")
+        flags, mask, offset, tolerance, symbols = found_report(burst)
+        return flags | OUT_OF_WINDOW, mask, offset, tolerance, symbols
+    return found_report(burst)
+
+
+def found_report(burst):
     if burst.flags is not None:
         flags = burst.flags
     elif burst.arrivals:
@@ -375,7 +399,7 @@ def strobe_windows(case, last_cycle):
 
 def registers(case):
     lines = [(REG_CTRL, 0x0 if case.keys.get("time_source", "jump") == "jump" else 0x1),
-             (REG_BURST_CTRL, case.sync_shift | (PDET_SHIFT << 8))]
+             (REG_BURST_CTRL, (case.sync_register or case.sync_shift) | (PDET_SHIFT << 8))]
     if case.irq_enable:
         lines.append((REG_IRQ_ENABLE, case.irq_enable))
     if case.keys.get("time_source") == "link":
@@ -565,6 +589,8 @@ def write_case(case, root):
         for channel in case.channels:
             for burst in channel.bursts:
                 flags = expected_report(channel, burst)[0]
+                if burst.cut is not None:
+                    flags &= ~OUT_OF_WINDOW
                 if (flags != FOUND or burst.dropped or len(burst.arrivals) != 1
                         or burst.tag not in measured):
                     continue
@@ -688,7 +714,11 @@ def rate_guard():
     """Rate changes at the minimum guard at the slow end, and after initial ranging.
 
     Channel 0 changes from k = 5 (set 0) to k = 6 (set 1) and back, 8 symbols
-    after each burst's last granted symbol (DR-2). Channel 1 has an
+    after each burst's last granted symbol (DR-2). On the way back the second
+    burst's latest end lies at the third grant's expected start, so the
+    boundary cuts the third window two samples past that start. The third
+    burst arrives 1.7 symbols late, after the cut, and is found with out of
+    window. Channel 1 has an
     initial-ranging grant at k = 2 with a window of 32 symbols and a modem 10
     symbols late, then a data grant at k = 1 whose window starts 8 symbols
     after the latest end of the first burst (R2-2).
@@ -699,7 +729,7 @@ def rate_guard():
     channel.bursts.append(Burst(tag=0xB1, length=48, arrivals=[(0.3, 1.0)], lead_symbols=8))
     channel.bursts.append(Burst(tag=0xB2, length=48, arrivals=[(-0.35, 1.0)], guard_symbols=8,
                                 mode=(6, 5, 1, 0)))
-    channel.bursts.append(Burst(tag=0xB3, length=48, arrivals=[(0.2, 1.0)], guard_symbols=8))
+    channel.bursts.append(Burst(tag=0xB3, length=48, arrivals=[(1.7, 1.0)], guard_symbols=8))
     case.channels.append(channel)
 
     window = 32
@@ -710,6 +740,74 @@ def rate_guard():
     guard = (window * 2 + 8 * 2) // 2 + 8
     channel.bursts.append(Burst(tag=0xC2, length=48, arrivals=[(0.6, 1.0)], guard_symbols=guard,
                                 mode=(1, 0, 0, 0)))
+    case.channels.append(channel)
+    return case
+
+
+# Guard and window before the later grant, in k = 1 symbols, that leave 24 ticks from a k = 6
+# burst's latest end to the next window
+CAP_GUARD_SYMBOLS = 160
+CAP_WINDOW = (20, 4)
+
+
+def rate_cap():
+    """Rate change whose midpoint rounds past the later window's start.
+
+    Grant 0x41 runs at k = 6 and ends its latest possible burst on a
+    multiple of 32 ticks. The window of grant 0x42 at k = 1 starts 24 ticks
+    later, so the midpoint rounds up on the 32-tick grid to 8 ticks past the
+    window start. The boundary is capped at the grid point at or before the
+    window start, which is the first burst's latest end, so the window is not
+    cut. The second burst arrives 6 samples into its window, before the
+    rounded midpoint. The symbol strobes check the boundary's tick.
+    """
+    case = Case("rate_cap", ts_start=0x0710_0000)
+    case.strobes = True
+    channel = Channel(0, k=6, profile=9, latency=4.0)
+    channel.bursts.append(Burst(tag=0x41, length=32, arrivals=[(0.2, 1.0)], lead_symbols=8))
+    channel.bursts.append(Burst(tag=0x42, length=64, arrivals=[(-17.0, 1.0)],
+                                guard_symbols=CAP_GUARD_SYMBOLS, mode=(1, 0, 0, 0),
+                                fields={"window": CAP_WINDOW}))
+    case.channels.append(channel)
+    return case
+
+
+def sync_shift_max():
+    """SYNC_SHIFT written as 31, which the block takes as 30.
+
+    The channelizer raises sync on multiples of 2^30 ticks, and the channel's
+    only sync beat lies at 0x4000_0000, halfway between two multiples of
+    2^31. Both grants must be placed from that beat.
+    """
+    case = Case("sync_shift_max", ts_start=0x4000_0000 - 60, sync_shift=30)
+    case.sync_register = 31
+    channel = Channel(0, k=1, profile=0, latency=3.5)
+    channel.bursts.append(Burst(tag=0x71, length=64, arrivals=[(0.25, 1.0)]))
+    channel.bursts.append(Burst(tag=0x72, length=64, arrivals=[(-0.4, 1.0)], guard_symbols=8))
+    case.channels.append(channel)
+    return case
+
+
+# One millisecond of idle channel before the rate change, and the MAC's lead
+IDLE_GRANT_CYCLE = 400_000
+IDLE_LEAD_SYMBOLS = 200
+
+
+def rate_idle():
+    """Rate and coefficient set change after 1 ms without grants on the channel.
+
+    Grant 0x61 runs at k = 1 with set 0. Grant 0x62 (k = 2, set 1) is
+    accepted about 1 ms after the first burst's latest end and 800 ticks
+    before its own window, so the midpoint between the two lies in the past.
+    The boundary is then placed NOTICE after the acceptance, which the
+    channelizer computes from the grant's cycle as the MAC would tell it.
+    """
+    case = Case("rate_idle", ts_start=0x0610_0000)
+    channel = Channel(0, k=1, profile=0, latency=3.0, calibration=30)
+    channel.bursts.append(Burst(tag=0x61, length=64, arrivals=[(0.3, 1.0)]))
+    channel.bursts.append(Burst(tag=0x62, length=64, arrivals=[(-0.45, 1.0)], mode=(2, 1, 1, 0),
+                                grant_cycle=IDLE_GRANT_CYCLE, start_cycle=IDLE_GRANT_CYCLE,
+                                lead_symbols=IDLE_LEAD_SYMBOLS))
     case.channels.append(channel)
     return case
 
@@ -1515,6 +1613,9 @@ CASES = {
     "rate_switch": rate_switch,
     "wrap": wrap,
     "rate_guard": rate_guard,
+    "rate_idle": rate_idle,
+    "rate_cap": rate_cap,
+    "sync_shift_max": sync_shift_max,
     "link_stress": link_stress,
     "failover": failover,
     "jump_queued": jump_queued,

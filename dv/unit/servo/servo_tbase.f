@@ -5,6 +5,7 @@
 -F ../../../rtl/ftr_if.f
 ../../../rtl/ftr_tlink.sv
 ../../../rtl/ftr_tdelay.sv
+../../../rtl/ftr_servo_link.sv
 ../../../rtl/ftr_servo.sv
 ../../../rtl/checkers/ftr_tlink_chk.sv
 ../../../rtl/checkers/ftr_tdelay_chk.sv
@@ -18,6 +19,7 @@ tb_servo_pkg.sv
 ../../../rtl/ftr_tbase_anchor.sv
 ../../../rtl/ftr_tbase.sv
 ../../../rtl/checkers/ftr_tbase_chk.sv
+../../../rtl/checkers/ftr_tbase_anchor_chk.sv
 tb_servo_tbase.sv
 tb_servo_server.sv
 tb_servo.sv

@@ -16,6 +16,7 @@
 ../../../rtl/ftr_ingest.sv
 ../../../rtl/ftr_mf.sv
 ../../../rtl/checkers/ftr_tbase_chk.sv
+../../../rtl/checkers/ftr_tbase_anchor_chk.sv
 ../../../rtl/checkers/ftr_ingest_chk.sv
 ../../../rtl/checkers/ftr_mf_chk.sv
 tb_ftr_front.sv

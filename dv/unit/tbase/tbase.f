@@ -11,4 +11,5 @@
 ../../../rtl/ftr_tbase_anchor.sv
 ../../../rtl/ftr_tbase.sv
 ../../../rtl/checkers/ftr_tbase_chk.sv
+../../../rtl/checkers/ftr_tbase_anchor_chk.sv
 tb_ftr_tbase.sv
