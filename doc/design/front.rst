@@ -3,8 +3,8 @@ Timebase
 
 ftr_tbase holds the timestamp NCO, the per-channel symbol and minislot strobes, the channel anchors with
 their rate switches, and the server that converts a timestamp to a fractional sample index. All of it
-runs on clk. Anchors, pending switches and the profile in effect are kept in flops, about 210 bits per
-channel. The modules of the unit are listed below. ftr_tbase itself only connects them.
+runs on clk. Anchors, pending switches with their floors, the last installed boundary and the profile in
+effect are kept in flops, about 300 bits per channel. The modules of the unit are listed below. ftr_tbase itself only connects them.
 
 .. list-table:: Timebase modules
    :header-rows: 1
@@ -28,11 +28,12 @@ channel. The modules of the unit are listed below. ftr_tbase itself only connect
      - Grant start and calibration in NCO time, response channel
    * - ftr_tbase_sync
      - 1
-     - Sync beat stamps, boundary, predicted index and the decision to write an anchor
+     - Sync beat stamps, boundary, predicted index, confirmation on a pending or installed switch
+       index, and the decision to write an anchor
    * - ftr_tbase_anchor
      - 1
-     - Anchor tables, rate boundaries, pending switches with their install and their shift across a
-       jump, anchor events
+     - Anchor tables, rate boundaries, pending switches with their floor, install and shift across a
+       jump, boundaries moved on or dropped after a jump, the last installed boundary, anchor events
 
 NCO and timestamp
 -----------------
