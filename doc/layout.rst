@@ -156,14 +156,14 @@ of each.
    * - ftr_tbase_grant
      - grant start and calibration in NCO time, response channel
    * - ftr_tbase_sync
-     - sync beat stamps, predicted index and the write decision
+     - sync beat stamps, predicted index, confirmation on a switch index and the write decision
    * - ftr_tbase_anchor
-     - anchor tables, rate boundaries, pending switches, their install and their shift across a
-       jump, and anchor events
+     - anchor tables, rate boundaries, pending switches with their floor, install and shift across a
+       jump, boundaries moved on or dropped after a jump, and anchor events
 
-No logic is optimized across the ports of the parts. On commit 2d5e873 the unit synthesized to
-65,550 cells and 10,173 flip-flops with a slack of +0.5 ps, against 69,262 cells, 10,017 flip-flops
-and +2.2 ps for the flat unit on commit 54e1b44.
+No logic is optimized across the ports of the parts. On commit be98546 the unit synthesized to
+105,159 cells and 17,404 flip-flops with a slack of +0.7 ps, against 104,285 cells, 17,240
+flip-flops and +25.6 ps for the same RTL synthesized flat.
 
 ftr_rpt is proved with both of its clocks counted. Glitches and clock crossings between clk and pclk
 are not checked by that proof.
@@ -210,8 +210,8 @@ previous layouts, ftr_tbase, ftr_pdet, ftr_carrier, ftr_ted, ftr_grant and ftr_i
 commit 90eb64e, three units at a time on two cores each (PNR_CORES=2), and ftr_mf was laid out
 there with them. ftr_grant was laid out a second time on commit 5476cc5, the release candidate. ftr_tlink, ftr_tdelay, ftr_servo, ftr_ingest and ftr_rpt were laid out on commits
 4fc8815 to a80033f, which hold the same RTL of those units, the same unit constraints and the same
-layout settings as 90eb64e. ftr_tbase was laid out again on commit f0f3b04, after its split into
-parts, on two cores (PNR_CORES=2) beside other jobs. Cells are the instances of the routed netlist without fill, tap and decap cells, so they
+layout settings as 90eb64e. ftr_tbase was laid out again on commit be98546, after its split into
+parts and under the restated rate rules, on three cores (PNR_CORES=3) beside other jobs. Cells are the instances of the routed netlist without fill, tap and decap cells, so they
 include the buffers, clock tree and hold cells that the layout adds. Slacks are in ps. The wall time
 is that of the layout and the proof together, on a build machine shared with other jobs.
 
@@ -268,17 +268,17 @@ is that of the layout and the proof together, on a build machine shared with oth
      - 3.0
      - a80033f
    * - ftr_tbase
-     - 81,715
+     - 130,719
      - 0
      - all
      - 0
-     - 31.9
-     - 49.1
-     - 976.0
-     - 14.0
+     - 23.6
+     - 40.9
+     - 965.6
+     - 14.8
      - proved (8 proofs)
-     - 11.5
-     - f0f3b04
+     - 13.1
+     - be98546
    * - ftr_ingest
      - 49,714
      - 144
@@ -387,10 +387,11 @@ Both misses start at the unit's timestamp input, which in the full block is driv
 ftr_tbase rather than by a port with 30% of the period outside it. The layout of ftr_grant on
 8976c02, before the rate stage and the deadline time read the timestamp, met with +9.5 ps.
 
-ftr_tbase meets every criterion. Its eight proofs took 1.8 minutes together, and the proof of
-ftr_tbase_anchor alone took under a minute. That proof had ended without an answer while the jump
+ftr_tbase meets every criterion. Its eight proofs took 1.5 minutes together, and the proof of
+ftr_tbase_anchor alone took 37 seconds. That proof had ended without an answer while the jump
 shift tables of the part were read past their end for a channel without a valid rate, which left
-the value open in the RTL. Commit 2d5e873 gives every rate code an entry. Among the units the
+the value open in the RTL. Commit 2d5e873 gives every rate code an entry, and the reach table of
+the drop check after a jump has one for every rate code as well. Among the units the
 tightest slacks are +14.3 ps of setup at WC (ftr_interp) and 0.0 ps of hold. A hold slack of 0.0 ps
 is a path from an input port straight to an output port of the same unit, both of which have a
 minimum delay of 0. All twelve routed netlists are proved equal to their RTL.

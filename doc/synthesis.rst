@@ -183,10 +183,10 @@ listed below.
 
 The unit figures below were measured by ``make synth-units`` on commit ed3b443, and again by
 ``make synth-unit-<unit>`` for the units whose RTL has changed since. These are ftr_tbase on commit
-2d5e873 (split into six parts, kept as modules), ftr_interp on commit 2d24752 (deadlines kept
-across a jump), and ftr_mf, ftr_pdet, ftr_grant, ftr_ted, ftr_carrier and ftr_rpt on commit 441fd8a
-(one-read one-write arrays built from two banks of single-port macros, after the carrier and ted
-splits and the grant rate changes). Areas are in um^2 and times in ps.
+be98546 (split into six parts, kept as modules, under the restated rate rules), ftr_interp on
+commit 2d24752 (deadlines kept across a jump), and ftr_mf, ftr_pdet, ftr_grant, ftr_ted, ftr_carrier
+and ftr_rpt on commit 441fd8a (one-read one-write arrays built from two banks of single-port macros,
+after the carrier and ted splits and the grant rate changes). Areas are in um^2 and times in ps.
 
 .. list-table:: Units alone (make synth-units)
    :header-rows: 1
@@ -221,11 +221,11 @@ splits and the grant rate changes). Areas are in um^2 and times in ps.
      - 64.6
      - 888
    * - ftr_tbase
-     - 65,550
-     - 10,173
+     - 105,159
+     - 17,404
      - 0
-     - 9,484
-     - 0.5
+     - 15,407
+     - 0.7
      - -
    * - ftr_ingest
      - 23,074
