@@ -78,9 +78,6 @@ Missed targets
        worst paths start at the unit's timestamp input port, which carries 30% of the period as input
        delay, and end in the rate stage's lead and the deadline time's jump total. Every other
        criterion is met and the routed netlist is proved equal (doc/layout.rst)
-   * - Routed netlist of ftr_tbase proved equal to its RTL
-     - The proof of the layout of commit 90eb64e ended with no answer (make pnr), so it does not pass.
-       The layout itself meets every criterion
 
 Surviving mutants
 =================

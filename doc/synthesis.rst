@@ -58,6 +58,10 @@ copied into the project.
        register by register against the RTL.
    * - Reset inputs
      - rst_n, and presetn where the top has it
+   * - Hierarchy
+     - flattened, except the six parts of ftr_tbase when it is synthesized alone (SYN_PARTS_ftr_tbase
+       in syn/syn.mk). These keep their own ports, so that layout can prove each part against its
+       RTL, and no logic is optimized across those ports.
 
 Constraints
 ===========
@@ -144,8 +148,9 @@ Results
 Synthesis trades spare time for area, so a unit that meets the clock shows a small positive slack.
 The slack is that of the tool's layout estimate, which includes wires, the clock tree and buffer
 trees on wide nets such as RAM addresses. The speed column gives the slack that a build for speed
-would leave, and is the better guide to the headroom of a unit. A negative slack is a missed clock
-and is fixed in the RTL, never by relaxing the clock.
+would leave, and is the better guide to the headroom of a unit. Synthesis gives no speed figure
+where its own estimate comes within 3% of the clock, and the column then shows a dash. A negative
+slack is a missed clock and is fixed in the RTL, never by relaxing the clock.
 
 Each run leaves its netlist and reports in build/syn/full/ or build/syn/units/<unit>/. The files are
 listed below.
@@ -178,10 +183,10 @@ listed below.
 
 The unit figures below were measured by ``make synth-units`` on commit ed3b443, and again by
 ``make synth-unit-<unit>`` for the units whose RTL has changed since. These are ftr_tbase on commit
-54e1b44 (pending rate boundaries kept across a jump), ftr_interp on commit 2d24752 (deadlines kept
-across a jump), and ftr_mf, ftr_pdet, ftr_grant, ftr_ted, ftr_carrier and ftr_rpt on commit 441fd8a
-(one-read one-write arrays built from two banks of single-port macros, after the carrier and ted
-splits and the grant rate changes). Areas are in um^2 and times in ps.
+be98546 (split into six parts, kept as modules, under the restated rate rules), ftr_interp on
+commit 2d24752 (deadlines kept across a jump), and ftr_mf, ftr_pdet, ftr_grant, ftr_ted, ftr_carrier
+and ftr_rpt on commit 441fd8a (one-read one-write arrays built from two banks of single-port macros,
+after the carrier and ted splits and the grant rate changes). Areas are in um^2 and times in ps.
 
 .. list-table:: Units alone (make synth-units)
    :header-rows: 1
@@ -216,12 +221,12 @@ splits and the grant rate changes). Areas are in um^2 and times in ps.
      - 64.6
      - 888
    * - ftr_tbase
-     - 69,262
-     - 10,017
+     - 105,159
+     - 17,404
      - 0
-     - 9,981
-     - 2.2
-     - 1,339
+     - 15,407
+     - 0.7
+     - -
    * - ftr_ingest
      - 23,074
      - 4,163

@@ -13,6 +13,12 @@ ftr_tlink.sv
 ftr_tdelay.sv
 ftr_servo_link.sv
 ftr_servo.sv
+ftr_tbase_nco.sv
+ftr_tbase_strobe.sv
+ftr_tbase_core.sv
+ftr_tbase_grant.sv
+ftr_tbase_sync.sv
+ftr_tbase_anchor.sv
 ftr_tbase.sv
 ftr_ingest.sv
 ftr_mf.sv

@@ -9,6 +9,7 @@
 ../../rtl/checkers/ftr_tdelay_chk.sv
 ../../rtl/checkers/ftr_servo_chk.sv
 ../../rtl/checkers/ftr_tbase_chk.sv
+../../rtl/checkers/ftr_tbase_anchor_chk.sv
 ../../rtl/checkers/ftr_ingest_chk.sv
 ../../rtl/checkers/ftr_mf_chk.sv
 ../../rtl/checkers/ftr_pdet_chk.sv

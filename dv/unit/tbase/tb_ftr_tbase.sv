@@ -964,8 +964,8 @@ module tb_ftr_tbase;
     for (int c = 0; c < 4; c++) begin
       logic [TICK_W-1:0] slack_expected;
       slack_expected = (c < 2) ? ((c % 2 == 0) ? TICK_W'(0) : TICK_W'(40)) : TICK_W'(0);
-      if (dut.pend_slack[c] != slack_expected) begin
-        $error("channel %0d: slack %0d, expected %0d", c, dut.pend_slack[c], slack_expected);
+      if (dut.u_anchor.pend_slack[c] != slack_expected) begin
+        $error("channel %0d: slack %0d, expected %0d", c, dut.u_anchor.pend_slack[c], slack_expected);
         errors++;
       end
     end
