@@ -452,7 +452,7 @@ reconfiguration, and low where it needs a rare edge case.
        the grant unit and in each interpolator, so a jump leaves them on the same samples
        (interface specification, Deadline)
      - top_jump_open, top_jump_open_back, jump_in_burst, grant_jump, a_deadline_time_follows and
-       a_deadline_time_holds in the grant and interp checkers
+       a_deadline_time_holds in the deadline time checker
    * - RL-6
      - Grants of coefficient sets 0 and 1 accepted before a +4,096-tick jump that lands between the
        first burst and the second window. The pending switch moved with the anchors to 1,500 ticks

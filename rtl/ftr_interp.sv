@@ -213,28 +213,25 @@ module ftr_interp
 
   // Job deadlines come from the grant unit as timestamp ticks less every jump since reset. The
   // same total is kept here, so a jump leaves every active job on the same samples.
-  ts_t               jump_total;
-  logic              frac_borrow;
   logic [TICK_W-1:0] deadline_now;
+  logic [TICK_W-1:0] time_now_tick;
+  logic              time_jump;
+  ts_t               time_jump_amount;
+  logic [TICK_W-1:0] time_jump_tick;
+  logic              unused_time;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      jump_total <= '0;
-    end else if (ts.jump) begin
-      jump_total <= ts_t'(jump_total + ts.jump_amount);
-    end
-  end
+  ftr_deadline_time u_time (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ts          (ts),
+      .now_tick    (time_now_tick),
+      .jump_now    (time_jump),
+      .jump_amount (time_jump_amount),
+      .jump_tick   (time_jump_tick),
+      .deadline_now(deadline_now)
+  );
 
-  assign frac_borrow = ts.now.frac < jump_total.frac;
-
-  // held in the jump cycle, as in the grant unit
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      deadline_now <= '0;
-    end else if (!ts.jump) begin
-      deadline_now <= ts.now.tick - jump_total.tick - TICK_W'(frac_borrow);
-    end
-  end
+  assign unused_time = ^{time_now_tick, time_jump, time_jump_amount, time_jump_tick};
 
   // ===========================================================================
   // Channel state views

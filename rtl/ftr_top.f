@@ -35,6 +35,7 @@ ftr_grant_window.sv
 ftr_grant.sv
 ftr_cordic.sv
 ftr_interp_pick.sv
+ftr_deadline_time.sv
 ftr_interp_fetch.sv
 ftr_interp_farrow.sv
 ftr_interp.sv

@@ -180,9 +180,9 @@ that has not been written to the ring yet (2w + 2 > write_index) enters zero mod
 symbol issues at once with zero set, and TRUNCATED and DEADLINE are set. A channel that waits only for
 the prefetch of written words keeps waiting, however late it is, because a long stall of the output
 ports can hold a job back until well after its deadline while its words are still in the ring. Job
-deadlines arrive in the grant unit's deadline time, so interp keeps its own jump total and
-deadline_now from ts.jump and ts.jump_amount in the same way, and a jump moves no active job's
-deadline off its samples. Either way the burst gives exactly its length in symbols. The symbol and
+deadlines arrive in the grant unit's deadline time, so interp takes deadline_now from its own
+instance of the same module (ftr_deadline_time), which registers the timestamp at the unit's input
+and sums the jumps, and a jump moves no active job's deadline off its samples. Either way the burst gives exactly its length in symbols. The symbol and
 summary FIFOs in ted hold 512 and 4 entries, and interp issues against those credits, so ted never
 stalls. The symbol FIFO
 (ftr_ted_fifo) keeps its body in a one-read one-write RAM behind the project's wrapper and its head

@@ -16,6 +16,7 @@
 ../../rtl/checkers/ftr_grant_chk.sv
 ../../rtl/checkers/ftr_grant_rate_chk.sv
 ../../rtl/checkers/ftr_interp_chk.sv
+../../rtl/checkers/ftr_deadline_time_chk.sv
 ../../rtl/checkers/ftr_carrier_chk.sv
 ../../rtl/checkers/ftr_carrier_track_chk.sv
 ../../rtl/checkers/ftr_ted_chk.sv

@@ -39,11 +39,7 @@ module ftr_interp_chk
     input logic [LANE_CHANNELS-1:0][LENGTH_W-1:0] count,
     input logic [LANE_CHANNELS-1:0][LENGTH_W-1:0] length,
     input logic [              9:0]               symbol_credits,
-    input logic [              9:0]               summary_credits,
-    input ts_t                                    ts_now,
-    input logic                                   jump,
-    input ts_t                                    jump_amount,
-    input logic [       TICK_W-1:0]               deadline_now
+    input logic [              9:0]               summary_credits
 );
 
   // The round trip adds three cycles to issue-to-write-back (two context
@@ -142,44 +138,6 @@ module ftr_interp_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (symbol_credits <= 10'd512) && (summary_credits <= 10'd4));
 
-  // ===========================================================================
-  // Deadline time
-  // ===========================================================================
-
-  // Deadline time is the timestamp less every jump since reset, a cycle late, and holds in the
-  // cycle of a jump. A jump therefore never moves it. The sum is kept here from the timestamp port.
-  ts_t               jumps_seen;
-  ts_t               time_last;
-  logic              jump_last;
-  logic [TICK_W-1:0] deadline_last;
-  logic [       1:0] deadline_armed;
-  ts_t               time_less_jumps;
-
-  always_ff @(posedge clk) begin
-    time_last     <= ts_now;
-    jump_last     <= jump;
-    deadline_last <= deadline_now;
-    if (!rst_n) begin
-      jumps_seen     <= '0;
-      deadline_armed <= '0;
-    end else begin
-      deadline_armed <= {deadline_armed[0], 1'b1};
-      if (jump) begin
-        jumps_seen <= ts_t'(jumps_seen + jump_amount);
-      end
-    end
-  end
-
-  assign time_less_jumps = ts_t'(time_last - jumps_seen);
-
-  a_deadline_time_follows :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      deadline_armed[1] && !jump_last |-> deadline_now == time_less_jumps.tick);
-
-  a_deadline_time_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      deadline_armed[1] && jump_last |-> deadline_now == deadline_last);
-
 endmodule
 
 bind ftr_interp ftr_interp_chk #(
@@ -216,9 +174,5 @@ bind ftr_interp ftr_interp_chk #(
     .count           (count),
     .length          (length),
     .symbol_credits  (symbol_credits),
-    .summary_credits (summary_credits),
-    .ts_now          (ts.now),
-    .jump            (ts.jump),
-    .jump_amount     (ts.jump_amount),
-    .deadline_now    (deadline_now)
+    .summary_credits (summary_credits)
 );

@@ -4,6 +4,7 @@
 ../../../rtl/common/ftr_div.sv
 ../../../rtl/ftr_cordic.sv
 ../../../rtl/ftr_interp_pick.sv
+../../../rtl/ftr_deadline_time.sv
 ../../../rtl/ftr_interp_fetch.sv
 ../../../rtl/ftr_interp.sv
 ../../../rtl/ftr_interp_farrow.sv
@@ -17,6 +18,7 @@
 ../../../rtl/ftr_ted_summary.sv
 ../../../rtl/ftr_ted_range.sv
 ../../../rtl/checkers/ftr_interp_chk.sv
+../../../rtl/checkers/ftr_deadline_time_chk.sv
 ../../../rtl/checkers/ftr_carrier_chk.sv
 ../../../rtl/checkers/ftr_carrier_track_chk.sv
 ../../../rtl/checkers/ftr_ted_chk.sv
