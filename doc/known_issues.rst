@@ -50,14 +50,6 @@ lengths, offsets and profiles. The tests that still fail are listed below.
        progress whenever a jump exceeds the gap between two grants of different sets, and has to be
        restated, for example by never placing a boundary before the earlier grant's latest end.
        Reports, flags and symbol counts match, and no burst is truncated
-   * - grant_random, grant_horizon_edge
-     - Both pass in the simulator (make test) and fail in the coverage run under Verilator, whose
-       random initial state also fills the testbench and every RAM. grant_horizon_edge sees a job
-       with tag 0x10E7 in the 18th cycle after reset, before any grant, and the grant checker's
-       a_done_with_job fails with it. grant_random places the window of channel 20's grant 0x501 at
-       [22678, 22686) against the model's [23019, 23027). The cause is not found, so state of the
-       grant unit that a reset leaves undefined is not ruled out. Both run in make test, and are
-       left out of make coverage while they are listed here
 
 The reference model's own test that fails is marked as an expected failure in
 dv/model/tests/test_case.py, so ``make model-test`` prints it as xfailed and still passes.

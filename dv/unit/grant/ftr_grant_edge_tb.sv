@@ -184,9 +184,13 @@ module ftr_grant_edge_tb;
   job_t        taken[$];
   int unsigned done_wait = 0;
 
+  // The lane outputs are undefined until the first clock edge in reset, so no job is taken while
+  // reset is asserted.
   always @(posedge clk) begin
     done.valid <= 1'b0;
-    if (job0.valid && job0.ready) begin
+    if (!rst_n) begin
+      done_wait <= 0;
+    end else if (job0.valid && job0.ready) begin
       taken.push_back(job0.desc);
       done_wait    <= DONE_DELAY;
       done.channel <= job0.desc.channel;

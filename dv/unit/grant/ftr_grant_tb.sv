@@ -274,17 +274,23 @@ module ftr_grant_tb
     return {a.n0, 13'd0} + IDX_FIX_W'(scaled);
   endfunction
 
-  function automatic anchor_rec_t anchor_for(input int c, input logic [31:0] t);
+  // anchor in effect at tick t, from a base anchor and the channel's pending switch at boundary
+  function automatic anchor_rec_t anchor_after(input anchor_rec_t base, input int c,
+                                               input logic [31:0] boundary, input logic [31:0] t);
     anchor_rec_t a;
     logic [IDX_FIX_W-1:0] at_boundary;
-    a = anchors[c];
-    if (pending[c] && $signed(t - pending_boundary[c]) >= 0) begin
-      at_boundary = index_at(anchors[c], pending_boundary[c]);
+    a = base;
+    if (pending[c] && $signed(t - boundary) >= 0) begin
+      at_boundary = index_at(base, boundary);
       a.n0 = at_boundary[IDX_FIX_W-1:IDX_FRAC_W];
-      a.b = pending_boundary[c];
+      a.b = boundary;
       a.k = pending_k[c];
     end
     return a;
+  endfunction
+
+  function automatic anchor_rec_t anchor_for(input int c, input logic [31:0] t);
+    return anchor_after(anchors[c], c, pending_boundary[c], t);
   endfunction
 
   function automatic logic [IDX_FIX_W-1:0] convert(input int c, input logic [31:0] t);
@@ -724,6 +730,7 @@ module ftr_grant_tb
     logic [31:0] start;
     logic [31:0] stop;
     logic [31:0] opening;
+    logic [31:0] boundary;
     profile_t p;
     bit placed_before_jump;
     c = int'(win.open_channel);
@@ -739,10 +746,13 @@ module ftr_grant_tb
     p = profiles[g.profile];
     x = convert(c, g.t_start);
     placed_before_jump = 1'b0;
+    // The previous anchor still carries the channel's pending switch, at its boundary before
+    // the jump if the window was placed before one.
     if ((cycle - anchor_cycle[c] <= 3 || cycle - jump_cycle <= 3)
         && win.open_stop != window_bounds(c, g, x, 1'b0)) begin
-      x = index_at(previous_anchors[c], g.t_start);
       placed_before_jump = cycle - jump_cycle <= 3;
+      boundary = pending_boundary[c] - (placed_before_jump ? jump_sum - previous_jump_sum : '0);
+      x = index_at(anchor_after(previous_anchors[c], c, boundary, g.t_start), g.t_start);
     end
     first = x[IDX_FIX_W-1:IDX_FRAC_W] + 32'(x[IDX_FRAC_W-1:0] != 0);
     start = first - 32'(pre_samples(g)) + 32'(MF_DELAY);
@@ -1521,8 +1531,16 @@ module ftr_grant_tb
       $display("FAIL %s conversion latency %0d", report_name, conv_latency);
       $finish;
     end
+    // The models start from the state a reset leaves, because a random initial state also fills
+    // the testbench's own variables.
+    model_reset();
+    for (int i = 0; i < 16; i++) begin
+      conv_valid_line[i] = 1'b0;
+    end
     for (int c = 0; c < CHANNELS; c++) begin
       anchors[c] = '{valid: 1'b0, n0: '0, b: '0, k: 1};
+      window_deadline_closed[c] = 1'b0;
+      det_cycle[c] = 0;
       k_now[c] = 1;
       k_initial[c] = 1;
       stopped[c] = 1'b0;
