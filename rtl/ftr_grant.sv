@@ -61,6 +61,29 @@ module ftr_grant
   end
 
   // ===========================================================================
+  // Timestamp
+  // ===========================================================================
+
+  // Every user takes the timestamp a cycle late from here, to keep the unit's input port, which
+  // carries 30% of the period as input delay, off the rate and deadline arithmetic.
+  ts_t  now_q;
+  logic jump_q;
+  ts_t  jump_amount_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jump_q <= 1'b0;
+    end else begin
+      jump_q <= ts.jump;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    now_q         <= ts.now;
+    jump_amount_q <= ts.jump_amount;
+  end
+
+  // ===========================================================================
   // Grant port
   // ===========================================================================
 
@@ -396,7 +419,7 @@ module ftr_grant
       .in_grant       (read_grant),
       .k_now          (k_now),
       .calibration    (calibration),
-      .now            (ts.now.tick),
+      .now            (now_q.tick),
       .horizon        (cfg.burst.horizon),
       .advance_valid  (rate_advance),
       .advance_channel(rate_advance_channel),
@@ -485,20 +508,20 @@ module ftr_grant
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       jump_total <= '0;
-    end else if (ts.jump) begin
-      jump_total <= ts_t'(jump_total + ts.jump_amount);
+    end else if (jump_q) begin
+      jump_total <= ts_t'(jump_total + jump_amount_q);
     end
   end
 
-  assign frac_borrow = ts.now.frac < jump_total.frac;
+  assign frac_borrow = now_q.frac < jump_total.frac;
 
-  // The timestamp carries a jump from the cycle of ts.jump and the total from the next, so the
+  // The timestamp carries a jump from the cycle of jump_q and the total from the next, so the
   // deadline time holds for that cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       deadline_now <= '0;
-    end else if (!ts.jump) begin
-      deadline_now <= ts.now.tick - jump_total.tick - TICK_W'(frac_borrow);
+    end else if (!jump_q) begin
+      deadline_now <= now_q.tick - jump_total.tick - TICK_W'(frac_borrow);
     end
   end
 
@@ -542,7 +565,7 @@ module ftr_grant
       .last_stop      (last_stop),
       .horizon        (cfg.burst.horizon),
       .deadline_margin(cfg.burst.deadline_margin),
-      .now            (ts.now.tick),
+      .now            (now_q.tick),
       .out_valid      (decided),
       .out_channel    (decided_channel),
       .out_slot       (decided_slot),
@@ -670,7 +693,7 @@ module ftr_grant
   logic [    CH_W-1:0]             defer_scan;
   logic [  TICK_W-1:0]             defer_wait;
 
-  assign defer_wait = ts.now.tick - open_tick[defer_scan];
+  assign defer_wait = now_q.tick - open_tick[defer_scan];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -127,6 +127,17 @@ A grant is invalid, and becomes a skip job with the invalid flag, when any of th
 length 0, channel out of range, PRE_LENGTH of the profile zero, K of the profile outside 1 to 6, or an
 initial-ranging window W of 0 or above 1,024. The PRE_LENGTH test is repeated on the snapshot.
 
+Timestamp input
+---------------
+
+The timestamp port (ts.now, ts.jump and ts.jump_amount) is registered once at the unit's input, and
+the rate stage, the deferred scan, the decision's opening test and the deadline time all take the
+registered copy (now_q, jump_q). The port carries 30% of the period as input delay, which left too
+little of the cycle for the rate stage's lead and for jump_total. The extra cycle (2/75 tick) lies
+well inside the 64 ticks that rate planning may take, and can only open a window later, never before
+its opening time. Conversions are still staled by ts.jump from the port, in the cycle in which the
+timebase applies the jump.
+
 Rate stage
 ----------
 
@@ -239,7 +250,7 @@ in every job.
 
 A decision that would open a window before its opening time, t_start - pre x 2^(k-1) - 256 ticks with
 pre in samples, is not committed. The channel is marked deferred with that time, keeps its conversion,
-and asks for no further decision until a scan of one channel per cycle finds ts.now.tick at or past the
+and asks for no further decision until a scan of one channel per cycle finds now_q.tick at or past the
 time. The decision is then made again. A jump or an anchor change while the entry waits stales the
 conversion as above, so the window opens in the new time scale. The lead of 256 ticks covers the full
 calibration range (plus or minus 128 ticks) with the decision latency to spare. Skip outcomes are never
@@ -250,20 +261,21 @@ Deadline and detection records
 ------------------------------
 
 Deadlines past the window pointer are held in deadline time, the timestamp in ticks less the sum of
-every jump since reset. The unit adds each ts.jump_amount into jump_total (32.16) and registers
-deadline_now, the tick part of ts.now - jump_total, in every cycle but that of ts.jump. In that cycle
-ts.now already carries the jump and jump_total does not yet, so deadline_now holds. A committed
+every jump since reset. The unit adds each registered jump amount into jump_total (32.16) and registers
+deadline_now, the tick part of now_q - jump_total, in every cycle but that of jump_q. In that cycle
+now_q already carries the jump and jump_total does not yet, so deadline_now holds. A committed
 decision has seen no jump since its read, because a jump stales it, so its deadline is converted by
 subtracting the tick part of jump_total at the commit. The open window, the entry RAM and the job all
 carry the converted value. A jump then moves no deadline in sample terms, whether the window is open,
 the entry waits for its job or the job runs, and no entry word is rewritten. Dropping the fraction of
-jump_total makes a deadline fall due up to one tick late, never early.
+jump_total makes a deadline fall due up to one tick late, never early, and deadline_now follows the
+timestamp port two cycles late.
 
 One channel per cycle is compared with deadline_now. A channel whose window is still open when
 deadline_now - deadline is not negative gets one win.close pulse, within CHANNELS + 3 cycles of the
 deadline. The correlator must ignore a close for a window that it has just closed itself. The
 checker keeps its own sum of the jumps from the timestamp port and asserts that deadline_now is the
-timestamp less that sum a cycle later, and that it holds in the cycle of a jump.
+timestamp less that sum two cycles later, and that it holds in the cycle after a jump.
 
 A detection record is taken only for a channel with an open window. It is written into a 1R1W hold RAM
 by channel, its channel number goes into a FIFO, and it is copied into word 1 of the entry in arrival
