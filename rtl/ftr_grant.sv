@@ -32,7 +32,6 @@ module ftr_grant
   localparam int WRITEBACK_DEPTH = 4;
   localparam int WRITEBACK_W = CH_W + SLOT_W + ENTRY_W;
   localparam int CREDIT_W = $clog2(WRITEBACK_DEPTH + 1);
-  localparam logic [PTR_W-1:0] FULL_DISTANCE = PTR_W'(GRANT_DEPTH);
 
   // ===========================================================================
   // Queue state
@@ -48,40 +47,27 @@ module ftr_grant
   logic         [CHANNELS-1:0]                  full;
   logic         [CHANNELS-1:0]                  rate_busy;
   conv_state_e  [CHANNELS-1:0]                  conv_state;
-  logic         [CHANNELS-1:0]                  stale;
   idx_fix_t     [CHANNELS-1:0]                  expected;
   logic         [CHANNELS-1:0]                  anchored;
   logic         [CHANNELS-1:0]                  writeback_pending;
   logic         [CHANNELS-1:0]                  deferred;
 
-  always_comb begin
-    for (int c = 0; c < CHANNELS; c++) begin
-      full[c] = (tail[c] - head[c]) == FULL_DISTANCE;
-    end
-  end
-
   // ===========================================================================
-  // Timestamp
+  // Timestamp and deadline time
   // ===========================================================================
 
-  // Every user takes the timestamp a cycle late from here, to keep the unit's input port, which
-  // carries 30% of the period as input delay, off the rate and deadline arithmetic.
-  ts_t  now_q;
-  logic jump_q;
-  ts_t  jump_amount_q;
+  logic         [  TICK_W-1:0]                  now_tick;
+  logic         [  TICK_W-1:0]                  jump_tick;
+  logic         [  TICK_W-1:0]                  deadline_now;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      jump_q <= 1'b0;
-    end else begin
-      jump_q <= ts.jump;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    now_q         <= ts.now;
-    jump_amount_q <= ts.jump_amount;
-  end
+  ftr_grant_time u_time (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ts          (ts),
+      .now_tick    (now_tick),
+      .jump_tick   (jump_tick),
+      .deadline_now(deadline_now)
+  );
 
   // ===========================================================================
   // Grant port
@@ -172,67 +158,43 @@ module ftr_grant
   // Requests for the entry RAM
   // ===========================================================================
 
-  logic [CHANNELS-1:0] rate_request;
-  logic [CHANNELS-1:0] conv_request;
-  logic [CHANNELS-1:0] decide_request;
-  logic [CHANNELS-1:0] job_eligible;
-  logic [CHANNELS-1:0] window_busy;
-  logic [CHANNELS-1:0] last_valid;
-  logic [CHANNELS-1:0][IDX_W-1:0] last_stop;
+  logic                              rate_found;
+  logic    [    CH_W-1:0]            rate_pick;
+  logic                              conv_found;
+  logic    [    CH_W-1:0]            conv_pick;
+  logic                              decide_found;
+  logic    [    CH_W-1:0]            decide_pick;
+  logic    [CHANNELS-1:0]            job_eligible;
+  logic    [CHANNELS-1:0]            window_busy;
+  logic    [CHANNELS-1:0]            last_valid;
+  logic    [CHANNELS-1:0][IDX_W-1:0] last_stop;
+  access_e                           access;
 
-  always_comb begin
-    for (int c = 0; c < CHANNELS; c++) begin
-      rate_request[c] = (rate_ptr[c] != tail[c])
-          && (state[c][rate_ptr[c][SLOT_W-1:0]] == ENTRY_QUEUED)
-          && !rate_busy[c] && !rate.switch_pending[c];
-      conv_request[c] = (win_ptr[c] != rate_ptr[c]) && (conv_state[c] == CONV_IDLE)
-          && !rate_busy[c];
-      decide_request[c] = (conv_state[c] == CONV_READY) && !window_busy[c] && !writeback_pending[c]
-          && !deferred[c];
-      job_eligible[c] = (head[c] == demod_ptr[c]) && (demod_ptr[c] != win_ptr[c])
-          && (state[c][demod_ptr[c][SLOT_W-1:0]] == ENTRY_DETECTED) && !writeback_pending[c];
-    end
-  end
-
-  logic               rate_found;
-  logic    [CH_W-1:0] rate_pick;
-  logic               conv_found;
-  logic    [CH_W-1:0] conv_pick;
-  logic               decide_found;
-  logic    [CH_W-1:0] decide_pick;
-  access_e            access;
-
-  ftr_grant_pick #(
-      .N(CHANNELS)
-  ) u_rate_pick (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(rate_request),
-      .advance(access == ACCESS_RATE),
-      .found  (rate_found),
-      .index  (rate_pick)
-  );
-
-  ftr_grant_pick #(
-      .N(CHANNELS)
-  ) u_conv_pick (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(conv_request),
-      .advance(access == ACCESS_CONVERT),
-      .found  (conv_found),
-      .index  (conv_pick)
-  );
-
-  ftr_grant_pick #(
-      .N(CHANNELS)
-  ) u_decide_pick (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(decide_request),
-      .advance(access == ACCESS_DECIDE),
-      .found  (decide_found),
-      .index  (decide_pick)
+  ftr_grant_request #(
+      .CHANNELS(CHANNELS)
+  ) u_request (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tail             (tail),
+      .rate_ptr         (rate_ptr),
+      .win_ptr          (win_ptr),
+      .demod_ptr        (demod_ptr),
+      .head             (head),
+      .state            (state),
+      .rate_busy        (rate_busy),
+      .switch_pending   (rate.switch_pending),
+      .conv_state       (conv_state),
+      .window_busy      (window_busy),
+      .writeback_pending(writeback_pending),
+      .deferred         (deferred),
+      .access           (access),
+      .rate_found       (rate_found),
+      .rate_pick        (rate_pick),
+      .conv_found       (conv_found),
+      .conv_pick        (conv_pick),
+      .decide_found     (decide_found),
+      .decide_pick      (decide_pick),
+      .job_eligible     (job_eligible)
   );
 
   // ===========================================================================
@@ -419,7 +381,7 @@ module ftr_grant
       .in_grant       (read_grant),
       .k_now          (k_now),
       .calibration    (calibration),
-      .now            (now_q.tick),
+      .now            (now_tick),
       .horizon        (cfg.burst.horizon),
       .advance_valid  (rate_advance),
       .advance_channel(rate_advance_channel),
@@ -479,53 +441,6 @@ module ftr_grant
   end
 
   // ===========================================================================
-  // Conversion of the window-pointer entry
-  // ===========================================================================
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      conv.req_valid <= 1'b0;
-    end else begin
-      conv.req_valid <= (read_access == ACCESS_CONVERT);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    conv.req_channel <= CHANNEL_W'(read_channel);
-    conv.req_tick    <= read_grant.t_start;
-  end
-
-  // ===========================================================================
-  // Deadline time
-  // ===========================================================================
-
-  // Deadlines past the window pointer are held as timestamp ticks less every jump since reset.
-  // A jump then leaves them on the same samples, with no rewrite of the entry RAM.
-  ts_t               jump_total;
-  logic              frac_borrow;
-  logic [TICK_W-1:0] deadline_now;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      jump_total <= '0;
-    end else if (jump_q) begin
-      jump_total <= ts_t'(jump_total + jump_amount_q);
-    end
-  end
-
-  assign frac_borrow = now_q.frac < jump_total.frac;
-
-  // The timestamp carries a jump from the cycle of jump_q and the total from the next, so the
-  // deadline time holds for that cycle.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      deadline_now <= '0;
-    end else if (!jump_q) begin
-      deadline_now <= now_q.tick - jump_total.tick - TICK_W'(frac_borrow);
-    end
-  end
-
-  // ===========================================================================
   // Decision
   // ===========================================================================
 
@@ -539,11 +454,8 @@ module ftr_grant
   logic   [2*PDET_SYMS-1:0] decided_reference;
   logic                     decided_due;
   logic   [     TICK_W-1:0] decided_open_tick;
-  logic                     decided_abort;
-  logic                     defer;
   logic                     commit;
   logic                     commit_open;
-  logic   [       CH_W-1:0] change_channel;
 
   ftr_grant_decide #(
       .CHANNELS(CHANNELS)
@@ -565,7 +477,7 @@ module ftr_grant
       .last_stop      (last_stop),
       .horizon        (cfg.burst.horizon),
       .deadline_margin(cfg.burst.deadline_margin),
-      .now            (now_q.tick),
+      .now            (now_tick),
       .out_valid      (decided),
       .out_channel    (decided_channel),
       .out_slot       (decided_slot),
@@ -577,17 +489,35 @@ module ftr_grant
       .out_open_tick  (decided_open_tick)
   );
 
-  assign change_channel = CH_W'(anchor.change_channel);
+  ftr_grant_convert #(
+      .CHANNELS(CHANNELS)
+  ) u_convert (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .convert_read         (access == ACCESS_CONVERT),
+      .convert_channel      (conv_pick),
+      .request              (read_access == ACCESS_CONVERT),
+      .request_channel      (read_channel),
+      .request_tick         (read_grant.t_start),
+      .decide_read          (access == ACCESS_DECIDE),
+      .decide_channel       (decide_pick),
+      .decided              (decided),
+      .decided_channel      (decided_channel),
+      .decided_skip         (decided_entry.skip),
+      .decided_due          (decided_due),
+      .decided_open_tick    (decided_open_tick),
+      .jump                 (ts.jump),
+      .anchor_change        (anchor.change),
+      .anchor_change_channel(CH_W'(anchor.change_channel)),
+      .now                  (now_tick),
+      .conv_state           (conv_state),
+      .expected             (expected),
+      .anchored             (anchored),
+      .deferred             (deferred),
+      .commit               (commit),
+      .conv                 (conv)
+  );
 
-  // A decision made on an expected index that an anchor change or a jump has
-  // since moved is dropped, and the entry is converted again. A jump moves
-  // every anchor, so it counts as a change on every channel.
-  assign decided_abort = stale[decided_channel] || ts.jump
-      || (anchor.change && change_channel == decided_channel);
-  // A window that is not yet due is deferred, and the entry keeps its conversion until the scan
-  // below finds its opening time reached.
-  assign defer = decided && !decided_abort && !decided_entry.skip && !decided_due;
-  assign commit = decided && !decided_abort && !defer;
   assign commit_open = commit && !decided_entry.skip;
 
   // A committed decision saw no jump since its read, so the total matches its time scale.
@@ -595,7 +525,7 @@ module ftr_grant
 
   always_comb begin
     committed_entry          = decided_entry;
-    committed_entry.deadline = decided_entry.deadline - jump_total.tick;
+    committed_entry.deadline = decided_entry.deadline - jump_tick;
   end
 
   always_ff @(posedge clk) begin
@@ -626,102 +556,6 @@ module ftr_grant
       .out_data (writeback_out_data),
       .count    (writeback_count)
   );
-
-  // per-channel conversion state
-  logic [CHANNELS-1:0] changed;
-  logic [CHANNELS-1:0] answered;
-
-  always_comb begin
-    for (int c = 0; c < CHANNELS; c++) begin
-      changed[c]  = ts.jump || (anchor.change && (change_channel == CH_W'(c)));
-      answered[c] = conv.resp_valid && (CH_W'(conv.resp_channel) == CH_W'(c));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int c = 0; c < CHANNELS; c++) begin
-        conv_state[c] <= CONV_IDLE;
-      end
-      stale <= '0;
-    end else begin
-      for (int c = 0; c < CHANNELS; c++) begin
-        case (conv_state[c])
-          CONV_IDLE: begin
-            stale[c] <= 1'b0;
-            if (access == ACCESS_CONVERT && conv_pick == CH_W'(c)) begin
-              conv_state[c] <= CONV_WAIT;
-            end
-          end
-          CONV_WAIT: begin
-            if (answered[c]) begin
-              conv_state[c] <= (stale[c] || changed[c]) ? CONV_IDLE : CONV_READY;
-              stale[c]      <= 1'b0;
-            end else if (changed[c]) begin
-              stale[c] <= 1'b1;
-            end
-          end
-          // A change in the cycle the decision read is granted still lets
-          // the read go ahead, so the decision is marked stale instead.
-          CONV_READY: begin
-            if (access == ACCESS_DECIDE && decide_pick == CH_W'(c)) begin
-              conv_state[c] <= CONV_DECIDE;
-              stale[c]      <= changed[c];
-            end else if (changed[c]) begin
-              conv_state[c] <= CONV_IDLE;
-            end
-          end
-          default: begin
-            if (decided && decided_channel == CH_W'(c)) begin
-              conv_state[c] <= defer ? CONV_READY : CONV_IDLE;
-              stale[c]      <= 1'b0;
-            end else if (changed[c]) begin
-              stale[c] <= 1'b1;
-            end
-          end
-        endcase
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Deferred windows
-  // ===========================================================================
-
-  // One channel is checked per cycle, so a window opens at most CHANNELS cycles after its time.
-  logic [CHANNELS-1:0][TICK_W-1:0] open_tick;
-  logic [    CH_W-1:0]             defer_scan;
-  logic [  TICK_W-1:0]             defer_wait;
-
-  assign defer_wait = now_q.tick - open_tick[defer_scan];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      deferred   <= '0;
-      defer_scan <= '0;
-    end else begin
-      defer_scan <= defer_scan + 1'b1;
-      if (deferred[defer_scan] && !defer_wait[TICK_W-1]) begin
-        deferred[defer_scan] <= 1'b0;
-      end
-      if (defer) begin
-        deferred[decided_channel] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (defer) begin
-      open_tick[decided_channel] <= decided_open_tick;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (conv.resp_valid) begin
-      expected[CH_W'(conv.resp_channel)] <= conv.resp_index;
-      anchored[CH_W'(conv.resp_channel)] <= conv.resp_anchored;
-    end
-  end
 
   ftr_grant_window #(
       .CHANNELS(CHANNELS)
@@ -816,66 +650,41 @@ module ftr_grant
   // Pointers and entry states
   // ===========================================================================
 
-  logic            release_entry;
   logic [CH_W-1:0] done_channel;
 
-  assign done_channel  = CH_W'(done.channel);
-  assign release_entry = done.valid && (head[done_channel] != demod_ptr[done_channel]);
+  assign done_channel = CH_W'(done.channel);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tail      <= '0;
-      rate_ptr  <= '0;
-      win_ptr   <= '0;
-      demod_ptr <= '0;
-      head      <= '0;
-    end else begin
-      if (accept) begin
-        tail[in_channel] <= tail[in_channel] + 1'b1;
-      end
-      if (rate_advance) begin
-        rate_ptr[rate_advance_channel] <= rate_ptr[rate_advance_channel] + 1'b1;
-      end
-      if (commit) begin
-        win_ptr[decided_channel] <= win_ptr[decided_channel] + 1'b1;
-      end
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (lane_issued[lane]) begin
-          demod_ptr[lane_issued_channel[lane]] <= demod_ptr[lane_issued_channel[lane]] + 1'b1;
-        end
-      end
-      if (release_entry) begin
-        head[done_channel] <= head[done_channel] + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int c = 0; c < CHANNELS; c++) begin
-        for (int e = 0; e < GRANT_DEPTH; e++) begin
-          state[c][e] <= ENTRY_FREE;
-        end
-      end
-    end else begin
-      if (access == ACCESS_ENQUEUE) begin
-        state[enq_channel][enq_slot] <= ENTRY_QUEUED;
-      end
-      if (commit) begin
-        state[decided_channel][decided_slot] <= decided_entry.skip ? ENTRY_DETECTED : ENTRY_OPEN;
-      end
-      if (access == ACCESS_DET) begin
-        state[det_stage_channel][det_stage_slot] <= ENTRY_DETECTED;
-      end
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (lane_issued[lane]) begin
-          state[lane_issued_channel[lane]][lane_issued_slot[lane]] <= ENTRY_DEMOD;
-        end
-      end
-      if (release_entry) begin
-        state[done_channel][head[done_channel][SLOT_W-1:0]] <= ENTRY_REPORTED;
-      end
-    end
-  end
+  ftr_grant_queue #(
+      .CHANNELS(CHANNELS)
+  ) u_queue (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .accept              (accept),
+      .accept_channel      (in_channel),
+      .enqueue             (access == ACCESS_ENQUEUE),
+      .enqueue_channel     (enq_channel),
+      .enqueue_slot        (enq_slot),
+      .rate_advance        (rate_advance),
+      .rate_advance_channel(rate_advance_channel),
+      .commit              (commit),
+      .commit_channel      (decided_channel),
+      .commit_slot         (decided_slot),
+      .commit_skip         (decided_entry.skip),
+      .det_written         (access == ACCESS_DET),
+      .det_channel         (det_stage_channel),
+      .det_slot            (det_stage_slot),
+      .issued              (lane_issued),
+      .issued_channel      (lane_issued_channel),
+      .issued_slot         (lane_issued_slot),
+      .done_valid          (done.valid),
+      .done_channel        (done_channel),
+      .tail                (tail),
+      .rate_ptr            (rate_ptr),
+      .win_ptr             (win_ptr),
+      .demod_ptr           (demod_ptr),
+      .head                (head),
+      .state               (state),
+      .full                (full)
+  );
 
 endmodule

@@ -25,6 +25,10 @@ ftr_grant_rate.sv
 ftr_grant_decide.sv
 ftr_grant_lane.sv
 ftr_grant_window.sv
+ftr_grant_request.sv
+ftr_grant_convert.sv
+ftr_grant_time.sv
+ftr_grant_queue.sv
 ftr_grant.sv
 ftr_cordic.sv
 ftr_interp_farrow.sv

@@ -12,4 +12,8 @@
 ../../../rtl/ftr_grant_decide.sv
 ../../../rtl/ftr_grant_lane.sv
 ../../../rtl/ftr_grant_window.sv
+../../../rtl/ftr_grant_request.sv
+../../../rtl/ftr_grant_convert.sv
+../../../rtl/ftr_grant_time.sv
+../../../rtl/ftr_grant_queue.sv
 ../../../rtl/ftr_grant.sv

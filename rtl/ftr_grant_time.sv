@@ -1,0 +1,71 @@
+// =============================================================================
+// ftr_grant_time.sv
+// Registered timestamp and deadline time
+// =============================================================================
+
+module ftr_grant_time
+  import ftr_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+           ftr_ts_if.sink              ts,
+    output logic          [TICK_W-1:0] now_tick,
+    output logic          [TICK_W-1:0] jump_tick,
+    output logic          [TICK_W-1:0] deadline_now
+);
+
+  // ===========================================================================
+  // Timestamp
+  // ===========================================================================
+
+  // Every user takes the timestamp a cycle late from here, to keep the unit's input port, which
+  // carries 30% of the period as input delay, off the rate and deadline arithmetic.
+  ts_t  now_q;
+  logic jump_q;
+  ts_t  jump_amount_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jump_q <= 1'b0;
+    end else begin
+      jump_q <= ts.jump;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    now_q         <= ts.now;
+    jump_amount_q <= ts.jump_amount;
+  end
+
+  // ===========================================================================
+  // Deadline time
+  // ===========================================================================
+
+  // Deadlines past the window pointer are held as timestamp ticks less every jump since reset.
+  // A jump then leaves them on the same samples, with no rewrite of the entry RAM.
+  ts_t  jump_total;
+  logic frac_borrow;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jump_total <= '0;
+    end else if (jump_q) begin
+      jump_total <= ts_t'(jump_total + jump_amount_q);
+    end
+  end
+
+  assign now_tick    = now_q.tick;
+  assign jump_tick   = jump_total.tick;
+  assign frac_borrow = now_q.frac < jump_total.frac;
+
+  // The timestamp carries a jump from the cycle of jump_q and the total from the next, so the
+  // deadline time holds for that cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      deadline_now <= '0;
+    end else if (!jump_q) begin
+      deadline_now <= now_q.tick - jump_total.tick - TICK_W'(frac_borrow);
+    end
+  end
+
+endmodule
