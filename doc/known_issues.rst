@@ -91,7 +91,10 @@ Missed targets
      - Missed by 44.5 ps after two layouts (make pnr, commit 5476cc5, and -66.5 ps on 90eb64e). Both
        worst paths start at the unit's timestamp input port, which carries 30% of the period as input
        delay, and end in the rate stage's lead and the deadline time's jump total. Every other
-       criterion is met and the routed netlist is proved equal (doc/layout.rst)
+       criterion is met and the routed netlist is proved equal (doc/layout.rst). The unit now
+       registers the timestamp at its input, and meets the clock before layout with 3.5 ps to spare
+       on another input path (level.write_index to the decision's ring distance), but has not been
+       laid out again
    * - Routed netlist of ftr_tbase proved equal to its RTL
      - The proof of the layout of commit 90eb64e ended with no answer (make pnr), so it does not pass.
        The layout itself meets every criterion

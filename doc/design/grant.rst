@@ -10,7 +10,15 @@ kept in flops, so no step searches the RAM. The unit is split into the modules b
    * - Module
      - Function
    * - ftr_grant
-     - Grant port, pointers and entry states, RAM arbitration, conversion requests
+     - Grant port, RAM arbitration, rate marks and hold, decision write-back
+   * - ftr_grant_queue
+     - Channel pointers and entry states
+   * - ftr_grant_request
+     - Requests for the entry RAM and their round-robin picks
+   * - ftr_grant_convert
+     - Conversion requests, stale tracking, decision outcome and deferred windows
+   * - ftr_grant_time
+     - Registered timestamp and deadline time
    * - ftr_grant_rate
      - Rate boundary between consecutive grants of a channel
    * - ftr_grant_decide
@@ -34,10 +42,11 @@ profile snapshot took word 0 past seven columns, so the eighth column holds its 
 54 bits unused. The RAM has no write mask, so every write carries a whole word, and no field is
 updated by read-modify-write.
 
-At 32 channels ftr_grant alone has 72,243 cells, 16,634 flops and 36 RAM macros (32 of them the entry
-RAM, 4 the detection hold), and meets the 2.604 ns clock at the slow corner with 29.5 ps to spare
-(make synth-unit-ftr_grant). The reference symbols in word 0 take one macro column and 384 flops in
-the decision write-back queue and the lanes' entry registers, and no logic stage.
+At 32 channels ftr_grant alone has 72,969 cells, 16,908 flops and 40 RAM macros (32 of them the entry
+RAM), and meets the 2.604 ns clock at the slow corner with 3.5 ps to spare (make synth-unit-ftr_grant).
+Its worst path runs from the level.write_index input to the ring distance of the decision's stage 5.
+The reference symbols in word 0 take one macro column and 384 flops in the decision write-back queue
+and the lanes' entry registers, and no logic stage.
 
 The words are written at the times given below.
 
