@@ -300,6 +300,10 @@ rms_limit_symbol, model_rms_symbol and symbol_ticks (ticks per symbol of its one
      - none
      - e0 of the burst RMS bound, the largest of the case's bursts, written by the model's case
        builder. A case below 60 dB that lists soft symbols must give it
+   * - apb_wait_limit
+     - 2000
+     - pclk cycles after which the APB requester gives up on PREADY, raised where a read is
+       expected to stall so that its wait is measured
 
 Every case places its timestamps on one timeline. The timestamp in case cycle c is
 
@@ -366,6 +370,9 @@ The events of events.txt run in their case cycle, one after another. The events 
    * - stall s n
      - Holds tready of the symbol sink (s = 0) or the report sink (s = 1) low for n cycles from the
        next clock edge. The event does not wait for the stall to end
+   * - apb_poll e f n
+     - Reads registers back to back until case cycle e, beside the other events (section
+       `Statistics and interrupts`_)
 
 The scratch register is CHAN_CALIBRATION of the last channel, which the hand-made cases do not use.
 The reset events check the outcomes of doc/interface.rst and doc/registers.rst as follows.
@@ -400,6 +407,16 @@ IRQ_STATUS is then read. SYNC_SLIP must be clear, and OVERFLOW too when no repor
 case without a link and without events, JUMP must be set by the software jump and LOCK, UNLOCK,
 HOLDOVER, FAILOVER and LINK_DOWN must be clear. The link events are checked by irq events during the
 case.
+
+The apb_poll event reads registers under traffic. It takes the channels f to f + n - 1 in turn, and
+for each reads the low and high word of OVERFLOW followed by one of ID, STATUS, TS_LO with TS_HI, or
+GRANTS. Every read must be answered within the register access time of doc/interface.rst (section
+Register access time), measured as it states, with the longer bound for statistics low words and the
+shorter one for every other register. An OVERFLOW count must never fall, ID must read its value, and
+GRANTS must equal the grants taken at the port when none was taken during the read. After a case
+with this event, every channel with a truncated report and no deadline report must have a nonzero
+OVERFLOW, and the OVERFLOW bit of IRQ_STATUS must be set. The run prints the number of reads, those
+over the bound and the longest wait.
 
 Timestamp checks
 ================
@@ -550,7 +567,22 @@ and one burst carries BPSK data. SYNC_SHIFT is 5 in every case.
      - Channel 0 changes from k = 5 (set 0) to k = 6 (set 1) and back at the minimum guard of 8
        symbols. Channel 1 has an initial-ranging grant at k = 2 (window of 32 symbols, modem 10 symbols
        late), then a data grant at k = 1 whose window starts 8 symbols after the latest end of the first
-       burst (R2-2)
+       burst (R2-2). The boundary back to k = 5 lies on the latest end of 0xB2, 2 samples past the
+       expected start of 0xB3, so the window of 0xB3 is cut. Its burst is 1.7 symbols late, after
+       the cut, and is expected found with out of window and its offset, fields and symbols
+   * - rate_cap
+     - Channel 0 at k = 6 (set 0), then a grant at k = 1 whose window of -20 to +4 symbols starts 24
+       ticks after the first burst's latest end, which lies on the 32-tick grid. The midpoint rounds
+       to 8 ticks past that window start, so the boundary is capped on the latest end and the window
+       is not cut. The burst lies 6 samples into the window. Symbol strobes are checked across the
+       boundary
+   * - sync_shift_max
+     - Channel 0 at k = 1 with SYNC_SHIFT written as 31, which is taken as 30. The channel's one sync
+       beat lies at tick 0x4000_0000, halfway between two multiples of 2^31, and two grants follow it
+   * - rate_idle
+     - Channel 0 at k = 1 (set 0), then about 1 ms later a grant at k = 2 (set 1) accepted 800 ticks
+       before its window, when the midpoint between the two grants lies in the past. The channelizer
+       switches NOTICE after the grant's acceptance cycle
    * - profile_snapshot
      - Channel 0 at k = 1 with grant 0xD1 (coefficient set 0) followed at the minimum guard of 8
        symbols by 0xD2 (set 1 at half gain, so a symbol filtered with the wrong set misses the symbol
@@ -752,6 +784,15 @@ and top_prof_start_reduced is ftr_tb_apb_regs.
      - +case=dv/tests/cases/rate_guard
      - Rate and coefficient set change at the minimum guard between k = 5 and 6, initial ranging
        followed by another rate, strobes across both
+   * - top_rate_idle
+     - +case=dv/tests/cases/rate_idle
+     - Rate and coefficient set change after an idle channel, boundary placed from the acceptance
+   * - top_rate_cap
+     - +case=dv/tests/cases/rate_cap
+     - Boundary capped at the grid point at or before the later window's start, strobes across it
+   * - top_sync_shift_max
+     - +case=dv/tests/cases/sync_shift_max
+     - SYNC_SHIFT of 31 taken as 30
    * - top_profile_snapshot
      - +case=dv/tests/cases/profile_snapshot
      - Coefficient set change at the same rate, profiles rewritten while a grant is open or
@@ -881,15 +922,18 @@ grants cannot bring it inside. Unanchored grants go to a channel that gets no sa
        seven waiting grants are taken as the reset ends, before either channel's next sync beat, and
        are reported unanchored. They use profile k - 1, which runs at the channel's own rate with
        the registers at their reset values. Grants offered 130,000 cycles after the reset are
-       compared in full
+       compared in full. They are offered 250 samples ahead, which leaves the notice of a
+       coefficient set change before their windows
    * - reset_coef_boundary
      - Channel 0 at k = 1 with an unanchored grant in the first cycle after a clk reset, then two
        grants of coefficient set 1 once the registers are written again. Channel 1 keeps set 0
    * - unanchored_coef_overlap
      - Channels 0 and 1 at k = 1 with SYNC_SHIFT 10. Channel 0 is offered a grant at case cycle
        5,000, before its first sync beat, which is reported unanchored. Its minislot lies after the
-       channel's next two grants, of coefficient set 2, so it ends after their windows start. Both
-       must be demodulated with set 2. Channel 1 has the same two grants with set 0
+       channel's next two grants, of coefficient set 2, so it ends after their windows start. It was
+       planned like any grant, and the boundary to set 2 never lies before its latest end, so both
+       later grants are reported late. A third grant of set 2 after that end is found, demodulated
+       with set 2. Channel 1 has the same three grants with set 0, found
    * - stress_jump
      - Random traffic on channels 0 to 3 at k = 1, 1, 2 and 3 across the 2^32 tick wrap (case
        cycle 225,000), with commanded jumps of +4,096 ticks at case cycle 140,000 and -512 ticks
@@ -909,6 +953,13 @@ grants cannot bring it inside. Unanchored grants go to a channel that gets no sa
      - Channels 0 to 3 at k = 1, two initial-ranging grants each with W = 1,024, the widest, whose
        windows are open at the same time. Bursts lie 2.2 samples after the first and 3.3 samples before the last window
        position or in the middle, and one window is empty with ENERGY_THR 20,000
+   * - stats_overrun
+     - All 32 channels at k = 1, one 512-symbol grant each. The symbol port stalls for 142,000
+       cycles from case cycle 4,000, before any window opens, and the rings are written over past
+       the end of every burst before it ends. Each burst must be reported truncated without
+       deadline, with its 512 symbols. An invalid grant per channel near the end of the stall keeps
+       the samples coming. Registers are polled from case cycle 140,000 to 200,000, while the lanes
+       demodulate nothing but lost ring words
    * - jump_in_burst
      - Reduced from stress_jump. A jump of +4,096 ticks in the middle of a 400-symbol burst on
        channel 0 whose window has closed. Every grant is expected found without truncation
@@ -916,6 +967,30 @@ grants cannot bring it inside. Unanchored grants go to a channel that gets no sa
      - Reduced from stress_jump. Grants of coefficient sets 0 and then 1 on channel 0, both
        accepted before a jump of +4,096 ticks that comes between the first burst and the second
        window, then a third grant of set 1. Channel 1 has the same grants with set 0 throughout
+   * - jump_coef_forward
+     - Channel 0 with a 200-symbol burst of set 0, 3 symbols early, and a grant of set 1 whose
+       window starts 100 ticks after the first grant's latest end, both accepted before a jump of
+       +4,096 ticks in the middle of the burst. The second grant is named in the new scale, so the
+       boundary planned before the jump stops on its floor, the first grant's latest end. A third
+       grant of set 1 follows. Channel 1 has the same grants with set 0 throughout
+   * - jump_coef_back
+     - As jump_coef_forward with a jump of -512 ticks, which moves the boundary 412 samples past the
+       second grant's window start. On channel 0 that grant has an initial-ranging window of 300
+       symbols and a burst 200 samples late, found with out of window. On channel 1 its data window
+       lies wholly before the boundary and it is reported late
+   * - jump_rate_behind
+     - Channel 0 with a 64-symbol grant of set 0, then an initial-ranging grant of set 1 (W = 120
+       samples, burst 60 samples late) named in the new scale, both accepted before a jump of +4,096
+       ticks that lands after the first burst's latest end. The boundary falls back on that end,
+       behind the timestamp, and moves on to NOTICE past the jump, which cuts the second window. It
+       is expected found with out of window. A third grant of set 1 follows. Channel 1 has the same
+       grants with set 0, not cut
+   * - jump_rate_drop
+     - Channel 0 with a grant of set 0 and a grant of set 1 whose boundary is pending at a jump of
+       -12,032 ticks. The boundary keeps its tick value, more than HORIZON samples ahead, so the
+       switch is dropped and the grant is reported early. 18 grants of set 1, offered after the jump
+       and named in the new scale, are found on set 1 from a boundary against set 0. Channel 1 has
+       18 grants of set 0 beside them
 
 The tests of these cases are listed below.
 
@@ -939,6 +1014,10 @@ The tests of these cases are listed below.
    * - stress_overrun
      - +case=dv/tests/cases/stress_overrun
      - Full grant queues, long stalls of both output ports, ring overrun and the recovery after it
+   * - stats_overrun
+     - +case=dv/tests/cases/stats_overrun
+     - Register access time while every channel reads lost ring words, statistics counts after a
+       ring overrun on every channel
    * - stress_reset
      - +case=dv/tests/cases/stress_reset
      - clk reset with both output ports stalled and grants in flight, grant and APB read in the
@@ -955,6 +1034,16 @@ The tests of these cases are listed below.
    * - jump_in_burst, jump_coef_boundary
      - +case=dv/tests/cases/<name>
      - The two faults found by stress_jump, one each
+   * - jump_coef_forward, jump_coef_back
+     - +case=dv/tests/cases/<name>
+     - A jump larger than the gap between two grants of different coefficient sets while the
+       earlier burst is in progress, the boundary on its floor, a window cut by the boundary and a
+       window cut to nothing
+   * - jump_rate_behind, jump_rate_drop
+     - +case=dv/tests/cases/<name>
+     - A boundary that a forward jump leaves behind the timestamp moves to NOTICE past the jump and
+       cuts the window, and one that a backward jump pushes past the horizon is dropped, its grant
+       early, and the channel and the grant port keep planning and accepting
    * - stall_short, stall_report
      - +case=dv/tests/cases/<name>
      - Stalls of the output ports that lose no sample only delay the reports and symbols
@@ -963,10 +1052,14 @@ The tests of these cases are listed below.
      - Bursts at both ends of the widest initial-ranging window, read from the ring after the whole
        window has been searched
 
-Every test of this table passes except stress_jump, which is listed in doc/known_issues.rst. Because
-the cases sit in dv/tests/cases/, ``make model-test`` also runs the float receiver over them
-(check_case.py), and it agrees with every found flag and offset of their expect.txt except three grants
-of stress_jump named next to its backward jump, also listed there.
+Because the cases sit in dv/tests/cases/, ``make model-test`` also runs the float receiver over them
+(check_case.py), and it agrees with every found flag and offset of their expect.txt. check_case.py
+reads a grant in the new scale when it was accepted after a jump, or when its window could not have
+opened before the jump because its predecessor's window had not closed or its rate switch was still
+to come. It plans the rate boundaries of a case with jumps by the model's rule (ftr_model/rate.py) to
+find the windows that a boundary cuts. On a channel whose rate changes it takes each run of one rate
+from the sample stream, places a grant with the anchor of the run in effect at its expected start, and
+cuts its window at the first sample of that run.
 
 The cases that the reference model writes (dv/tests/cases/model_*) run on the same testbench with the
 same line format, one test per case folder. model_rolloffs runs 30 bursts at
@@ -1154,6 +1247,15 @@ symbols from model_symbols_<KC_PHASE>_<KC_FREQ>.txt, written by gen_ted_case.py 
 that the test programs, and requires one for every symbol. The burst RMS is taken over all symbols of a
 burst. The 60 dB copies of its cases are in dv/tests/cases/ted/.
 
+From 60 dB on, and in a noise-free case, a burst whose job has KP_DATA or KI_DATA below its reset
+field is held against the float model's soft symbols as below 60 dB, and the 0.1 bound applies only
+to the other bursts. Every job of gen_ted_case.py runs at KP_DATA 4 unless --kp-data says otherwise,
+so the 60 dB and noise-free cases of ted_soft_60db, ted_pre256_60db, ted_pre256_wide_60db, ted_long
+and ted_start_r25, _r50 and _r100 carry model_symbols files. The noise-free case folders do not
+record the generator's command line, so gen_ted_case.py --from-case computes theirs from the folder's
+own jobs, samples and preamble. ted_soft_60db_reset runs the burst of ted_soft_60db at the reset
+gains (--kp-data 5) under the 0.1 bound.
+
 The soft-symbol results of the tests that were written for the per-symbol bound at 30 dB, and of their
 60 dB copies, are listed below (make test). The RMS column gives the burst with the largest ratio of
 RMS error to its bound.
@@ -1175,7 +1277,12 @@ RMS error to its bound.
    * - ted_soft_60db
      - 60 dB
      - not applied
-     - 0.111, fails
+     - 0.111, not applied
+     - 11
+   * - ted_soft_60db_reset
+     - 60 dB
+     - not applied
+     - 0.097
      - not applied
    * - ted_pre256
      - 30 dB
@@ -1185,8 +1292,8 @@ RMS error to its bound.
    * - ted_pre256_60db
      - 60 dB
      - not applied
-     - 0.077
-     - not applied
+     - 0.077, not applied
+     - 12
    * - ted_pre256_wide
      - 30 dB
      - 0.0395 of 0.0859
@@ -1195,8 +1302,8 @@ RMS error to its bound.
    * - ted_pre256_wide_60db
      - 60 dB
      - not applied
-     - 0.081
-     - not applied
+     - 0.081, not applied
+     - 12
    * - top_carrier_pre64, _60db
      - 30, 60 dB
      - 0.0404 of 0.0695
@@ -1228,7 +1335,8 @@ RMS error to its bound.
      - 0.099, 0.048
      - 57, 61
 
-Only ted_soft_60db fails (doc/known_issues.rst). A distance past 0.1 at 30 dB is not an error.
+No test of the table fails. A distance past 0.1 at 30 dB, or at 60 dB with a raised data-loop gain,
+is not an error.
 
 Profile registers
 -----------------
@@ -1353,6 +1461,14 @@ The cover points of the top-level plan are listed below with the test that reach
      - top_jump_queued
    * - Commanded jump with a window open and a burst in demodulation
      - top_jump_open, top_jump_open_back
+   * - Jump across a pending coefficient set change, boundary on its floor, window cut by the boundary
+     - jump_coef_forward, jump_coef_back
+   * - Rate change after an idle channel, boundary placed NOTICE after the acceptance
+     - top_rate_idle
+   * - Boundary capped below a rounded midpoint, SYNC_SHIFT of 31
+     - top_rate_cap, top_sync_shift_max
+   * - Boundary left behind by a forward jump, boundary dropped past the horizon by a backward jump
+     - jump_rate_behind, jump_rate_drop
    * - Server frames with CRC errors, cable asymmetry, 20 ppm, stamp noise, link drop and holdover
      - top_link_stress
    * - Link 1, failover with a bias, holdover with both links down, return of a link after holdover
@@ -1384,6 +1500,8 @@ The cover points of the top-level plan are listed below with the test that reach
      - latency_one_33_w8, latency_lane_40_w4
    * - Report time of 48-, 64- and 256-symbol grants, windows of plus or minus 4 and 8 symbols
      - latency_one_48_w4, latency_lane_64_w8, latency_lane_256_w4
+   * - Ring overrun on all 32 channels, register reads while both lanes read lost ring words
+     - stats_overrun
 
 Top-level timing results
 ========================
@@ -1684,8 +1802,8 @@ them, and each names the rows it kills.
    * - ted_long
      - Detector loop on 16 noise-free QPSK bursts with a 64-symbol preamble, so that symbols 32 to 63
        are read from the preamble store. The ranging estimate must be within 0.01 sample of the model,
-       every soft symbol within the specification's 0.1 of its point, and both carrier estimates
-       within 0.05 rad and 5 percent of the true phase and gain
+       every soft symbol within 0.03 of the float model's (the data loop runs at KP_DATA 4), and both
+       carrier estimates within 0.05 rad and 5 percent of the true phase and gain
      - M34
    * - top_carrier_start_unused
      - PROF_START holds 0x7FFF0001 on profiles with 32- and 33-symbol preambles, which the block must

@@ -57,6 +57,8 @@ module ftr_grant
   // ===========================================================================
 
   logic         [  TICK_W-1:0]                  now_tick;
+  logic                                         jump_now;
+  ts_t                                          jump_amount;
   logic         [  TICK_W-1:0]                  jump_tick;
   logic         [  TICK_W-1:0]                  deadline_now;
 
@@ -65,6 +67,8 @@ module ftr_grant
       .rst_n       (rst_n),
       .ts          (ts),
       .now_tick    (now_tick),
+      .jump_now    (jump_now),
+      .jump_amount (jump_amount),
       .jump_tick   (jump_tick),
       .deadline_now(deadline_now)
   );
@@ -275,9 +279,11 @@ module ftr_grant
   logic   [WORD_W-1:0] ram_rdata;
   entry_t              enq_entry;
 
+  // The registered timestamp in the enqueue cycle is ts_tick of the acceptance cycle.
   always_comb begin
-    enq_entry       = '0;
-    enq_entry.grant = enq_grant;
+    enq_entry                = '0;
+    enq_entry.grant          = enq_grant;
+    enq_entry.grant.accepted = now_tick;
   end
 
   always_comb begin
@@ -380,8 +386,12 @@ module ftr_grant
       .in_channel     (read_channel),
       .in_grant       (read_grant),
       .k_now          (k_now),
+      .coef_now       (rate.coef_now),
+      .switch_dropped (rate.switch_dropped),
       .calibration    (calibration),
       .now            (now_tick),
+      .jump           (jump_now),
+      .jump_amount    (jump_amount),
       .horizon        (cfg.burst.horizon),
       .advance_valid  (rate_advance),
       .advance_channel(rate_advance_channel),
@@ -391,7 +401,9 @@ module ftr_grant
       .req_channel    (rate_req_channel),
       .req_boundary   (rate.req_boundary),
       .req_k          (rate.req_k),
-      .req_coef_set   (rate.req_coef_set)
+      .req_coef_set   (rate.req_coef_set),
+      .req_slack      (rate.req_slack),
+      .req_open       (rate.req_open)
   );
 
   assign rate.req_channel = rate_req_channel;
@@ -407,9 +419,17 @@ module ftr_grant
     if (!rst_n) begin
       marked_early <= '0;
       marked_late  <= '0;
-    end else if (rate_advance) begin
-      marked_early[rate_advance_channel][rate_slot] <= rate_advance_early;
-      marked_late[rate_advance_channel][rate_slot]  <= rate_advance_late;
+    end else begin
+      // A switch dropped after a jump makes the grant behind it early.
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (rate.switch_dropped[c]) begin
+          marked_early[c][SLOT_W'(rate_ptr[c]-1'b1)] <= 1'b1;
+        end
+      end
+      if (rate_advance) begin
+        marked_early[rate_advance_channel][rate_slot] <= rate_advance_early;
+        marked_late[rate_advance_channel][rate_slot]  <= rate_advance_late;
+      end
     end
   end
 
@@ -475,6 +495,8 @@ module ftr_grant
       .write_index    (level.write_index),
       .last_valid     (last_valid),
       .last_stop      (last_stop),
+      .boundary_index (rate.boundary_index),
+      .boundary_recent(rate.boundary_recent),
       .horizon        (cfg.burst.horizon),
       .deadline_margin(cfg.burst.deadline_margin),
       .now            (now_tick),

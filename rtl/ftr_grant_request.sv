@@ -43,8 +43,10 @@ module ftr_grant_request
       rate_request[c] = (rate_ptr[c] != tail[c])
           && (state[c][rate_ptr[c][SLOT_W-1:0]] == ENTRY_QUEUED)
           && !rate_busy[c] && !switch_pending[c];
+      // The grant behind a pending switch is converted once the switch is installed, so its
+      // index is taken with the new anchor and its window opens after the boundary.
       conv_request[c] = (win_ptr[c] != rate_ptr[c]) && (conv_state[c] == CONV_IDLE)
-          && !rate_busy[c];
+          && !rate_busy[c] && !(switch_pending[c] && (win_ptr[c] + 1'b1 == rate_ptr[c]));
       decide_request[c] = (conv_state[c] == CONV_READY) && !window_busy[c] && !writeback_pending[c]
           && !deferred[c];
       job_eligible[c] = (head[c] == demod_ptr[c]) && (demod_ptr[c] != win_ptr[c])

@@ -10,6 +10,8 @@ module ftr_grant_time
     input  logic                       rst_n,
            ftr_ts_if.sink              ts,
     output logic          [TICK_W-1:0] now_tick,
+    output logic                       jump_now,
+    output ts_t                        jump_amount,
     output logic          [TICK_W-1:0] jump_tick,
     output logic          [TICK_W-1:0] deadline_now
 );
@@ -55,6 +57,8 @@ module ftr_grant_time
   end
 
   assign now_tick    = now_q.tick;
+  assign jump_now    = jump_q;
+  assign jump_amount = jump_amount_q;
   assign jump_tick   = jump_total.tick;
   assign frac_borrow = now_q.frac < jump_total.frac;
 

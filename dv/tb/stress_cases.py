@@ -553,6 +553,76 @@ def mask_overrun(report):
 
 
 # =============================================================================
+# Register reads through a sustained ring overrun
+# =============================================================================
+
+# Every channel gets one long burst while the symbol port is stalled, and the
+# stall lasts until the ring has been written over past the end of every
+# burst. When it ends, the lanes read nothing but lost ring words for a long
+# time, and the register reads run through it.
+STATS_CHANNELS = 32
+STATS_LENGTH = 512
+STATS_FIRST_SAMPLE = 300
+STATS_LEAD = 150
+STATS_STALL_CYCLE = 4_000
+STATS_STALL = 142_000
+STATS_POLL_CYCLE = 140_000
+STATS_POLL_END = 200_000
+STATS_WAIT_LIMIT = 200_000
+
+# Samples of one channel's ring
+RING_SAMPLES = 2304
+
+
+def stats_overrun():
+    """All 32 channels at k = 1 lose a whole 512-symbol burst each to a ring overrun.
+
+    Every burst must be reported truncated without deadline and with all its
+    symbols, and APB reads of the statistics, ID, status and timestamp run
+    from just before the stall ends until long after it.
+    """
+    channels = {channel: 1 for channel in range(STATS_CHANNELS)}
+    built, rng = stalled_case("stats_overrun", 81, channels)
+    plans = []
+    for channel in channels:
+        traffic = Traffic(built, rng, channel, 1, STATS_FIRST_SAMPLE, STATS_FIRST_SAMPLE + 1,
+                          0x100 * (channel + 1))
+        traffic.add(STATS_LENGTH, DATA, 0, lead=STATS_LEAD)
+        plans += traffic.plans
+
+        # An invalid grant offered near the end of the stall keeps the samples coming
+        last = sample_estimate(built, channel, 1, STATS_STALL_CYCLE + STATS_STALL - 4_000)
+        built.forced_grant(channel, traffic.next_tag(), last, 0, DATA, 0, expect.INVALID,
+                           offer=last)
+
+    built.place()
+    place_arrivals(built, rng, plans)
+    built.build()
+
+    stall_end = STATS_STALL_CYCLE + STATS_STALL
+    for slot, _ in plans:
+        g = slot.grant
+        first = built.sample_cycle(g.channel, math.floor(slot.span[0]))
+        rewritten = built.sample_cycle(g.channel, math.ceil(slot.span[1]) + 2 * g.length
+                                       + RING_SAMPLES)
+        if first < STATS_STALL_CYCLE or rewritten > stall_end - 2_000:
+            raise ValueError(f"grant {g.tag} is not wholly lost inside the stall")
+
+    finish_reports(built, {slot.grant.tag: mask_lost for slot, _ in plans})
+    built.keys["apb_wait_limit"] = STATS_WAIT_LIMIT
+    built.events = [
+        (STATS_STALL_CYCLE, "stall", 0, STATS_STALL),
+        (STATS_POLL_CYCLE, "apb_poll", STATS_POLL_END, 0, STATS_CHANNELS),
+    ]
+    return built
+
+
+def mask_lost(report):
+    report.flags = expect.TRUNCATED
+    report.mask = IMMEDIATE | expect.DEADLINE | expect.TRUNCATED
+
+
+# =============================================================================
 # clk reset with both output ports stalled
 # =============================================================================
 
@@ -599,6 +669,8 @@ def stress_reset():
         if channel == 0:
             prompt = built.forced_grant(0, 0x0F00, traffic.sample + 400, 64, DATA, 0,
                                         expect.UNANCHORED)
+            prompt.planned = False
+        resumed = len(traffic.plans)
 
         resume = sample_estimate(built, channel, k, reset_cycle + RESET_RESUME)
         traffic.sample = max(traffic.sample, resume) + 200
@@ -607,6 +679,7 @@ def stress_reset():
             slot = traffic.add(int(rng.integers(33, 100)), DATA, int(rng.choice(profiles)),
                                lead=150)
             slot.offer = max(slot.offer, resume)
+        traffic.plans[resumed][0].restart = True
         plans += traffic.plans
 
     built.place()
@@ -689,10 +762,12 @@ def stress_jump():
                 clear = False
         if clear:
             shift[g.tag] = moved
+            slot.scale = moved
             kept.append((slot, count))
         else:
             built.slots.remove(slot)
 
+    built.jumps = list(JUMPS)
     built.place()
     place_arrivals(built, rng, kept)
     built.build()
@@ -754,6 +829,9 @@ RESET_FULL_OTHER = 4
 RESET_FULL_CLEAR = 500
 RESET_FULL_RESUME = 130_000
 
+# A coefficient set change needs the specification's notice of 128 ticks before its window
+RESET_FULL_LEAD = 250
+
 
 def stress_reset_full():
     """clk reset while channel 0's grant queue is full and the grant port is blocked.
@@ -789,9 +867,11 @@ def stress_reset_full():
                 overrides[tag] = DROPPED
             else:
                 # Taken with the registers at reset, where profile p runs at K = p mod 6 + 1,
-                # so the profile number gives the channel's own rate
-                built.forced_grant(channel, tag, first + 180 * n, 64, DATA, k - 1,
-                                   expect.UNANCHORED, offer=offer)
+                # so the profile number gives the channel's own rate. The timestamp restarts
+                # from zero, so they are early at rate planning and take no part in it.
+                waiting = built.forced_grant(channel, tag, first + 180 * n, 64, DATA, k - 1,
+                                             expect.UNANCHORED, offer=offer)
+                waiting.planned = False
         traffic.plans = []
         # The model keeps the dropped windows, so later windows must not overlap them
         traffic.sample = sample_estimate(built, channel, k, reset_cycle + RESET_FULL_RESUME) + 200
@@ -799,7 +879,8 @@ def stress_reset_full():
 
         while traffic.sample < traffic.stop:
             traffic.add(int(rng.integers(33, 100)), DATA, int(rng.choice(MIX_RATE_PROFILES[k])),
-                        lead=150)
+                        lead=RESET_FULL_LEAD)
+        traffic.plans[0][0].restart = True
         plans += traffic.plans
 
     built.place()
@@ -833,10 +914,12 @@ def reset_coef_boundary():
         arrive(built.grant(channel, tag, 300, 64, DATA, 0, offer=250), rng.uniform(-5, 5))
         if channel == 0:
             prompt = built.forced_grant(0, tag + 1, 3000, 64, DATA, 0, expect.UNANCHORED)
+            prompt.planned = False
         resume = sample_estimate(built, channel, 1, reset_cycle + RESET_RESUME)
         for n in range(2):
             slot = built.grant(channel, tag + 2 + n, resume + 300 + 300 * n, 64, DATA, profile,
                                offer=resume + 150 + 300 * n)
+            slot.restart = n == 0
             arrive(slot, rng.uniform(-5, 5))
     built.build()
     syncs = [b[0] for b in built.beats if b[1] == 0 and b[4]]
@@ -861,8 +944,10 @@ def unanchored_coef_overlap():
     unanchored. Its minislot lies after the channel's next two grants, which
     are offered once the channel is anchored and use profile 12
     (coefficient set 2). Their rate boundary therefore follows a grant that
-    ends after their windows start. Channel 1 has the same grants on profile
-    0. Both bursts of channel 0 must be demodulated with set 2.
+    ends after their windows start. The boundary to set 2 never lies before
+    that end, so both are reported late. A third grant of each channel lies
+    after the unanchored grant's latest end, and channel 0's must be
+    demodulated with set 2. Channel 1 has the same grants on profile 0.
     """
     built, rng = directed_jump_case("unanchored_coef_overlap", 74)
     built.profile(12, k=1, coef_set=2)
@@ -873,6 +958,9 @@ def unanchored_coef_overlap():
             slot = built.grant(channel, tag + 2 + n, 1350 + 300 * n, 64, DATA, profile,
                                offer=1200 + 300 * n)
             arrive(slot, rng.uniform(-5, 5))
+    for channel, profile in ((0, 12), (1, 0)):
+        slot = built.grant(channel, 0x0E25 + 0x10 * channel, 2400, 64, DATA, profile, offer=2000)
+        arrive(slot, rng.uniform(-5, 5))
     prompt = built.forced_grant(0, 0x0E22, 2050, 64, DATA, 0, expect.UNANCHORED)
     built.slots.remove(prompt)
     built.slots.insert(0, prompt)
@@ -950,6 +1038,13 @@ def new_scale(slot, ticks=DIRECTED_JUMP_TICKS):
     slot.grant.minislot = (slot.grant.minislot + ticks // MINISLOT_TICKS) % model_case.WRAP
 
 
+def directed_jump(built, renamed, ticks=DIRECTED_JUMP_TICKS):
+    """Tells the model of the case's jump and of the grants named in the new scale."""
+    built.jumps = [(DIRECTED_JUMP_CYCLE, ticks)]
+    for slot in renamed:
+        slot.scale = ticks
+
+
 def jump_in_burst():
     """Forward jump of 4,096 ticks in the middle of a 400-symbol burst on channel 0.
 
@@ -965,6 +1060,7 @@ def jump_in_burst():
              built.grant(1, 0x0A12, 1700, 64, DATA, 0, offer=1500)]
     for slot in first + later:
         arrive(slot, rng.uniform(-5, 5))
+    directed_jump(built, later)
     built.build()
     for slot in later:
         new_scale(slot)
@@ -993,10 +1089,163 @@ def jump_coef_boundary():
         slot = built.grant(channel, tag + 2, 2200, 64, DATA, profile, offer=2000)
         arrive(slot, rng.uniform(-5, 5))
         later.append(slot)
+    directed_jump(built, queued + later)
     built.build()
     for slot in queued + later:
         new_scale(slot)
     built.events = [(DIRECTED_JUMP_CYCLE, "jump", DIRECTED_JUMP_TICKS * 65536)]
+    return built
+
+
+# Jumps larger than the gap between two grants of different coefficient sets
+COEF_JUMP_GAP = 100
+COEF_JUMP_BACK_TICKS = -512
+COEF_JUMP_BURST = 200
+COEF_JUMP_WINDOW = 300
+
+
+def coef_jump_pair(built, channel, tag, profile, lead_offset, later_class=DATA):
+    """A 200-symbol burst of set 0 across the jump, then a grant of the profile given.
+
+    The later grant's earliest window start lies COEF_JUMP_GAP ticks after the
+    first grant's latest possible end. Both are accepted before the jump.
+    """
+    first = built.grant(channel, tag, 350, COEF_JUMP_BURST, DATA, 0, offer=250)
+    arrive(first, lead_offset)
+    latest_end = 350 + 8 + 2 * COEF_JUMP_BURST
+    if later_class == INITIAL:
+        sample = latest_end + COEF_JUMP_GAP + COEF_JUMP_WINDOW
+        second = built.grant(channel, tag + 1, sample, 48, INITIAL, profile,
+                             ir_window=COEF_JUMP_WINDOW, offer=260)
+    else:
+        second = built.grant(channel, tag + 1, latest_end + COEF_JUMP_GAP + 8, 64, DATA, profile,
+                             offer=260)
+    third = built.grant(channel, tag + 2, 1900, 64, DATA, profile, offer=1000)
+    return first, second, third
+
+
+def jump_coef_forward():
+    """Forward jump of 4,096 ticks in a burst of set 0, followed by a grant of set 1.
+
+    The second grant is named in the new scale, so before the jump it reads
+    4,096 ticks later and its boundary is planned near that. The jump keeps
+    the boundary's tick value, which would put it 2,000 ticks inside the
+    first burst, and the boundary stops at its floor, the first burst's
+    latest possible end. The first burst lies 3 symbols early, so none of its
+    symbols needs a filtered sample past that end. Channel 1 has the same
+    grants with set 0 throughout.
+    """
+    built, rng = directed_jump_case("jump_coef_forward", 75)
+    renamed = []
+    for channel, profile in ((0, 11), (1, 0)):
+        first, second, third = coef_jump_pair(built, channel, 0x0B41 + 0x10 * channel, profile, -6)
+        arrive(second, rng.uniform(-5, 5))
+        arrive(third, rng.uniform(-5, 5))
+        renamed += [second, third]
+    directed_jump(built, renamed)
+    built.build()
+    for slot in renamed:
+        new_scale(slot)
+    built.events = [(DIRECTED_JUMP_CYCLE, "jump", DIRECTED_JUMP_TICKS * 65536)]
+    return built
+
+
+def jump_coef_back():
+    """Backward jump of 512 ticks in a burst of set 0, followed by a grant of set 1.
+
+    Named in the new scale, the second grant reads 512 ticks earlier before
+    the jump, inside the first burst, so its boundary is planned on its
+    floor, the first burst's latest possible end. The jump keeps that tick
+    value, which moves the boundary 512 ticks later on the samples. On
+    channel 0 the second grant has an initial-ranging window of 300 symbols,
+    which the boundary cuts 412 samples in, and its burst lies 200 samples
+    after the expected position, so it is found with out of window. On
+    channel 1 the second grant's data window lies wholly before the boundary,
+    so it is reported late. A third grant of set 1 is found on both channels.
+    """
+    built, rng = directed_jump_case("jump_coef_back", 76)
+    renamed = []
+    for channel, later_class in ((0, INITIAL), (1, DATA)):
+        first, second, third = coef_jump_pair(built, channel, 0x0B61 + 0x10 * channel, 11,
+                                              rng.uniform(-5, 5), later_class)
+        if later_class == INITIAL:
+            arrive(second, 200)
+        arrive(third, rng.uniform(-5, 5))
+        renamed += [second, third]
+    directed_jump(built, renamed, COEF_JUMP_BACK_TICKS)
+    built.build()
+    for slot in renamed:
+        new_scale(slot, COEF_JUMP_BACK_TICKS)
+    built.events = [(DIRECTED_JUMP_CYCLE, "jump", COEF_JUMP_BACK_TICKS * 65536)]
+    return built
+
+
+# A forward jump that leaves a pending boundary behind, a backward one that pushes it past the horizon
+BEHIND_WINDOW = 120
+DROP_JUMP_TICKS = -12032
+DROP_LATER_GRANTS = 18
+
+
+def jump_rate_behind():
+    """Forward jump of 4,096 ticks that leaves a pending set change behind the timestamp.
+
+    The second grant of channel 0 changes to set 1 and is named in the new
+    scale, so its boundary is planned 4,096 ticks late. The jump moves the
+    boundary back onto its floor, the first burst's latest end, which lies
+    behind the timestamp, so the boundary moves on to NOTICE past the jump.
+    That cuts the second grant's initial-ranging window of 120 samples each
+    side, and its burst, 60 samples late, is found with out of window.
+    Channel 1 has the same grants on set 0 and its window is not cut.
+    """
+    built, rng = directed_jump_case("jump_rate_behind", 77)
+    renamed = []
+    for channel, profile in ((0, 11), (1, 0)):
+        tag = 0x0B81 + 0x10 * channel
+        first = built.grant(channel, tag, 300, 64, DATA, 0, offer=250)
+        arrive(first, rng.uniform(-5, 5))
+        second = built.grant(channel, tag + 1, 780, 48, INITIAL, profile, ir_window=BEHIND_WINDOW,
+                             offer=260)
+        arrive(second, 60)
+        third = built.grant(channel, tag + 2, 1100, 64, DATA, profile, offer=1000)
+        arrive(third, rng.uniform(-5, 5))
+        renamed += [second, third]
+    directed_jump(built, renamed)
+    built.build()
+    for slot in renamed:
+        new_scale(slot)
+    built.events = [(DIRECTED_JUMP_CYCLE, "jump", DIRECTED_JUMP_TICKS * 65536)]
+    return built
+
+
+def jump_rate_drop():
+    """Backward jump of 12,032 ticks that pushes a pending set change past the horizon.
+
+    Channel 0's second grant changes to set 1 with its boundary ahead of the
+    jump. The jump keeps the boundary's tick value, 12,032 samples later, past
+    HORIZON (8,192 samples), so the switch is dropped and the grant is
+    reported early. The channel stays on set 0, and the 18 later grants of set
+    1, offered after the jump and named in the new scale, get a boundary
+    against set 0 and are found. Channel 1 has later grants of set 0 beside
+    them, so the grant port must keep accepting.
+    """
+    built, rng = directed_jump_case("jump_rate_drop", 78)
+    renamed = []
+    for channel, profile in ((0, 11), (1, 0)):
+        tag = 0x0BA1 + 0x20 * channel
+        first = built.grant(channel, tag, 300, 64, DATA, 0, offer=250)
+        arrive(first, rng.uniform(-5, 5))
+        if channel == 0:
+            built.grant(channel, tag + 1, 1100, 64, DATA, profile, offer=260)
+        for n in range(DROP_LATER_GRANTS):
+            later = built.grant(channel, tag + 2 + n, 1500 + 200 * n, 64, DATA, profile,
+                                offer=1000 + 200 * n)
+            arrive(later, rng.uniform(-5, 5))
+            renamed.append(later)
+    directed_jump(built, renamed, DROP_JUMP_TICKS)
+    built.build()
+    for slot in renamed:
+        new_scale(slot, DROP_JUMP_TICKS)
+    built.events = [(DIRECTED_JUMP_CYCLE, "jump", DROP_JUMP_TICKS * 65536)]
     return built
 
 
@@ -1011,10 +1260,15 @@ CASES = {
     "stress_mix": stress_mix,
     "stress_channel_range": stress_channel_range,
     "stress_overrun": stress_overrun,
+    "stats_overrun": stats_overrun,
     "stress_reset": stress_reset,
     "stress_jump": stress_jump,
     "jump_in_burst": jump_in_burst,
     "jump_coef_boundary": jump_coef_boundary,
+    "jump_coef_forward": jump_coef_forward,
+    "jump_coef_back": jump_coef_back,
+    "jump_rate_behind": jump_rate_behind,
+    "jump_rate_drop": jump_rate_drop,
     "stall_short": stall_short,
     "stall_report": stall_report,
     "ir_max_window": ir_max_window,

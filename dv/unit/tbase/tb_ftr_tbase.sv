@@ -30,6 +30,8 @@ module tb_ftr_tbase;
     longint index;
     longint bound;
     int     k;
+    longint slack;
+    longint open;
   } anchor_t;
 
   anchor_t                         cur_model          [CHANNELS];
@@ -39,6 +41,11 @@ module tb_ftr_tbase;
   int                              slips_seen         [CHANNELS];
   int                              changes_seen       [CHANNELS];
   int                              writes_expected    [CHANNELS];
+  int                              moves_expected     [CHANNELS];
+  int                              drops_expected     [CHANNELS];
+  int                              drops_seen         [CHANNELS];
+  bit                              installed_valid    [CHANNELS];
+  longint                          installed_index    [CHANNELS];
   bit                              sync_expect_change;
   logic    [CHANNELS-1:0][K_W-1:0] k_previous;
 
@@ -125,21 +132,37 @@ module tb_ftr_tbase;
       if (anchor.change) begin
         changes_seen[anchor.change_channel]++;
       end
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (rate.switch_dropped[c]) begin
+          drops_seen[c]++;
+        end
+      end
       if (ts.jump) begin
         model_time_set = 1'b1;
         for (int c = 0; c < CHANNELS; c++) begin
           cur_model[c].bound = cur_model[c].bound + longint'(ts.jump_amount);
           pend_model[c].bound = pend_model[c].bound + longint'(ts.jump_amount);
-          // a boundary not yet reached keeps its tick value, to the nearest sample
+          // A boundary not yet reached keeps its tick value, to the nearest sample, but never
+          // moves before its floor.
           if (pend_model[c].valid && cur_model[c].k >= K_MIN && $signed(
                   TS_W'(longint'(seen_now[seen_now.size()-2]) - pend_model[c].bound
                         + longint'(ts.jump_amount))
               ) < 0) begin
             longint samples;
+            bit     opened;
             samples = (longint'($signed(TS_W'(ts.jump_amount))) +
                        (longint'(1) << (14 + cur_model[c].k))) >>> (15 + cur_model[c].k);
+            // before the opening tick of the grant ahead the floor keeps its tick as well
+            opened = $signed(TICK_W'((seen_now[seen_now.size()-2] >> 16) - pend_model[c].open)) >= 0;
+            if (opened && (samples << (15 + cur_model[c].k)) > pend_model[c].slack) begin
+              samples = pend_model[c].slack >>> (15 + cur_model[c].k);
+            end
             pend_model[c].index = pend_model[c].index - samples;
             pend_model[c].bound = pend_model[c].bound - (samples << (15 + cur_model[c].k));
+            if (opened) begin
+              pend_model[c].slack = pend_model[c].slack - (samples << (15 + cur_model[c].k));
+            end
+            model_left_or_far(c);
           end
         end
       end
@@ -297,6 +320,33 @@ module tb_ftr_tbase;
     return (a.index * 8192 + (difference >>> (a.k + 2))) & ((64'd1 << IDX_FIX_W) - 1);
   endfunction
 
+  // After its shift a boundary at or before the jump's timestamp moves on by whole grid steps to
+  // NOTICE past it, and one beyond the horizon is dropped.
+  task automatic model_left_or_far(int c);
+    longint now_jump;
+    longint grid;
+    longint need;
+    longint ahead;
+    int     k_grid;
+    now_jump = longint'(ts.now);
+    k_grid = (pend_model[c].k > cur_model[c].k) ? pend_model[c].k : cur_model[c].k;
+    grid = longint'(1) << (15 + k_grid);
+    if ($signed(TS_W'(now_jump - pend_model[c].bound)) >= 0) begin
+      need = longint'($signed(TS_W'(now_jump - pend_model[c].bound))) + (longint'(NOTICE_TICKS) << 16);
+      need = ((need + grid - 1) / grid) * grid;
+      pend_model[c].bound = pend_model[c].bound + need;
+      pend_model[c].index = pend_model[c].index + (need >>> (15 + cur_model[c].k));
+      pend_model[c].slack = pend_model[c].slack + need;
+      moves_expected[c]++;
+    end else begin
+      ahead = longint'($signed(TS_W'(pend_model[c].bound - now_jump))) >>> 16;
+      if (ahead > (longint'(cfg.burst.horizon) << (pend_model[c].k - 1))) begin
+        pend_model[c].valid = 1'b0;
+        drops_expected[c]++;
+      end
+    end
+  endtask
+
   function automatic bit model_anchored(int channel);
     return (cur_model[channel].valid && cur_model[channel].k != 0) || pend_model[channel].valid;
   endfunction
@@ -318,6 +368,11 @@ module tb_ftr_tbase;
     wait_cycles(8);
   endtask
 
+  // ticks the next switch may move back across a jump, and the opening tick of the grant ahead
+  logic [TICK_W-1:0] next_slack = SLACK_NONE;
+  bit                next_open_set = 1'b0;
+  logic [TICK_W-1:0] next_open;
+
   task automatic set_rate(int channel, int k, int coef, logic [TICK_W-1:0] boundary);
     @(negedge clk);
     rate.req_valid = 1'b1;
@@ -325,6 +380,10 @@ module tb_ftr_tbase;
     rate.req_k = K_W'(k);
     rate.req_coef_set = COEF_SET_W'(coef);
     rate.req_boundary = boundary;
+    rate.req_slack = next_slack;
+    rate.req_open = next_open_set ? next_open : tick_now();
+    pend_model[channel].slack = longint'(next_slack) << FRAC_W;
+    pend_model[channel].open = longint'(rate.req_open);
     @(negedge clk);
     rate.req_valid = 1'b0;
   endtask
@@ -365,6 +424,9 @@ module tb_ftr_tbase;
       mismatch = !model_anchored(channel) ||
           ((predicted & 32'hFFFF_FFFF) != (index & 32'hFFFF_FFFF));
       if (pend_model[channel].valid && index == pend_model[channel].index) begin
+        mismatch = 1'b0;
+      end
+      if (installed_valid[channel] && index == installed_index[channel]) begin
         mismatch = 1'b0;
       end
     end
@@ -711,6 +773,215 @@ module tb_ftr_tbase;
     end
   endtask
 
+  // Pending switches with floors 0, 40 and 5,000 ticks behind the boundary and one without,
+  // through a jump of +1,000 ticks and one of -500.5 ticks. The strobes, switch indices and
+  // installed boundary indices follow the model.
+  task automatic run_floor();
+    logic [TICK_W-1:0] slack[4];
+    slack = '{TICK_W'(0), TICK_W'(40), TICK_W'(5000), SLACK_NONE};
+    for (int c = 0; c < 4; c++) begin
+      set_rate(c, 1, 0, '0);
+    end
+    step({32'hFFFF_FF00, 16'h0000});
+    anchor_all(10);
+
+    for (int c = 0; c < 4; c++) begin
+      logic [TICK_W-1:0] boundary;
+      boundary = ((tick_now() + 32'd2000 + TICK_W'(c * 8)) >> 3) << 3;
+      next_slack = slack[c];
+      set_rate(c, 2 + c % 2, 1, boundary);
+      pend_model[c].index = (model_index(c, longint'(boundary) << 16) + 4096) >> 13;
+      pend_model[c].valid = 1'b1;
+      pend_model[c].bound = (longint'(boundary) << 16);
+      pend_model[c].k     = 2 + c % 2;
+    end
+    next_slack = SLACK_NONE;
+
+    wait_cycles(10);
+    step({32'd1000, 16'h0000});
+    wait_cycles(10);
+    check_switches();
+    convert_random(100, 3000);
+    step({32'hFFFF_FE0B, 16'h8000});
+    wait_cycles(10);
+    check_switches();
+    convert_random(100, 3000);
+
+    wait_cycles(38 * (2000 + 32 + 700 + 64 + INSTALL_MARGIN_TICKS + 8) + 100);
+    for (int c = 0; c < 4; c++) begin
+      if (rate.switch_pending[c] || rate.k_now[c] != K_W'(2 + c % 2)
+          || !rate.boundary_recent[c] || rate.boundary_index[c] != IDX_W'(pend_model[c].index))
+      begin
+        $error("channel %0d: switch not installed at index %0d (boundary index %0d, recent %b)",
+               c, IDX_W'(pend_model[c].index), rate.boundary_index[c], rate.boundary_recent[c]);
+        errors++;
+      end
+      cur_model[c] = pend_model[c];
+      pend_model[c].valid = 1'b0;
+    end
+    if (rate.boundary_recent[4]) begin
+      $error("channel 4: boundary index kept without a switch");
+      errors++;
+    end
+    convert_random(300, 5000);
+  endtask
+
+  // Switches 300 ticks ahead are left behind by a jump of +1,000.25 ticks and move on to NOTICE
+  // past the jump's timestamp, one of them against a floor 2,000 ticks back. Each installs at its
+  // new index, and its first new-rate sample then confirms it without a slip.
+  task automatic run_left_behind();
+    for (int c = 0; c < CHANNELS; c++) begin
+      set_rate(c, 1 + c % 6, 0, '0);
+    end
+    step({32'hFFFF_FF00, 16'h0000});
+    anchor_all(10);
+
+    for (int c = 0; c < 4; c++) begin
+      int k_new;
+      int k_max;
+      logic [TICK_W-1:0] grid;
+      logic [TICK_W-1:0] boundary;
+      k_new = 1 + (c + 2) % 6;
+      k_max = (k_new > 1 + c % 6) ? k_new : 1 + c % 6;
+      grid = TICK_W'(1) << (k_max - 1);
+      boundary = ((tick_now() + TICK_W'(300 + 8 * c) + grid - 1'b1) / grid) * grid;
+      next_slack = (c == 1) ? TICK_W'(2000) : SLACK_NONE;
+      set_rate(c, k_new, 1, boundary);
+      pend_model[c].index = (model_index(c, longint'(boundary) << 16) + 4096) >> 13;
+      pend_model[c].valid = 1'b1;
+      pend_model[c].bound = (longint'(boundary) << 16);
+      pend_model[c].k     = k_new;
+    end
+    next_slack = SLACK_NONE;
+
+    wait_cycles(10);
+    step({32'd1000, 16'h4000});
+    wait_cycles(20);
+    check_switches();
+    for (int c = 0; c < 4; c++) begin
+      if (moves_expected[c] != 1) begin
+        $error("channel %0d: switch not left behind by the jump", c);
+        errors++;
+      end
+    end
+    convert_random(100, 3000);
+
+    wait_cycles(38 * (NOTICE_TICKS + 32 + 64 + INSTALL_MARGIN_TICKS + 8) + 100);
+    for (int c = 0; c < 4; c++) begin
+      if (rate.switch_pending[c] || rate.k_now[c] != K_W'(pend_model[c].k)
+          || rate.boundary_index[c] != IDX_W'(pend_model[c].index)) begin
+        $error("channel %0d: switch not installed at index %0d (boundary index %0d)", c,
+               IDX_W'(pend_model[c].index), rate.boundary_index[c]);
+        errors++;
+      end
+      cur_model[c] = pend_model[c];
+      pend_model[c].valid = 1'b0;
+      installed_valid[c] = 1'b1;
+      installed_index[c] = cur_model[c].index;
+    end
+    for (int c = 0; c < 4; c++) begin
+      sync_beat(c, installed_index[c], 1'b0);
+    end
+    wait_cycles(20);
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (slips_seen[c] != 0) begin
+        $error("channel %0d: %0d slips", c, slips_seen[c]);
+        errors++;
+      end
+    end
+    convert_random(300, 5000);
+  endtask
+
+  // A jump of -26,384 ticks puts switches at k = 2 past the horizon (8,192 samples), so they are
+  // dropped and the channel keeps its rate. The switch at k = 6 stays within its horizon.
+  task automatic run_drop();
+    for (int c = 0; c < CHANNELS; c++) begin
+      set_rate(c, 1, 0, '0);
+    end
+    step({32'hFFFF_FF00, 16'h0000});
+    anchor_all(10);
+
+    for (int c = 0; c < 4; c++) begin
+      int k_new;
+      logic [TICK_W-1:0] boundary;
+      k_new = (c == 3) ? 6 : 2;
+      boundary = ((tick_now() + TICK_W'(2000 + 64 * c)) >> 5) << 5;
+      set_rate(c, k_new, 1, boundary);
+      pend_model[c].index = (model_index(c, longint'(boundary) << 16) + 4096) >> 13;
+      pend_model[c].valid = 1'b1;
+      pend_model[c].bound = (longint'(boundary) << 16);
+      pend_model[c].k     = k_new;
+    end
+
+    wait_cycles(10);
+    step({-32'sd26384, 16'h0000});
+    wait_cycles(20);
+    for (int c = 0; c < 4; c++) begin
+      if (rate.switch_pending[c] != pend_model[c].valid || rate.k_now[c] != K_W'(1)
+          || (pend_model[c].valid && rate.switch_index[c] != IDX_W'(pend_model[c].index))) begin
+        $error("channel %0d: pending %b k %0d index %0d, expected pending %b k 1 index %0d", c,
+               rate.switch_pending[c], rate.k_now[c], rate.switch_index[c], pend_model[c].valid,
+               IDX_W'(pend_model[c].index));
+        errors++;
+      end
+      if (drops_expected[c] != ((c == 3) ? 0 : 1)) begin
+        $error("channel %0d: %0d drops in the model", c, drops_expected[c]);
+        errors++;
+      end
+    end
+    convert_random(300, 5000);
+  endtask
+
+  // As tbase_floor, with the opening tick of the grant ahead 5,000 ticks after the jump on
+  // channels 0 and 1. Their floors keep their tick, so the jump of +1,000 ticks moves the boundary
+  // by the whole jump and leaves the slack as it was. Channels 2 and 3 stop at the floor as before.
+  task automatic run_floor_open();
+    for (int c = 0; c < 4; c++) begin
+      set_rate(c, 1, 0, '0);
+    end
+    step({32'hFFFF_FF00, 16'h0000});
+    anchor_all(10);
+
+    for (int c = 0; c < 4; c++) begin
+      logic [TICK_W-1:0] boundary;
+      boundary = ((tick_now() + 32'd2000 + TICK_W'(c * 8)) >> 3) << 3;
+      next_slack = (c % 2 == 0) ? TICK_W'(0) : TICK_W'(40);
+      next_open_set = (c < 2);
+      next_open = tick_now() + 32'd5000;
+      set_rate(c, 2 + c % 2, 1, boundary);
+      pend_model[c].index = (model_index(c, longint'(boundary) << 16) + 4096) >> 13;
+      pend_model[c].valid = 1'b1;
+      pend_model[c].bound = (longint'(boundary) << 16);
+      pend_model[c].k     = 2 + c % 2;
+    end
+    next_slack = SLACK_NONE;
+    next_open_set = 1'b0;
+
+    wait_cycles(10);
+    step({32'd1000, 16'h0000});
+    wait_cycles(20);
+    check_switches();
+    for (int c = 0; c < 4; c++) begin
+      logic [TICK_W-1:0] slack_expected;
+      slack_expected = (c < 2) ? ((c % 2 == 0) ? TICK_W'(0) : TICK_W'(40)) : TICK_W'(0);
+      if (dut.pend_slack[c] != slack_expected) begin
+        $error("channel %0d: slack %0d, expected %0d", c, dut.pend_slack[c], slack_expected);
+        errors++;
+      end
+    end
+    convert_random(100, 3000);
+  endtask
+
+  task automatic check_switches();
+    for (int c = 0; c < 4; c++) begin
+      if (!rate.switch_pending[c] || rate.switch_index[c] != IDX_W'(pend_model[c].index)) begin
+        $error("channel %0d: switch pending %b index %0d expected %0d", c, rate.switch_pending[c],
+               rate.switch_index[c], IDX_W'(pend_model[c].index));
+        errors++;
+      end
+    end
+  endtask
+
   // Reset in mid-traffic, a conversion in the first cycle after it, then a fresh start
   task automatic run_reset();
     for (int c = 0; c < CHANNELS; c++) begin
@@ -754,6 +1025,7 @@ module tb_ftr_tbase;
       test_name = "tbase_nco";
     end
     cfg.burst.sync_shift = SYNC_SHIFT_W'(SYNC_SHIFT);
+    cfg.burst.horizon    = 16'h2000;
     cfg.jump_valid = 1'b0;
     nco.correction = '0;
     nco.step = 1'b0;
@@ -769,6 +1041,8 @@ module tb_ftr_tbase;
     rate.req_boundary = '0;
     rate.req_k = '0;
     rate.req_coef_set = '0;
+    rate.req_slack = SLACK_NONE;
+    rate.req_open = '0;
     setup_channels();
     wait_cycles(5);
     @(negedge clk);
@@ -783,6 +1057,10 @@ module tb_ftr_tbase;
       "tbase_rate": run_rate();
       "tbase_strobe_rate": run_strobe_rate();
       "tbase_reset": run_reset();
+      "tbase_floor": run_floor();
+      "tbase_left_behind": run_left_behind();
+      "tbase_drop": run_drop();
+      "tbase_floor_open": run_floor_open();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
@@ -795,6 +1073,13 @@ module tb_ftr_tbase;
       if (changes_seen[c] != writes_expected[c] || anchor.anchored[c] != cur_model[c].valid) begin
         $error("channel %0d: %0d change events for %0d writes, anchored %b", c, changes_seen[c],
                writes_expected[c], anchor.anchored[c]);
+        errors++;
+      end
+    end
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (drops_seen[c] != drops_expected[c]) begin
+        $error("channel %0d: %0d switches dropped, %0d expected", c, drops_seen[c],
+               drops_expected[c]);
         errors++;
       end
     end
