@@ -37,8 +37,6 @@ module ftr_grant_rate
 );
 
   localparam int TICKS_W = SAMPLE_TOTAL_W + K_MAX + 1;
-  localparam int FRACTION_W = 18;
-  localparam int WHOLE_W = FRACTION_W - 8;
 
   // k_now of a channel that has had no rate since reset
   localparam logic [K_W-1:0] K_UNSET = '0;
@@ -51,9 +49,8 @@ module ftr_grant_rate
   // Timestamp and jumps
   // ===========================================================================
 
-  // The timestamp is taken a cycle late, far inside the 64 ticks either way that the planning
-  // limits allow, to keep the port off the lead subtract.
-  logic [TICK_W-1:0] now_q;
+  // The timestamp arrives registered from the unit's input and is used as it is. jump_total
+  // follows it two cycles late, and the cycles of jump and jump_q are excluded wherever both meet.
   logic              jump_q;
   ts_t               jump_amount_q;
   logic [TICK_W-1:0] jump_total;
@@ -61,16 +58,14 @@ module ftr_grant_rate
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      now_q         <= '0;
       jump_q        <= 1'b0;
       jump_amount_q <= '0;
       jump_total    <= '0;
       now_kept      <= '0;
     end else begin
-      now_q         <= now;
       jump_q        <= jump;
       jump_amount_q <= jump_amount;
-      now_kept      <= now_q - jump_total;
+      now_kept      <= now - jump_total;
       if (jump_q) begin
         jump_total <= jump_total + jump_amount_q.tick + TICK_W'(|jump_amount_q.frac);
       end
@@ -191,7 +186,7 @@ module ftr_grant_rate
     s2_start <= s1_t_start - TICK_W'(pre_ticks);
     s2_open <= s1_t_start - TICK_W'(pre_ticks) - TICK_W'(OPEN_LEAD_TICKS);
     s2_end <= s1_t_start + TICK_W'(late_ticks);
-    s2_lead <= s1_t_start - now_q - TICK_W'(pre_ticks);
+    s2_lead <= s1_t_start - now - TICK_W'(pre_ticks);
     s2_reach <= TICK_W'(horizon) << (s1_k - K_W'(1));
     s2_behind <= TICK_W'(0) - (TICK_W'(LAST_SAMPLE_OFFSET) << (s1_k - K_W'(1)));
     s2_notice <= s1_accepted + TICK_W'(NOTICE_TICKS);
@@ -267,7 +262,7 @@ module ftr_grant_rate
   logic [    TICK_W-1:0] s3_previous_open;
   logic [    TICK_W-1:0] open_wait;
 
-  assign open_wait = now_q - s2_open;
+  assign open_wait = now - s2_open;
   logic [TICK_W-1:0] s3_jump_total;
   logic [      15:0] s3_calibration;
 
@@ -305,251 +300,9 @@ module ftr_grant_rate
   end
 
   // ===========================================================================
-  // Stages 4 to 8: boundary rounded up to a sample instant of both rates
+  // Boundary on the sample grid
   // ===========================================================================
 
-  // Both ends are expected positions and carry the channel's calibration, so the midpoint is
-  // e + gap / 2 + CALIBRATION / 256 and the floor is e + CALIBRATION / 256. The half tick of an
-  // odd gap and the calibration are summed as a fraction in 1/256 tick, whose whole part is added
-  // and whose remainder rounds up. A negative gap leaves the midpoint at the floor.
-  logic                         s4_valid;
-  logic                         s4_jumped;
-  logic        [      CH_W-1:0] s4_channel;
-  logic                         s4_plan;
-  logic                         s4_first;
-  logic                         s4_bounded;
-  logic                         s4_kept;
-  logic                         s4_early;
-  logic                         s4_late;
-  logic        [       K_W-1:0] s4_k;
-  logic        [COEF_SET_W-1:0] s4_coef_set;
-  logic        [    TICK_W-1:0] s4_base;
-  logic        [    TICK_W-1:0] s4_half;
-  logic        [    TICK_W-1:0] s4_mask;
-  logic        [    TICK_W-1:0] s4_notice;
-  logic        [    TICK_W-1:0] s4_end_kept;
-  logic        [    TICK_W-1:0] s4_end_tick;
-  logic        [    TICK_W-1:0] s4_open;
-  logic                         s4_opened;
-  logic        [    TICK_W-1:0] s4_previous_open;
-  logic signed [FRACTION_W-1:0] s4_fraction;
-  logic signed [   WHOLE_W-1:0] s4_calibration_up;
-  logic        [    TICK_W-1:0] s4_cap;
-  logic                         s3_widen;
-
-  assign s3_widen = s3_kept && !s3_gap[TICK_W-1];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s4_valid <= 1'b0;
-    end else begin
-      s4_valid <= s3_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s4_channel <= s3_channel;
-    s4_jumped <= s3_jumped || jump;
-    s4_plan <= s3_plan;
-    s4_first <= s3_first;
-    s4_bounded <= s3_bounded;
-    s4_kept <= s3_kept;
-    s4_early <= s3_early;
-    s4_late <= s3_late;
-    s4_k <= s3_k;
-    s4_coef_set <= s3_coef_set;
-    s4_base <= s3_base;
-    s4_half <= s3_widen ? {1'b0, s3_gap[TICK_W-1:1]} : '0;
-    s4_mask <= (TICK_W'(1) << (s3_k_max - K_W'(1))) - TICK_W'(1);
-    s4_notice <= s3_notice;
-    s4_end_kept <= s3_end - s3_jump_total;
-    s4_end_tick <= s3_end;
-    s4_open <= s3_open;
-    s4_opened <= s3_opened;
-    s4_previous_open <= s3_previous_open;
-    s4_fraction <= FRACTION_W'($signed(
-        s3_calibration
-    )) + ((s3_widen && s3_gap[0]) ? FRACTION_W'(128) : FRACTION_W'(0));
-    s4_calibration_up <= WHOLE_W'($signed(s3_calibration) >>> 8) + WHOLE_W'(|s3_calibration[7:0]);
-    s4_cap <= s3_start + TICK_W'($signed(s3_calibration) >>> 8);
-  end
-
-  logic                         s5_valid;
-  logic                         s5_jumped;
-  logic        [      CH_W-1:0] s5_channel;
-  logic                         s5_plan;
-  logic                         s5_first;
-  logic                         s5_bounded;
-  logic                         s5_kept;
-  logic                         s5_early;
-  logic                         s5_late;
-  logic        [       K_W-1:0] s5_k;
-  logic        [COEF_SET_W-1:0] s5_coef_set;
-  logic        [    TICK_W-1:0] s5_middle;
-  logic        [    TICK_W-1:0] s5_floor;
-  logic        [    TICK_W-1:0] s5_mask;
-  logic        [    TICK_W-1:0] s5_notice;
-  logic        [    TICK_W-1:0] s5_end_kept;
-  logic        [    TICK_W-1:0] s5_end_tick;
-  logic        [    TICK_W-1:0] s5_open;
-  logic                         s5_opened;
-  logic        [    TICK_W-1:0] s5_previous_open;
-  logic signed [   WHOLE_W-1:0] s5_whole;
-  logic        [    TICK_W-1:0] s5_cap;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s5_valid <= 1'b0;
-    end else begin
-      s5_valid <= s4_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s5_channel       <= s4_channel;
-    s5_jumped        <= s4_jumped || jump;
-    s5_plan          <= s4_plan;
-    s5_first         <= s4_first;
-    s5_bounded       <= s4_bounded;
-    s5_kept          <= s4_kept;
-    s5_early         <= s4_early;
-    s5_late          <= s4_late;
-    s5_k             <= s4_k;
-    s5_coef_set      <= s4_coef_set;
-    s5_middle        <= s4_base + s4_half;
-    s5_floor         <= s4_base + TICK_W'(s4_calibration_up);
-    s5_mask          <= s4_mask;
-    s5_notice        <= (s4_notice + s4_mask) & ~s4_mask;
-    s5_end_kept      <= s4_end_kept;
-    s5_end_tick      <= s4_end_tick;
-    s5_open          <= s4_open;
-    s5_opened        <= s4_opened;
-    s5_previous_open <= s4_previous_open;
-    // whole ticks of the fraction, plus one for any remainder
-    s5_whole         <= WHOLE_W'(s4_fraction >>> 8) + WHOLE_W'(|s4_fraction[7:0]);
-    s5_cap           <= s4_cap & ~s4_mask;
-  end
-
-  logic                  s6_valid;
-  logic                  s6_jumped;
-  logic [      CH_W-1:0] s6_channel;
-  logic                  s6_plan;
-  logic                  s6_first;
-  logic                  s6_bounded;
-  logic                  s6_kept;
-  logic                  s6_early;
-  logic                  s6_late;
-  logic [       K_W-1:0] s6_k;
-  logic [COEF_SET_W-1:0] s6_coef_set;
-  logic [    TICK_W-1:0] s6_middle;
-  logic [    TICK_W-1:0] s6_floor;
-  logic [    TICK_W-1:0] s6_mask;
-  logic [    TICK_W-1:0] s6_notice;
-  logic [    TICK_W-1:0] s6_end_kept;
-  logic [    TICK_W-1:0] s6_end_tick;
-  logic [    TICK_W-1:0] s6_open;
-  logic                  s6_opened;
-  logic [    TICK_W-1:0] s6_previous_open;
-  logic [    TICK_W-1:0] s6_cap;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s6_valid <= 1'b0;
-    end else begin
-      s6_valid <= s5_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s6_channel       <= s5_channel;
-    s6_jumped        <= s5_jumped || jump;
-    s6_plan          <= s5_plan;
-    s6_first         <= s5_first;
-    s6_bounded       <= s5_bounded;
-    s6_kept          <= s5_kept;
-    s6_early         <= s5_early;
-    s6_late          <= s5_late;
-    s6_k             <= s5_k;
-    s6_coef_set      <= s5_coef_set;
-    s6_middle        <= s5_middle + TICK_W'(s5_whole);
-    s6_floor         <= (s5_floor + s5_mask) & ~s5_mask;
-    s6_mask          <= s5_mask;
-    s6_notice        <= s5_notice;
-    s6_end_kept      <= s5_end_kept;
-    s6_end_tick      <= s5_end_tick;
-    s6_open          <= s5_open;
-    s6_opened        <= s5_opened;
-    s6_previous_open <= s5_previous_open;
-    s6_cap           <= s5_cap;
-  end
-
-  logic                  s7_valid;
-  logic                  s7_jumped;
-  logic [      CH_W-1:0] s7_channel;
-  logic                  s7_plan;
-  logic                  s7_first;
-  logic                  s7_bounded;
-  logic                  s7_kept;
-  logic                  s7_early;
-  logic                  s7_late;
-  logic [       K_W-1:0] s7_k;
-  logic [COEF_SET_W-1:0] s7_coef_set;
-  logic [    TICK_W-1:0] s7_middle;
-  logic [    TICK_W-1:0] s7_floor;
-  logic [    TICK_W-1:0] s7_notice;
-  logic [    TICK_W-1:0] s7_end_kept;
-  logic [    TICK_W-1:0] s7_end_tick;
-  logic [    TICK_W-1:0] s7_open;
-  logic                  s7_opened;
-  logic [    TICK_W-1:0] s7_previous_open;
-  logic [    TICK_W-1:0] s7_cap;
-  logic                  s7_cap_below_floor;
-  logic                  s7_notice_over_cap;
-  logic                  s7_notice_over_floor;
-  logic [    TICK_W-1:0] cap_less_floor;
-  logic [    TICK_W-1:0] notice_less_cap;
-  logic [    TICK_W-1:0] notice_less_floor;
-
-  assign cap_less_floor    = s6_cap - s6_floor;
-  assign notice_less_cap   = s6_notice - s6_cap;
-  assign notice_less_floor = s6_notice - s6_floor;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s7_valid <= 1'b0;
-    end else begin
-      s7_valid <= s6_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s7_channel           <= s6_channel;
-    s7_jumped            <= s6_jumped || jump;
-    s7_plan              <= s6_plan;
-    s7_first             <= s6_first;
-    s7_bounded           <= s6_bounded;
-    s7_kept              <= s6_kept;
-    s7_early             <= s6_early;
-    s7_late              <= s6_late;
-    s7_k                 <= s6_k;
-    s7_coef_set          <= s6_coef_set;
-    s7_middle            <= (s6_middle + s6_mask) & ~s6_mask;
-    s7_floor             <= s6_floor;
-    s7_notice            <= s6_notice;
-    s7_end_kept          <= s6_end_kept;
-    s7_end_tick          <= s6_end_tick;
-    s7_open              <= s6_open;
-    s7_opened            <= s6_opened;
-    s7_previous_open     <= s6_previous_open;
-    s7_cap               <= s6_cap;
-    s7_cap_below_floor   <= cap_less_floor[TICK_W-1];
-    s7_notice_over_cap   <= !notice_less_cap[TICK_W-1];
-    s7_notice_over_floor <= !notice_less_floor[TICK_W-1];
-  end
-
-  // Every candidate is on the grid. The midpoint is capped at the last grid point before the
-  // window start, the cap raised to the floor, and the later of that and the notice point taken.
-  // Without a kept grant the cap alone stands against the notice point.
   logic                  s8_valid;
   logic                  s8_jumped;
   logic [      CH_W-1:0] s8_channel;
@@ -568,57 +321,54 @@ module ftr_grant_rate
   logic [    TICK_W-1:0] s8_open;
   logic                  s8_opened;
   logic [    TICK_W-1:0] s8_previous_open;
-  logic [    TICK_W-1:0] notice_ahead;
-  logic [    TICK_W-1:0] middle_less_cap;
-  logic [    TICK_W-1:0] capped;
-  logic                  notice_over_capped;
 
-  assign notice_ahead    = s7_notice - s7_middle;
-  assign middle_less_cap = s7_middle - s7_cap;
-
-  always_comb begin
-    if (!s7_kept) begin
-      capped             = s7_cap;
-      notice_over_capped = s7_notice_over_cap;
-    end else if (s7_cap_below_floor) begin
-      capped             = s7_floor;
-      notice_over_capped = s7_notice_over_floor;
-    end else if (!middle_less_cap[TICK_W-1]) begin
-      capped             = s7_cap;
-      notice_over_capped = s7_notice_over_cap;
-    end else begin
-      capped             = s7_middle;
-      notice_over_capped = !notice_ahead[TICK_W-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s8_valid <= 1'b0;
-    end else begin
-      s8_valid <= s7_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s8_channel       <= s7_channel;
-    s8_jumped        <= s7_jumped || jump;
-    s8_plan          <= s7_plan;
-    s8_first         <= s7_first;
-    s8_bounded       <= s7_bounded;
-    s8_kept          <= s7_kept;
-    s8_early         <= s7_early;
-    s8_late          <= s7_late;
-    s8_k             <= s7_k;
-    s8_coef_set      <= s7_coef_set;
-    s8_boundary      <= notice_over_capped ? s7_notice : capped;
-    s8_floor         <= s7_floor;
-    s8_end_kept      <= s7_end_kept;
-    s8_end_tick      <= s7_end_tick;
-    s8_open          <= s7_open;
-    s8_opened        <= s7_opened;
-    s8_previous_open <= s7_previous_open;
-  end
+  ftr_grant_rate_boundary #(
+      .CHANNELS(CHANNELS)
+  ) u_boundary (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .jump             (jump),
+      .in_valid         (s3_valid),
+      .in_jumped        (s3_jumped),
+      .in_channel       (s3_channel),
+      .in_plan          (s3_plan),
+      .in_first         (s3_first),
+      .in_bounded       (s3_bounded),
+      .in_kept          (s3_kept),
+      .in_early         (s3_early),
+      .in_late          (s3_late),
+      .in_k             (s3_k),
+      .in_k_max         (s3_k_max),
+      .in_coef_set      (s3_coef_set),
+      .in_base          (s3_base),
+      .in_start         (s3_start),
+      .in_gap           (s3_gap),
+      .in_notice        (s3_notice),
+      .in_end           (s3_end),
+      .in_open          (s3_open),
+      .in_opened        (s3_opened),
+      .in_previous_open (s3_previous_open),
+      .in_jump_total    (s3_jump_total),
+      .in_calibration   (s3_calibration),
+      .out_valid        (s8_valid),
+      .out_jumped       (s8_jumped),
+      .out_channel      (s8_channel),
+      .out_plan         (s8_plan),
+      .out_first        (s8_first),
+      .out_bounded      (s8_bounded),
+      .out_kept         (s8_kept),
+      .out_early        (s8_early),
+      .out_late         (s8_late),
+      .out_k            (s8_k),
+      .out_coef_set     (s8_coef_set),
+      .out_boundary     (s8_boundary),
+      .out_floor        (s8_floor),
+      .out_end_kept     (s8_end_kept),
+      .out_end_tick     (s8_end_tick),
+      .out_open         (s8_open),
+      .out_opened       (s8_opened),
+      .out_previous_open(s8_previous_open)
+  );
 
   // ===========================================================================
   // Stage 9: planning limit and channel state
@@ -631,7 +381,7 @@ module ftr_grant_rate
 
   // A boundary that the timebase could not install before it is reached makes the grant late.
   // So does a jump while the boundary is planned, because its floor would not follow the jump.
-  assign boundary_lead = s8_boundary - now_q;
+  assign boundary_lead = s8_boundary - now;
   assign short_lead = s8_bounded && (($signed(
       boundary_lead
   ) < $signed(
@@ -652,8 +402,8 @@ module ftr_grant_rate
 
   logic              unused_age_bits;
 
-  assign sweep_age = (last_fixed[sweep] ? now_kept : now_q) - last_end[sweep];
-  assign sweep_open = now_q - last_open[sweep];
+  assign sweep_age = (last_fixed[sweep] ? now_kept : now) - last_end[sweep];
+  assign sweep_open = now - last_open[sweep];
   assign fix = last_valid[sweep] && !last_fixed[sweep] && !sweep_open[TICK_W-1] && !jump && !jump_q
       && !(s8_valid && keep && s8_channel == sweep);
   assign unused_age_bits = ^sweep_age[RATE_EXPIRY_BIT-2:0];

@@ -22,6 +22,7 @@ ftr_pdet_track.sv
 ftr_pdet_refine.sv
 ftr_pdet.sv
 ftr_grant_pick.sv
+ftr_grant_rate_boundary.sv
 ftr_grant_rate.sv
 ftr_grant_decide.sv
 ftr_grant_lane.sv

@@ -20,7 +20,9 @@ kept in flops, so no step searches the RAM. The unit is split into the modules b
    * - ftr_grant_time
      - Registered timestamp and deadline time
    * - ftr_grant_rate
-     - Rate boundary between consecutive grants of a channel
+     - Rate planning, kept grant of each channel, marks and requests
+   * - ftr_grant_rate_boundary
+     - Boundary candidates rounded to the sample grid (rate stages 4 to 8)
    * - ftr_grant_decide
      - Profile snapshot, window bounds, deadline and the skip decision
    * - ftr_grant_window
@@ -141,11 +143,16 @@ Timestamp input
 
 The timestamp port (ts.now, ts.jump and ts.jump_amount) is registered once at the unit's input, and
 the rate stage, the deferred scan, the decision's opening test and the deadline time all take the
-registered copy (now_q, jump_q). The port carries 30% of the period as input delay, which left too
-little of the cycle for the rate stage's lead and for jump_total. The extra cycle (2/75 tick) lies
-well inside the 64 ticks that rate planning may take, and can only open a window later, never before
-its opening time. Conversions are still staled by ts.jump from the port, in the cycle in which the
-timebase applies the jump.
+registered copy. The port carries 30% of the period as input delay, which left too little of the
+cycle for the rate stage's lead and for jump_total. The extra cycle (2/75 tick) lies well inside the
+64 ticks that rate planning may take, and can only open a window later, never before its opening
+time. The rate stage uses the registered copy as it arrives and adds no register of its own.
+Conversions are still staled by ts.jump from the port, in the cycle in which the timebase applies the
+jump.
+
+The acceptance tick t_acc is written into word 0 in the enqueue cycle, one cycle after the
+acceptance, from the registered copy. It is therefore exactly ts_tick of the acceptance cycle, as the
+specification requires, and the register costs no cycle against it.
 
 Rate stage
 ----------
@@ -205,7 +212,7 @@ pointer, as early. Its conversion has waited for the switch, so the mark is in p
 decision.
 
 The stage marks a grant late or early for the specification's rules at rate planning. Against
-ts.now.tick, taken a cycle late, a window start below -62 x 2^(kB-1) ticks marks it late and one
+the registered timestamp, a window start below -62 x 2^(kB-1) ticks marks it late and one
 above HORIZON x 2^(kB-1) ticks marks it early. A boundary less than 64 ticks (PLAN_LEAD_TICKS) ahead
 of the timestamp also marks it late, because the timebase could not install it in time. So does a
 jump while the entry is in the stage, from the cycle before its read to the cycle before its

@@ -52,7 +52,7 @@ bind ftr_grant_rate ftr_grant_rate_chk u_grant_rate_chk (
     .short_lead(short_lead),
     .boundary  (s8_boundary),
     .floor     (s8_floor),
-    .now       (now_q),
+    .now       (now),
     .req_valid (req_valid),
     .req_slack (req_slack)
 );

@@ -8,6 +8,7 @@
 ../../../rtl/common/ftr_fifo.sv
 ../../../rtl/ftr_grant_pkg.sv
 ../../../rtl/ftr_grant_pick.sv
+../../../rtl/ftr_grant_rate_boundary.sv
 ../../../rtl/ftr_grant_rate.sv
 ../../../rtl/ftr_grant_decide.sv
 ../../../rtl/ftr_grant_lane.sv
