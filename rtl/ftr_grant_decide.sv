@@ -253,6 +253,10 @@ module ftr_grant_decide
   logic             s4_start_behind_cut;
   logic             s4_last_behind_cut;
 
+  // The channel's write index is taken here, a stage ahead of the ring distance, to keep its
+  // channel mux off the stage 5 subtract. It is then one cycle old when the distance is formed.
+  logic [IDX_W-1:0] s4_write_index;
+
   assign cut              = boundary_index[s3_channel] + IDX_W'(MF_DELAY);
   assign start_behind_cut = s3_start - boundary_index[s3_channel] - IDX_W'(MF_DELAY);
   assign last_behind_cut  = last_stop[s3_channel] - boundary_index[s3_channel] - IDX_W'(MF_DELAY);
@@ -278,6 +282,7 @@ module ftr_grant_decide
     s4_cut              <= cut;
     s4_start_behind_cut <= start_behind_cut[IDX_W-1];
     s4_last_behind_cut  <= last_behind_cut[IDX_W-1];
+    s4_write_index      <= write_index[s3_channel];
     s4_deadline         <= s3_entry.grant.t_start + s3_span;
     s4_open_tick        <= s3_entry.grant.t_start - s3_lead;
     s4_reference        <= s3_reference;
@@ -329,7 +334,7 @@ module ftr_grant_decide
     s5_stop      <= length_left[IDX_W-1] ? start : s4_stop;
     s5_cut       <= cut_start;
     s5_cut_empty <= cut_start && (length_left[IDX_W-1] || length_left == '0);
-    s5_lead      <= start - write_index[s4_channel];
+    s5_lead      <= start - s4_write_index;
     s5_deadline  <= s4_deadline;
     s5_open_tick <= s4_open_tick;
     s5_reference <= s4_reference;
