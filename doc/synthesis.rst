@@ -179,9 +179,10 @@ listed below.
 The unit figures below were measured by ``make synth-units`` on commit ed3b443, and again by
 ``make synth-unit-<unit>`` for the units whose RTL has changed since. These are ftr_tbase on commit
 54e1b44 (pending rate boundaries kept across a jump), ftr_interp on commit 2d24752 (deadlines kept
-across a jump), and ftr_mf, ftr_pdet, ftr_grant, ftr_ted, ftr_carrier and ftr_rpt on commit 441fd8a
-(one-read one-write arrays built from two banks of single-port macros, after the carrier and ted
-splits and the grant rate changes). Areas are in um^2 and times in ps.
+across a jump), ftr_mf, ftr_pdet, ftr_ted, ftr_carrier and ftr_rpt on commit 441fd8a (one-read
+one-write arrays built from two banks of single-port macros, after the carrier and ted splits and the
+grant rate changes), and ftr_grant on commit 072489d (revised rate rules, timestamp registered at the
+unit's input, split modules). Areas are in um^2 and times in ps.
 
 .. list-table:: Units alone (make synth-units)
    :header-rows: 1
@@ -244,12 +245,12 @@ splits and the grant rate changes). Areas are in um^2 and times in ps.
      - 42.2
      - 1,419
    * - ftr_grant
-     - 73,288
-     - 16,779
+     - 86,772
+     - 20,047
      - 40
-     - 37,981
-     - 55.2
-     - 708
+     - 39,912
+     - 7.6
+     - 713
    * - ftr_interp
      - 102,213
      - 21,394

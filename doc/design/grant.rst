@@ -44,9 +44,12 @@ profile snapshot took word 0 past seven columns, so the eighth column holds its 
 54 bits unused. The RAM has no write mask, so every write carries a whole word, and no field is
 updated by read-modify-write.
 
-At 32 channels ftr_grant alone has 72,969 cells, 16,908 flops and 40 RAM macros (32 of them the entry
-RAM), and meets the 2.604 ns clock at the slow corner with 3.5 ps to spare (make synth-unit-ftr_grant).
-Its worst path runs from the level.write_index input to the ring distance of the decision's stage 5.
+At 32 channels ftr_grant alone has 86,772 cells, 20,047 flops and 40 RAM macros (32 of them the entry
+RAM), and meets the 2.604 ns clock at the slow corner with 7.6 ps to spare (make synth-unit-ftr_grant).
+Synthesis trades spare time for area, and a build for speed would leave about 713 ps. The worst path
+runs from the channel register of rate stage 1 through the selected kept end plus jump_total into
+stage 2. The decision's ring distance, the worst path before its write index was registered a stage
+earlier, is no longer among the critical paths.
 The reference symbols in word 0 take one macro column and 384 flops in the decision write-back queue
 and the lanes' entry registers, and no logic stage.
 
@@ -288,8 +291,9 @@ leaves no position makes the grant late. The timebase drops boundary_recent 2^29
 install, before the index compare could wrap. The stops
 are compared as modular 32-bit indices, so the deadline scan also forgets a channel's last window once
 level.write_index is 2^30 samples past its stop. An old stop is then never taken for one ahead of a
-new window, however long the channel stays idle. With w the channel's level.write_index when the
-decision is made, the outcome is chosen in this order.
+new window, however long the channel stays idle. With w the channel's level.write_index as registered
+in stage 4 of the decision, the outcome is chosen in this order. w is taken a stage ahead of the ring
+distance formed in stage 5, to keep the channel mux off that subtract, so it is one cycle old there.
 
 .. list-table:: Decision outcomes
    :header-rows: 1
