@@ -56,10 +56,12 @@ Missed targets
        to four samples past the burst's last sample, 600 cycles at k = 3, so the bound can't be met
        there at any issue rate
    * - No negative setup slack after layout, ftr_grant at WC
-     - Missed by 44.5 ps after two layouts (make pnr, commit 5476cc5, and -66.5 ps on 90eb64e). Both
-       worst paths start at the unit's timestamp input port, which carries 30% of the period as input
-       delay, and end in the rate stage's lead and the deadline time's jump total. Every other
-       criterion is met and the routed netlist is proved equal (doc/layout.rst)
+     - Missed by 38.2 ps in the third layout (make pnr-unit-ftr_grant, commit 072489d), after -44.5 ps
+       on 5476cc5 and -66.5 ps on 90eb64e. The worst path now runs from the grant port s_tdata, which
+       carries 30% of the period as input delay, through the profile lookup to the enqueue register,
+       and about 1,000 ps of it are hold buffers. The two earlier misses started at the timestamp
+       port, which the unit now registers at its input. Every other criterion is met and the routed
+       netlist is proved equal (doc/layout.rst)
    * - Routed netlist of ftr_tbase proved equal to its RTL
      - The proof of the layout of commit 90eb64e ended with no answer (make pnr), so it does not pass.
        The layout itself meets every criterion

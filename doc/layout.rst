@@ -169,7 +169,8 @@ after the other for each unit by ``make pnr-unit-<unit>``, and collected by ``ma
 Commit column gives the commit each row was laid out on. The six units whose RTL changed since the
 previous layouts, ftr_tbase, ftr_pdet, ftr_carrier, ftr_ted, ftr_grant and ftr_interp, were laid out on
 commit 90eb64e, three units at a time on two cores each (PNR_CORES=2), and ftr_mf was laid out
-there with them. ftr_grant was laid out a second time on commit 5476cc5, the release candidate. ftr_tlink, ftr_tdelay, ftr_servo, ftr_ingest and ftr_rpt were laid out on commits
+there with them. ftr_grant was laid out a second time on commit 5476cc5, the release candidate, and a third time on
+commit 072489d, alone on two cores (PNR_CORES=2), after the revised rate rules and its module split. ftr_tlink, ftr_tdelay, ftr_servo, ftr_ingest and ftr_rpt were laid out on commits
 4fc8815 to a80033f, which hold the same RTL of those units, the same unit constraints and the same
 layout settings as 90eb64e. Cells are the instances of the routed netlist without fill, tap and decap cells, so they
 include the buffers, clock tree and hold cells that the layout adds. Slacks are in ps. The wall time
@@ -276,17 +277,17 @@ is that of the layout and the proof together, on a build machine shared with oth
      - 19.6
      - 90eb64e
    * - ftr_grant
-     - 114,006
+     - 149,556
      - 40
      - all
      - 0
-     - -44.5
-     - 19.9
-     - 564.7
-     - 6.5
+     - -38.2
+     - 9.2
+     - 556.0
+     - 2.0
      - proved
-     - not kept
-     - 5476cc5
+     - 11.5
+     - 072489d
    * - ftr_interp
      - 127,802
      - 0
@@ -336,16 +337,21 @@ is that of the layout and the proof together, on a build machine shared with oth
      - 27.7
      - 4fc8815
 
-Ten units meet every criterion. ftr_grant fails one in both of its layouts. On 90eb64e its worst
-setup slack at WC was -66.5 ps, on a path from the input port ts.now, whose input delay is 781.2 ps,
-through the subtraction s1_t_start - now - pre_ticks of ftr_grant_rate to u_rate.s2_lead. Commit
-5476cc5 registers the timestamp before that subtraction, and the second layout, on 5476cc5 and shown
-in the table, misses by -44.5 ps at WC on a path from ts.now to the jump total of the deadline time
-(jump_total[43]). Every net of ftr_grant is routed, the router leaves no DRC violation in it, its
-hold slacks and its BC setup slack are positive, and its routed netlist is proved equal to its RTL.
-Both misses start at the unit's timestamp input, which in the full block is driven by registers of
-ftr_tbase rather than by a port with 30% of the period outside it. The layout of ftr_grant on
-8976c02, before the rate stage and the deadline time read the timestamp, met with +9.5 ps.
+Ten units meet every criterion. ftr_grant fails one in each of its three layouts. On 90eb64e its
+worst setup slack at WC was -66.5 ps, on a path from the input port ts.now, whose input delay is 781.2
+ps, through the subtraction s1_t_start - now - pre_ticks of ftr_grant_rate to u_rate.s2_lead. Commit
+5476cc5 registers the timestamp before that subtraction, and its layout missed by -44.5 ps at WC on a
+path from ts.now to the jump total of the deadline time (jump_total[43]). Commit 072489d registers the
+whole timestamp port at the unit's input, and its layout, shown in the table, misses by -38.2 ps at
+WC on a path from the grant port s_tdata through the profile lookup to the enqueue register
+(enq_grant[95]). About 1,000 ps of that path are hold buffers, 517 ps of them at the port, because
+the capture clock arrives some 500 ps after the edge at which the port's minimum delay of 0 is
+counted. Hold repair added 22,795 buffers to the unit, which is most of the growth in cells. Every net
+of ftr_grant is routed, the router leaves no DRC violation in it, its hold slacks and its BC setup
+slack are positive, and its routed netlist is proved equal to its RTL. Every miss starts at an input
+port with 30% of the period outside it, which in the full block is driven by registers of another
+unit. The layout of ftr_grant on 8976c02, before the rate stage and the deadline time read the
+timestamp, met with +9.5 ps.
 
 ftr_tbase meets every criterion of the layout, but the proof of its routed netlist ended with no
 answer (exit 2), so it is not counted as passing. Among the other units the tightest slacks are +14.3
@@ -355,7 +361,8 @@ routed netlists are proved equal to their RTL.
 
 The six units laid out and proved on 90eb64e took 128.0 minutes of wall time between them,
 ftr_interp 47.8 of it (20.2 for the layout and 27.7 for the proof, within the 30 minutes that a proof is given). The worst
-setup slack at the address and enable pins of the RAM tiles is +112.6 ps at WC, in ftr_grant.
+setup slack at the address and enable pins of the RAM tiles is +112.6 ps at WC, in ftr_grant. In the
+layout of ftr_grant on 072489d it is +58.2 ps.
 
 The full block is not laid out. Its timing after synthesis is given in the synthesis document.
 

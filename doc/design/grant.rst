@@ -49,7 +49,10 @@ RAM), and meets the 2.604 ns clock at the slow corner with 7.6 ps to spare (make
 Synthesis trades spare time for area, and a build for speed would leave about 713 ps. The worst path
 runs from the channel register of rate stage 1 through the selected kept end plus jump_total into
 stage 2. The decision's ring distance, the worst path before its write index was registered a stage
-earlier, is no longer among the critical paths.
+earlier, is no longer among the critical paths. Laid out alone on commit 072489d, the unit misses
+setup at WC by 38.2 ps on a path from s_tdata through the profile lookup to the enqueue register, of
+which about 1,000 ps are hold buffers (doc/layout.rst).
+
 The reference symbols in word 0 take one macro column and 384 flops in the decision write-back queue
 and the lanes' entry registers, and no logic stage.
 
