@@ -346,7 +346,10 @@ whole timestamp port at the unit's input, and its layout, shown in the table, mi
 WC on a path from the grant port s_tdata through the profile lookup to the enqueue register
 (enq_grant[95]). About 1,000 ps of that path are hold buffers, 517 ps of them at the port, because
 the capture clock arrives some 500 ps after the edge at which the port's minimum delay of 0 is
-counted. Hold repair added 22,795 buffers to the unit, which is most of the growth in cells. Every net
+counted. Hold repair added 22,795 buffers to the unit, which is most of the growth in cells. A
+layout with the grant registered before its profile lookup missed by more, with -81.6 ps of setup at
+WC on the detection port win.det_channel and -55.8 ps of hold at BC on rate.boundary_index, so that
+change was not kept. Every net
 of ftr_grant is routed, the router leaves no DRC violation in it, its hold slacks and its BC setup
 slack are positive, and its routed netlist is proved equal to its RTL. Every miss starts at an input
 port with 30% of the period outside it, which in the full block is driven by registers of another
