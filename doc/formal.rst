@@ -22,7 +22,8 @@ limit was raised to 900 s, which leaves room for the grant unit's larger entry a
 other targets of the test command. An unbounded proof holds for every reachable
 state. A bounded proof holds for every trace of the stated number of steps from reset, and one step is
 one clk cycle unless the table says otherwise. The times are wall-clock seconds with two proofs running
-at once.
+at once. The three
+ftr_grant runs were measured again at depth 44, three at a time beside a layout.
 
 .. list-table:: Proof results
    :header-rows: 1
@@ -79,21 +80,21 @@ at once.
    * - ftr_grant-control
      - ftr_grant, 4 channels, RAM cut
      - bounded, BMC
-     - 40
+     - 44
      - pass
-     - 71 s
+     - 153 s
    * - ftr_grant-order
      - ftr_grant, 4 channels
      - bounded, BMC
-     - 40
+     - 44
      - pass
-     - 135 s
+     - 349 s
    * - ftr_grant-reach
      - ftr_grant, 4 channels, RAM cut
      - cover
-     - 40
+     - 44
      - pass
-     - 154 s
+     - 243 s
    * - ftr_sym_merge-prove
      - ftr_sym_merge
      - unbounded, PDR
@@ -244,10 +245,12 @@ occur. Minislot shifts, horizon and deadline margin are arbitrary constants.
 Three runs share the harness. The control run replaces the entry RAM read data with free values, which
 removes the RAM from the model and leaves every property that does not depend on it. The order run keeps
 the RAM and checks the tags of the jobs. The reach run shows that a queue fills after 18 steps and that
-the first job is issued after 37 steps, so both bounded runs see jobs. The pipeline from grant to job
-is about 37 cycles long and a channel has one job at a time, so a second job of one channel needs about
-55 steps, which is beyond what fits in the time limit. Ordering beyond the first job of each channel
-therefore rests on the slot assertions, which hold for every job in the 40 steps.
+the first job is issued after 40 steps, so both bounded runs see jobs. The pipeline from grant to job
+is about 40 cycles long and a channel has one job at a time, so a second job of one channel needs about
+58 steps, which is beyond what fits in the time limit. Ordering beyond the first job of each channel
+therefore rests on the slot assertions, which hold for every job in the 44 steps. The
+depth was raised from 40 to 44 when the first job moved from step 37 to step 40, after the revised
+rate rules and the grant unit's timestamp register.
 
 The properties are listed below.
 

@@ -10,11 +10,11 @@ order
 
 [options]
 control: mode bmc
-control: depth 40
+control: depth 44
 reach: mode cover
-reach: depth 40
+reach: depth 44
 order: mode bmc
-order: depth 40
+order: depth 44
 
 [engines]
 control: abc bmc3
