@@ -32,25 +32,7 @@ MELD loop's self-noise takes its timing up to 0.109 sample off the true instants
 holds at the reset data-loop gains, and a burst whose data loop runs above them is held within 0.03
 of the float receiver at 60 dB as well. ted_soft_60db passes under that rule, with every soft symbol
 within 11 (in Q2.13) of the float receiver's, and ted_soft_60db_reset runs the same burst at the
-reset gains within 0.1 of the points (largest 0.097, make test). The tests that still fail are
-listed below.
-
-.. list-table:: Known failing tests
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - grant_random, grant_horizon_edge
-     - Both pass in the simulator (make test) and fail in the coverage run under Verilator, whose
-       random initial state also fills the testbench and every RAM. grant_horizon_edge sees a job
-       with tag 0x10E7 in the 18th cycle after reset, before any grant, and the grant checker's
-       a_done_with_job fails with it. grant_random places the window of channel 20's grant 0x501 at
-       [22678, 22686) against the model's [23019, 23027). The cause is not found, so state of the
-       grant unit that a reset leaves undefined is not ruled out. Both run in make test, and are
-       left out of make coverage while they are listed here. The job of grant_horizon_edge matches
-       one that the testbench's lane model takes in the first cycle, before reset, from the lanes'
-       random state: ftr_grant_rate_tb.sv, which ignores jobs during reset, showed the same failure
-       on one seed before it did
+reset gains within 0.1 of the points (largest 0.097, make test). No test is known to fail.
 
 Missed targets
 ==============
@@ -74,10 +56,12 @@ Missed targets
        to four samples past the burst's last sample, 600 cycles at k = 3, so the bound can't be met
        there at any issue rate
    * - No negative setup slack after layout, ftr_grant at WC
-     - Missed by 44.5 ps after two layouts (make pnr, commit 5476cc5, and -66.5 ps on 90eb64e). Both
-       worst paths start at the unit's timestamp input port, which carries 30% of the period as input
-       delay, and end in the rate stage's lead and the deadline time's jump total. Every other
-       criterion is met and the routed netlist is proved equal (doc/layout.rst)
+     - Missed by 38.2 ps in the third layout (make pnr-unit-ftr_grant, commit 072489d), after -44.5 ps
+       on 5476cc5 and -66.5 ps on 90eb64e. The worst path now runs from the grant port s_tdata, which
+       carries 30% of the period as input delay, through the profile lookup to the enqueue register,
+       and about 1,000 ps of it are hold buffers. The two earlier misses started at the timestamp
+       port, which the unit now registers at its input. Every other criterion is met and the routed
+       netlist is proved equal (doc/layout.rst)
 
 Surviving mutants
 =================

@@ -28,10 +28,15 @@ ftr_pdet_track.sv
 ftr_pdet_refine.sv
 ftr_pdet.sv
 ftr_grant_pick.sv
+ftr_grant_rate_boundary.sv
 ftr_grant_rate.sv
 ftr_grant_decide.sv
 ftr_grant_lane.sv
 ftr_grant_window.sv
+ftr_grant_request.sv
+ftr_grant_convert.sv
+ftr_grant_time.sv
+ftr_grant_queue.sv
 ftr_grant.sv
 ftr_cordic.sv
 ftr_interp_pick.sv

@@ -10,9 +10,19 @@ kept in flops, so no step searches the RAM. The unit is split into the modules b
    * - Module
      - Function
    * - ftr_grant
-     - Grant port, pointers and entry states, RAM arbitration, conversion requests
+     - Grant port, RAM arbitration, rate marks and hold, decision write-back
+   * - ftr_grant_queue
+     - Channel pointers and entry states
+   * - ftr_grant_request
+     - Requests for the entry RAM and their round-robin picks
+   * - ftr_grant_convert
+     - Conversion requests, stale tracking, decision outcome and deferred windows
+   * - ftr_grant_time
+     - Registered timestamp and deadline time
    * - ftr_grant_rate
-     - Rate boundary between consecutive grants of a channel
+     - Rate planning, kept grant of each channel, marks and requests
+   * - ftr_grant_rate_boundary
+     - Boundary candidates rounded to the sample grid (rate stages 4 to 8)
    * - ftr_grant_decide
      - Profile snapshot, window bounds, deadline and the skip decision
    * - ftr_grant_window
@@ -34,10 +44,17 @@ profile snapshot took word 0 past seven columns, so the eighth column holds its 
 54 bits unused. The RAM has no write mask, so every write carries a whole word, and no field is
 updated by read-modify-write.
 
-At 32 channels ftr_grant alone has 72,243 cells, 16,634 flops and 36 RAM macros (32 of them the entry
-RAM, 4 the detection hold), and meets the 2.604 ns clock at the slow corner with 29.5 ps to spare
-(make synth-unit-ftr_grant). The reference symbols in word 0 take one macro column and 384 flops in
-the decision write-back queue and the lanes' entry registers, and no logic stage.
+At 32 channels ftr_grant alone has 86,772 cells, 20,047 flops and 40 RAM macros (32 of them the entry
+RAM), and meets the 2.604 ns clock at the slow corner with 7.6 ps to spare (make synth-unit-ftr_grant).
+Synthesis trades spare time for area, and a build for speed would leave about 713 ps. The worst path
+runs from the channel register of rate stage 1 through the selected kept end plus jump_total into
+stage 2. The decision's ring distance, the worst path before its write index was registered a stage
+earlier, is no longer among the critical paths. Laid out alone on commit 072489d, the unit misses
+setup at WC by 38.2 ps on a path from s_tdata through the profile lookup to the enqueue register, of
+which about 1,000 ps are hold buffers (doc/layout.rst).
+
+The reference symbols in word 0 take one macro column and 384 flops in the decision write-back queue
+and the lanes' entry registers, and no logic stage.
 
 The words are written at the times given below.
 
@@ -127,6 +144,22 @@ A grant is invalid, and becomes a skip job with the invalid flag, when any of th
 length 0, channel out of range, PRE_LENGTH of the profile zero, K of the profile outside 1 to 6, or an
 initial-ranging window W of 0 or above 1,024. The PRE_LENGTH test is repeated on the snapshot.
 
+Timestamp input
+---------------
+
+The timestamp port (ts.now, ts.jump and ts.jump_amount) is registered once at the unit's input, and
+the rate stage, the deferred scan, the decision's opening test and the deadline time all take the
+registered copy. The port carries 30% of the period as input delay, which left too little of the
+cycle for the rate stage's lead and for jump_total. The extra cycle (2/75 tick) lies well inside the
+64 ticks that rate planning may take, and can only open a window later, never before its opening
+time. The rate stage uses the registered copy as it arrives and adds no register of its own.
+Conversions are still staled by ts.jump from the port, in the cycle in which the timebase applies the
+jump.
+
+The acceptance tick t_acc is written into word 0 in the enqueue cycle, one cycle after the
+acceptance, from the registered copy. It is therefore exactly ts_tick of the acceptance cycle, as the
+specification requires, and the register costs no cycle against it.
+
 Rate stage
 ----------
 
@@ -185,7 +218,7 @@ pointer, as early. Its conversion has waited for the switch, so the mark is in p
 decision.
 
 The stage marks a grant late or early for the specification's rules at rate planning. Against
-ts.now.tick, taken a cycle late, a window start below -62 x 2^(kB-1) ticks marks it late and one
+the registered timestamp, a window start below -62 x 2^(kB-1) ticks marks it late and one
 above HORIZON x 2^(kB-1) ticks marks it early. A boundary less than 64 ticks (PLAN_LEAD_TICKS) ahead
 of the timestamp also marks it late, because the timebase could not install it in time. So does a
 jump while the entry is in the stage, from the cycle before its read to the cycle before its
@@ -261,8 +294,9 @@ leaves no position makes the grant late. The timebase drops boundary_recent 2^29
 install, before the index compare could wrap. The stops
 are compared as modular 32-bit indices, so the deadline scan also forgets a channel's last window once
 level.write_index is 2^30 samples past its stop. An old stop is then never taken for one ahead of a
-new window, however long the channel stays idle. With w the channel's level.write_index when the
-decision is made, the outcome is chosen in this order.
+new window, however long the channel stays idle. With w the channel's level.write_index as registered
+in stage 4 of the decision, the outcome is chosen in this order. w is taken a stage ahead of the ring
+distance formed in stage 5, to keep the channel mux off that subtract, so it is one cycle old there.
 
 .. list-table:: Decision outcomes
    :header-rows: 1
@@ -296,7 +330,7 @@ in every job.
 
 A decision that would open a window before its opening time, t_start - pre x 2^(k-1) - 256 ticks with
 pre in samples, is not committed. The channel is marked deferred with that time, keeps its conversion,
-and asks for no further decision until a scan of one channel per cycle finds ts.now.tick at or past the
+and asks for no further decision until a scan of one channel per cycle finds now_q.tick at or past the
 time. The decision is then made again. A jump or an anchor change while the entry waits stales the
 conversion as above, so the window opens in the new time scale. The lead of 256 ticks covers the full
 calibration range (plus or minus 128 ticks) with the decision latency to spare. Skip outcomes are never
@@ -307,20 +341,21 @@ Deadline and detection records
 ------------------------------
 
 Deadlines past the window pointer are held in deadline time, the timestamp in ticks less the sum of
-every jump since reset. The unit adds each ts.jump_amount into jump_total (32.16) and registers
-deadline_now, the tick part of ts.now - jump_total, in every cycle but that of ts.jump. In that cycle
-ts.now already carries the jump and jump_total does not yet, so deadline_now holds. A committed
+every jump since reset. The unit adds each registered jump amount into jump_total (32.16) and registers
+deadline_now, the tick part of now_q - jump_total, in every cycle but that of jump_q. In that cycle
+now_q already carries the jump and jump_total does not yet, so deadline_now holds. A committed
 decision has seen no jump since its read, because a jump stales it, so its deadline is converted by
 subtracting the tick part of jump_total at the commit. The open window, the entry RAM and the job all
 carry the converted value. A jump then moves no deadline in sample terms, whether the window is open,
 the entry waits for its job or the job runs, and no entry word is rewritten. Dropping the fraction of
-jump_total makes a deadline fall due up to one tick late, never early.
+jump_total makes a deadline fall due up to one tick late, never early, and deadline_now follows the
+timestamp port two cycles late.
 
 One channel per cycle is compared with deadline_now. A channel whose window is still open when
 deadline_now - deadline is not negative gets one win.close pulse, within CHANNELS + 3 cycles of the
 deadline. The correlator must ignore a close for a window that it has just closed itself. The
 checker keeps its own sum of the jumps from the timestamp port and asserts that deadline_now is the
-timestamp less that sum a cycle later, and that it holds in the cycle of a jump.
+timestamp less that sum two cycles later, and that it holds in the cycle after a jump.
 
 A detection record is taken only for a channel with an open window. It is written into a 1R1W hold RAM
 by channel, its channel number goes into a FIFO, and it is copied into word 1 of the entry in arrival

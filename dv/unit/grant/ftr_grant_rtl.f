@@ -8,8 +8,13 @@
 ../../../rtl/common/ftr_fifo.sv
 ../../../rtl/ftr_grant_pkg.sv
 ../../../rtl/ftr_grant_pick.sv
+../../../rtl/ftr_grant_rate_boundary.sv
 ../../../rtl/ftr_grant_rate.sv
 ../../../rtl/ftr_grant_decide.sv
 ../../../rtl/ftr_grant_lane.sv
 ../../../rtl/ftr_grant_window.sv
+../../../rtl/ftr_grant_request.sv
+../../../rtl/ftr_grant_convert.sv
+../../../rtl/ftr_grant_time.sv
+../../../rtl/ftr_grant_queue.sv
 ../../../rtl/ftr_grant.sv
