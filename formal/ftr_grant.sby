@@ -22,8 +22,8 @@ reach: smtbmc yices
 order: abc bmc3
 
 [script]
-~order: read_slang -DFORMAL -DFTR_CONTROL ftr_pkg.sv ftr_cfg_if.sv ftr_ts_if.sv ftr_anchor_if.sv ftr_conv_if.sv ftr_rate_if.sv ftr_level_if.sv ftr_win_if.sv ftr_job_if.sv ftr_done_if.sv ftr_grant_pkg.sv ftr_ram_sp.sv ftr_ram_2p.sv ftr_fifo.sv fakeram_256x64.sv ftr_grant_pick.sv ftr_grant_rate_boundary.sv ftr_grant_rate.sv ftr_grant_decide.sv ftr_grant_lane.sv ftr_grant_window.sv ftr_grant_request.sv ftr_grant_convert.sv ftr_grant_time.sv ftr_grant_queue.sv ftr_grant.sv ftr_grant_prove.sv --top ftr_grant_prove
-order: read_slang -DFORMAL ftr_pkg.sv ftr_cfg_if.sv ftr_ts_if.sv ftr_anchor_if.sv ftr_conv_if.sv ftr_rate_if.sv ftr_level_if.sv ftr_win_if.sv ftr_job_if.sv ftr_done_if.sv ftr_grant_pkg.sv ftr_ram_sp.sv ftr_ram_2p.sv ftr_fifo.sv fakeram_256x64.sv ftr_grant_pick.sv ftr_grant_rate_boundary.sv ftr_grant_rate.sv ftr_grant_decide.sv ftr_grant_lane.sv ftr_grant_window.sv ftr_grant_request.sv ftr_grant_convert.sv ftr_grant_time.sv ftr_grant_queue.sv ftr_grant.sv ftr_grant_prove.sv --top ftr_grant_prove
+~order: read_slang -DFORMAL -DFTR_CONTROL ftr_pkg.sv ftr_cfg_if.sv ftr_ts_if.sv ftr_anchor_if.sv ftr_conv_if.sv ftr_rate_if.sv ftr_level_if.sv ftr_win_if.sv ftr_job_if.sv ftr_done_if.sv ftr_grant_pkg.sv ftr_ram_sp.sv ftr_ram_2p.sv ftr_fifo.sv fakeram_256x64.sv ftr_grant_pick.sv ftr_grant_rate_boundary.sv ftr_grant_rate.sv ftr_grant_decide.sv ftr_grant_lane.sv ftr_grant_window.sv ftr_grant_request.sv ftr_grant_convert.sv ftr_deadline_time.sv ftr_grant_queue.sv ftr_grant.sv ftr_grant_prove.sv --top ftr_grant_prove
+order: read_slang -DFORMAL ftr_pkg.sv ftr_cfg_if.sv ftr_ts_if.sv ftr_anchor_if.sv ftr_conv_if.sv ftr_rate_if.sv ftr_level_if.sv ftr_win_if.sv ftr_job_if.sv ftr_done_if.sv ftr_grant_pkg.sv ftr_ram_sp.sv ftr_ram_2p.sv ftr_fifo.sv fakeram_256x64.sv ftr_grant_pick.sv ftr_grant_rate_boundary.sv ftr_grant_rate.sv ftr_grant_decide.sv ftr_grant_lane.sv ftr_grant_window.sv ftr_grant_request.sv ftr_grant_convert.sv ftr_deadline_time.sv ftr_grant_queue.sv ftr_grant.sv ftr_grant_prove.sv --top ftr_grant_prove
 prep -top ftr_grant_prove
 ~order: cutpoint w:dut.ram_rdata
 ~order: opt_clean
@@ -52,7 +52,7 @@ prep -top ftr_grant_prove
 ../rtl/ftr_grant_window.sv
 ../rtl/ftr_grant_request.sv
 ../rtl/ftr_grant_convert.sv
-../rtl/ftr_grant_time.sv
+../rtl/ftr_deadline_time.sv
 ../rtl/ftr_grant_queue.sv
 ../rtl/ftr_grant.sv
 ftr_grant_prove.sv

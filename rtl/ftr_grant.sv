@@ -62,7 +62,7 @@ module ftr_grant
   logic         [  TICK_W-1:0]                  jump_tick;
   logic         [  TICK_W-1:0]                  deadline_now;
 
-  ftr_grant_time u_time (
+  ftr_deadline_time u_time (
       .clk         (clk),
       .rst_n       (rst_n),
       .ts          (ts),

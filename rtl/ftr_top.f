@@ -35,7 +35,6 @@ ftr_grant_lane.sv
 ftr_grant_window.sv
 ftr_grant_request.sv
 ftr_grant_convert.sv
-ftr_grant_time.sv
 ftr_grant_queue.sv
 ftr_grant.sv
 ftr_cordic.sv

@@ -17,7 +17,7 @@ kept in flops, so no step searches the RAM. The unit is split into the modules b
      - Requests for the entry RAM and their round-robin picks
    * - ftr_grant_convert
      - Conversion requests, stale tracking, decision outcome and deferred windows
-   * - ftr_grant_time
+   * - ftr_deadline_time
      - Registered timestamp and deadline time
    * - ftr_grant_rate
      - Rate planning, kept grant of each channel, marks and requests

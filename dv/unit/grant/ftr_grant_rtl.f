@@ -15,6 +15,6 @@
 ../../../rtl/ftr_grant_window.sv
 ../../../rtl/ftr_grant_request.sv
 ../../../rtl/ftr_grant_convert.sv
-../../../rtl/ftr_grant_time.sv
+../../../rtl/ftr_deadline_time.sv
 ../../../rtl/ftr_grant_queue.sv
 ../../../rtl/ftr_grant.sv
