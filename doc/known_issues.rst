@@ -131,6 +131,13 @@ not a measurement.
        real end, and B's window can be cut or made late (with out of window or late set). Keeping
        the tick value up to the real opening needs the window decision to report it to the rate
        stage and the timebase
+   * - Rate change at the minimum guard with windows of plus or minus 4 symbols
+     - From k = 6 to k = 5 with an 8-symbol guard counted in k = 5 symbols, the earlier grant's
+       latest end falls on the later grant's expected start, and the boundary, rounded up to the
+       32-tick grid, lies 2 samples after it. The later window is cut there and its report has out of
+       window set, and a burst that arrives early in its window is not found (rate_guard, whose
+       third burst arrives after the cut). The cut follows from never placing a boundary before the
+       earlier grant's latest end
 
 Not built or not run
 ====================
@@ -179,6 +186,12 @@ Not built or not run
      - make coverage checks 90% of lines and branches per file in every run of the test command, but
        the figures in the README and doc/coverage.rst were measured on commit 07fcc9b. The files added
        since (ftr_carrier_sums, ftr_carrier_track, ftr_ted_range) have no row of their own there
+   * - Equivalence of the ftr_grant and ftr_interp splits with their unsplit RTL
+     - The split ftr_servo and ftr_tbase were proved equal to their unsplit RTL. For ftr_grant and
+       ftr_interp the proof of the split netlist against the unsplit RTL gave no answer within its
+       budget (full size, and at CHANNELS = 4 for ftr_grant), so the splits are not proved. Both
+       split netlists were proved equal to their own RTL, synthesis gives the same cell and flop
+       counts for the split and unsplit RTL, and every unit and top-level test passes on them
    * - Layout of the full block
      - Not laid out. The units are laid out alone (doc/layout.rst), as the full block is far past the
        40,000 cells of one layout
