@@ -205,16 +205,16 @@ Results
 
 The figures below were measured by ``make pnr-layout-<unit>`` and ``make pnr-equiv-<unit>``, run one
 after the other for each unit by ``make pnr-unit-<unit>``, and collected by ``make pnr-table``. The
-Commit column gives the commit each row was laid out on. The six units whose RTL changed since the
-previous layouts, ftr_tbase, ftr_pdet, ftr_carrier, ftr_ted, ftr_grant and ftr_interp, were laid out on
-commit 90eb64e, three units at a time on two cores each (PNR_CORES=2), and ftr_mf was laid out
-there with them. ftr_grant was laid out a second time on commit 5476cc5, the release candidate, and a third time on
-commit 072489d, alone on two cores (PNR_CORES=2), after the revised rate rules and its module split. ftr_tlink, ftr_tdelay, ftr_servo, ftr_ingest and ftr_rpt were laid out on commits
-4fc8815 to a80033f, which hold the same RTL of those units, the same unit constraints and the same
-layout settings as 90eb64e. ftr_tbase was laid out again on commit be98546, after its split into
-parts and under the restated rate rules, on three cores (PNR_CORES=3) beside other jobs. Cells are the instances of the routed netlist without fill, tap and decap cells, so they
-include the buffers, clock tree and hold cells that the layout adds. Slacks are in ps. The wall time
-is that of the layout and the proof together, on a build machine shared with other jobs.
+Commit column gives the commit each row was laid out on. The six units whose RTL changed for the
+release were laid out again on this revision's RTL: ftr_rpt and ftr_pdet on commit 03f3c49, ftr_servo
+on c64bace, ftr_tbase on be98546, ftr_grant on 072489d and ftr_interp on 36102d5. Commit 75cff0b
+later gives ftr_grant's deadline time module another name (ftr_deadline_time, shared with
+ftr_interp) and changes no logic of the unit. ftr_tlink and ftr_tdelay (a80033f), ftr_ingest
+(8f4833b), and ftr_mf, ftr_carrier and ftr_ted (90eb64e) hold the same RTL as this revision and were
+not laid out again. Units were laid out on two or three cores each (PNR_CORES), beside other jobs.
+Cells are the instances of the routed netlist without fill, tap and decap cells, so they include the
+buffers, clock tree and hold cells that the layout adds. Slacks are in ps. The wall time is that of
+the layout and the proof together, on a build machine shared with other jobs.
 
 .. list-table:: Units after layout (make pnr)
    :header-rows: 1
@@ -257,17 +257,17 @@ is that of the layout and the proof together, on a build machine shared with oth
      - 2.1
      - a80033f
    * - ftr_servo
-     - 11,775
+     - 11,850
      - 0
      - all
      - 0
-     - 85.0
-     - 52.7
-     - 897.6
-     - 16.0
+     - 25.4
+     - 57.8
+     - 909.1
+     - 15.7
      - proved
      - 3.0
-     - a80033f
+     - c64bace
    * - ftr_tbase
      - 130,719
      - 0
@@ -305,17 +305,17 @@ is that of the layout and the proof together, on a build machine shared with oth
      - 6.7
      - 90eb64e
    * - ftr_pdet
-     - 64,582
+     - 62,561
      - 30
      - all
      - 0
-     - 389.1
-     - 41.9
-     - 1162.5
-     - 5.9
+     - 428.1
+     - 30.2
+     - 1188.9
+     - 5.7
      - proved
-     - 19.6
-     - 90eb64e
+     - 9.0
+     - 03f3c49
    * - ftr_grant
      - 149,556
      - 40
@@ -329,17 +329,17 @@ is that of the layout and the proof together, on a build machine shared with oth
      - 11.5
      - 072489d
    * - ftr_interp
-     - 127,802
+     - 128,892
      - 0
      - all
      - 0
-     - 14.3
-     - 46.6
-     - 673.9
-     - 18.5
+     - -19.0
+     - 44.8
+     - 717.3
+     - 15.7
      - proved
-     - 47.9
-     - 90eb64e
+     - 25.3
+     - 36102d5
    * - ftr_carrier
      - 97,769
      - 0
@@ -365,19 +365,20 @@ is that of the layout and the proof together, on a build machine shared with oth
      - 14.3
      - 90eb64e
    * - ftr_rpt
-     - 122,843
+     - 123,211
      - 0
      - all
      - 0
-     - 216.4
-     - 45.9
-     - 876.9
-     - 16.8
+     - 441.2
+     - 55.5
+     - 853.8
+     - 19.5
      - proved (clock crossings unchecked)
-     - 27.7
-     - 4fc8815
+     - 12.7
+     - 03f3c49
 
-Eleven units meet every criterion. ftr_grant fails one in each of its three layouts. On 90eb64e its
+Ten units meet every criterion. ftr_grant and ftr_interp fail one each, setup at WC on a path from
+an input port. ftr_grant fails it in each of its three layouts. On 90eb64e its
 worst setup slack at WC was -66.5 ps, on a path from the input port ts.now, whose input delay is 781.2
 ps, through the subtraction s1_t_start - now - pre_ticks of ftr_grant_rate to u_rate.s2_lead. Commit
 5476cc5 registers the timestamp before that subtraction, and its layout missed by -44.5 ps at WC on a
@@ -400,10 +401,18 @@ ftr_tbase meets every criterion. Its eight proofs took 1.5 minutes together, and
 ftr_tbase_anchor alone took 37 seconds. That proof had ended without an answer while the jump
 shift tables of the part were read past their end for a channel without a valid rate, which left
 the value open in the RTL. Commit 2d5e873 gives every rate code an entry, and the reach table of
-the drop check after a jump has one for every rate code as well. Among the units the
-tightest slacks are +14.3 ps of setup at WC (ftr_interp) and 0.0 ps of hold. A hold slack of 0.0 ps
-is a path from an input port straight to an output port of the same unit, both of which have a
-minimum delay of 0. All twelve routed netlists are proved equal to their RTL.
+the drop check after a jump has one for every rate code as well. Among the units that meet, the
+tightest slacks are +23.6 ps of setup at WC (ftr_tbase) and 0.0 ps of hold. A hold slack of 0.0 ps is
+a path from an input port straight to an output port of the same unit, both of which have a minimum
+delay of 0. All twelve routed netlists are proved equal to their RTL.
+
+ftr_interp met with +14.3 ps on 90eb64e. On c64bace, after its split, it missed setup at WC by 19.3
+ps on a path from the input port ts.jump_amount to the jump total of its deadline time. Commit
+76b0892 takes the deadline time from the shared module that registers the timestamp at the unit's
+input, and the layout on 36102d5, shown in the table, misses by 19.0 ps on a path from the input port
+level.write_index to the expiry register expire_q. Its other criteria are met and its routed netlist
+is proved equal to its RTL. Synthesis of the unit alone meets the clock by only +0.2 ps, so the
+layout misses wherever the routed input wires add a little delay.
 
 The six units laid out and proved on 90eb64e took 128.0 minutes of wall time between them,
 ftr_interp 47.8 of it (20.2 for the layout and 27.7 for the proof, within the 30 minutes that a proof is given). The worst
