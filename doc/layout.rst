@@ -424,7 +424,7 @@ The full block is not laid out. Its timing after synthesis is given in the synth
 Gate-level results
 ------------------
 
-The reduced build was synthesized by ``make pnr-gate`` from the RTL of commit 90eb64e to 452,700
+The reduced build was synthesized by ``make pnr-gate`` from the RTL of commit 75cff0b to 466,767
 cells with 52 RAM macros, and both tests passed on its netlist. The results are listed below.
 
 .. list-table:: Gate-level results (make pnr-gate)

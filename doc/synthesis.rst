@@ -181,13 +181,8 @@ listed below.
    * - stages/
      - the design after each inner step of synthesis, with hints for the equivalence check
 
-The unit figures below were measured by ``make synth-units`` on commit ed3b443, and again by
-``make synth-unit-<unit>`` for the units whose RTL has changed since. These are ftr_tbase on commit
-be98546 (split into six parts, kept as modules, under the restated rate rules), ftr_interp on
-commit 2d24752 (deadlines kept across a jump), ftr_mf, ftr_pdet, ftr_ted, ftr_carrier and ftr_rpt on
-commit 441fd8a (one-read one-write arrays built from two banks of single-port macros, after the
-carrier and ted splits and the grant rate changes), and ftr_grant on commit 072489d (revised rate
-rules, timestamp registered at the unit's input, split modules). Areas are in um^2 and times in ps.
+The unit figures below were measured by ``make synth-units`` on commit 75cff0b, the release
+revision. Areas are in um^2 and times in ps.
 
 .. list-table:: Units alone (make synth-units)
    :header-rows: 1
@@ -241,14 +236,14 @@ rules, timestamp registered at the unit's input, split modules). Areas are in um
      - 16
      - 13,332
      - 10.8
-     - 1,161
+     - 1161
    * - ftr_pdet
-     - 50,901
-     - 14,550
+     - 49,928
+     - 14,581
      - 30
-     - 28,243
-     - 42.2
-     - 1,419
+     - 28,197
+     - 10.8
+     - 1419
    * - ftr_grant
      - 86,772
      - 20,047
@@ -257,32 +252,32 @@ rules, timestamp registered at the unit's input, split modules). Areas are in um
      - 7.6
      - 713
    * - ftr_interp
-     - 102,213
-     - 21,394
+     - 102,351
+     - 21,491
      - 0
-     - 15,237
-     - 0.2
-     - 766
+     - 15,247
+     - 12.9
+     - 770
    * - ftr_carrier
      - 81,214
      - 20,766
      - 0
      - 12,676
      - 0.5
-     - 1,095
+     - 1095
    * - ftr_ted
      - 65,815
      - 19,503
      - 4
      - 12,783
      - 9.5
-     - 1,085
+     - 1085
    * - ftr_rpt
-     - 102,445
-     - 28,483
+     - 103,950
+     - 28,755
      - 0
-     - 15,054
-     - 206.4
+     - 15,266
+     - 124.8
      - 927
 
 Every unit meets the clock alone. Only ftr_rpt differs from a build with the earlier asynchronous
@@ -305,45 +300,55 @@ and its data-aided tracking of long held preambles, the start-pass ranging word 
 ftr_servo. Commit 2d24752 adds the carrier and ted splits, the grant rate marks and boundary fixes,
 the timebase's pending boundaries and the deadlines kept across a jump, and the W-sample
 initial-ranging window. Commit 441fd8a builds the one-read one-write arrays from two banks of
-single-port macros. The figures of the three are listed below.
+single-port macros. Commit 75cff0b, the release revision, adds the restated rate rules and the
+split timebase and grant units. The figures of the four are listed below.
 
 .. list-table:: Full block (make synth)
    :header-rows: 1
-   :widths: 28 24 24 24
+   :widths: 24 19 19 19 19
 
    * - Item
      - ed3b443
      - 2d24752
      - 441fd8a
+     - 75cff0b
    * - Cells
      - 829,159
      - 851,439
      - 857,297
+     - 908,255
    * - Flip-flops
      - 205,540
      - 205,927
      - 207,114
+     - 217,851
    * - RAM macros
      - 211
      - 211
+     - 238
      - 238
    * - Area (um^2)
      - 255,118
      - 258,222
      - 292,116
+     - 299,565
    * - Slack before layout (ps)
      - +5.8
      - -2.4
      - +5.2
+     - +8.2
    * - Slack in a build for speed (ps)
      - 710
      - not given
      - 711
+     - not given
    * - Worst path
      - g_lane[0].u_carrier.u_start.u_first_slope.angle_q[77] to
        g_lane[0].u_carrier.u_start.u_first_slope.x_q[119]
      - u_tbase.rate_jumped[5] to u_tbase.pend_index[767]
      - u_tbase.rate_jumped[5] to u_tbase.pend_bound[526]
+     - g_lane[1].u_interp.issue_lc_q[3] to
+       g_lane[1].u_interp.farrow_in_token[22]
 
 The slack is that of the estimate before layout. The block has not been placed and routed, so no
 figure after layout is given. Commit 2d24752 missed the clock by 2.4 ps, and pend_index[575] by
