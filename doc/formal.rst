@@ -9,7 +9,7 @@ formal/. Each harness (formal/ftr_<unit>_prove.sv) instantiates one unit at a re
 inputs from free variables, constrains them only as far as the unit's neighbours are specified to
 behave, and states every property as a clocked assertion of one expression. ``make formal`` runs every
 proof listed in formal/formal.mk, one per core or in make's job slots under ``make -j``, and fails
-unless each of them passes. A proof that gives no answer within 900 seconds counts as failed.
+unless each of them passes. A proof that gives no answer within 1,800 seconds counts as failed.
 
 Results
 =======
@@ -19,7 +19,10 @@ gained its ninth word and the grant entry grew from 426 to 458 bits. Every proof
 took 6 min 16 s. An earlier run of the same revision, at a load average of about 40, gave no answer
 within 300 s for ftr_grant-control, ftr_grant-order, ftr_grant-reach and ftr_rpt_apb-progress, so the
 limit was raised to 900 s, which leaves room for the grant unit's larger entry and for runs beside the
-other targets of the test command. An unbounded proof holds for every reachable
+other targets of the test command. On the release revision ftr_rpt_apb-reset_error, whose PDR run
+takes about a minute alone, gave no answer within 900 s in a run of the test command beside synthesis
+of the full block and a layout proof, and passed in 158 s when it was run again beside them, so the
+limit is now 1,800 s. An unbounded proof holds for every reachable
 state. A bounded proof holds for every trace of the stated number of steps from reset, and one step is
 one clk cycle unless the table says otherwise. The times are wall-clock seconds with two proofs running
 at once. The three

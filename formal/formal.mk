@@ -8,7 +8,7 @@ FORMAL_MK   := $(lastword $(MAKEFILE_LIST))
 
 BUILD_DIR       ?= build
 FORMAL_BUILD    ?= $(BUILD_DIR)/formal
-FORMAL_TIMEOUT  ?= 900
+FORMAL_TIMEOUT  ?= 1800
 NPROC           ?= $(shell nproc)
 
 # proofs: sby file and task, longest first
