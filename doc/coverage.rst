@@ -149,12 +149,9 @@ The target writes the files below into build/cov/.
 Results
 =======
 
-The figures below were measured by ``make coverage`` with ``COV_JOBS=2`` on the shared 8-core
-machine, with the second carrier step, the held preamble tracking, the split adds of the delay unit
-and the servo, and the ninth profile word in place. dv/tests.list then held 157 tests in 26 builds.
-145 runs passed and were merged, the 8 tests with the status ``known`` were not run, and the 4 tests
-of ``COV_SKIP`` passed in the simulator just before. No required test failed. The target took about
-19 minutes with two builds or runs at a time.
+The figures below were measured by ``make coverage`` within the test command of .ci/run, on a clean
+clone of commit 75cff0b, the release revision. 211 runs passed and were merged, no test has the status
+``known``, and the 4 tests of ``COV_SKIP`` passed in the simulator. No required test failed.
 
 .. list-table:: Line and branch coverage per file
    :header-rows: 1
@@ -173,8 +170,8 @@ of ``COV_SKIP`` passed in the simulator just before. No required test failed. Th
      - 13/13 (100%)
      - pass
    * - rtl/common/ftr_ram_2p.sv
-     - 9/9 (100%)
-     - 6/6 (100%)
+     - 16/16 (100%)
+     - 11/11 (100%)
      - pass
    * - rtl/common/ftr_ram_sp.sv
      - 9/9 (100%)
@@ -185,24 +182,40 @@ of ``COV_SKIP`` passed in the simulator just before. No required test failed. Th
      - 2/2 (100%)
      - pass
    * - rtl/ftr_carrier.sv
-     - 288/290 (99.3%)
-     - 97/98 (99%)
+     - 116/116 (100%)
+     - 45/45 (100%)
      - pass
    * - rtl/ftr_carrier_start.sv
      - 105/105 (100%)
      - 23/24 (95.8%)
      - pass
+   * - rtl/ftr_carrier_sums.sv
+     - 83/83 (100%)
+     - 11/11 (100%)
+     - pass
+   * - rtl/ftr_carrier_track.sv
+     - 93/93 (100%)
+     - 34/34 (100%)
+     - pass
    * - rtl/ftr_cordic.sv
      - 48/48 (100%)
-     - 19/20 (95%)
+     - 19/20 (95.0%)
+     - pass
+   * - rtl/ftr_deadline_time.sv
+     - 18/18 (100%)
+     - 8/8 (100%)
      - pass
    * - rtl/ftr_grant.sv
-     - 243/243 (100%)
-     - 113/113 (100%)
+     - 150/150 (100%)
+     - 60/60 (100%)
+     - pass
+   * - rtl/ftr_grant_convert.sv
+     - 59/59 (100%)
+     - 33/33 (100%)
      - pass
    * - rtl/ftr_grant_decide.sv
-     - 138/138 (100%)
-     - 25/25 (100%)
+     - 146/146 (100%)
+     - 27/27 (100%)
      - pass
    * - rtl/ftr_grant_lane.sv
      - 34/34 (100%)
@@ -212,25 +225,45 @@ of ``COV_SKIP`` passed in the simulator just before. No required test failed. Th
      - 21/21 (100%)
      - 9/9 (100%)
      - pass
+   * - rtl/ftr_grant_queue.sv
+     - 39/39 (100%)
+     - 26/26 (100%)
+     - pass
    * - rtl/ftr_grant_rate.sv
-     - 117/117 (100%)
-     - 25/25 (100%)
+     - 158/158 (100%)
+     - 55/55 (100%)
+     - pass
+   * - rtl/ftr_grant_rate_boundary.sv
+     - 147/147 (100%)
+     - 18/18 (100%)
+     - pass
+   * - rtl/ftr_grant_request.sv
+     - 10/10 (100%)
+     - none
      - pass
    * - rtl/ftr_grant_window.sv
-     - 61/61 (100%)
-     - 29/29 (100%)
+     - 64/64 (100%)
+     - 32/32 (100%)
      - pass
    * - rtl/ftr_ingest.sv
      - 96/96 (100%)
      - 25/25 (100%)
      - pass
    * - rtl/ftr_interp.sv
-     - 252/252 (100%)
-     - 101/102 (99%)
+     - 221/221 (100%)
+     - 89/90 (98.9%)
      - pass
    * - rtl/ftr_interp_farrow.sv
      - 99/99 (100%)
      - 4/4 (100%)
+     - pass
+   * - rtl/ftr_interp_fetch.sv
+     - 37/37 (100%)
+     - 18/18 (100%)
+     - pass
+   * - rtl/ftr_interp_pick.sv
+     - 2/2 (100%)
+     - none
      - pass
    * - rtl/ftr_mf.sv
      - 70/70 (100%)
@@ -249,8 +282,8 @@ of ``COV_SKIP`` passed in the simulator just before. No required test failed. Th
      - 12/12 (100%)
      - pass
    * - rtl/ftr_pdet_refine.sv
-     - 75/75 (100%)
-     - 15/15 (100%)
+     - 79/79 (100%)
+     - 18/18 (100%)
      - pass
    * - rtl/ftr_pdet_track.sv
      - 86/86 (100%)
@@ -281,28 +314,56 @@ of ``COV_SKIP`` passed in the simulator just before. No required test failed. Th
      - 8/8 (100%)
      - pass
    * - rtl/ftr_rpt_stats_bank.sv
-     - 56/56 (100%)
-     - 17/17 (100%)
+     - 71/71 (100%)
+     - 26/26 (100%)
      - pass
    * - rtl/ftr_servo.sv
-     - 313/316 (99.1%)
-     - 136/144 (94.4%)
+     - 264/267 (98.9%)
+     - 115/123 (93.5%)
+     - pass
+   * - rtl/ftr_servo_link.sv
+     - 49/49 (100%)
+     - 21/21 (100%)
      - pass
    * - rtl/ftr_sym_merge.sv
      - 19/19 (100%)
      - 9/9 (100%)
      - pass
    * - rtl/ftr_tbase.sv
-     - 285/288 (99%)
-     - 77/78 (98.7%)
+     - 5/5 (100%)
+     - none
+     - pass
+   * - rtl/ftr_tbase_anchor.sv
+     - 216/219 (98.6%)
+     - 54/55 (98.2%)
+     - pass
+   * - rtl/ftr_tbase_core.sv
+     - 37/37 (100%)
+     - 11/11 (100%)
+     - pass
+   * - rtl/ftr_tbase_grant.sv
+     - 24/24 (100%)
+     - 7/7 (100%)
+     - pass
+   * - rtl/ftr_tbase_nco.sv
+     - 69/69 (100%)
+     - 23/23 (100%)
+     - pass
+   * - rtl/ftr_tbase_strobe.sv
+     - 14/14 (100%)
+     - 4/4 (100%)
+     - pass
+   * - rtl/ftr_tbase_sync.sv
+     - 39/39 (100%)
+     - 6/6 (100%)
      - pass
    * - rtl/ftr_tdelay.sv
      - 147/147 (100%)
      - 62/63 (98.4%)
      - pass
    * - rtl/ftr_ted.sv
-     - 289/289 (100%)
-     - 84/84 (100%)
+     - 173/173 (100%)
+     - 62/62 (100%)
      - pass
    * - rtl/ftr_ted_error.sv
      - 43/43 (100%)
@@ -311,6 +372,10 @@ of ``COV_SKIP`` passed in the simulator just before. No required test failed. Th
    * - rtl/ftr_ted_fifo.sv
      - 13/13 (100%)
      - 6/6 (100%)
+     - pass
+   * - rtl/ftr_ted_range.sv
+     - 142/142 (100%)
+     - 28/28 (100%)
      - pass
    * - rtl/ftr_ted_summary.sv
      - 64/64 (100%)
@@ -325,16 +390,13 @@ of ``COV_SKIP`` passed in the simulator just before. No required test failed. Th
      - none
      - pass
    * - Total
-     - 3,894/3,902 (99.8%)
-     - 1,349/1,364 (98.9%)
+     - 4,309/4,315 (99.9%)
+     - 1,466/1,480 (99.1%)
      - pass
 
 The package, the interfaces, rtl/ftr_grant_pkg.sv and rtl/ftr_rpt.sv hold no procedural code and have
 no points. Every file meets 90% of its lines and branches, the lowest being the branches of ftr_servo
-(94.4%). The known tests that are left out include ted_pre256, ted_pre256_wide and
-top_carrier_pre256, which exercise the held preamble tracking. ftr_carrier still reaches 99.3% of its
-lines and 99.0% of its branches from the passing tests alone. All 27 cover points of the test plan are
-reached by passing tests.
+(93.5%). All 33 cover points of the test plan are reached by passing tests.
 
 The unreached points after exclusions are listed below by unit.
 
@@ -350,7 +412,7 @@ The unreached points after exclusions are listed below by unit.
        multiply for a negative ERROR_SCALE, which is a constant
    * - ftr_carrier, ftr_interp
      - A preamble of fewer than two symbols, and a start request held while the start pass is busy
-   * - ftr_tbase
+   * - ftr_tbase_anchor
      - A sync beat while an anchor change is pending
    * - ftr_tdelay
      - A jump in the first step of the exchange calculation

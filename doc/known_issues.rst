@@ -187,16 +187,16 @@ Not built or not run
      - The float receiver of check_case.py takes its registers from regs.txt only, so make model-test
        leaves out profile_snapshot and store_snapshot, whose registers are rewritten mid-run. Their
        expectations are built per grant, with the profile each grant is specified to take
-   * - Coverage figures of this revision
-     - make coverage checks 90% of lines and branches per file in every run of the test command, but
-       the figures in the README and doc/coverage.rst were measured on commit 07fcc9b. The files added
-       since (ftr_carrier_sums, ftr_carrier_track, ftr_ted_range) have no row of their own there
    * - Equivalence of the ftr_grant and ftr_interp splits with their unsplit RTL
      - The split ftr_servo and ftr_tbase were proved equal to their unsplit RTL. For ftr_grant and
        ftr_interp the proof of the split netlist against the unsplit RTL gave no answer within its
        budget (full size, and at CHANNELS = 4 for ftr_grant), so the splits are not proved. Both
        split netlists were proved equal to their own RTL, synthesis gives the same cell and flop
        counts for the split and unsplit RTL, and every unit and top-level test passes on them
+   * - Test command within 25 minutes on 8 cores
+     - Estimated at about 21 minutes from the CPU time of its jobs. Its one measured run on the release
+       revision took 35 minutes with synthesis, gate-level tests and a layout proof beside it on the
+       same 8 cores, and no run on an otherwise idle machine was made (README, Building and testing)
    * - Layout of the full block
      - Not laid out. The units are laid out alone (doc/layout.rst), as the full block is far past the
        40,000 cells of one layout
