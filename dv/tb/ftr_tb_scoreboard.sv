@@ -32,6 +32,7 @@ module ftr_tb_scoreboard
     int                 symbols;
     longint             report_by;
     longint             last_sample;
+    logic [FLAGS_W-1:0] excuse;
   } expect_rec_t;
 
   typedef struct {
@@ -119,6 +120,15 @@ module ftr_tb_scoreboard
   int                active_count                  [CHANNELS];
   int                active_length                 [CHANNELS];
 
+  // A grant of flagged.txt may carry one of its flags in place of its expected
+  // report. Its symbol misses are held until the report shows which applies.
+  localparam logic [FLAGS_W-1:0] AT_ONCE =
+      FLAGS_W'((1 << FLAG_LATE) | (1 << FLAG_EARLY) | (1 << FLAG_UNANCHORED) | (1 << FLAG_INVALID));
+  logic [FLAGS_W-1:0] active_excuse                [CHANNELS];
+  int                active_misses                 [CHANNELS];
+  int                held_misses                   [longint];
+  int                flagged_reports = 0;
+
   initial begin
     for (int c = 0; c < CHANNELS; c++) active[c] = 1'b0;
   end
@@ -167,7 +177,11 @@ module ftr_tb_scoreboard
       rms_channel       = channel;
       rms_tag           = tag;
     end
-    if (rms > bound) begin
+    if (rms > bound && active_excuse[channel] != '0) begin
+      $display("scoreboard: channel %0d tag %0d soft RMS %0.4f over %0d symbols, bound %0.4f, held",
+               channel, tag, rms, burst_listed[channel], bound);
+      active_misses[channel]++;
+    end else if (rms > bound) begin
       $error("scoreboard: channel %0d tag %0d soft RMS %0.4f over %0d symbols, bound %0.4f",
              channel, tag, rms, burst_listed[channel], bound);
       errors++;
@@ -248,8 +262,42 @@ module ftr_tb_scoreboard
       record.symbols     = symbols;
       record.report_by   = report_by;
       record.last_sample = last_sample;
+      record.excuse      = '0;
       reports_due.push_back(record);
       if (symbols > 0) bursts_due.push_back(record);
+      count++;
+    end
+  endtask
+
+  // Lines: channel tag flags (hex). flagged.txt is optional, and every line must name a due report.
+  task automatic load_flagged(input string path, output int count);
+    string lines  [$];
+    int    fields;
+    int    channel;
+    int    tag;
+    int    flags;
+    bit    named;
+
+    count = 0;
+    if (!read_lines(path, lines)) return;
+    foreach (lines[n]) begin
+      fields = $sscanf(lines[n], "%d %d %h", channel, tag, flags);
+      named  = 1'b0;
+      if (fields == 3 && flags != 0) begin
+        foreach (reports_due[r])
+          if (reports_due[r].channel == channel && reports_due[r].tag == tag) begin
+            reports_due[r].excuse = FLAGS_W'(flags);
+            named = 1'b1;
+          end
+        foreach (bursts_due[b])
+          if (bursts_due[b].channel == channel && bursts_due[b].tag == tag)
+            bursts_due[b].excuse = FLAGS_W'(flags);
+      end
+      if (!named) begin
+        $error("scoreboard: bad line in %s: %s", path, lines[n]);
+        errors++;
+        continue;
+      end
       count++;
     end
   endtask
@@ -427,6 +475,26 @@ module ftr_tb_scoreboard
       $error("scoreboard: channel %0d report tag %0d, expected %0d", channel, report.tag, due.tag);
       errors++;
     end
+
+    // Flagged in place of the expected report, with no symbols where reported at once
+    if ((report.flags & due.excuse) != '0) begin
+      flagged_reports++;
+      $display("scoreboard: channel %0d tag %0d flags 0x%04h%s, taken in place of its expected report",
+               channel, due.tag, report.flags, flag_names(report.flags));
+      held_misses.delete(symbol_key(channel, due.tag, 0));
+      position = first_due(bursts_due, channel);
+      if ((report.flags & AT_ONCE) != '0 && position >= 0 && bursts_due[position].tag == due.tag)
+        bursts_due.delete(position);
+      return;
+    end
+    if (held_misses.exists(symbol_key(channel, due.tag, 0))) begin
+      if (held_misses[symbol_key(channel, due.tag, 0)] > 0) begin
+        $error("scoreboard: channel %0d tag %0d has %0d soft-symbol misses and no flag that excuses them",
+               channel, due.tag, held_misses[symbol_key(channel, due.tag, 0)]);
+        errors++;
+      end
+      held_misses.delete(symbol_key(channel, due.tag, 0));
+    end
     if ((report.flags & due.mask) !== (due.flags & due.mask)) begin
       $error("scoreboard: channel %0d tag %0d flags 0x%04h%s, expected 0x%04h%s under 0x%04h",
              channel, due.tag, report.flags, flag_names(report.flags), due.flags, flag_names(
@@ -514,6 +582,8 @@ module ftr_tb_scoreboard
       active_tag[channel]    = bursts_due[position].tag;
       active_count[channel]  = 0;
       active_length[channel] = bursts_due[position].symbols;
+      active_excuse[channel] = bursts_due[position].excuse;
+      active_misses[channel] = 0;
       burst_square[channel]  = 0.0;
       burst_listed[channel]  = 0;
       bursts_due.delete(position);
@@ -539,6 +609,8 @@ module ftr_tb_scoreboard
       if (burst_rms_checked()) begin
         burst_square[channel] += (distance / UNIT_ONE) ** 2;
         burst_listed[channel]++;
+      end else if (distance > real'(value.tolerance) && active_excuse[channel] != '0) begin
+        active_misses[channel]++;
       end else if (distance > real'(value.tolerance)) begin
         $error("scoreboard: channel %0d tag %0d symbol %0d is (%0d, %0d), %0.0f from (%0d, %0d)",
                channel, active_tag[channel], active_count[channel], i_value, q_value, distance,
@@ -555,7 +627,9 @@ module ftr_tb_scoreboard
           $sqrt(real'((i_value - model_value.i) ** 2) + real'((q_value - model_value.q) ** 2));
       model_checked[model_value.held]++;
       if (distance > model_largest[model_value.held]) model_largest[model_value.held] = distance;
-      if (distance > real'(model_value.tolerance)) begin
+      if (distance > real'(model_value.tolerance) && active_excuse[channel] != '0) begin
+        active_misses[channel]++;
+      end else if (distance > real'(model_value.tolerance)) begin
         $error(
             "scoreboard: channel %0d tag %0d symbol %0d is (%0d, %0d), %0.0f from the model's (%0d, %0d)",
             channel, active_tag[channel], active_count[channel], i_value, q_value, distance,
@@ -572,6 +646,8 @@ module ftr_tb_scoreboard
         errors++;
       end
       check_burst_rms(channel, active_tag[channel]);
+      if (active_excuse[channel] != '0)
+        held_misses[symbol_key(channel, active_tag[channel], 0)] = active_misses[channel];
       active[channel] = 1'b0;
       bursts_seen++;
     end else if (active_count[channel] >= active_length[channel]) begin
@@ -636,6 +712,8 @@ module ftr_tb_scoreboard
       $display(
           "scoreboard: soft RMS of %0d bursts at %0.1f dB, largest %0.4f of bound %0.4f (channel %0d tag %0d)",
           rms_bursts, esn0_db, rms_largest, rms_bound_largest, rms_channel, rms_tag);
+    if (flagged_reports > 0)
+      $display("scoreboard: %0d reports flagged in place of their expected reports", flagged_reports);
     if (latency_margin < (1 << 40))
       $display("scoreboard: smallest report margin %0d cycles", latency_margin);
     if (worst_latency >= 0) begin

@@ -1180,6 +1180,8 @@ module ftr_tb_top
     $display("case: %0d expected reports", count);
     u_board.load_symbols({case_path, "/symbols.txt"}, count);
     if (count > 0) $display("case: %0d expected symbols", count);
+    u_board.load_flagged({case_path, "/flagged.txt"}, count);
+    if (count > 0) $display("case: %0d grants that may be flagged instead", count);
     u_board.load_fields({case_path, "/fields.txt"}, count);
     if (count > 0) $display("case: %0d expected report values", count);
     u_board.rms_limit_symbol = key_real("rms_limit_symbol", -1.0);
@@ -1238,7 +1240,8 @@ module ftr_tb_top
 
   // Every counter of every channel is read, low word first. The counts seen
   // at the ports are compared, and OVERFLOW and SYNC_SLIP must be zero
-  // because no case overruns a ring or moves a sync beat unless it truncates.
+  // because no case overruns a ring unless it truncates. A case whose
+  // channelizer slips gives the count of each channel as sync_slips_C.
   task automatic check_statistics();
     logic   [APB_DATA_W-1:0] low;
     logic   [APB_DATA_W-1:0] high;
@@ -1256,6 +1259,7 @@ module ftr_tb_top
         value = longint'({high, low});
         if (t == STAT_OVERFLOW && truncated) continue;
         expected = t < STAT_OVERFLOW ? u_counts.counts[c][t] : 0;
+        if (t == STAT_SYNC_SLIP) expected = key_value($sformatf("sync_slips_%0d", c), 0);
         compared++;
         check(value == expected, $sformatf(
               "case: statistics counter %0d of channel %0d reads %0d, %0d seen at the ports", t, c,
@@ -1278,6 +1282,8 @@ module ftr_tb_top
     mask = APB_DATA_W'(1 << IRQ_SYNC_SLIP);
     if (!truncated) mask[IRQ_OVERFLOW] = 1'b1;
     expected = '0;
+    for (int c = 0; c < CHANNELS; c++)
+      if (key_value($sformatf("sync_slips_%0d", c), 0) > 0) expected[IRQ_SYNC_SLIP] = 1'b1;
     if (!link_time && timing_events == 0) begin
       mask[IRQ_JUMP:0] = '1;
       expected[IRQ_JUMP] = 1'b1;
