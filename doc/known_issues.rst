@@ -32,7 +32,21 @@ MELD loop's self-noise takes its timing up to 0.109 sample off the true instants
 holds at the reset data-loop gains, and a burst whose data loop runs above them is held within 0.03
 of the float receiver at 60 dB as well. ted_soft_60db passes under that rule, with every soft symbol
 within 11 (in Q2.13) of the float receiver's, and ted_soft_60db_reset runs the same burst at the
-reset gains within 0.1 of the points (largest 0.097, make test). No test is known to fail.
+reset gains within 0.1 of the points (largest 0.097, make test).
+
+The tests below fail on the release RTL and are listed with the status ``known``.
+
+.. list-table:: Failing tests
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - slip_switch
+     - A sync beat in the cycle of a rate switch install is dropped, so the later burst after a
+       one-sample channelizer slip is ranged one sample off with no flag (three of five channels)
+   * - horizon_hold
+     - A grant 67 samples beyond the write index plus HORIZON at the head of the window queue is
+       searched instead of reported early
 
 Missed targets
 ==============
@@ -85,8 +99,32 @@ allow, and are argued equivalent, not proved.
 Weaknesses
 ==========
 
-The cases below follow from the RTL as written but have no failing test. Each is a line of reasoning,
-not a measurement.
+The cases below follow from the RTL as written. Each is a line of reasoning, not a measurement, but
+five of them are probed at the top level by the cases of dv/tb/probe_cases.py. A probed grant whose
+flag the specification leaves free is held to being right or flagged (flagged.txt of its case).
+
+.. list-table:: Probes of the weaknesses
+   :header-rows: 1
+
+   * - Case
+     - Test
+     - Result
+   * - Sync beat in the cycle of a rate switch install
+     - slip_switch
+     - Fails (Failing tests)
+   * - Jump between a grant's opening tick and its late window opening
+     - jump_late_open
+     - Passes. B is found with out of window set, A and C are found
+   * - Grant just inside the horizon at rate planning
+     - horizon_hold
+     - Fails (Failing tests). Nothing is lost, reordered or held past its bound
+   * - Grant reported at once between two grants
+     - stall_between
+     - Passes. B is found, not late, under a report stall of 40,000 cycles
+   * - Window opening band
+     - open_band
+     - Passes. All 56 grants after the first of their channel are found
+
 
 .. list-table:: Weaknesses
    :header-rows: 1
