@@ -188,7 +188,8 @@ Case files
 ==========
 
 A case is a folder. Cases are committed under dv/tests/cases/, and the first line of each file names
-the script that wrote it, the reference model's make_case.py or dv/tb/hand_cases.py. The model can
+the script that wrote it, the reference model's make_case.py, dv/tb/hand_cases.py, dv/tb/stress_cases.py
+or dv/tb/probe_cases.py. The model can
 also write cases under build/. Numbers are decimal unless the
 column says hex, and lines that start with # are comments.
 
@@ -230,6 +231,10 @@ column says hex, and lines that start with # are comments.
    * - events.txt
      - ``<cycle> <event> [<value> ...]``, optional timing and reset events in case cycle order (section
        `Timing and reset events`_)
+   * - flagged.txt
+     - ``<channel> <tag> <flags hex>``, optional grants whose report may carry one of these flags in
+       place of the report of expect.txt, where the specification leaves the outcome free. Every line
+       must name a grant of expect.txt
 
 The keys of case.txt are listed below. Keys that the testbench does not use (channels, seed, rolloff,
 k_<ch>) describe the case for the reader and the model. The model's ranging case adds
@@ -304,6 +309,9 @@ rms_limit_symbol, model_rms_symbol and symbol_ticks (ticks per symbol of its one
      - 2000
      - pclk cycles after which the APB requester gives up on PREADY, raised where a read is
        expected to stall so that its wait is measured
+   * - sync_slips_<ch>
+     - 0
+     - SYNC_SLIP count of the channel at the end, for a case whose channelizer slips
 
 Every case places its timestamps on one timeline. The timestamp in case cycle c is
 
@@ -400,10 +408,11 @@ Statistics and interrupts
 After the drain of every case, every statistics counter of every channel is read over APB, low word
 first. ftr_tb_counts counts at the ports what each counter counts: grants taken, reports taken, and
 reports with found, no energy, collision and truncated set, all cleared by a clk reset. The counters
-must equal these counts. OVERFLOW and SYNC_SLIP must read zero, because no case moves a sync beat, and
-OVERFLOW is compared only when no report was truncated.
+must equal these counts. OVERFLOW must read zero and is compared only when no report was truncated.
+SYNC_SLIP must equal the channel's sync_slips_<ch> key, zero unless the case's channelizer slips.
 
-IRQ_STATUS is then read. SYNC_SLIP must be clear, and OVERFLOW too when no report was truncated. In a
+IRQ_STATUS is then read. SYNC_SLIP must be set exactly when a sync_slips_<ch> key is nonzero, and
+OVERFLOW must be clear when no report was truncated. In a
 case without a link and without events, JUMP must be set by the software jump and LOCK, UNLOCK,
 HOLDOVER, FAILOVER and LINK_DOWN must be clear. The link events are checked by irq events during the
 case.
@@ -463,6 +472,11 @@ Every report and every symbol taken by a sink is checked at once.
   gives the last-sample cycle, the run prints the worst report latency (the report cycle less the
   last-sample cycle) and the latency of the report with the smallest margin, each with the latency
   that its report-by cycle allows.
+- Flagged grants. A report of a grant in flagged.txt that carries one of its listed flags is taken
+  in place of the expected report, and its flags, offset and values are not compared. A report with
+  late, early, unanchored or invalid set then also removes the grant's expected burst. Soft-symbol
+  misses of such a grant's burst are held until its report, and count as errors only when the
+  report carries none of the listed flags. The run prints how many reports were taken this way.
 - End. Reports, bursts and open bursts still outstanding at the end are errors.
 
 Order between channels is not checked, because the specification leaves it free. The offset errors of
@@ -1088,6 +1102,43 @@ RMS figures.
 held preamble, over every model case and checks its soft symbols against symbols.txt under the same
 bounds as the scoreboard, so that a soft-symbol miss of the RTL can be told from one that the specified
 receiver makes on the same samples.
+
+Probes of the weaknesses
+------------------------
+
+dv/tb/probe_cases.py writes one case for each of five weaknesses of doc/known_issues.rst, with the
+hand-made case writer (slip_switch) or the reference model's case builder at Es/N0 = 40 dB (the
+others). Where the specification leaves a flag free, the grant is listed in flagged.txt and must be
+either right or flagged. The cases are listed below.
+
+.. list-table:: Probes of the weaknesses
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Stimulus and check
+   * - slip_switch
+     - Five channels switch from k = 1 to k = 2, with the boundary 4 ticks before the later window's
+       start, which lies on the sync grid of 256 ticks. The channelizer drops the second new-rate
+       sample, so the sync beat of the sample at the window start, presented when the switch is
+       installed, carries the slip. The latencies step by about one cycle. The slip must be counted
+       once per channel and the later burst ranged within 0.05 symbol
+   * - jump_late_open
+     - A forward jump of 64 ticks between grant A's opening tick and its window opening, which waits
+       for an initial-ranging predecessor. B (coefficient set 1) starts 40 samples after A's real end.
+       A and C must be found, B found or flagged out of window or late
+   * - horizon_hold
+     - HORIZON 1,024 samples, latency 30 ticks and calibration 127 ticks. B changes the coefficient
+       set and is planned 90 ticks inside the horizon, so it must be reported early at the head, and
+       C and D wait for B's switch. Every report must be right, in order and within the report
+       latency of the specification
+   * - stall_between
+     - Report port stalled for 40,000 cycles at A's window close, with an invalid grant between A and
+       B. B must be found or late, and every later grant found
+   * - open_band
+     - Eight back-to-back one-minislot grants of 32 symbols per channel, at k = 1 and at k = 2 with
+       MINISLOT_SHIFT 1, windows of 14 symbols each side, so each first position lies one sample
+       from the late limit at its predecessor's close. Each must be found or late
 
 Soft symbols against the model
 ------------------------------
