@@ -55,6 +55,9 @@ def detect(y, reference, first, count):
     denominator = left - 2 * centre + right
     refine = np.where(denominator < 0, 0.5 * (left - right) / np.where(denominator < 0, denominator, -1), 0.0)
     refine = np.clip(refine, -0.5, 0.5)
+
+    # A peak on the first or last searched position is not refined
+    refine = np.where((best == 0) | (best == count - 1), 0.0, refine)
     return Detection(first + best, refine, corr[rows, best], c1[rows, best], c2[rows, best], mag)
 
 

@@ -43,6 +43,15 @@ def test_correlator_peak_and_carrier():
     assert abs(car.gain[0] / burst.amplitude_for_rms(burst.DEFAULT_RMS) - 1) < 0.01
 
 
+def test_peak_at_a_window_edge_is_not_refined():
+    y, reference, _ = filtered_burst(44.3)
+    inside = ranging.detect(y, reference, 40, 14)
+    assert inside.peak[0] == 52 and inside.refine[0] > 0.1
+    for first, count in ((40, 13), (52, 10)):
+        edge = ranging.detect(y, reference, first, count)
+        assert edge.peak[0] == 52 and edge.refine[0] == 0.0
+
+
 def test_carrier_start_frequency_and_phase_of_symbol_zero():
     cycles = 2.0**-8  # per symbol
     reference = burst.qpsk(burst.default_preamble())
