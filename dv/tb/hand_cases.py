@@ -23,6 +23,7 @@ from ftr_model import regs as model_regs  # noqa: E402
 from ftr_model import rate as model_rate  # noqa: E402
 from ftr_model import rrc as model_rrc  # noqa: E402
 import check_case  # noqa: E402
+import load_cases  # noqa: E402
 import make_case  # noqa: E402
 
 # =============================================================================
@@ -375,6 +376,23 @@ def last_sample_cycle(case, channel, burst):
     return case.cycle_of(last_sample + channel.latency)
 
 
+def report_by_cycle(case, channel, burst):
+    """Report-by and last-sample cycles of a found data burst.
+
+    The report is due by the later of the window's close plus T_close and
+    REPORT_LATENCY after the last sample. Every channel of the case is taken
+    to share the burst's lane.
+    """
+    last = last_sample_cycle(case, channel, burst)
+    post = window_ticks(case, burst)[1]
+    stop = math.ceil((burst.t_start + channel.calibration / 256.0 + post) / burst.sample_ticks)
+    close = case.cycle_of((stop + load_cases.WINDOW_TAIL_SAMPLES) * burst.sample_ticks
+                          + channel.latency)
+    lane_load = min(len(case.channels), load_cases.LANE_CHANNELS_MAX)
+    allowance = load_cases.close_allowance(burst.length, PREAMBLE_SYMBOLS, lane_load, found=True)
+    return max(close + allowance, last + REPORT_LATENCY), last
+
+
 def strobe_windows(case, last_cycle):
     """Case cycles in which each strobe is checked, with the rate in effect.
 
@@ -533,8 +551,8 @@ def write_case(case, root):
                 line = (f"{channel.number} {burst.tag} {flags:04x} {mask:04x} {offset} "
                         f"{tolerance} {symbols}")
                 if flags & FOUND and burst.k == 1 and burst.grant_class != CLASS_INITIAL:
-                    last = last_sample_cycle(case, channel, burst)
-                    line += f" {last + REPORT_LATENCY} {last}"
+                    due, last = report_by_cycle(case, channel, burst)
+                    line += f" {due} {last}"
                 out.write(line + "\n")
 
     if case.events:
