@@ -4,7 +4,9 @@
 # =============================================================================
 
 # simulator
-SIM          ?= poppy sim
+# Build and output threads are capped at one. The default of one per core added about a third to the
+# CPU time of a short top-level run, and make -j already keeps every core busy.
+SIM          ?= poppy sim --threads 1 --build-threads 1
 SIM_FILES     = -F $(1)
 SIM_TOP       = --top $(1)
 SIM_SEED      = --seed $(1)
