@@ -11,6 +11,9 @@ PYTHON    ?= python3
 SEED      ?= 1
 ARGS      ?=
 
+# The test and coverage targets of one make call share the simulator runs that both need.
+RUN_ID    := $(shell date +%s%N)
+
 # shipped builds: name, parameters
 BUILDS       := full single_link reduced
 PARAMS_full        := -GCHANNELS=32 -GLINKS=2
@@ -73,7 +76,7 @@ elab:
 test: model-test ted-ndv test-sims
 
 test-sims: model-cases load-cases
-	+$(PYTHON) dv/run_tests.py --list dv/tests.list --build $(BUILD_DIR)/tests
+	+$(PYTHON) dv/run_tests.py --list dv/tests.list --build $(BUILD_DIR)/tests --run-id $(RUN_ID)
 
 sim: load-cases $(if $(filter model_ranging,$(TEST)),model-cases)
 	$(PYTHON) dv/run_tests.py --list dv/tests.list --build $(BUILD_DIR)/tests --only $(TEST)

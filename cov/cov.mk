@@ -11,7 +11,8 @@ COV_MIN     ?= 90
 COV_ONLY    ?=
 
 # Tests not rebuilt under Verilator, with the reason in doc/coverage.rst. The target runs them in
-# the simulator instead, and their cover points count from those runs, which must pass.
+# the simulator instead, and their cover points count from those runs, which must pass. Beside the
+# test target in one make call, the run is made once in its folder and counts for both.
 COV_SKIP        ?= top_link_stress top_link_stress_18 top_failover model_ranging
 
 # Tests with the status known fail, so their runs are never merged and are left out.
@@ -49,7 +50,8 @@ coverage: ted-ndv-gen load-cases model-cases
 	  --verilator "$(VERILATOR_COV) $(COV_FLAGS)" --optimize "$(COV_OPTIMIZE)" \
 	  --make-flags "$(COV_MAKE_FLAGS)" --quick-flags "$(COV_QUICK_FLAGS)" \
 	  $(if $(COV_ONLY),--only $(COV_ONLY)) \
-	  --skip "$(COV_SKIP)" $(if $(filter skip,$(COV_KNOWN)),--skip-known); \
+	  --skip "$(COV_SKIP)" $(if $(filter skip,$(COV_KNOWN)),--skip-known) \
+	  --shared-build $(BUILD_DIR)/tests --run-id $(RUN_ID); \
 	status=$$?; \
 	$(COV_REPORT) && exit $$status
 

@@ -147,6 +147,8 @@ def main():
     parser.add_argument("--only", default=None)
     parser.add_argument("--skip", default="")
     parser.add_argument("--skip-known", action="store_true")
+    parser.add_argument("--shared-build", default=None)
+    parser.add_argument("--run-id", default=None)
     options = parser.parse_args()
     options.build = os.path.abspath(options.build)
 
@@ -220,10 +222,12 @@ def main():
             passed, reason, log = run(test, binary, folder, options)
         report(test, passed, reason, time.time() - began, log)
 
+    # With a run id, the simulator run is shared with the test target of the same make call.
     def simulate_one(test):
-        with slots.slot():
-            _, passed, reason, seconds, log = run_tests.run(simulated[test["name"]],
-                                                            options.build, options.timeout)
+        shared = options.run_id and options.shared_build
+        _, passed, reason, seconds, log = run_tests.run_once(
+            simulated[test["name"]], options.shared_build if shared else options.build,
+            options.timeout, slots, options.run_id if shared else None)
         reason = "not run under Verilator, " + ("passed in the simulator" if passed
                                                  else f"simulator run: {reason}")
         report(test, passed, reason, seconds, log, simulator_only=True)

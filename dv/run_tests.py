@@ -12,6 +12,8 @@ random state, or `-`.
 
 import argparse
 import concurrent.futures
+import fcntl
+import json
 import os
 import subprocess
 import sys
@@ -66,6 +68,31 @@ def run(test, build, timeout):
     return test, passed, reason, time.time() - start, log
 
 
+def run_once(test, build, timeout, slots, run_id=None):
+    """Runs the test in a job slot. With run_id, a runner that finds the test already run under the
+    same id takes that verdict, so that the test and coverage targets of one make call share a run."""
+    if not run_id:
+        with slots.slot():
+            return run(test, build, timeout)
+    folder = os.path.join(build, test["name"])
+    os.makedirs(folder, exist_ok=True)
+    saved = os.path.join(folder, "verdict.json")
+
+    # The lock is held without a slot while the other runner simulates.
+    with open(os.path.join(folder, "verdict.lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if os.path.exists(saved):
+            verdict = json.load(open(saved))
+            if verdict["run_id"] == run_id:
+                return test, verdict["passed"], verdict["reason"], verdict["seconds"], verdict["log"]
+        with slots.slot():
+            result = run(test, build, timeout)
+        with open(saved, "w") as out:
+            json.dump(dict(run_id=run_id, passed=result[1], reason=result[2], seconds=result[3],
+                           log=result[4]), out)
+        return result
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", required=True)
@@ -73,6 +100,7 @@ def main():
     parser.add_argument("--only", default=None)
     parser.add_argument("--jobs", type=int, default=cores())
     parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--run-id", default=None)
     options = parser.parse_args()
 
     tests = parse(options.list)
@@ -84,8 +112,7 @@ def main():
     slots = Slots(options.jobs)
 
     def run_in_slot(test):
-        with slots.slot():
-            return run(test, options.build, options.timeout)
+        return run_once(test, options.build, options.timeout, slots, options.run_id)
 
     passed = failed = known = 0
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
