@@ -214,11 +214,12 @@ def main():
                 busy[0] -= 1
                 ready.notify_all()
 
+    # The times printed start once the job has its slot.
     def run_one(test, binary):
-        began = time.time()
         # Runs sit as deep as the simulator's, because some plusargs hold relative paths.
         folder = os.path.join(options.build, test["name"])
         with slots.slot():
+            began = time.time()
             passed, reason, log = run(test, binary, folder, options)
         report(test, passed, reason, time.time() - began, log)
 
@@ -233,9 +234,9 @@ def main():
         report(test, passed, reason, seconds, log, simulator_only=True)
 
     def build_one(key):
-        began = time.time()
         folder = os.path.join(options.build, "builds", build_name(key))
         with slots.slot():
+            began = time.time()
             built, log = build(key, folder, options)
         print(f"BUILD {build_name(key):40s} {time.time() - began:7.1f} s"
               f"{'' if built else '  failed (' + log + ')'}", flush=True)
