@@ -11,13 +11,13 @@ FORMAL_BUILD    ?= $(BUILD_DIR)/formal
 FORMAL_TIMEOUT  ?= 1800
 NPROC           ?= $(shell nproc)
 
-# proofs: sby file and task, longest first
+# proofs: sby file and task, longest first by CPU time
 FORMAL_PROOFS := \
-  ftr_rpt_apb:progress \
-  ftr_grant:reach \
   ftr_grant:order \
-  ftr_rpt_apb:safety \
+  ftr_grant:reach \
+  ftr_rpt_apb:progress \
   ftr_grant:control \
+  ftr_rpt_apb:safety \
   ftr_rpt_apb:reset_error \
   ftr_sym_merge:prove \
   ftr_fifo:depth4 \
