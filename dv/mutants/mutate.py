@@ -439,14 +439,21 @@ def run(ids):
     known = known_survivors()
     owed = open_survivors()
     killed = failed = listed = equal = pending = 0
-    # Rows with a proof start first, because a proof outlasts most test runs.
+    # Rows with a proof start first, largest top first, because a proof outlasts most test runs and
+    # the sets of the ftr_interp proof are the longest jobs of the target.
     proofs = equivalent_rows()
+
+    def order(row):
+        if row["id"] not in proofs:
+            return 0
+        return -os.path.getsize(os.path.join(ROOT, "rtl", proofs[row["id"]]["top"] + ".sv"))
+
     # A thread per row, because a row waits on its proof with no slot held. The slots bound the
     # jobs that run.
     slots = Slots(JOBS)
     with concurrent.futures.ThreadPoolExecutor(max(len(rows), 1)) as pool:
         started = {row["id"]: pool.submit(judge, row, slots)
-                   for row in sorted(rows, key=lambda row: row["id"] not in proofs)}
+                   for row in sorted(rows, key=order)}
         for row in rows:
             verdict, note = started[row["id"]].result()
             if verdict == "KILLED":
