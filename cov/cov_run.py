@@ -147,6 +147,8 @@ def main():
     parser.add_argument("--only", default=None)
     parser.add_argument("--skip", default="")
     parser.add_argument("--skip-known", action="store_true")
+    parser.add_argument("--shared-build", default=None)
+    parser.add_argument("--run-id", default=None)
     options = parser.parse_args()
     options.build = os.path.abspath(options.build)
 
@@ -212,26 +214,29 @@ def main():
                 busy[0] -= 1
                 ready.notify_all()
 
+    # The times printed start once the job has its slot.
     def run_one(test, binary):
-        began = time.time()
         # Runs sit as deep as the simulator's, because some plusargs hold relative paths.
         folder = os.path.join(options.build, test["name"])
         with slots.slot():
+            began = time.time()
             passed, reason, log = run(test, binary, folder, options)
         report(test, passed, reason, time.time() - began, log)
 
+    # With a run id, the simulator run is shared with the test target of the same make call.
     def simulate_one(test):
-        with slots.slot():
-            _, passed, reason, seconds, log = run_tests.run(simulated[test["name"]],
-                                                            options.build, options.timeout)
+        shared = options.run_id and options.shared_build
+        _, passed, reason, seconds, log = run_tests.run_once(
+            simulated[test["name"]], options.shared_build if shared else options.build,
+            options.timeout, slots, options.run_id if shared else None)
         reason = "not run under Verilator, " + ("passed in the simulator" if passed
                                                  else f"simulator run: {reason}")
         report(test, passed, reason, seconds, log, simulator_only=True)
 
     def build_one(key):
-        began = time.time()
         folder = os.path.join(options.build, "builds", build_name(key))
         with slots.slot():
+            began = time.time()
             built, log = build(key, folder, options)
         print(f"BUILD {build_name(key):40s} {time.time() - began:7.1f} s"
               f"{'' if built else '  failed (' + log + ')'}", flush=True)
