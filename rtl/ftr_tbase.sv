@@ -101,6 +101,9 @@ module ftr_tbase
   logic                                    sync_write;
   logic                                    sync_to_pending;
   logic                                    sync_slip;
+  logic                                    sync_installed;
+  logic                                    install;
+  logic     [    CH_W-1:0]                 install_channel;
   logic     [    CH_W-1:0]                 sync_channel_last;
   logic     [   IDX_W-1:0]                 sync_index_last;
   time_t                                   sync_bound_last;
@@ -136,6 +139,7 @@ module ftr_tbase
       .sync_write       (sync_write),
       .sync_to_pending  (sync_to_pending),
       .sync_slip        (sync_slip),
+      .sync_installed   (sync_installed),
       .sync_channel_last(sync_channel_last),
       .sync_index_last  (sync_index_last),
       .sync_bound_last  (sync_bound_last),
@@ -159,6 +163,8 @@ module ftr_tbase
       .switch_dropped   (switch_dropped),
       .boundary_index   (boundary_index),
       .boundary_recent  (boundary_recent),
+      .install          (install),
+      .install_channel  (install_channel),
       .change           (anchor.change),
       .change_channel   (anchor.change_channel),
       .slip             (anchor.slip),
@@ -273,6 +279,8 @@ module ftr_tbase
       .pend_index       (pend_index),
       .boundary_recent  (boundary_recent),
       .boundary_index   (boundary_index),
+      .install          (install),
+      .install_channel  (install_channel),
       .core_valid       (sync_core_valid),
       .core_channel     (sync_core_channel),
       .core_time        (sync_core_time),
@@ -282,6 +290,7 @@ module ftr_tbase
       .sync_write       (sync_write),
       .sync_to_pending  (sync_to_pending),
       .sync_slip        (sync_slip),
+      .sync_installed   (sync_installed),
       .sync_channel_last(sync_channel_last),
       .sync_index_last  (sync_index_last),
       .sync_bound_last  (sync_bound_last)

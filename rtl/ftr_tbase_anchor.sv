@@ -29,6 +29,7 @@ module ftr_tbase_anchor
     input  logic                                      sync_write,
     input  logic                                      sync_to_pending,
     input  logic                                      sync_slip,
+    input  logic                                      sync_installed,
     input  logic     [      CH_W-1:0]                 sync_channel_last,
     input  logic     [     IDX_W-1:0]                 sync_index_last,
     input  logic     [      TS_W-1:0]                 sync_bound_last,
@@ -52,6 +53,8 @@ module ftr_tbase_anchor
     output logic     [  CHANNELS-1:0]                 switch_dropped,
     output logic     [  CHANNELS-1:0][     IDX_W-1:0] boundary_index,
     output logic     [  CHANNELS-1:0]                 boundary_recent,
+    output logic                                      install,
+    output logic     [      CH_W-1:0]                 install_channel,
     output logic                                      change,
     output logic     [ CHANNEL_W-1:0]                 change_channel,
     output logic                                      slip,
@@ -189,12 +192,12 @@ module ftr_tbase_anchor
 
   // One channel is checked per cycle, which delays an install by at most CHANNELS cycles.
   logic [    CH_W-1:0] scan_channel;
-  logic                install;
   logic [  TICK_W-1:0] install_wait;
   logic [CHANNELS-1:0] settling;
 
   assign install_wait = nco_time[FRAC_W+:TICK_W] - pend_install[scan_channel];
   assign install = pend_valid[scan_channel] && !install_wait[TICK_W-1] && !settling[scan_channel];
+  assign install_channel = scan_channel;
   assign boundary_old = !pend_valid[scan_channel]
       && (install_wait[TICK_W-1:BOUNDARY_EXPIRY_BIT] == 3'b001);
 
@@ -420,19 +423,6 @@ module ftr_tbase_anchor
           pend_valid[c] <= 1'b0;
         end
 
-        // sync beat: current or pending anchor
-        if (sync_here && !install_here) begin
-          if (sync_to_pending) begin
-            pend_index[c] <= sync_index_last;
-            pend_bound[c] <= sync_bound_last;
-          end else begin
-            cur_valid[c] <= 1'b1;
-            cur_index[c] <= sync_index_last;
-            cur_bound[c] <= sync_bound_last;
-            cur_k[c]     <= k_now[c];
-          end
-        end
-
         // pending switch becomes current
         if (install_here) begin
           boundary_index[c]  <= pend_index[c];
@@ -444,6 +434,24 @@ module ftr_tbase_anchor
           k_now[c]           <= pend_k[c];
           coef_now[c]        <= pend_coef[c];
           pend_valid[c]      <= 1'b0;
+        end
+
+        // Sync beat, after any install since its anchor read. A beat read against the pending
+        // anchor then moves the new current anchor, and n_R stays on the boundary. One read
+        // against the replaced anchor is only counted.
+        if (sync_here) begin
+          if (sync_to_pending && (sync_installed || install_here)) begin
+            cur_index[c] <= sync_index_last;
+            cur_bound[c] <= sync_bound_last;
+          end else if (sync_to_pending) begin
+            pend_index[c] <= sync_index_last;
+            pend_bound[c] <= sync_bound_last;
+          end else if (!sync_installed && !install_here) begin
+            cur_valid[c] <= 1'b1;
+            cur_index[c] <= sync_index_last;
+            cur_bound[c] <= sync_bound_last;
+            cur_k[c]     <= k_now[c];
+          end
         end
 
         // A request on a channel without a usable anchor takes effect at once. An anchor taken

@@ -24,6 +24,8 @@ module ftr_tbase_sync
     input  logic     [    CHANNELS-1:0][IDX_W-1:0] pend_index,
     input  logic     [    CHANNELS-1:0]            boundary_recent,
     input  logic     [    CHANNELS-1:0][IDX_W-1:0] boundary_index,
+    input  logic                                   install,
+    input  logic     [        CH_W-1:0]            install_channel,
     output logic                                   core_valid,
     output logic     [        CH_W-1:0]            core_channel,
     output logic     [        TS_W-1:0]            core_time,
@@ -33,6 +35,7 @@ module ftr_tbase_sync
     output logic                                   sync_write,
     output logic                                   sync_to_pending,
     output logic                                   sync_slip,
+    output logic                                   sync_installed,
     output logic     [        CH_W-1:0]            sync_channel_last,
     output logic     [       IDX_W-1:0]            sync_index_last,
     output logic     [        TS_W-1:0]            sync_bound_last
@@ -153,5 +156,36 @@ module ftr_tbase_sync
   assign sync_channel_last = sync_channel[SYNC_STAGES];
   assign sync_index_last   = sync_index[SYNC_STAGES];
   assign sync_bound_last   = sync_bound[SYNC_STAGES];
+
+  // The core reads the anchors with the beat in stage 3, and the beat is written in the last
+  // stage. A switch of the beat's channel installed in between has made the pending anchor the
+  // current one, so the anchor table writes a pending beat there instead. The install is
+  // registered first to keep its compare off the scan path, and one in the write cycle itself is
+  // seen by the anchor table.
+  localparam int READ_STAGE = 3;
+
+  logic                            install_d;
+  logic [                CH_W-1:0] install_channel_d;
+  logic [SYNC_STAGES:READ_STAGE+2] installed_since;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      install_d <= 1'b0;
+    end else begin
+      install_d <= install;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    install_channel_d <= install_channel;
+    installed_since[READ_STAGE+2] <= install_d && (install_channel_d == sync_channel[READ_STAGE+1]);
+    for (int s = READ_STAGE + 3; s <= SYNC_STAGES; s++) begin
+      installed_since[s] <= installed_since[s-1] ||
+          (install_d && (install_channel_d == sync_channel[s-1]));
+    end
+  end
+
+  assign sync_installed = installed_since[SYNC_STAGES] ||
+      (install_d && (install_channel_d == sync_channel[SYNC_STAGES]));
 
 endmodule

@@ -7,6 +7,7 @@ module tb_ftr_tbase;
   import ftr_pkg::*;
 
   localparam int CHANNELS = 32;
+  localparam int CH_W = $clog2(CHANNELS);
   localparam int CONV_LATENCY = 5;
   localparam int SYNC_PORT_DELAY = 2;
   localparam int SYNC_SHIFT = 8;
@@ -972,6 +973,138 @@ module tb_ftr_tbase;
     convert_random(100, 3000);
   endtask
 
+  // Sync beats of 16 channels that switch from k = 1 to k = 2 four ticks before a sync grid
+  // point, each beat timed so that the switch is installed while it is at stage 2 to 8 of the
+  // sync pipeline. A slip beat (one sample short at the grid point) must move the anchor and
+  // count one slip, and a beat on the boundary's index must change nothing. Beats that pass the
+  // install before their write leave n_R on the planned boundary.
+  localparam int INSTALL_CASES = 16;
+
+  int     install_stage[INSTALL_CASES];
+  bit     install_slip [INSTALL_CASES];
+  longint install_seen [INSTALL_CASES];
+  longint install_port [INSTALL_CASES];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_anchor.install) begin
+      install_seen[dut.u_anchor.scan_channel] <= cycle;
+    end
+    if (rst_n && anchor.sync_valid && anchor.sync_channel < INSTALL_CASES) begin
+      install_port[anchor.sync_channel] <= cycle;
+    end
+  end
+
+  // Cycles from now to the install of channel c, from the NCO state with no correction
+  task automatic cycles_to_install(int channel, output int count);
+    logic [TICK_W-1:0] tick;
+    int                residue;
+    logic [  CH_W-1:0] scan;
+    tick    = dut.u_nco.nco_tick;
+    residue = int'(dut.u_nco.nco_residue);
+    scan    = dut.u_anchor.scan_channel;
+    count   = 0;
+    forever begin
+      logic [TICK_W-1:0] wait_ticks;
+      count++;
+      scan = scan + 1'b1;
+      wait_ticks = tick - dut.u_anchor.pend_install[channel];
+      if (!wait_ticks[TICK_W-1] && scan == CH_W'(channel)) begin
+        break;
+      end
+      residue = residue + 2;
+      if (residue >= 75) begin
+        residue = residue - 75;
+        tick    = tick + 1'b1;
+      end
+    end
+  endtask
+
+  task automatic run_sync_install();
+    logic   [TICK_W-1:0] grid_point;
+    logic   [TICK_W-1:0] boundary;
+    longint              planned    [INSTALL_CASES];
+    longint              beat_index [INSTALL_CASES];
+
+    // installs three ticks apart, so no two beats meet at the port
+    for (int c = 0; c < INSTALL_CASES; c++) begin
+      latency[c]          = (20 + 3 * c) * 256;
+      cfg.chan[c].latency = 24'(latency[c]);
+      install_stage[c]    = 2 + c % 7;
+      install_slip[c]     = (c < 14) ? (c / 7 == 0) : 1'b0;
+    end
+    install_stage[14] = 5;
+    install_stage[15] = 7;
+    for (int c = 0; c < CHANNELS; c++) begin
+      set_rate(c, 1, 0, '0);
+    end
+    step({32'hFFFF_FF00, 16'h0000});
+    anchor_all(10);
+
+    grid_point = ((tick_now() + 32'd1000) >> SYNC_SHIFT) << SYNC_SHIFT;
+    boundary   = grid_point - 32'd4;
+    for (int c = 0; c < INSTALL_CASES; c++) begin
+      set_rate(c, 2, 1, boundary);
+      pend_model[c].index = (model_index(c, longint'(boundary) << 16) + 4096) >> 13;
+      pend_model[c].valid = 1'b1;
+      pend_model[c].bound = (longint'(boundary) << 16);
+      pend_model[c].k     = 2;
+      planned[c]          = pend_model[c].index;
+    end
+
+    // The grid point lies two new-rate samples after the boundary. A slip beat is one short
+    // there, a channel 14 and 15 beat is on time, and the others carry the boundary's index.
+    for (int c = 0; c < INSTALL_CASES; c++) begin
+      if (install_slip[c]) begin
+        beat_index[c] = planned[c] + 1;
+      end else if (c >= 14) begin
+        beat_index[c] = planned[c] + 2;
+      end else begin
+        beat_index[c] = planned[c];
+      end
+    end
+
+    for (int c = 0; c < INSTALL_CASES; c++) begin
+      int count;
+      while ($signed(dut.u_nco.nco_tick - dut.u_anchor.pend_install[c]) < -2) begin
+        @(negedge clk);
+      end
+      cycles_to_install(c, count);
+      repeat (count - install_stage[c]) @(negedge clk);
+      anchor.sync_valid   = 1'b1;
+      anchor.sync_channel = CHANNEL_W'(c);
+      anchor.sync_index   = IDX_W'(beat_index[c]);
+      sync_expect_change  = install_slip[c];
+      @(negedge clk);
+      anchor.sync_valid = 1'b0;
+    end
+    wait_cycles(40);
+
+    for (int c = 0; c < INSTALL_CASES; c++) begin
+      longint n_r;
+      n_r = (install_slip[c] && install_stage[c] > 7) ? beat_index[c] : planned[c];
+      if (install_seen[c] - install_port[c] != install_stage[c]) begin
+        $error("channel %0d: install %0d cycles after the beat, %0d intended", c,
+               install_seen[c] - install_port[c], install_stage[c]);
+        errors++;
+      end
+      if (rate.switch_pending[c] || rate.k_now[c] != K_W'(2) ||
+          rate.boundary_index[c] != IDX_W'(n_r)) begin
+        $error("channel %0d: pending %b k %0d boundary index %0d, expected %0d", c,
+               rate.switch_pending[c], rate.k_now[c], rate.boundary_index[c], IDX_W'(n_r));
+        errors++;
+      end
+      if (slips_seen[c] != int'(install_slip[c])) begin
+        $error("channel %0d: %0d slips, %0d expected", c, slips_seen[c], install_slip[c]);
+        errors++;
+      end
+      cur_model[c] = pend_model[c];
+      pend_model[c].valid = 1'b0;
+      installed_valid[c] = 1'b1;
+      installed_index[c] = n_r;
+    end
+    convert_random(500, 3000);
+  endtask
+
   task automatic check_switches();
     for (int c = 0; c < 4; c++) begin
       if (!rate.switch_pending[c] || rate.switch_index[c] != IDX_W'(pend_model[c].index)) begin
@@ -1061,6 +1194,7 @@ module tb_ftr_tbase;
       "tbase_left_behind": run_left_behind();
       "tbase_drop": run_drop();
       "tbase_floor_open": run_floor_open();
+      "tbase_sync_install": run_sync_install();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
