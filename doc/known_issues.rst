@@ -41,9 +41,6 @@ The tests below fail on the release RTL and are listed with the status ``known``
 
    * - Test
      - Reason
-   * - slip_switch
-     - A sync beat in the cycle of a rate switch install is dropped, so the later burst after a
-       one-sample channelizer slip is ranged one sample off with no flag (three of five channels)
    * - horizon_hold
      - A grant 67 samples beyond the write index plus HORIZON at the head of the window queue is
        searched instead of reported early
@@ -100,7 +97,7 @@ Weaknesses
 ==========
 
 The cases below follow from the RTL as written. Each is a line of reasoning, not a measurement, but
-five of them are probed at the top level by the cases of dv/tb/probe_cases.py. A probed grant whose
+four of them are probed at the top level by the cases of dv/tb/probe_cases.py. A probed grant whose
 flag the specification leaves free is held to being right or flagged (flagged.txt of its case).
 
 .. list-table:: Probes of the weaknesses
@@ -109,9 +106,6 @@ flag the specification leaves free is held to being right or flagged (flagged.tx
    * - Case
      - Test
      - Result
-   * - Sync beat in the cycle of a rate switch install
-     - slip_switch
-     - Fails (Failing tests)
    * - Jump between a grant's opening tick and its late window opening
      - jump_late_open
      - Passes. B is found with out of window set, A and C are found
@@ -138,9 +132,6 @@ flag the specification leaves free is held to being right or flagged (flagged.tx
        is planned can plan a boundary and then be reported early, if it reaches the head of the
        window queue at once. Its switch then stays pending for at most about the horizon, which
        holds the channel's later grants in the rate stage for that long
-   * - Sync beat in the cycle of a rate switch install
-     - ftr_tbase drops a sync beat of the channel whose pending switch is installed in the same
-       cycle. A slip that only this beat would show is corrected at the channel's next sync beat
    * - Latest end short of the filter and correlator reach
      - e_A is the instant of sample x_A + post_A + 2 x length_A, but the matched filter of A's last
        symbol reads 8 samples past it, the interpolator a few more, and the last correlator position

@@ -1120,9 +1120,10 @@ either right or flagged. The cases are listed below.
    * - slip_switch
      - Five channels switch from k = 1 to k = 2, with the boundary 4 ticks before the later window's
        start, which lies on the sync grid of 256 ticks. The channelizer drops the second new-rate
-       sample, so the sync beat of the sample at the window start, presented when the switch is
-       installed, carries the slip. The latencies step by about one cycle. The slip must be counted
-       once per channel and the later burst ranged within 0.05 symbol
+       sample, so the sync beat of the sample at the window start carries the slip. It is presented
+       when the timestamp reaches the installation instant, and the latencies step by about one
+       cycle across it. The slip must be counted once per channel and the later burst ranged within
+       0.05 symbol. tbase_sync_install covers the same meeting cycle by cycle in the timebase
    * - jump_late_open
      - A forward jump of 64 ticks between grant A's opening tick and its window opening, which waits
        for an initial-ranging predecessor. B (coefficient set 1) starts 40 samples after A's real end.

@@ -72,7 +72,10 @@ module ftr_tbase_anchor
   localparam int HALF_SAMPLE = 1 << (IDX_FRAC_W - 1);
 
   // A pending rate switch is installed this many ticks after its boundary plus the channel
-  // latency, so every old-rate sample has passed coefficient selection in the MF by then.
+  // latency, so every old-rate sample has passed coefficient selection in the MF by then. The
+  // install tick is rounded up. Rounded down, the switch could be installed up to a tick early,
+  // and the later grant's window could then open before the sync beat that arrives at that
+  // instant has been taken.
   localparam int INSTALL_MARGIN_TICKS = 4;
 
   // Every boundary is held in NCO time.
@@ -118,6 +121,7 @@ module ftr_tbase_anchor
   logic  [       LATENCY_TOP:0]                 rate_low;
   logic  [TS_W-LATENCY_TOP-1:0]                 rate_high;
   logic  [          TICK_W-1:0]                 rate_late;
+  logic                                         rate_late_part;
   logic  [       RATE_STAGES:3][    TICK_W-1:0] rate_install;
   logic  [           IDX_W-1:0]                 rate_switch_index;
   logic                                         rate_anchored;
@@ -165,7 +169,11 @@ module ftr_tbase_anchor
     };
     rate_latency_1 <= LATENCY_TOP'({latency[req_channel], LATENCY_FRAC_W'(0)});
     rate_late <= {rate_high, rate_low[LATENCY_TOP-1:FRAC_W]};
-    rate_install <= {rate_install[RATE_STAGES-1:3], rate_late + TICK_W'(INSTALL_MARGIN_TICKS)};
+    rate_late_part <= |rate_low[FRAC_W-1:0];
+    rate_install <= {
+      rate_install[RATE_STAGES-1:3],
+      rate_late + TICK_W'(INSTALL_MARGIN_TICKS) + TICK_W'(rate_late_part)
+    };
   end
 
   // boundary plus latency, the upper bits taking only the carry
