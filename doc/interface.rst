@@ -358,6 +358,15 @@ A sync beat whose index is the first new-rate sample n_R of a pending rate bound
 installed one, changes nothing and counts no slip. That sample lies on the boundary, which need not be
 a multiple of 2^S, and the anchor at the boundary is set by the rate change (section `Rate changes`_).
 
+A sync beat whose B lies at or after a pending rate boundary is taken against the anchor that the
+boundary sets, and any other beat against the anchor in effect before it. This holds whether or not
+the switch has been installed when the beat arrives, so no beat is lost at an installation. A beat
+that does not confirm the boundary moves that anchor and counts one slip. n_R is the index that the
+new anchor holds when the switch is installed, so it takes the index of such a beat only if the beat
+comes first. For a beat presented within two ticks of the installation instant (boundary plus
+LATENCY_c plus 4 ticks) the order is free. A beat taken against the earlier anchor that comes after
+the installation is counted as a slip where it differs and moves no anchor.
+
 A jump changes the time scale in which the ticks of queued grants are read. A grant whose search
 window opened before the jump keeps its window, its deadline and its burst on the same samples. A grant
 whose window opens after the jump is read in the new scale, its minislot included. The window of a
@@ -956,6 +965,13 @@ Where requests can meet on one resource the outcome is fixed as follows.
      - Report order between channels is free
    * - Sync beat in the cycle of a jump
      - The anchor is computed in the new time scale and is correct
+   * - Sync beat, rate switch installation and window opening on one channel
+     - The beat is taken as section `Anchors`_ gives, in whichever order it meets the installation.
+       The later grant's window is placed only after the installation, so a beat at or after the
+       boundary that is presented before the timestamp passes the installation instant places that
+       window with the anchor it has moved. A beat presented up to 64 ticks after that instant may
+       find the window open, and the window then keeps its positions. Which of the two applies is
+       free
    * - Jump while grants are queued
      - A grant whose search window has not opened is placed in the new time scale. Windows open no
        earlier than 256 ticks before t_start - pre x 2^k (pre in symbols), so a jump before then moves
