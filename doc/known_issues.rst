@@ -43,7 +43,8 @@ The tests below fail on the release RTL and are listed with the status ``known``
      - Reason
    * - horizon_hold
      - A grant 67 samples beyond the write index plus HORIZON at the head of the window queue is
-       searched instead of reported early
+       searched instead of reported early. The early check is made when the window is placed, which
+       for a grant with its own rate boundary is after its switch is installed
 
 Missed targets
 ==============
@@ -126,12 +127,12 @@ flag the specification leaves free is held to being right or flagged (flagged.tx
    * - Case
      - Reason
    * - Grant just inside the horizon at rate planning
-     - The rate stage measures the horizon in ticks from the timestamp, and the decision in samples
-       from the write index, which lags the timestamp by the channelizer latency. A grant whose
-       window start lies within that latency, the calibration and 8 samples of the horizon when it
-       is planned can plan a boundary and then be reported early, if it reaches the head of the
-       window queue at once. Its switch then stays pending for at most about the horizon, which
-       holds the channel's later grants in the rate stage for that long
+     - The rate stage measures the horizon in ticks from the timestamp, and the window decision in
+       positions from the write index, which lags the timestamp by the channelizer latency. A grant
+       whose window start lies within that latency, the calibration and 8 samples of the horizon
+       when it is planned plans a boundary. Its window is placed only after its switch is
+       installed, when it lies well inside the horizon, so it is searched where the specification
+       reports it early at the head of the window queue
    * - Latest end short of the filter and correlator reach
      - e_A is the instant of sample x_A + post_A + 2 x length_A, but the matched filter of A's last
        symbol reads 8 samples past it, the interpolator a few more, and the last correlator position
