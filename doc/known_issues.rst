@@ -41,12 +41,10 @@ The tests below fail on the release RTL and are listed with the status ``known``
 
    * - Test
      - Reason
-   * - slip_switch
-     - A sync beat in the cycle of a rate switch install is dropped, so the later burst after a
-       one-sample channelizer slip is ranged one sample off with no flag (three of five channels)
    * - horizon_hold
      - A grant 67 samples beyond the write index plus HORIZON at the head of the window queue is
-       searched instead of reported early
+       searched instead of reported early. The early check is made when the window is placed, which
+       for a grant with its own rate boundary is after its switch is installed
 
 Missed targets
 ==============
@@ -100,7 +98,7 @@ Weaknesses
 ==========
 
 The cases below follow from the RTL as written. Each is a line of reasoning, not a measurement, but
-five of them are probed at the top level by the cases of dv/tb/probe_cases.py. A probed grant whose
+four of them are probed at the top level by the cases of dv/tb/probe_cases.py. A probed grant whose
 flag the specification leaves free is held to being right or flagged (flagged.txt of its case).
 
 .. list-table:: Probes of the weaknesses
@@ -109,9 +107,6 @@ flag the specification leaves free is held to being right or flagged (flagged.tx
    * - Case
      - Test
      - Result
-   * - Sync beat in the cycle of a rate switch install
-     - slip_switch
-     - Fails (Failing tests)
    * - Jump between a grant's opening tick and its late window opening
      - jump_late_open
      - Passes. B is found with out of window set, A and C are found
@@ -132,15 +127,12 @@ flag the specification leaves free is held to being right or flagged (flagged.tx
    * - Case
      - Reason
    * - Grant just inside the horizon at rate planning
-     - The rate stage measures the horizon in ticks from the timestamp, and the decision in samples
-       from the write index, which lags the timestamp by the channelizer latency. A grant whose
-       window start lies within that latency, the calibration and 8 samples of the horizon when it
-       is planned can plan a boundary and then be reported early, if it reaches the head of the
-       window queue at once. Its switch then stays pending for at most about the horizon, which
-       holds the channel's later grants in the rate stage for that long
-   * - Sync beat in the cycle of a rate switch install
-     - ftr_tbase drops a sync beat of the channel whose pending switch is installed in the same
-       cycle. A slip that only this beat would show is corrected at the channel's next sync beat
+     - The rate stage measures the horizon in ticks from the timestamp, and the window decision in
+       positions from the write index, which lags the timestamp by the channelizer latency. A grant
+       whose window start lies within that latency, the calibration and 8 samples of the horizon
+       when it is planned plans a boundary. Its window is placed only after its switch is
+       installed, when it lies well inside the horizon, so it is searched where the specification
+       reports it early at the head of the window queue
    * - Latest end short of the filter and correlator reach
      - e_A is the instant of sample x_A + post_A + 2 x length_A, but the matched filter of A's last
        symbol reads 8 samples past it, the interpolator a few more, and the last correlator position
