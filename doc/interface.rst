@@ -482,7 +482,8 @@ once, in order, with no symbols, in these cases:
    * - Earliest window start more than HORIZON x 2^(k-1) ticks ahead of ts_tick when the grant is
        taken for rate planning
      - early
-   * - Window start beyond the channel's write index plus HORIZON samples
+   * - First window position more than HORIZON samples above the channel's write index when the
+       window would open, which for a grant with a rate boundary is after its own switch is installed
      - early
 
 Where several cases apply, the flag of the first one in the table is reported. A grant is taken for
