@@ -106,6 +106,7 @@ module ftr_tbase
   logic     [    CH_W-1:0]                 install_channel;
   logic     [    CH_W-1:0]                 sync_channel_last;
   logic     [   IDX_W-1:0]                 sync_index_last;
+  logic     [   IDX_W-1:0]                 sync_delta;
   time_t                                   sync_bound_last;
 
   logic                                    rate_core_valid;
@@ -142,6 +143,7 @@ module ftr_tbase
       .sync_installed   (sync_installed),
       .sync_channel_last(sync_channel_last),
       .sync_index_last  (sync_index_last),
+      .sync_delta       (sync_delta),
       .sync_bound_last  (sync_bound_last),
       .core_valid       (rate_core_valid),
       .core_channel     (rate_core_channel),
@@ -293,6 +295,7 @@ module ftr_tbase
       .sync_installed   (sync_installed),
       .sync_channel_last(sync_channel_last),
       .sync_index_last  (sync_index_last),
+      .sync_delta       (sync_delta),
       .sync_bound_last  (sync_bound_last)
   );
 

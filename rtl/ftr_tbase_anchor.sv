@@ -32,6 +32,7 @@ module ftr_tbase_anchor
     input  logic                                      sync_installed,
     input  logic     [      CH_W-1:0]                 sync_channel_last,
     input  logic     [     IDX_W-1:0]                 sync_index_last,
+    input  logic     [     IDX_W-1:0]                 sync_delta,
     input  logic     [      TS_W-1:0]                 sync_bound_last,
     output logic                                      core_valid,
     output logic     [      CH_W-1:0]                 core_channel,
@@ -369,8 +370,63 @@ module ftr_tbase_anchor
     end
   end
 
-  // no install while a jump is still being applied to the channel's switch
-  assign settling = shift_due | shift_apply | check_due | check_ready | move_left | move_drop;
+  // ===========================================================================
+  // Slips carried to the pending switch
+  // ===========================================================================
+
+  // A slip of the current anchor moves the channel's pending switch by the same number of
+  // samples, so the first new-rate sample still confirms the boundary. Where a jump's shift, a
+  // move past the jump or a rate write reaches that switch in the same cycle, the move is held
+  // and added one cycle later. Every switch shares one adder, and the held move has it first.
+  logic                carry_new;
+  logic                carry_held;
+  logic [    CH_W-1:0] carry_held_channel;
+  logic [   IDX_W-1:0] carry_held_delta;
+  logic [    CH_W-1:0] carry_channel;
+  logic [   IDX_W-1:0] carry_delta;
+  logic [   IDX_W-1:0] carry_index;
+  logic                carry_met;
+  logic                carry_apply;
+  logic [CHANNELS-1:0] carry_settling;
+
+  // A switch installed in the beat's own cycle has already copied pend_index, so a carry then
+  // reaches only the stale copy. The install is left out of the condition to keep it off the
+  // install path.
+  assign carry_new = sync_slip && !sync_to_pending && !sync_installed &&
+      (pend_valid[sync_channel_last] || (rate_valid[RATE_STAGES] && rate_anchored &&
+      (rate_channel[RATE_STAGES] == sync_channel_last)));
+
+  assign carry_channel = carry_held ? carry_held_channel : sync_channel_last;
+  assign carry_delta = carry_held ? carry_held_delta : sync_delta;
+  assign carry_index = pend_index[carry_channel] + carry_delta;
+  assign carry_met = shift_apply[carry_channel] || move_left[carry_channel] ||
+      (rate_valid[RATE_STAGES] && (rate_channel[RATE_STAGES] == carry_channel));
+  assign carry_apply = (carry_held || carry_new) && !carry_met;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      carry_held <= 1'b0;
+    end else begin
+      carry_held <= (carry_new && (carry_held || carry_met)) || (carry_held && carry_met);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (carry_new) begin
+      carry_held_channel <= sync_channel_last;
+      carry_held_delta   <= sync_delta;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      carry_settling[c] = carry_held && (carry_held_channel == CH_W'(c));
+    end
+  end
+
+  // no install while a jump or a held slip is still being applied to the channel's switch
+  assign settling = shift_due | shift_apply | check_due | check_ready | move_left | move_drop |
+      carry_settling;
 
   // ===========================================================================
   // Anchor updates
@@ -460,6 +516,11 @@ module ftr_tbase_anchor
             cur_bound[c] <= sync_bound_last;
             cur_k[c]     <= k_now[c];
           end
+        end
+
+        // slip carried to the pending switch
+        if (carry_apply && (carry_channel == CH_W'(c))) begin
+          pend_index[c] <= carry_index;
         end
 
         // A request on a channel without a usable anchor takes effect at once. An anchor taken

@@ -38,6 +38,7 @@ module ftr_tbase_sync
     output logic                                   sync_installed,
     output logic     [        CH_W-1:0]            sync_channel_last,
     output logic     [       IDX_W-1:0]            sync_index_last,
+    output logic     [       IDX_W-1:0]            sync_delta,
     output logic     [        TS_W-1:0]            sync_bound_last
 );
 
@@ -45,7 +46,6 @@ module ftr_tbase_sync
 
   localparam int LATENCY_FRAC_W = 8;
   localparam int LATENCY_TOP = 32;
-  localparam int HALF_SAMPLE = 1 << (IDX_FRAC_W - 1);
 
   localparam int SYNC_SHIFT_MAX = 30;
 
@@ -76,7 +76,6 @@ module ftr_tbase_sync
   logic  [          TICK_W-1:0]            sync_mask;
   time_t                                   sync_half;
   logic  [     LATENCY_TOP-1:0]            sync_latency_1;
-  logic  [           IDX_W-1:0]            sync_rounded;
   logic                                    sync_anchored;
   logic                                    sync_pending;
 
@@ -131,11 +130,13 @@ module ftr_tbase_sync
   assign core_channel = sync_channel[3];
   assign core_time    = sync_bound[3];
 
-  // predicted index, rounded to the nearest sample
+  // Beat index minus the predicted index rounded to the nearest sample. The rounding bit enters
+  // as the carry of the subtraction, so one adder forms the difference.
   always_ff @(posedge clk) begin
-    sync_rounded  <= IDX_W'((core_out_index + IDX_FIX_W'(HALF_SAMPLE)) >> IDX_FRAC_W);
+    sync_delta <= sync_index[SYNC_STAGES-1] + ~core_out_index[IDX_FRAC_W+:IDX_W] +
+        IDX_W'(!core_out_index[IDX_FRAC_W-1]);
     sync_anchored <= core_out_anchored;
-    sync_pending  <= core_out_pending;
+    sync_pending <= core_out_pending;
   end
 
   // The first new-rate sample after a switch carries sync but sits on the rate boundary rather
@@ -147,8 +148,7 @@ module ftr_tbase_sync
         (sync_index[SYNC_STAGES] == pend_index[sync_channel[SYNC_STAGES]])) ||
         (boundary_recent[sync_channel[SYNC_STAGES]] &&
         (sync_index[SYNC_STAGES] == boundary_index[sync_channel[SYNC_STAGES]]));
-    sync_write = sync_valid[SYNC_STAGES] && !confirm &&
-        !(sync_anchored && (sync_rounded == sync_index[SYNC_STAGES]));
+    sync_write = sync_valid[SYNC_STAGES] && !confirm && !(sync_anchored && (sync_delta == '0));
     sync_to_pending = sync_pending;
     sync_slip = sync_write && sync_anchored;
   end
