@@ -18,7 +18,12 @@ module ftr_tbase_anchor_chk
     input logic [  TICK_W-1:0]             rate_bound,
     input logic [CHANNELS-1:0]             switch_dropped,
     input logic [CHANNELS-1:0]             move_left,
-    input logic [CHANNELS-1:0][  TS_W-1:0] pend_bound
+    input logic [CHANNELS-1:0][  TS_W-1:0] pend_bound,
+    input logic                            carry_new,
+    input logic                            carry_held,
+    input logic                            carry_met,
+    input logic                            install,
+    input logic                            install_held
 );
 
   default clocking cb @(posedge clk);
@@ -48,6 +53,18 @@ module ftr_tbase_anchor_chk
     assert property (move_left[c] |=> $signed(pend_bound[c][FRAC_W+:TICK_W] - nco_tick) > 0);
   end
 
+  // ===========================================================================
+  // Slips carried to a pending switch
+  // ===========================================================================
+
+  // A held slip is added before another one needs the hold, and never after its switch is
+  // installed.
+  a_carry_single :
+  assert property (carry_held && carry_met |-> !carry_new);
+
+  a_carry_before_install :
+  assert property (carry_held |-> !(install && install_held));
+
 endmodule
 
 bind ftr_tbase_anchor ftr_tbase_anchor_chk #(
@@ -63,5 +80,10 @@ bind ftr_tbase_anchor ftr_tbase_anchor_chk #(
     .rate_bound    (rate_bound[RATE_STAGES][FRAC_W+:TICK_W]),
     .switch_dropped(switch_dropped),
     .move_left     (move_left),
-    .pend_bound    (pend_bound)
+    .pend_bound    (pend_bound),
+    .carry_new     (carry_new),
+    .carry_held    (carry_held),
+    .carry_met     (carry_met),
+    .install       (install),
+    .install_held  (install_channel == carry_held_channel)
 );
