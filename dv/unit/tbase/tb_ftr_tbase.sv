@@ -141,7 +141,7 @@ module tb_ftr_tbase;
       if (ts.jump) begin
         model_time_set = 1'b1;
         for (int c = 0; c < CHANNELS; c++) begin
-          cur_model[c].bound = cur_model[c].bound + longint'(ts.jump_amount);
+          cur_model[c].bound  = cur_model[c].bound + longint'(ts.jump_amount);
           pend_model[c].bound = pend_model[c].bound + longint'(ts.jump_amount);
           // A boundary not yet reached keeps its tick value, to the nearest sample, but never
           // moves before its floor.
@@ -154,7 +154,8 @@ module tb_ftr_tbase;
             samples = (longint'($signed(TS_W'(ts.jump_amount))) +
                        (longint'(1) << (14 + cur_model[c].k))) >>> (15 + cur_model[c].k);
             // before the opening tick of the grant ahead the floor keeps its tick as well
-            opened = $signed(TICK_W'((seen_now[seen_now.size()-2] >> 16) - pend_model[c].open)) >= 0;
+            opened = $signed(TICK_W'((seen_now[seen_now.size()-2] >> 16) - pend_model[c].open)) >=
+                0;
             if (opened && (samples << (15 + cur_model[c].k)) > pend_model[c].slack) begin
               samples = pend_model[c].slack >>> (15 + cur_model[c].k);
             end
@@ -284,8 +285,9 @@ module tb_ftr_tbase;
         logic minislot_expected;
         k = int'(k_previous[c]);
         // a pending switch sets the rate from its boundary on
-        if (pend_model[c].valid &&
-            $signed(TS_W'(longint'(seen_now[seen_now.size()-1]) - pend_model[c].bound)) >= 0) begin
+        if (pend_model[c].valid && $signed(
+                TS_W'(longint'(seen_now[seen_now.size()-1]) - pend_model[c].bound)
+            ) >= 0) begin
           k = pend_model[c].k;
         end
         shift = 6 + int'(cfg.chan[c].minislot_shift);
@@ -333,7 +335,8 @@ module tb_ftr_tbase;
     k_grid = (pend_model[c].k > cur_model[c].k) ? pend_model[c].k : cur_model[c].k;
     grid = longint'(1) << (15 + k_grid);
     if ($signed(TS_W'(now_jump - pend_model[c].bound)) >= 0) begin
-      need = longint'($signed(TS_W'(now_jump - pend_model[c].bound))) + (longint'(NOTICE_TICKS) << 16);
+      need = longint'($signed(TS_W'(now_jump - pend_model[c].bound))) +
+          (longint'(NOTICE_TICKS) << 16);
       need = ((need + grid - 1) / grid) * grid;
       pend_model[c].bound = pend_model[c].bound + need;
       pend_model[c].index = pend_model[c].index + (need >>> (15 + cur_model[c].k));
@@ -442,6 +445,10 @@ module tb_ftr_tbase;
         pend_model[channel].index = index;
         pend_model[channel].bound = bound;
       end else begin
+        // a slip of the current anchor moves the pending switch by as many samples
+        if (pend_model[channel].valid && model_anchored(channel)) begin
+          pend_model[channel].index = pend_model[channel].index + index - predicted;
+        end
         cur_model[channel].valid = 1'b1;
         cur_model[channel].index = index;
         cur_model[channel].bound = bound;
@@ -788,7 +795,7 @@ module tb_ftr_tbase;
 
     for (int c = 0; c < 4; c++) begin
       logic [TICK_W-1:0] boundary;
-      boundary = ((tick_now() + 32'd2000 + TICK_W'(c * 8)) >> 3) << 3;
+      boundary   = ((tick_now() + 32'd2000 + TICK_W'(c * 8)) >> 3) << 3;
       next_slack = slack[c];
       set_rate(c, 2 + c % 2, 1, boundary);
       pend_model[c].index = (model_index(c, longint'(boundary) << 16) + 4096) >> 13;
@@ -813,8 +820,8 @@ module tb_ftr_tbase;
       if (rate.switch_pending[c] || rate.k_now[c] != K_W'(2 + c % 2)
           || !rate.boundary_recent[c] || rate.boundary_index[c] != IDX_W'(pend_model[c].index))
       begin
-        $error("channel %0d: switch not installed at index %0d (boundary index %0d, recent %b)",
-               c, IDX_W'(pend_model[c].index), rate.boundary_index[c], rate.boundary_recent[c]);
+        $error("channel %0d: switch not installed at index %0d (boundary index %0d, recent %b)", c,
+               IDX_W'(pend_model[c].index), rate.boundary_index[c], rate.boundary_recent[c]);
         errors++;
       end
       cur_model[c] = pend_model[c];
@@ -966,7 +973,8 @@ module tb_ftr_tbase;
       logic [TICK_W-1:0] slack_expected;
       slack_expected = (c < 2) ? ((c % 2 == 0) ? TICK_W'(0) : TICK_W'(40)) : TICK_W'(0);
       if (dut.u_anchor.pend_slack[c] != slack_expected) begin
-        $error("channel %0d: slack %0d, expected %0d", c, dut.u_anchor.pend_slack[c], slack_expected);
+        $error("channel %0d: slack %0d, expected %0d", c, dut.u_anchor.pend_slack[c],
+               slack_expected);
         errors++;
       end
     end
@@ -1065,7 +1073,9 @@ module tb_ftr_tbase;
 
     for (int c = 0; c < INSTALL_CASES; c++) begin
       int count;
-      while ($signed(dut.u_nco.nco_tick - dut.u_anchor.pend_install[c]) < -2) begin
+      while ($signed(
+          dut.u_nco.nco_tick - dut.u_anchor.pend_install[c]
+      ) < -2) begin
         @(negedge clk);
       end
       cycles_to_install(c, count);
@@ -1103,6 +1113,248 @@ module tb_ftr_tbase;
       installed_index[c] = n_r;
     end
     convert_random(500, 3000);
+  endtask
+
+  // Eight switches, each slipped by sync beats on the old rate before its boundary: one sample
+  // either way at k = 1 to 2 and 2 to 1, two beats of one sample at k = 3 to 5, three samples
+  // back at k = 4 to 2, none at k = 1 to 3 and one with a coefficient change alone. Half of the
+  // boundaries lie just before a sync grid point and half just after. The first new-rate sample
+  // then carries sync at its slipped index and must confirm the boundary.
+  localparam int SLIP_CASES = 8;
+
+  // Wait for a sync grid point well away from a rounding edge, and give the index it predicts.
+  task automatic slip_beat(int channel, int samples);
+    longint index;
+    stable_index(channel, index);
+    sync_beat(channel, index + samples, samples != 0);
+  endtask
+
+  task automatic run_sync_slip();
+    int                  k_old     [SLIP_CASES];
+    int                  k_new     [SLIP_CASES];
+    int                  first_slip[SLIP_CASES];
+    int                  later_slip[SLIP_CASES];
+    int                  slip_count[SLIP_CASES];
+    logic   [TICK_W-1:0] boundary  [SLIP_CASES];
+    longint              planned   [SLIP_CASES];
+
+    k_old      = '{1, 1, 2, 2, 3, 4, 1, 2};
+    k_new      = '{2, 2, 1, 1, 5, 2, 3, 2};
+    first_slip = '{-1, 1, -1, 1, 1, -3, 0, 1};
+    later_slip = '{0, 0, 0, 0, 1, 0, 0, 0};
+    for (int c = 0; c < CHANNELS; c++) begin
+      set_rate(c, (c < SLIP_CASES) ? k_old[c] : 1, 0, '0);
+    end
+    step({32'hFFFF_FF00, 16'h0000});
+    anchor_all(10);
+
+    // boundaries 600 ticks apart, one grid step of the larger rate from a sync grid point
+    for (int c = 0; c < SLIP_CASES; c++) begin
+      int                k_max;
+      logic [TICK_W-1:0] grid_point;
+      logic [TICK_W-1:0] step_ticks;
+      k_max       = (k_new[c] > k_old[c]) ? k_new[c] : k_old[c];
+      step_ticks  = TICK_W'(1) << (k_max - 1);
+      step_ticks  = (step_ticks < 4) ? TICK_W'(4) : step_ticks;
+      grid_point  = ((tick_now() + TICK_W'(3000 + 600 * c)) >> SYNC_SHIFT) << SYNC_SHIFT;
+      boundary[c] = (c % 2 == 0) ? grid_point - step_ticks : grid_point + step_ticks;
+      set_rate(c, k_new[c], 1, boundary[c]);
+      pend_model[c].index = (model_index(c, longint'(boundary[c]) << 16) + 4096) >> 13;
+      pend_model[c].valid = 1'b1;
+      pend_model[c].bound = (longint'(boundary[c]) << 16);
+      pend_model[c].k     = k_new[c];
+      planned[c]          = pend_model[c].index;
+      slip_count[c]       = int'(first_slip[c] != 0) + int'(later_slip[c] != 0);
+    end
+    wait_cycles(10);
+    check_switches();
+
+    // slips on the old rate, the later ones one grid step on
+    for (int c = 0; c < SLIP_CASES; c++) begin
+      slip_beat(c, first_slip[c]);
+    end
+    wait_cycles(38 * (1 << SYNC_SHIFT));
+    for (int c = 0; c < SLIP_CASES; c++) begin
+      if (later_slip[c] != 0) begin
+        slip_beat(c, later_slip[c]);
+      end
+    end
+    wait_cycles(20);
+    for (int c = 0; c < SLIP_CASES; c++) begin
+      longint moved;
+      moved = planned[c] + first_slip[c] + later_slip[c];
+      if (!rate.switch_pending[c] || rate.switch_index[c] != IDX_W'(moved) ||
+          pend_model[c].index != moved || slips_seen[c] != slip_count[c]) begin
+        $error("channel %0d: switch index %0d, expected %0d, %0d slips", c, rate.switch_index[c],
+               IDX_W'(moved), slips_seen[c]);
+        errors++;
+      end
+    end
+    convert_random(300, 3000);
+
+    // first new-rate samples, presented as the timestamp passes boundary plus latency
+    for (int c = 0; c < SLIP_CASES; c++) begin
+      logic [TICK_W-1:0] due;
+      due = boundary[c] + TICK_W'((latency[c] + 255) / 256);
+      while ($signed(
+          tick_now() - due
+      ) < 0) begin
+        @(posedge clk);
+      end
+      sync_beat(c, pend_model[c].index, 1'b0);
+    end
+    wait_cycles(38 * (64 + INSTALL_MARGIN_TICKS + 8) + 100);
+
+    for (int c = 0; c < SLIP_CASES; c++) begin
+      if (rate.switch_pending[c] || rate.k_now[c] != K_W'(k_new[c]) ||
+          rate.boundary_index[c] != IDX_W'(pend_model[c].index) || slips_seen[c] != slip_count[c])
+      begin
+        $error("channel %0d: pending %b k %0d boundary index %0d, expected %0d, %0d slips", c,
+               rate.switch_pending[c], rate.k_now[c], rate.boundary_index[c],
+               IDX_W'(pend_model[c].index), slips_seen[c]);
+        errors++;
+      end
+      cur_model[c] = pend_model[c];
+      pend_model[c].valid = 1'b0;
+      installed_valid[c] = 1'b1;
+      installed_index[c] = cur_model[c].index;
+    end
+    convert_random(500, 3000);
+
+    // the next grid point agrees with the new anchor
+    for (int c = 0; c < SLIP_CASES; c++) begin
+      slip_beat(c, 0);
+    end
+    wait_cycles(20);
+    convert_random(300, 3000);
+  endtask
+
+  // Slip beats whose writes meet a jump's shift of the pending switches, cycle by cycle. The first
+  // jump (+256 ticks) shifts switches 2,000 ticks ahead, with one beat per cycle around it. The
+  // next two (+1,024 ticks each) leave switches 300 ticks ahead behind, with a beat every other
+  // cycle, so the writes meet the shift in one round and the move past the jump in the other.
+  // The jumps are multiples of the sync grid, so a beat predicts the same index on either side.
+  localparam int JUMP_BEAT_SLOTS = 12;
+
+  int carry_held_shift = 0;
+  int carry_held_move = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_anchor.carry_new && dut.u_anchor.carry_met && !dut.u_anchor.carry_held) begin
+      if (dut.u_anchor.shift_apply[dut.u_anchor.sync_channel_last]) begin
+        carry_held_shift++;
+      end
+      if (dut.u_anchor.move_left[dut.u_anchor.sync_channel_last]) begin
+        carry_held_move++;
+      end
+    end
+  end
+
+  // One round: switches on channels first to first + count - 1, then a jump, with the beats
+  // presented in the cycles of offsets (relative to the step command) in the list.
+  task automatic slip_jump_round(int first, int count, int ahead, logic [TICK_W-1:0] jump_ticks,
+                                 int offsets[JUMP_BEAT_SLOTS]);
+    longint index [JUMP_BEAT_SLOTS];
+    int     start;
+    int     last;
+
+    for (int c = first; c < first + count; c++) begin
+      logic [TICK_W-1:0] boundary;
+      boundary = ((tick_now() + TICK_W'(ahead + 4 * (c - first))) >> 1) << 1;
+      set_rate(c, 2, 1, boundary);
+      pend_model[c].index = (model_index(c, longint'(boundary) << 16) + 4096) >> 13;
+      pend_model[c].valid = 1'b1;
+      pend_model[c].bound = (longint'(boundary) << 16);
+      pend_model[c].k     = 2;
+    end
+    wait_cycles(10);
+
+    // sync beats one sample late, all rounding down to the same grid point
+    forever begin
+      longint bound;
+      longint phase;
+      bound = longint'(seen_now[seen_now.size()-1]) - longint'(latency[first]) * 256;
+      phase = (bound >> 16) & ((64'd1 << SYNC_SHIFT) - 1);
+      if (phase >= 64 && phase < 96) begin
+        break;
+      end
+      @(posedge clk);
+    end
+    for (int i = 0; i < count; i++) begin
+      longint bound;
+      bound = longint'(seen_now[seen_now.size()-1]) - longint'(latency[first+i]) * 256;
+      bound = (bound >> (SYNC_SHIFT + 16)) << (SYNC_SHIFT + 16);
+      index[i] = ((model_index(first + i, bound) + 4096) >> 13) + 1;
+    end
+
+    start = 0;
+    last  = 0;
+    for (int i = 0; i < count; i++) begin
+      start = (offsets[i] < start) ? offsets[i] : start;
+      last  = (offsets[i] > last) ? offsets[i] : last;
+    end
+    for (int cycle_offset = start; cycle_offset <= last + 1; cycle_offset++) begin
+      @(negedge clk);
+      nco.step = (cycle_offset == 0);
+      nco.step_amount = {jump_ticks, 16'h0000};
+      anchor.sync_valid = 1'b0;
+      for (int i = 0; i < count; i++) begin
+        if (offsets[i] == cycle_offset) begin
+          anchor.sync_valid   = 1'b1;
+          anchor.sync_channel = CHANNEL_W'(first + i);
+          anchor.sync_index   = IDX_W'(index[i]);
+          sync_expect_change  = 1'b1;
+        end
+      end
+    end
+    @(negedge clk);
+    nco.step = 1'b0;
+    anchor.sync_valid = 1'b0;
+    wait_cycles(20);
+
+    for (int c = first; c < first + count; c++) begin
+      if (!rate.switch_pending[c] || rate.switch_index[c] != IDX_W'(pend_model[c].index) ||
+          slips_seen[c] != 1) begin
+        $error("channel %0d: switch pending %b index %0d expected %0d, %0d slips", c,
+               rate.switch_pending[c], rate.switch_index[c], IDX_W'(pend_model[c].index),
+               slips_seen[c]);
+        errors++;
+      end
+    end
+    convert_random(200, 3000);
+  endtask
+
+  task automatic run_sync_slip_jump();
+    int offsets[JUMP_BEAT_SLOTS];
+    for (int c = 0; c < CHANNELS; c++) begin
+      latency[c]          = 20 * 256;
+      cfg.chan[c].latency = 24'(latency[c]);
+      set_rate(c, 1, 0, '0);
+    end
+    step({32'hFFFF_FF00, 16'h0000});
+    anchor_all(10);
+
+    // beats written from 2 cycles before the shift to 9 after it
+    for (int i = 0; i < JUMP_BEAT_SLOTS; i++) begin
+      offsets[i] = i - 2;
+    end
+    slip_jump_round(0, JUMP_BEAT_SLOTS, 2000, 32'd256, offsets);
+
+    // beats read before the shift, written every other cycle up to the move
+    for (int i = 0; i < 5; i++) begin
+      offsets[i] = 2 * i - 5;
+    end
+    slip_jump_round(12, 5, 300, 32'd1024, offsets);
+    for (int i = 0; i < 4; i++) begin
+      offsets[i] = 2 * i - 4;
+    end
+    slip_jump_round(17, 4, 300, 32'd1024, offsets);
+
+    if (carry_held_shift == 0 || carry_held_move == 0) begin
+      $error("slips held %0d times at a shift and %0d at a move, both expected", carry_held_shift,
+             carry_held_move);
+      errors++;
+    end
   endtask
 
   task automatic check_switches();
@@ -1195,6 +1447,8 @@ module tb_ftr_tbase;
       "tbase_drop": run_drop();
       "tbase_floor_open": run_floor_open();
       "tbase_sync_install": run_sync_install();
+      "tbase_sync_slip": run_sync_slip();
+      "tbase_sync_slip_jump": run_sync_slip_jump();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
