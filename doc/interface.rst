@@ -367,6 +367,10 @@ comes first. For a beat presented within two ticks of the installation instant (
 LATENCY_c plus 4 ticks) the order is free. A beat taken against the earlier anchor that comes after
 the installation is counted as a slip where it differs and moves no anchor.
 
+A beat taken against the earlier anchor that moves it while a switch is pending also moves n_R by
+n - idx(B), with idx(B) taken before the move and rounded to the nearest sample (a tie rounded up).
+The first new-rate sample then confirms the boundary at its slipped index.
+
 A jump changes the time scale in which the ticks of queued grants are read. A grant whose search
 window opened before the jump keeps its window, its deadline and its burst on the same samples. A grant
 whose window opens after the jump is read in the new scale, its minislot included. The window of a
