@@ -77,74 +77,14 @@ module ftr_grant
   // Grant port
   // ===========================================================================
 
-  grant_t                          grant_in;
-  logic     [            CH_W-1:0] in_channel;
-  logic                            accept;
-  profile_t                        in_profile;
-  logic     [MINISLOT_SHIFT_W-1:0] in_shift;
-  logic                            in_invalid;
-  queued_t                         in_queued;
+  grant_t            grant_in;
+  logic   [CH_W-1:0] in_channel;
+  logic              accept;
 
   assign grant_in   = grant_t'(s_tdata);
   assign in_channel = CH_W'(grant_in.channel);
   assign s_tready   = rst_n && !full[in_channel];
   assign accept     = s_tvalid && s_tready;
-  assign in_profile = cfg.profile[grant_in.profile];
-  assign in_shift   = cfg.chan[in_channel].minislot_shift;
-
-  always_comb begin
-    in_invalid = (grant_in.grant_class == CLASS_RESERVED)
-        || (int'(grant_in.channel) >= CHANNELS)
-        || (grant_in.length == '0)
-        || (in_profile.pre_length == '0)
-        || (int'(in_profile.k) < K_MIN)
-        || (int'(in_profile.k) > K_MAX);
-    if (grant_in.grant_class == CLASS_INITIAL) begin
-      in_invalid = in_invalid || (grant_in.ir_window == '0)
-          || (int'(grant_in.ir_window) > IR_WINDOW_MAX);
-    end
-  end
-
-  logic unused_grant_bits;
-
-  assign unused_grant_bits = ^{grant_in.reserved_hi, grant_in.reserved_lo, in_profile};
-
-  always_comb begin
-    in_queued             = '0;
-    in_queued.tag         = grant_in.tag;
-    in_queued.length      = grant_in.length;
-    in_queued.t_start     = grant_in.minislot << (MINISLOT_BASE_SHIFT + int'(in_shift));
-    in_queued.grant_class = grant_in.grant_class;
-    in_queued.profile     = grant_in.profile;
-    in_queued.ir_window   = grant_in.ir_window;
-    in_queued.invalid     = in_invalid;
-    in_queued.k           = in_profile.k;
-    in_queued.coef_set    = in_profile.coef_set;
-    in_queued.window_pre  = in_profile.window_pre;
-    in_queued.window_post = in_profile.window_post;
-  end
-
-  // enqueue stage
-  logic                 enq_valid;
-  logic    [  CH_W-1:0] enq_channel;
-  logic    [SLOT_W-1:0] enq_slot;
-  queued_t              enq_grant;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      enq_valid <= 1'b0;
-    end else begin
-      enq_valid <= accept;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      enq_channel <= in_channel;
-      enq_slot    <= tail[in_channel][SLOT_W-1:0];
-      enq_grant   <= in_queued;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -156,6 +96,95 @@ module ftr_grant
 
   always_ff @(posedge clk) begin
     done.accepted_channel <= CHANNEL_W'(in_channel);
+  end
+
+  // The beat is taken as it arrives, and its profile is looked up a cycle later. Both stages load
+  // without an enable, so the port sees no fanout of accept, and only a valid stage is used.
+  logic                enq_valid;
+  logic   [  CH_W-1:0] enq_channel;
+  logic   [SLOT_W-1:0] enq_slot;
+  grant_t              enq_grant;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enq_valid <= 1'b0;
+    end else begin
+      enq_valid <= accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    enq_channel <= in_channel;
+    enq_slot    <= tail[in_channel][SLOT_W-1:0];
+    enq_grant   <= grant_in;
+  end
+
+  // ===========================================================================
+  // Profile lookup
+  // ===========================================================================
+
+  profile_t                        enq_profile;
+  logic     [MINISLOT_SHIFT_W-1:0] enq_shift;
+  logic                            enq_invalid;
+  queued_t                         enq_queued;
+
+  assign enq_profile = cfg.profile[enq_grant.profile];
+  assign enq_shift   = cfg.chan[enq_channel].minislot_shift;
+
+  always_comb begin
+    enq_invalid = (enq_grant.grant_class == CLASS_RESERVED)
+        || (int'(enq_grant.channel) >= CHANNELS)
+        || (enq_grant.length == '0)
+        || (enq_profile.pre_length == '0)
+        || (int'(enq_profile.k) < K_MIN)
+        || (int'(enq_profile.k) > K_MAX);
+    if (enq_grant.grant_class == CLASS_INITIAL) begin
+      enq_invalid = enq_invalid || (enq_grant.ir_window == '0)
+          || (int'(enq_grant.ir_window) > IR_WINDOW_MAX);
+    end
+  end
+
+  logic unused_grant_bits;
+
+  assign unused_grant_bits = ^{enq_grant.reserved_hi, enq_grant.reserved_lo, enq_profile};
+
+  // The timestamp registered at the input is ts_tick of the acceptance cycle here.
+  always_comb begin
+    enq_queued             = '0;
+    enq_queued.tag         = enq_grant.tag;
+    enq_queued.length      = enq_grant.length;
+    enq_queued.t_start     = enq_grant.minislot << (MINISLOT_BASE_SHIFT + int'(enq_shift));
+    enq_queued.grant_class = enq_grant.grant_class;
+    enq_queued.profile     = enq_grant.profile;
+    enq_queued.ir_window   = enq_grant.ir_window;
+    enq_queued.invalid     = enq_invalid;
+    enq_queued.k           = enq_profile.k;
+    enq_queued.coef_set    = enq_profile.coef_set;
+    enq_queued.window_pre  = enq_profile.window_pre;
+    enq_queued.window_post = enq_profile.window_post;
+    enq_queued.accepted    = now_tick;
+  end
+
+  // store stage
+  logic                 store_valid;
+  logic    [  CH_W-1:0] store_channel;
+  logic    [SLOT_W-1:0] store_slot;
+  queued_t              store_grant;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      store_valid <= 1'b0;
+    end else begin
+      store_valid <= enq_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enq_valid) begin
+      store_channel <= enq_channel;
+      store_slot    <= enq_slot;
+      store_grant   <= enq_queued;
+    end
   end
 
   // ===========================================================================
@@ -247,7 +276,7 @@ module ftr_grant
   always_comb begin
     access      = ACCESS_NONE;
     access_lane = lane_first;
-    if (enq_valid) begin
+    if (store_valid) begin
       access = ACCESS_ENQUEUE;
     end else if (det_stage_valid) begin
       access = ACCESS_DET;
@@ -279,11 +308,9 @@ module ftr_grant
   logic   [WORD_W-1:0] ram_rdata;
   entry_t              enq_entry;
 
-  // The registered timestamp in the enqueue cycle is ts_tick of the acceptance cycle.
   always_comb begin
-    enq_entry                = '0;
-    enq_entry.grant          = enq_grant;
-    enq_entry.grant.accepted = now_tick;
+    enq_entry       = '0;
+    enq_entry.grant = store_grant;
   end
 
   always_comb begin
@@ -294,7 +321,7 @@ module ftr_grant
     case (access)
       ACCESS_ENQUEUE: begin
         ram_we    = 1'b1;
-        ram_addr  = {WORD_ENTRY, enq_channel, enq_slot};
+        ram_addr  = {WORD_ENTRY, store_channel, store_slot};
         ram_wdata = WORD_W'(enq_entry);
       end
       ACCESS_DET: begin
@@ -684,8 +711,8 @@ module ftr_grant
       .accept              (accept),
       .accept_channel      (in_channel),
       .enqueue             (access == ACCESS_ENQUEUE),
-      .enqueue_channel     (enq_channel),
-      .enqueue_slot        (enq_slot),
+      .enqueue_channel     (store_channel),
+      .enqueue_slot        (store_slot),
       .rate_advance        (rate_advance),
       .rate_advance_channel(rate_advance_channel),
       .commit              (commit),
