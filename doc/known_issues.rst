@@ -60,13 +60,6 @@ Missed targets
        level.write_index to the expiry register, after -19.3 ps on c64bace from the input port
        ts.jump_amount, which the unit now registers. Synthesis of the unit alone meets the clock by
        +0.2 ps. Every other criterion is met and the routed netlist is proved equal (doc/layout.rst)
-   * - No negative setup slack after layout, ftr_grant at WC
-     - Missed by 38.2 ps in the third layout (make pnr-unit-ftr_grant, commit 072489d), after -44.5 ps
-       on 5476cc5 and -66.5 ps on 90eb64e. The worst path now runs from the grant port s_tdata, which
-       carries 30% of the period as input delay, through the profile lookup to the enqueue register,
-       and about 1,000 ps of it are hold buffers. The two earlier misses started at the timestamp
-       port, which the unit now registers at its input. Every other criterion is met and the routed
-       netlist is proved equal (doc/layout.rst)
 
 Surviving mutants
 =================

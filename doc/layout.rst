@@ -207,9 +207,8 @@ The figures below were measured by ``make pnr-layout-<unit>`` and ``make pnr-equ
 after the other for each unit by ``make pnr-unit-<unit>``, and collected by ``make pnr-table``. The
 Commit column gives the commit each row was laid out on. The six units whose RTL changed for the
 release were laid out again on this revision's RTL: ftr_rpt and ftr_pdet on commit 03f3c49, ftr_servo
-on c64bace, ftr_tbase on be98546, ftr_grant on 072489d and ftr_interp on 36102d5. Commit 75cff0b
-later gives ftr_grant's deadline time module another name (ftr_deadline_time, shared with
-ftr_interp) and changes no logic of the unit. ftr_tlink and ftr_tdelay (a80033f), ftr_ingest
+on c64bace, ftr_tbase on be98546, ftr_grant on 2d7e7e0 and ftr_interp on 36102d5. ftr_tlink and
+ftr_tdelay (a80033f), ftr_ingest
 (8f4833b), and ftr_mf, ftr_carrier and ftr_ted (90eb64e) hold the same RTL as this revision and were
 not laid out again. Units were laid out on two or three cores each (PNR_CORES), beside other jobs.
 Cells are the instances of the routed netlist without fill, tap and decap cells, so they include the
@@ -317,17 +316,17 @@ the layout and the proof together, on a build machine shared with other jobs.
      - 9.0
      - 03f3c49
    * - ftr_grant
-     - 149,556
+     - 142,181
      - 40
      - all
      - 0
-     - -38.2
-     - 9.2
-     - 556.0
-     - 2.0
+     - 1.0
+     - 21.4
+     - 581.3
+     - 9.3
      - proved
-     - 11.5
-     - 072489d
+     - 17.4
+     - 2d7e7e0
    * - ftr_interp
      - 128,892
      - 0
@@ -377,32 +376,28 @@ the layout and the proof together, on a build machine shared with other jobs.
      - 12.7
      - 03f3c49
 
-Ten units meet every criterion. ftr_grant and ftr_interp fail one each, setup at WC on a path from
-an input port. ftr_grant fails it in each of its three layouts. On 90eb64e its
-worst setup slack at WC was -66.5 ps, on a path from the input port ts.now, whose input delay is 781.2
-ps, through the subtraction s1_t_start - now - pre_ticks of ftr_grant_rate to u_rate.s2_lead. Commit
-5476cc5 registers the timestamp before that subtraction, and its layout missed by -44.5 ps at WC on a
-path from ts.now to the jump total of the deadline time (jump_total[43]). Commit 072489d registers the
-whole timestamp port at the unit's input, and its layout, shown in the table, misses by -38.2 ps at
-WC on a path from the grant port s_tdata through the profile lookup to the enqueue register
-(enq_grant[95]). About 1,000 ps of that path are hold buffers, 517 ps of them at the port, because
-the capture clock arrives some 500 ps after the edge at which the port's minimum delay of 0 is
-counted. Hold repair added 22,795 buffers to the unit, which is most of the growth in cells. A
-layout with the grant registered before its profile lookup missed by more, with -81.6 ps of setup at
-WC on the detection port win.det_channel and -55.8 ps of hold at BC on rate.boundary_index, so that
-change was not kept. Every net
-of ftr_grant is routed, the router leaves no DRC violation in it, its hold slacks and its BC setup
-slack are positive, and its routed netlist is proved equal to its RTL. Every miss starts at an input
-port with 30% of the period outside it, which in the full block is driven by registers of another
-unit. The layout of ftr_grant on 8976c02, before the rate stage and the deadline time read the
-timestamp, met with +9.5 ps.
+Eleven units meet every criterion. ftr_interp fails one, setup at WC on a path from an input port.
+
+ftr_grant meets every criterion on 2d7e7e0, with +1.0 ps of setup slack at WC. Its worst path runs
+from the input port cfg.burst (the deadline margin) through the deadline adder of the decision to
+its output register. The layouts before it missed setup at WC, each on a path from an input port.
+On 90eb64e the miss was -66.5 ps from ts.now through the subtraction of the rate stage, and on
+5476cc5 it was -44.5 ps from ts.now to the jump total of the deadline time. Commit 072489d registers
+the whole timestamp port at the unit's input and missed by -38.2 ps from s_tdata through the profile
+lookup to the enqueue register. About 1,000 ps of that path were hold buffers, 517 ps of them at the
+port, because the capture clock arrives some 500 ps after the edge at which the port's minimum delay
+of 0 is counted. A try that registered the whole grant ahead of the lookup missed by -81.6 ps of
+setup at WC on win.det_channel and -55.8 ps of hold at BC on rate.boundary_index. Commit 2d7e7e0
+takes the grant beat, its channel and its slot into registers that load in every cycle, so the port
+drives no enable, and does the profile and minislot shift lookup and the validity checks in the next
+cycle from those registers. The grant is written to the entry RAM one cycle later than before.
 
 ftr_tbase meets every criterion. Its eight proofs took 1.5 minutes together, and the proof of
 ftr_tbase_anchor alone took 37 seconds. That proof had ended without an answer while the jump
 shift tables of the part were read past their end for a channel without a valid rate, which left
 the value open in the RTL. Commit 2d5e873 gives every rate code an entry, and the reach table of
 the drop check after a jump has one for every rate code as well. Among the units that meet, the
-tightest slacks are +23.6 ps of setup at WC (ftr_tbase) and 0.0 ps of hold. A hold slack of 0.0 ps is
+tightest slacks are +1.0 ps of setup at WC (ftr_grant) and 0.0 ps of hold. A hold slack of 0.0 ps is
 a path from an input port straight to an output port of the same unit, both of which have a minimum
 delay of 0. All twelve routed netlists are proved equal to their RTL.
 
@@ -417,7 +412,7 @@ layout misses wherever the routed input wires add a little delay.
 The six units laid out and proved on 90eb64e took 128.0 minutes of wall time between them,
 ftr_interp 47.8 of it (20.2 for the layout and 27.7 for the proof, within the 30 minutes that a proof is given). The worst
 setup slack at the address and enable pins of the RAM tiles is +112.6 ps at WC, in ftr_grant. In the
-layout of ftr_grant on 072489d it is +58.2 ps.
+layout of ftr_grant on 2d7e7e0 it is +77.9 ps.
 
 The full block is not laid out. Its timing after synthesis is given in the synthesis document.
 
