@@ -74,20 +74,6 @@ module ftr_grant
   );
 
   // ===========================================================================
-  // Burst settings
-  // ===========================================================================
-
-  // The horizon and the deadline margin are registered here, because the hold buffers at their
-  // port left too little of the cycle for the deadline adder of the decision.
-  logic [15:0] horizon;
-  logic [15:0] deadline_margin;
-
-  always_ff @(posedge clk) begin
-    horizon         <= cfg.burst.horizon;
-    deadline_margin <= cfg.burst.deadline_margin;
-  end
-
-  // ===========================================================================
   // Grant port
   // ===========================================================================
 
@@ -433,7 +419,7 @@ module ftr_grant
       .now            (now_tick),
       .jump           (jump_now),
       .jump_amount    (jump_amount),
-      .horizon        (horizon),
+      .horizon        (cfg.burst.horizon),
       .advance_valid  (rate_advance),
       .advance_channel(rate_advance_channel),
       .advance_early  (rate_advance_early),
@@ -538,8 +524,8 @@ module ftr_grant
       .last_stop      (last_stop),
       .boundary_index (rate.boundary_index),
       .boundary_recent(rate.boundary_recent),
-      .horizon        (horizon),
-      .deadline_margin(deadline_margin),
+      .horizon        (cfg.burst.horizon),
+      .deadline_margin(cfg.burst.deadline_margin),
       .now            (now_tick),
       .out_valid      (decided),
       .out_channel    (decided_channel),
