@@ -392,6 +392,16 @@ takes the grant beat, its channel and its slot into registers that load in every
 drives no enable, and does the profile and minislot shift lookup and the validity checks in the next
 cycle from those registers. The grant is written to the entry RAM one cycle later than before.
 
+The margin of ftr_grant is small, and the next paths lie on other input ports. A timing run on the
+routed netlist of 2d7e7e0 puts job0.ready to the entry states at +58 ps, anchor.change_channel to
+the write-back queue at +60 ps, s_tdata to s_tready at +69 ps and rate.switch_pending to the address
+of the entry RAM at +78 ps. Commit 94b962f also registered the horizon and the deadline margin at the
+input, which took the worst path of 2d7e7e0 away. Its layout missed by -50.4 ps of setup at WC from
+rate.switch_pending to the address of the entry RAM, by -48.5 ps of hold at BC from
+rate.boundary_index to the cut check of the decision (s4_start_behind_cut) and by -0.2 ps of hold at
+WC, with 149,665 cells, although its routed netlist was proved equal. The change was reverted, and
+the RTL at the head of this revision is that of 2d7e7e0.
+
 ftr_tbase meets every criterion. Its eight proofs took 1.5 minutes together, and the proof of
 ftr_tbase_anchor alone took 37 seconds. That proof had ended without an answer while the jump
 shift tables of the part were read past their end for a channel without a valid rate, which left
