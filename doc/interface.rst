@@ -888,7 +888,8 @@ Registers that configure profiles, coefficients and preambles may be written at 
 the rate, coefficient set, WINDOW_PRE and WINDOW_POST of its profile when it is accepted, because its
 rate boundary is planned while it is queued. It takes every other profile field and the first 32
 symbols of its preamble when it reaches the head of the window queue. A write therefore affects only
-grants accepted, or reaching the head, afterwards.
+grants accepted, or reaching the head, afterwards. A grant accepted while the APB transfer that writes
+its profile or its channel's MINISLOT_SHIFT is in progress may take the old or the new value.
 
 Preamble symbols 32 and up of a longer preamble are read from the store when they are demodulated. The
 store words that hold them must not be rewritten while a grant of that profile is between the head of

@@ -49,9 +49,9 @@ RAM), and meets the 2.604 ns clock at the slow corner with 7.6 ps to spare (make
 Synthesis trades spare time for area, and a build for speed would leave about 713 ps. The worst path
 runs from the channel register of rate stage 1 through the selected kept end plus jump_total into
 stage 2. The decision's ring distance, the worst path before its write index was registered a stage
-earlier, is no longer among the critical paths. Laid out alone on commit 072489d, the unit misses
-setup at WC by 38.2 ps on a path from s_tdata through the profile lookup to the enqueue register, of
-which about 1,000 ps are hold buffers (doc/layout.rst).
+earlier, is no longer among the critical paths. Laid out alone on commit 2d7e7e0, the unit meets
+every layout criterion, with +1.0 ps of setup at WC on a path from the deadline margin register port
+through the decision's deadline adder (doc/layout.rst).
 
 The reference symbols in word 0 take one macro column and 384 flops in the decision write-back queue
 and the lanes' entry registers, and no logic stage.
@@ -156,9 +156,17 @@ time. The rate stage uses the registered copy as it arrives and adds no register
 Conversions are still staled by ts.jump from the port, in the cycle in which the timebase applies the
 jump.
 
-The acceptance tick t_acc is written into word 0 in the enqueue cycle, one cycle after the
-acceptance, from the registered copy. It is therefore exactly ts_tick of the acceptance cycle, as the
-specification requires, and the register costs no cycle against it.
+The grant beat, its channel and its queue slot are registered as they arrive, with no enable, and the
+profile, the minislot shift and the validity checks are read from those registers in the next cycle,
+the enqueue cycle. Word 0 is written from a store register one cycle later, two cycles after the
+acceptance. The logic behind the grant port is then a channel select of the full flags only, because
+the port carries 30% of the period as input delay. A profile or MINISLOT_SHIFT write that reaches clk
+in the cycle after an acceptance can thus be taken by that grant, which the specification allows
+while the write's APB transfer is in progress.
+
+The acceptance tick t_acc is taken from the registered timestamp in the enqueue cycle, one cycle after
+the acceptance. It is therefore exactly ts_tick of the acceptance cycle, as the specification
+requires.
 
 Rate stage
 ----------
@@ -384,7 +392,7 @@ The entry RAM serves one access per cycle with this fixed priority.
      - Access
    * - 1
      - Enqueue
-     - Write word 0, in the cycle after acceptance
+     - Write word 0, two cycles after acceptance
    * - 2
      - Detection record
      - Write word 1
