@@ -41,6 +41,9 @@ The tests below fail on the release RTL and are listed with the status ``known``
 
    * - Test
      - Reason
+   * - slip_pending
+     - A sync slip of one old-rate sample while a rate switch is pending is counted three times, and
+       the later burst is ranged one new-rate sample off
    * - horizon_hold
      - A grant 67 samples beyond the write index plus HORIZON at the head of the window queue is
        searched instead of reported early. The early check is made when the window is placed, which

@@ -1106,10 +1106,11 @@ receiver makes on the same samples.
 Probes of the weaknesses
 ------------------------
 
-dv/tb/probe_cases.py writes one case for each of five weaknesses of doc/known_issues.rst, with the
-hand-made case writer (slip_switch) or the reference model's case builder at Es/N0 = 40 dB (the
-others). Where the specification leaves a flag free, the grant is listed in flagged.txt and must be
-either right or flagged. The cases are listed below.
+dv/tb/probe_cases.py writes cases of the weaknesses of doc/known_issues.rst and of rate switch
+corners found while probing them, with the hand-made case writer (slip_switch and slip_pending) or
+the reference model's case builder at Es/N0 = 40 dB (the others). Where the specification leaves a
+flag free, the grant is listed in flagged.txt and must be either right or flagged. The cases are
+listed below.
 
 .. list-table:: Probes of the weaknesses
    :header-rows: 1
@@ -1140,6 +1141,12 @@ either right or flagged. The cases are listed below.
      - Eight back-to-back one-minislot grants of 32 symbols per channel, at k = 1 and at k = 2 with
        MINISLOT_SHIFT 1, windows of 14 symbols each side, so each first position lies one sample
        from the late limit at its predecessor's close. Each must be found or late
+   * - slip_pending
+     - Two channels plan a switch from k = 1 to k = 2 at once. After the earlier burst the
+       channelizer drops one old-rate sample (channel 0) or repeats one (channel 1), 40 ticks before
+       a sync beat on the 512-tick grid and 68 ticks before the boundary. The first new-rate sample
+       carries sync at its slipped index. One slip must be counted per channel and the later burst,
+       which ends before the next sync beat, ranged within 0.05 symbol
 
 Soft symbols against the model
 ------------------------------

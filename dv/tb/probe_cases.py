@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # =============================================================================
 # probe_cases.py
-# Writes the top-level cases of the listed weaknesses
+# Writes the top-level probe cases
 # =============================================================================
 
 import argparse
@@ -116,12 +116,15 @@ SLIP_LATER_WINDOW = (16, 4)
 
 
 def slipped_plan(plan):
-    """plan_channel that leaves out the samples listed in a channel's slips."""
+    """plan_channel that leaves out the samples listed in a channel's slips and sends its repeats twice."""
 
     def planned(case, channel):
         instants, rates, starts = plan(case, channel)
         keep = ~np.isin(instants, getattr(channel, "slips", ()))
-        return instants[keep], rates[keep], starts[keep]
+        instants, rates, starts = instants[keep], rates[keep], starts[keep]
+        twice = np.flatnonzero(np.isin(instants, getattr(channel, "repeats", ())))
+        return (np.insert(instants, twice, instants[twice]), np.insert(rates, twice, rates[twice]),
+                np.insert(starts, twice, False))
 
     return planned
 
@@ -168,6 +171,73 @@ def check_slip_switch(case):
         start = channel.bursts[1].t_start - SLIP_LATER_WINDOW[0] * 4
         if (boundary, k) != (start - 4, 2) or start % (1 << SLIP_SYNC_SHIFT):
             raise ValueError(f"channel {channel.number}: boundary {boundary} for window start {start}")
+
+
+# =============================================================================
+# Sync slip while a rate switch is pending
+# =============================================================================
+
+# Sync grid of 512 ticks, with one beat between the slip and the boundary and
+# the next one after the later burst
+PENDING_SYNC_SHIFT = 9
+PENDING_LEAD_TICKS = 1600
+PENDING_SPACING_TICKS = 1024
+
+# Instants from the sync beat g that shows the slip: the earlier grant at k = 1,
+# whose latest end lies at g - 120, the slipped sample, and the later grant at
+# k = 2, whose window starts at g + 176, so the boundary is the midpoint g + 28
+PENDING_FIRST_START = -256
+PENDING_SLIP = -40
+PENDING_LATER_START = 192
+PENDING_BOUNDARY = 28
+
+
+def slip_pending():
+    """Channelizer slip of one old-rate sample while a switch from k = 1 to k = 2 is pending.
+
+    Both grants of a channel are accepted at once, so the later one is
+    planned with its boundary well ahead. After the earlier burst the
+    channelizer drops one sample (channel 0) or sends one twice (channel 1),
+    40 ticks before the sync beat on the 512-tick grid that shows it, and
+    68 ticks before the boundary. That beat must move the anchor and count
+    one slip. The first new-rate sample carries sync at its slipped index,
+    which the moved anchor gives as n_R, so it counts none. The later burst,
+    whose window and last sample come before the next sync beat, must be
+    ranged from the moved anchor.
+    """
+    case = hand_cases.Case("slip_pending", ts_start=0x0740_0000, sync_shift=PENDING_SYNC_SHIFT)
+    grid = 1 << PENDING_SYNC_SHIFT
+    first = math.ceil((case.ts_start + PENDING_LEAD_TICKS) / grid) * grid
+    for number in range(2):
+        channel = hand_cases.Channel(number, k=1, profile=0)
+        beat = first + number * PENDING_SPACING_TICKS
+        earlier = hand_cases.Burst(tag=0x0601 + 0x10 * number, length=64,
+                                   arrivals=[(-0.3 + 0.2 * number, 1.0)])
+        later = hand_cases.Burst(tag=0x0602 + 0x10 * number, length=64,
+                                 arrivals=[(0.4 - 0.3 * number, 1.0)], mode=(2, 1, 0, 0))
+        earlier.t_start = beat + PENDING_FIRST_START
+        later.t_start = beat + PENDING_LATER_START
+        for burst in (earlier, later):
+            burst.minislot = burst.t_start // 64
+        channel.bursts += [earlier, later]
+        if number == 0:
+            channel.slips = (beat + PENDING_SLIP,)
+        else:
+            channel.repeats = (beat + PENDING_SLIP,)
+        channel.sync_beat = beat
+        case.channels.append(channel)
+        case.keys[f"sync_slips_{number}"] = 1
+    return case
+
+
+def check_slip_pending(case):
+    for channel in case.channels:
+        boundary, k = case.boundaries[channel.number][0]
+        if (boundary, k) != (channel.sync_beat + PENDING_BOUNDARY, 2):
+            raise ValueError(f"channel {channel.number}: boundary {boundary} for sync beat "
+                             f"{channel.sync_beat}")
+        if channel.bursts[1].grant_cycle > case.cycle_of(channel.sync_beat + PENDING_SLIP):
+            raise ValueError(f"channel {channel.number}: later grant offered after the slip")
 
 
 # =============================================================================
@@ -419,11 +489,12 @@ MODEL_CASES = {
 
 HAND_CASES = {
     "slip_switch": (slip_switch, check_slip_switch),
+    "slip_pending": (slip_pending, check_slip_pending),
 }
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write the cases of the listed weaknesses.")
+    parser = argparse.ArgumentParser(description="Write the top-level probe cases.")
     default_out = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..",
                                                 "tests", "cases"))
     parser.add_argument("--out", default=default_out)
