@@ -312,7 +312,8 @@ HOLD_MARGIN = 64
 
 
 class HorizonCase(stress_cases.StressCase):
-    """Takes the listed grants as planned and found, whatever the model's own early rule says."""
+    """Takes the listed grants as planned, because the model judges rate planning at the offer and
+    not after the switch pending on the channel."""
 
     def immediate(self, slot, profile):
         if slot.grant.tag in getattr(self, "held", ()):
@@ -321,15 +322,16 @@ class HorizonCase(stress_cases.StressCase):
 
 
 def horizon_hold():
-    """Set change planned for a grant 90 ticks inside the horizon, which is then early.
+    """Set change planned for a grant 90 ticks inside the horizon, beyond it when offered.
 
     HORIZON is 1,024 samples. Channel 0 has a latency of 30 ticks and a
     calibration of 127 ticks, so B (set 1), offered when its earliest window
-    start lies 90 ticks inside the horizon, plans a boundary, and at the head
-    of the window queue its window start lies 67 samples beyond the write index
-    plus HORIZON and it is reported early. Its switch stays pending until the
-    boundary, and C and D (set 1), offered with it, are planned only after the
-    switch is installed. B has no burst. Every grant must be reported once, in order, and the
+    start lies 90 ticks inside the horizon, plans a boundary while its first
+    window position lies more than HORIZON above the write index. Its window
+    opens only after its switch is installed, when that position is well
+    within reach, so B is searched. B has no burst, so it is reported not
+    found with its 64 symbols. C and D (set 1), offered with B, are planned
+    after the install. Every grant must be reported once, in order, and the
     found ones within the report latency of the specification. Channel 1
     carries grants of set 0 through the same time.
     """
@@ -343,7 +345,6 @@ def horizon_hold():
     built.channel(0, latency=HOLD_LATENCY, calibration=HOLD_CALIBRATION)
     built.channel(1, latency=float(rng.uniform(2.0, 30.0)), calibration=int(rng.integers(-400, 400)))
     first = built.first_instant(0)
-    calibration = HOLD_CALIBRATION / 256
 
     a = built.grant(0, 0x0D01, 300, 64, DATA, 0, offer=200)
     arrive(a, rng.uniform(-4, 4))
@@ -364,25 +365,29 @@ def horizon_hold():
         arrive(slot, rng.uniform(-4, 4))
     built.build()
 
-    # The model reports B early at its offer, which leaves out its boundary, so it is computed here
+    # Horizon at planning in ticks, first position against the write index at the offer and install
+    if b.immediate or b.boundary is None:
+        raise ValueError(f"B is reported at once (flags {b.immediate:04x}) or plans no boundary")
     plan_tick = first + b.offer + HOLD_LATENCY
     inside = HOLD_HORIZON - (t_b - 8 - plan_tick)
-    beyond = (t_b + calibration - 8) - (plan_tick - HOLD_LATENCY) - HOLD_HORIZON
-    latest = first + a.x + 8 + 2 * a.grant.length
-    boundary = model_rate.boundary(latest, t_b + calibration - 8, math.floor(plan_tick), 1)
-    installed = boundary + HOLD_LATENCY + 4
-    if b.immediate != expect.EARLY or inside < HOLD_MARGIN + 20 or beyond < HOLD_MARGIN:
-        raise ValueError(f"B lies {inside} ticks inside the horizon and {beyond} samples beyond it")
+    position = b.span[0] + 8
+    beyond = position - (b.offer + 1) - HOLD_HORIZON
+    installed = b.boundary + HOLD_LATENCY + 4
+    reach = position - (math.floor(b.boundary + 4 - first) + 1)
+    if inside < HOLD_MARGIN + 20 or beyond < HOLD_MARGIN or reach > HOLD_HORIZON - HOLD_MARGIN:
+        raise ValueError(f"B lies {inside} ticks inside the horizon at planning, {beyond} samples "
+                         f"beyond it at its offer and {reach} samples ahead at the install")
     for slot in later:
         start = first + slot.span[0]
         ahead = start - installed
         if not 2 * HOLD_MARGIN < ahead < HOLD_HORIZON - HOLD_MARGIN - HOLD_LATENCY:
             raise ValueError(f"grant {slot.grant.tag} starts {ahead} ticks after the install")
-    print(f"horizon_hold: B {inside:.0f} ticks inside at planning, {beyond:.0f} samples beyond at "
-          f"the head, switch installed {installed - plan_tick:.0f} ticks after planning")
+    print(f"horizon_hold: B {inside:.0f} ticks inside at planning, first position {beyond:.0f} samples "
+          f"beyond at its offer and {reach:.0f} ahead at the install, "
+          f"{installed - plan_tick:.0f} ticks after planning")
 
     built.deadlines = {(s.grant.channel, s.grant.tag): report_deadline(built, s)
-                       for s in built.slots if not s.immediate}
+                       for s in built.slots if not s.immediate and s.arrivals}
     return built
 
 

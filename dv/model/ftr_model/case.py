@@ -18,6 +18,8 @@ GRANT_LEAD_SAMPLES = 2
 TAIL_SAMPLES = 64
 RULE_MARGIN = 50
 PLAN_MARGIN_TICKS = 64
+OPEN_LEAD_TICKS = 256
+CLOSE_SAMPLES = 69
 SILENT_GRANT_CYCLE = 4000
 UNIT_POINT = 5793
 SYMBOL_TOLERANCE = 819
@@ -65,6 +67,8 @@ class Slot:
     boundary: float = None  # case timeline instant of the grant's rate switch
     planned: bool = True  # False where the grant is late or early at rate planning
     restart: bool = False  # first grant of its channel after a clk reset
+    after: float = None  # window stop of the channel's previous searched grant
+    head_early: bool = False  # early at its window opening but not at rate planning
 
 
 @dataclass
@@ -158,6 +162,7 @@ class Case:
             lo = max(lo, last_stop.get(g.channel, lo))
             slot.span = (lo, max(hi, lo))
             slot.cut, slot.boundary = False, None
+            slot.after, slot.head_early = last_stop.get(g.channel), False
             slot.immediate = self.immediate(slot, profile)
             if slot.immediate:
                 continue
@@ -199,8 +204,8 @@ class Case:
                 state.pop(g.channel, None)
             channel = state.setdefault(g.channel, dict(mode=None, last=None, installed=None, ready=-math.inf,
                                                         noticed=False))
-            # A grant found unanchored at the head of the queue was planned like any other
-            if slot.immediate & ~expect.UNANCHORED or not slot.planned:
+            # A grant found unanchored or early at the head of the queue was planned like any other
+            if slot.immediate & ~expect.UNANCHORED and not slot.head_early or not slot.planned:
                 if channel["mode"] is None:
                     channel["mode"] = mode
                 continue
@@ -221,7 +226,7 @@ class Case:
                 tick = rate.boundary(end, window_start, accepted, m)
                 channel["noticed"] = tick == rate.grid_ceil(accepted + rate.NOTICE_TICKS, m)
                 if tick - (self.time_at_cycle(planned) + shift) < rate.PLAN_LEAD_TICKS:
-                    slot.immediate = slot.immediate or expect.LATE
+                    slot.immediate = expect.LATE if slot.head_early else slot.immediate or expect.LATE
                     continue
                 floor = -math.inf if end is None else rate.grid_ceil(end, m) - shift
                 before = 1 << (reference[0] - 1)
@@ -237,6 +242,10 @@ class Case:
                     channel["ready"] = dropped
                     continue
                 channel["installed"] = (slot.boundary - first) / period
+
+                # The window waits for the install, which can bring the grant back within reach
+                if slot.head_early and not self.beyond_horizon(slot, (slot.boundary + 4 - first) / period):
+                    raise ValueError(f"grant {g.tag} is early before its switch is installed but not after")
                 channel["ready"] = ((slot.boundary + config.latency + 4 - self.ts_start)
                                     * CYCLES_PER_TICK)
             channel["mode"] = mode
@@ -282,13 +291,33 @@ class Case:
         behind = 62 * period
         if most + behind < -PLAN_MARGIN_TICKS or start + 62 + RULE_MARGIN < written:
             return expect.LATE
-        if least > reach + PLAN_MARGIN_TICKS or start > written + self.regs.horizon + RULE_MARGIN:
+        if least > reach + PLAN_MARGIN_TICKS:
             return expect.EARLY
         if least + behind <= PLAN_MARGIN_TICKS or most >= reach - PLAN_MARGIN_TICKS:
             raise ValueError(f"grant {g.tag} is too close to the late or early limit at rate planning")
-        if start + 62 - RULE_MARGIN < written or start > written + self.regs.horizon - RULE_MARGIN:
-            raise ValueError(f"grant {g.tag} is too close to the late or early limit")
-        return 0
+        if start + 62 - RULE_MARGIN < written:
+            raise ValueError(f"grant {g.tag} is too close to the late limit")
+
+        # Offer, opening time and predecessor's close, in input samples presented
+        lead = (OPEN_LEAD_TICKS + config.calibration / 256 + config.latency) / period
+        opens = max(slot.offer, slot.x - pre - lead, -math.inf if slot.after is None
+                    else slot.after + CLOSE_SAMPLES)
+        slot.head_early = self.beyond_horizon(slot, opens)
+        return expect.EARLY if slot.head_early else 0
+
+    def beyond_horizon(self, slot, index):
+        """Early rule at the window opening, with the channel's last presented sample index.
+
+        The first position is in filtered-sample indices, 8 above the window
+        start, and the window opens up to 64 ticks after the instant given.
+        """
+        period = 1 << (self.regs.profiles[slot.grant.profile].k - 1)
+        ahead = slot.span[0] + 8 - (math.floor(index) + 1)
+        if ahead > self.regs.horizon + PLAN_MARGIN_TICKS / period + RULE_MARGIN:
+            return True
+        if ahead > self.regs.horizon - RULE_MARGIN:
+            raise ValueError(f"grant {slot.grant.tag} is too close to the early limit")
+        return False
 
     def build(self):
         self.place()

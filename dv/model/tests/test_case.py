@@ -119,6 +119,28 @@ def test_window_start_far_behind_the_timestamp_is_late():
     assert case.immediate(slot, case.regs.profiles[0]) == expect.LATE
 
 
+def opening_case(horizon, offer):
+    case = Case("opening", seed=1, esn0_db=30.0)
+    case.profile(0, k=1)
+    case.regs.horizon = horizon
+    case.channel(0, latency=100.0, calibration=127 * 256)
+    slot = case.grant(0, 0x903, 1000, 64, expect.CLASS_DATA, 0, offer=offer)
+    case.place()
+    return slot
+
+
+def test_first_position_beyond_the_horizon_at_the_offer_is_not_early():
+    # 732 samples ahead at the offer, but the window opens 256 ticks before its start, when the
+    # first position lies 256 + calibration + latency + 8 samples ahead
+    slot = opening_case(600, 450)
+    assert slot.immediate == 0 and not slot.head_early
+
+
+def test_first_position_beyond_the_horizon_at_the_window_opening_is_early():
+    slot = opening_case(300, 740)
+    assert slot.immediate == expect.EARLY and slot.head_early
+
+
 def test_invalid_and_empty_reports():
     profile = Profile()
     bad = expect.Grant(0, 0, 7, 0, 64, expect.CLASS_RESERVED, 0)
