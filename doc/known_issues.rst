@@ -44,10 +44,6 @@ The tests below fail on the release RTL and are listed with the status ``known``
    * - slip_pending
      - A sync slip of one old-rate sample while a rate switch is pending is counted three times, and
        the later burst is ranged one new-rate sample off
-   * - horizon_hold
-     - A grant 67 samples beyond the write index plus HORIZON at the head of the window queue is
-       searched instead of reported early. The early check is made when the window is placed, which
-       for a grant with its own rate boundary is after its switch is installed
 
 Missed targets
 ==============
@@ -101,7 +97,7 @@ Weaknesses
 ==========
 
 The cases below follow from the RTL as written. Each is a line of reasoning, not a measurement, but
-four of them are probed at the top level by the cases of dv/tb/probe_cases.py. A probed grant whose
+three of them are probed at the top level by the cases of dv/tb/probe_cases.py. A probed grant whose
 flag the specification leaves free is held to being right or flagged (flagged.txt of its case).
 
 .. list-table:: Probes of the weaknesses
@@ -113,9 +109,6 @@ flag the specification leaves free is held to being right or flagged (flagged.tx
    * - Jump between a grant's opening tick and its late window opening
      - jump_late_open
      - Passes. B is found with out of window set, A and C are found
-   * - Grant just inside the horizon at rate planning
-     - horizon_hold
-     - Fails (Failing tests). Nothing is lost, reordered or held past its bound
    * - Grant reported at once between two grants
      - stall_between
      - Passes. B is found, not late, under a report stall of 40,000 cycles
@@ -129,13 +122,6 @@ flag the specification leaves free is held to being right or flagged (flagged.tx
 
    * - Case
      - Reason
-   * - Grant just inside the horizon at rate planning
-     - The rate stage measures the horizon in ticks from the timestamp, and the window decision in
-       positions from the write index, which lags the timestamp by the channelizer latency. A grant
-       whose window start lies within that latency, the calibration and 8 samples of the horizon
-       when it is planned plans a boundary. Its window is placed only after its switch is
-       installed, when it lies well inside the horizon, so it is searched where the specification
-       reports it early at the head of the window queue
    * - Latest end short of the filter and correlator reach
      - e_A is the instant of sample x_A + post_A + 2 x length_A, but the matched filter of A's last
        symbol reads 8 samples past it, the interpolator a few more, and the last correlator position

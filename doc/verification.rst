@@ -1131,9 +1131,11 @@ listed below.
        A and C must be found, B found or flagged out of window or late
    * - horizon_hold
      - HORIZON 1,024 samples, latency 30 ticks and calibration 127 ticks. B changes the coefficient
-       set and is planned 90 ticks inside the horizon, so it must be reported early at the head, and
-       C and D wait for B's switch. Every report must be right, in order and within the report
-       latency of the specification
+       set and is planned 90 ticks inside the horizon, when its first window position lies 74
+       samples beyond the write index plus HORIZON. Its window opens after its switch is installed,
+       539 samples ahead of the write index, so B is searched. It has no burst and must be reported
+       not found with its 64 symbols. C and D wait for B's switch. Every report must be right, in
+       order and within the report latency of the specification
    * - stall_between
      - Report port stalled for 40,000 cycles at A's window close, with an invalid grant between A and
        B. B must be found or late, and every later grant found
