@@ -298,7 +298,7 @@ class Case:
         if start + 62 - RULE_MARGIN < written:
             raise ValueError(f"grant {g.tag} is too close to the late limit")
 
-        # Offer, opening time and predecessor's close, in input samples presented
+        # Last sample presented at the offer, the opening time or the predecessor's close
         lead = (OPEN_LEAD_TICKS + config.calibration / 256 + config.latency) / period
         opens = max(slot.offer, slot.x - pre - lead, -math.inf if slot.after is None
                     else slot.after + CLOSE_SAMPLES)
