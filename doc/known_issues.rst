@@ -32,18 +32,7 @@ MELD loop's self-noise takes its timing up to 0.109 sample off the true instants
 holds at the reset data-loop gains, and a burst whose data loop runs above them is held within 0.03
 of the float receiver at 60 dB as well. ted_soft_60db passes under that rule, with every soft symbol
 within 11 (in Q2.13) of the float receiver's, and ted_soft_60db_reset runs the same burst at the
-reset gains within 0.1 of the points (largest 0.097, make test).
-
-The tests below fail on the release RTL and are listed with the status ``known``.
-
-.. list-table:: Failing tests
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - slip_pending
-     - A sync slip of one old-rate sample while a rate switch is pending is counted three times, and
-       the later burst is ranged one new-rate sample off
+reset gains within 0.1 of the points (largest 0.097, make test). No test is known to fail.
 
 Missed targets
 ==============
