@@ -70,7 +70,6 @@ module ftr_tbase_anchor
 
   localparam int LATENCY_FRAC_W = 8;
   localparam int LATENCY_TOP = 32;
-  localparam int HALF_SAMPLE = 1 << (IDX_FRAC_W - 1);
 
   // A pending rate switch is installed this many ticks after its boundary plus the channel
   // latency, so every old-rate sample has passed coefficient selection in the MF by then. The
@@ -127,13 +126,18 @@ module ftr_tbase_anchor
   logic  [           IDX_W-1:0]                 rate_switch_index;
   logic                                         rate_anchored;
 
+  // sync beat that slipped the current anchor
+  logic                                         slip_current;
+
+  assign slip_current = sync_slip && !sync_to_pending && !sync_installed;
+
   // A jump after a boundary's conversion to NCO time is applied at its write. One in the write
   // cycle itself reaches the written switch through the shift of pending switches. A request
   // that arrives with ts.jump was planned before the jump, so it is converted with the previous
   // jump total and shifted like the others.
-  logic  [       RATE_STAGES:1]                 rate_jumped;
-  logic  [          TICK_W-1:0]                 rate_jump_tick;
-  logic  [          FRAC_W-1:0]                 rate_jump_frac_neg;
+  logic [RATE_STAGES:1] rate_jumped;
+  logic [   TICK_W-1:0] rate_jump_tick;
+  logic [   FRAC_W-1:0] rate_jump_frac_neg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -186,8 +190,29 @@ module ftr_tbase_anchor
   assign core_channel = rate_channel[1];
   assign core_time = rate_bound[1];
 
+  // A slip of the request's channel between the anchor read in stage 1 and the write in stage 5
+  // has moved the anchor that n_R was taken from. Slips in stages 1 to 3 are summed beside the
+  // request and added with the rounding, and one in stage 4 is held for the written switch.
+  logic [RATE_STAGES-1:2][IDX_W-1:0] rate_slip;
+  logic [RATE_STAGES-2:1]            rate_slip_here;
+
+  always_comb begin
+    for (int s = 1; s <= RATE_STAGES - 2; s++) begin
+      rate_slip_here[s] = slip_current && rate_valid[s] && (rate_channel[s] == sync_channel_last);
+    end
+  end
+
   always_ff @(posedge clk) begin
-    rate_switch_index <= IDX_W'((core_out_index + IDX_FIX_W'(HALF_SAMPLE)) >> IDX_FRAC_W);
+    rate_slip[2] <= rate_slip_here[1] ? sync_delta : '0;
+    for (int s = 3; s <= RATE_STAGES - 1; s++) begin
+      rate_slip[s] <= rate_slip_here[s-1] ? rate_slip[s-1] + sync_delta : rate_slip[s-1];
+    end
+  end
+
+  // nearest sample, a tie rounded up, plus the slips
+  always_ff @(posedge clk) begin
+    rate_switch_index <= core_out_index[IDX_FRAC_W+:IDX_W] + rate_slip[RATE_STAGES-1] +
+        IDX_W'(core_out_index[IDX_FRAC_W-1]);
     rate_anchored <= core_out_anchored;
   end
 
@@ -377,56 +402,62 @@ module ftr_tbase_anchor
   // A slip of the current anchor moves the channel's pending switch by the same number of
   // samples, so the first new-rate sample still confirms the boundary. Where a jump's shift, a
   // move past the jump or a rate write reaches that switch in the same cycle, the move is held
-  // and added one cycle later. Every switch shares one adder, and the held move has it first.
-  logic                carry_new;
-  logic                carry_held;
-  logic [    CH_W-1:0] carry_held_channel;
-  logic [   IDX_W-1:0] carry_held_delta;
-  logic [    CH_W-1:0] carry_channel;
-  logic [   IDX_W-1:0] carry_delta;
-  logic [   IDX_W-1:0] carry_index;
-  logic                carry_met;
-  logic                carry_apply;
-  logic [CHANNELS-1:0] carry_settling;
+  // per channel and added in the next cycle that is free. A held move is added before a new one
+  // of its channel, which then waits a cycle.
+  logic                           carry_new;
+  logic [CHANNELS-1:0]            carry_held;
+  logic [CHANNELS-1:0][IDX_W-1:0] carry_amount;
+  logic [   IDX_W-1:0]            carry_sum;
+  logic [CHANNELS-1:0]            carry_here;
+  logic [CHANNELS-1:0]            carry_met;
+  logic [CHANNELS-1:0]            carry_apply;
 
   // A switch installed in the beat's own cycle has already copied pend_index, so a carry then
   // reaches only the stale copy. The install is left out of the condition to keep it off the
-  // install path.
-  assign carry_new = sync_slip && !sync_to_pending && !sync_installed &&
-      (pend_valid[sync_channel_last] || (rate_valid[RATE_STAGES] && rate_anchored &&
-      (rate_channel[RATE_STAGES] == sync_channel_last)));
+  // install path. A request in stage 4 is about to be written, so its slip is held for it.
+  assign carry_new = slip_current && (pend_valid[sync_channel_last] ||
+      (rate_valid[RATE_STAGES] && rate_anchored &&
+      (rate_channel[RATE_STAGES] == sync_channel_last)) ||
+      (rate_valid[RATE_STAGES-1] && core_out_anchored &&
+      (rate_channel[RATE_STAGES-1] == sync_channel_last)));
 
-  assign carry_channel = carry_held ? carry_held_channel : sync_channel_last;
-  assign carry_delta = carry_held ? carry_held_delta : sync_delta;
-  assign carry_index = pend_index[carry_channel] + carry_delta;
-  assign carry_met = shift_apply[carry_channel] || move_left[carry_channel] ||
-      (rate_valid[RATE_STAGES] && (rate_channel[RATE_STAGES] == carry_channel));
-  assign carry_apply = (carry_held || carry_new) && !carry_met;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      carry_held <= 1'b0;
-    end else begin
-      carry_held <= (carry_new && (carry_held || carry_met)) || (carry_held && carry_met);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (carry_new) begin
-      carry_held_channel <= sync_channel_last;
-      carry_held_delta   <= sync_delta;
-    end
-  end
+  // second slip of a channel while its switch is met
+  assign carry_sum = carry_amount[sync_channel_last] + sync_delta;
 
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
-      carry_settling[c] = carry_held && (carry_held_channel == CH_W'(c));
+      carry_here[c] = carry_new && (sync_channel_last == CH_W'(c));
+      carry_met[c] = shift_apply[c] || move_left[c] ||
+          (rate_valid[RATE_STAGES] && (rate_channel[RATE_STAGES] == CH_W'(c))) ||
+          (rate_valid[RATE_STAGES-1] && (rate_channel[RATE_STAGES-1] == CH_W'(c)));
+      carry_apply[c] = (carry_held[c] || carry_here[c]) && !carry_met[c];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      carry_held <= '0;
+    end else begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        carry_held[c] <= (carry_here[c] && (carry_held[c] || carry_met[c])) ||
+            (carry_held[c] && carry_met[c]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (carry_here[c] && carry_held[c] && carry_met[c]) begin
+        carry_amount[c] <= carry_sum;
+      end else if (carry_here[c]) begin
+        carry_amount[c] <= sync_delta;
+      end
     end
   end
 
   // no install while a jump or a held slip is still being applied to the channel's switch
   assign settling = shift_due | shift_apply | check_due | check_ready | move_left | move_drop |
-      carry_settling;
+      carry_held;
 
   // ===========================================================================
   // Anchor updates
@@ -519,8 +550,8 @@ module ftr_tbase_anchor
         end
 
         // slip carried to the pending switch
-        if (carry_apply && (carry_channel == CH_W'(c))) begin
-          pend_index[c] <= carry_index;
+        if (carry_apply[c]) begin
+          pend_index[c] <= pend_index[c] + (carry_held[c] ? carry_amount[c] : sync_delta);
         end
 
         // A request on a channel without a usable anchor takes effect at once. An anchor taken

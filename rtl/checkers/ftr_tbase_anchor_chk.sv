@@ -19,9 +19,8 @@ module ftr_tbase_anchor_chk
     input logic [CHANNELS-1:0]             switch_dropped,
     input logic [CHANNELS-1:0]             move_left,
     input logic [CHANNELS-1:0][  TS_W-1:0] pend_bound,
-    input logic                            carry_new,
-    input logic                            carry_held,
-    input logic                            carry_met,
+    input logic [CHANNELS-1:0]             carry_held,
+    input logic [CHANNELS-1:0]             carry_met,
     input logic                            install,
     input logic                            install_held
 );
@@ -57,13 +56,14 @@ module ftr_tbase_anchor_chk
   // Slips carried to a pending switch
   // ===========================================================================
 
-  // A held slip is added before another one needs the hold, and never after its switch is
-  // installed.
-  a_carry_single :
-  assert property (carry_held && carry_met |-> !carry_new);
+  // A held slip stays held while its switch is met, and is added before the switch is installed.
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_carry
+    a_carry_kept :
+    assert property (carry_held[c] && carry_met[c] |=> carry_held[c]);
+  end
 
   a_carry_before_install :
-  assert property (carry_held |-> !(install && install_held));
+  assert property (install |-> !install_held);
 
 endmodule
 
@@ -81,9 +81,8 @@ bind ftr_tbase_anchor ftr_tbase_anchor_chk #(
     .switch_dropped(switch_dropped),
     .move_left     (move_left),
     .pend_bound    (pend_bound),
-    .carry_new     (carry_new),
     .carry_held    (carry_held),
     .carry_met     (carry_met),
     .install       (install),
-    .install_held  (install_channel == carry_held_channel)
+    .install_held  (carry_held[install_channel])
 );
