@@ -1240,7 +1240,8 @@ module tb_ftr_tbase;
   int carry_held_move = 0;
 
   always @(posedge clk) begin
-    if (rst_n && dut.u_anchor.carry_new && dut.u_anchor.carry_met && !dut.u_anchor.carry_held) begin
+    if (rst_n && dut.u_anchor.carry_new && dut.u_anchor.carry_met[dut.u_anchor.sync_channel_last] &&
+        !dut.u_anchor.carry_held[dut.u_anchor.sync_channel_last]) begin
       if (dut.u_anchor.shift_apply[dut.u_anchor.sync_channel_last]) begin
         carry_held_shift++;
       end
@@ -1336,7 +1337,7 @@ module tb_ftr_tbase;
 
     // beats written from 2 cycles before the shift to 9 after it
     for (int i = 0; i < JUMP_BEAT_SLOTS; i++) begin
-      offsets[i] = i - 2;
+      offsets[i] = i - 4;
     end
     slip_jump_round(0, JUMP_BEAT_SLOTS, 2000, 32'd256, offsets);
 
@@ -1353,6 +1354,152 @@ module tb_ftr_tbase;
     if (carry_held_shift == 0 || carry_held_move == 0) begin
       $error("slips held %0d times at a shift and %0d at a move, both expected", carry_held_shift,
              carry_held_move);
+      errors++;
+    end
+  endtask
+
+  // Slip beats of seven channels, each written in one cycle around its own rate request, from the
+  // cycle before the request's anchor read (stage 1) to the cycle after its write (stage 5). n_R
+  // must move by the slip wherever the write falls, and the first new-rate sample must confirm it.
+  localparam int REQUEST_CASES = 7;
+
+  longint request_read[REQUEST_CASES];
+  longint request_slip[REQUEST_CASES];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_anchor.rate_valid[1] && dut.u_anchor.rate_channel[1] < REQUEST_CASES) begin
+      request_read[dut.u_anchor.rate_channel[1]] <= cycle;
+    end
+    if (rst_n && dut.u_anchor.sync_slip && dut.u_anchor.sync_channel_last < REQUEST_CASES) begin
+      request_slip[dut.u_anchor.sync_channel_last] <= cycle;
+    end
+  end
+
+  task automatic run_sync_slip_request();
+    int                  samples [REQUEST_CASES];
+    logic   [TICK_W-1:0] boundary[REQUEST_CASES];
+    longint              planned [REQUEST_CASES];
+
+    samples = '{1, -1, 2, -2, 1, 3, -1};
+    for (int c = 0; c < CHANNELS; c++) begin
+      set_rate(c, 1, 0, '0);
+    end
+    step({32'hFFFF_FF00, 16'h0000});
+    anchor_all(10);
+
+    for (int c = 0; c < REQUEST_CASES; c++) begin
+      longint index;
+      boundary[c] = ((tick_now() + TICK_W'(3000 + 600 * c)) >> 1) << 1;
+      planned[c]  = (model_index(c, longint'(boundary[c]) << 16) + 4096) >> 13;
+
+      // A beat is written 7 cycles after its port cycle and a request reads the anchor one cycle
+      // after its own, so a beat sent 7 - c cycles ahead of the request is written in stage c.
+      stable_index(c, index);
+      for (int offset = c - 7; offset <= 0; offset++) begin
+        @(negedge clk);
+        anchor.sync_valid = (offset == c - 7);
+        rate.req_valid    = (offset == 0);
+        if (offset == c - 7) begin
+          anchor.sync_channel = CHANNEL_W'(c);
+          anchor.sync_index   = IDX_W'(index + samples[c]);
+          sync_expect_change  = 1'b1;
+        end
+        if (offset == 0) begin
+          rate.req_channel  = CHANNEL_W'(c);
+          rate.req_k        = K_W'(2);
+          rate.req_coef_set = COEF_SET_W'(1);
+          rate.req_boundary = boundary[c];
+          rate.req_slack    = SLACK_NONE;
+          rate.req_open     = tick_now();
+        end
+      end
+      @(negedge clk);
+      anchor.sync_valid = 1'b0;
+      rate.req_valid    = 1'b0;
+      wait_cycles(12);
+
+      // a sync write and a rate write of one channel in one cycle raise one change event
+      if (c == 5) begin
+        writes_expected[c]--;
+      end
+      if (request_slip[c] - request_read[c] != c - 1) begin
+        $error("channel %0d: slip written %0d cycles after the anchor read, %0d intended", c,
+               request_slip[c] - request_read[c], c - 1);
+        errors++;
+      end
+      pend_model[c].valid = 1'b1;
+      pend_model[c].index = planned[c] + samples[c];
+      pend_model[c].bound = longint'(boundary[c]) << 16;
+      pend_model[c].k     = 2;
+      pend_model[c].slack = longint'(SLACK_NONE) << FRAC_W;
+      pend_model[c].open  = longint'(rate.req_open);
+      if (!rate.switch_pending[c] || rate.switch_index[c] != IDX_W'(pend_model[c].index)) begin
+        $error("channel %0d: slip in stage %0d gives switch index %0d, expected %0d", c, c,
+               rate.switch_index[c], IDX_W'(pend_model[c].index));
+        errors++;
+      end
+    end
+    convert_random(300, 3000);
+
+    // first new-rate samples, presented as the timestamp passes boundary plus latency
+    for (int c = 0; c < REQUEST_CASES; c++) begin
+      logic [TICK_W-1:0] due;
+      due = boundary[c] + TICK_W'((latency[c] + 255) / 256);
+      while ($signed(
+          tick_now() - due
+      ) < 0) begin
+        @(posedge clk);
+      end
+      sync_beat(c, pend_model[c].index, 1'b0);
+    end
+    wait_cycles(38 * (64 + INSTALL_MARGIN_TICKS + 8) + 100);
+
+    for (int c = 0; c < REQUEST_CASES; c++) begin
+      if (rate.switch_pending[c] || rate.k_now[c] != K_W'(2) ||
+          rate.boundary_index[c] != IDX_W'(pend_model[c].index) || slips_seen[c] != 1) begin
+        $error("channel %0d: pending %b k %0d boundary index %0d, expected %0d, %0d slips", c,
+               rate.switch_pending[c], rate.k_now[c], rate.boundary_index[c],
+               IDX_W'(pend_model[c].index), slips_seen[c]);
+        errors++;
+      end
+      cur_model[c] = pend_model[c];
+      pend_model[c].valid = 1'b0;
+      installed_valid[c] = 1'b1;
+      installed_index[c] = cur_model[c].index;
+    end
+    convert_random(300, 3000);
+  endtask
+
+  // Slip beats of eight channels in consecutive cycles across a jump of +1,024 ticks that leaves
+  // their switches behind, so the writes meet the shift and then the move while other channels'
+  // moves are still held. Every switch must take its own slip.
+  int carry_held_several = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_anchor.carry_new && dut.u_anchor.carry_held != '0 &&
+        !dut.u_anchor.carry_held[dut.u_anchor.sync_channel_last]) begin
+      carry_held_several++;
+    end
+  end
+
+  task automatic run_sync_slip_train();
+    int offsets[JUMP_BEAT_SLOTS];
+    for (int c = 0; c < CHANNELS; c++) begin
+      latency[c]          = 20 * 256;
+      cfg.chan[c].latency = 24'(latency[c]);
+      set_rate(c, 1, 0, '0);
+    end
+    step({32'hFFFF_FF00, 16'h0000});
+    anchor_all(10);
+
+    for (int i = 0; i < JUMP_BEAT_SLOTS; i++) begin
+      offsets[i] = i - 4;
+    end
+    slip_jump_round(0, 8, 300, 32'd1024, offsets);
+
+    if (carry_held_shift == 0 || carry_held_move == 0 || carry_held_several == 0) begin
+      $error("slips held %0d times at a shift, %0d at a move, %0d beside another",
+             carry_held_shift, carry_held_move, carry_held_several);
       errors++;
     end
   endtask
@@ -1449,6 +1596,8 @@ module tb_ftr_tbase;
       "tbase_sync_install": run_sync_install();
       "tbase_sync_slip": run_sync_slip();
       "tbase_sync_slip_jump": run_sync_slip_jump();
+      "tbase_sync_slip_request": run_sync_slip_request();
+      "tbase_sync_slip_train": run_sync_slip_train();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
