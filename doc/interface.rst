@@ -369,7 +369,9 @@ the installation is counted as a slip where it differs and moves no anchor.
 
 A beat taken against the earlier anchor that moves it while a switch is pending also moves n_R by
 n - idx(B), with idx(B) taken before the move and rounded to the nearest sample (a tie rounded up).
-The first new-rate sample then confirms the boundary at its slipped index.
+The first new-rate sample then confirms the boundary at its slipped index. n_R moves in the same way
+where the beat comes while the rate request is still being converted, and where slips of several
+channels come in consecutive cycles around a jump.
 
 A jump changes the time scale in which the ticks of queued grants are read. A grant whose search
 window opened before the jump keeps its window, its deadline and its burst on the same samples. A grant
