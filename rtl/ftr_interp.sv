@@ -246,6 +246,8 @@ module ftr_interp
 
   for (genvar lc = 0; lc < LANE_CHANNELS; lc++) begin : g_view
     logic [IDX_W-1:1] write_index;
+    logic [IDX_W-1:1] write_index_q;
+    logic             write_stable;
     logic [IDX_W-1:0] have_room;
     logic [IDX_W-1:0] have_values;
     logic [IDX_W-1:0] written_ahead;
@@ -258,6 +260,15 @@ module ftr_interp
 
     assign write_index = level.write_index[2*lc+LANE][IDX_W-1:1];
 
+    // The written words are compared from a register, which keeps the subtraction off the input
+    // port. A job expires only while the port still equals that register, so a word written in
+    // the last cycle never counts as unwritten.
+    always_ff @(posedge clk) begin
+      write_index_q <= write_index;
+    end
+
+    assign write_stable = (write_index == write_index_q);
+
     // every word up to sample base + 5 received
     assign have_room = {rcv_word[lc], 1'b0} - base[lc] - IDX_W'(SPAN_AFTER + 2)
         + IDX_W'(!base[lc][0]);
@@ -268,7 +279,7 @@ module ftr_interp
 
     // Only words not yet written to the ring can expire at the deadline. A job
     // held back by the output ports waits for the prefetch of written words.
-    assign written_ahead = {write_index, 1'b0} - base[lc];
+    assign written_ahead = {write_index_q, 1'b0} - base[lc];
     assign written_needed = (slope_needed ? 4'(SPAN_AFTER + 2) : 4'(VALUE_AFTER + 2))
         - 4'(!base[lc][0]);
     assign unwritten = $signed(written_ahead) < $signed({{(IDX_W - 4) {1'b0}}, written_needed});
@@ -291,7 +302,7 @@ module ftr_interp
         start_q[lc]        <= 1'b0;
       end else begin
         issue_ready_q[lc] <= running && (hold_off[lc] == '0) && (zero_mode[lc] || !missing);
-        expire_q[lc] <= running && !zero_mode[lc] && missing && unwritten && late;
+        expire_q[lc] <= running && !zero_mode[lc] && missing && unwritten && late && write_stable;
         next_last_q[lc] <= !in_start[lc] && (count[lc] == length[lc] - LENGTH_W'(1));
         next_tracked_q[lc] <= !in_start[lc] && (count[lc] + LENGTH_W'(2) == held_count[lc]);
         free_q[lc] <= !in_start[lc] && (count[lc] + LENGTH_W'(1) < held_count[lc]);
