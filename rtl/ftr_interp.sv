@@ -597,14 +597,18 @@ module ftr_interp
   // Loop write-back
   // ===========================================================================
 
-  logic              back_valid_q;
-  logic [  LC_W-1:0] back_lc_q;
-  logic [STEP_W-1:0] back_sum_q;
-  logic [STEP_W-1:0] back_sum;
-  logic [  LC_W-1:0] loop_lc;
+  // Only the 24-bit fraction is added after the input port. Its carry joins the whole samples of
+  // the step when the base is written, to keep the input path short.
+  logic                         back_valid_q;
+  logic [             LC_W-1:0] back_lc_q;
+  logic [       POS_FRAC_W-1:0] back_mu_q;
+  logic                         back_carry_q;
+  logic [STEP_W-POS_FRAC_W-1:0] back_advance_q;
+  logic [         POS_FRAC_W:0] back_fraction;
+  logic [             LC_W-1:0] loop_lc;
 
-  assign loop_lc  = loop.channel[LC_W:1];
-  assign back_sum = {{(STEP_W - POS_FRAC_W) {1'b0}}, mu[loop_lc]} + loop.step;
+  assign loop_lc = loop.channel[LC_W:1];
+  assign back_fraction = {1'b0, mu[loop_lc]} + {1'b0, loop.step[POS_FRAC_W-1:0]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -615,8 +619,10 @@ module ftr_interp
   end
 
   always_ff @(posedge clk) begin
-    back_lc_q  <= loop_lc;
-    back_sum_q <= back_sum;
+    back_lc_q      <= loop_lc;
+    back_mu_q      <= back_fraction[POS_FRAC_W-1:0];
+    back_carry_q   <= back_fraction[POS_FRAC_W];
+    back_advance_q <= loop.step[STEP_W-1:POS_FRAC_W];
   end
 
   // ===========================================================================
@@ -624,13 +630,17 @@ module ftr_interp
   // ===========================================================================
 
   // The output pass starts at t0 plus the start pass timing estimate, and its
-  // symbols may issue from the next cycle.
-  logic            offset_valid_q;
-  logic [LC_W-1:0] offset_lc_q;
-  logic [STEP_W:0] offset_sum_q;
-  logic [LC_W-1:0] offset_lc;
+  // symbols may issue from the next cycle. The offset is split as the step is.
+  logic                         offset_valid_q;
+  logic [             LC_W-1:0] offset_lc_q;
+  logic [       POS_FRAC_W-1:0] offset_mu_q;
+  logic                         offset_carry_q;
+  logic [STEP_W-POS_FRAC_W-1:0] offset_advance_q;
+  logic [         POS_FRAC_W:0] offset_fraction;
+  logic [             LC_W-1:0] offset_lc;
 
   assign offset_lc = loop.start_channel[LC_W:1];
+  assign offset_fraction = {1'b0, mu[offset_lc]} + {1'b0, loop.start_offset[POS_FRAC_W-1:0]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -641,10 +651,10 @@ module ftr_interp
   end
 
   always_ff @(posedge clk) begin
-    offset_lc_q <= offset_lc;
-    offset_sum_q <= (STEP_W + 1)'({1'b0, mu[offset_lc]}) + (STEP_W + 1)'($signed(
-        loop.start_offset
-    ));
+    offset_lc_q      <= offset_lc;
+    offset_mu_q      <= offset_fraction[POS_FRAC_W-1:0];
+    offset_carry_q   <= offset_fraction[POS_FRAC_W];
+    offset_advance_q <= loop.start_offset[STEP_W-1:POS_FRAC_W];
   end
 
   // ===========================================================================
@@ -756,13 +766,15 @@ module ftr_interp
     end
 
     if (offset_valid_q) begin
-      mu[offset_lc_q]   <= offset_sum_q[POS_FRAC_W-1:0];
-      base[offset_lc_q] <= base[offset_lc_q] + IDX_W'($signed(offset_sum_q[STEP_W:POS_FRAC_W]));
+      mu[offset_lc_q] <= offset_mu_q;
+      base[offset_lc_q] <= base[offset_lc_q] + IDX_W'($signed(
+          offset_advance_q
+      )) + IDX_W'(offset_carry_q);
     end
 
     if (back_valid_q) begin
-      mu[back_lc_q]   <= back_sum_q[POS_FRAC_W-1:0];
-      base[back_lc_q] <= base[back_lc_q] + IDX_W'(back_sum_q[STEP_W-1:POS_FRAC_W]);
+      mu[back_lc_q]   <= back_mu_q;
+      base[back_lc_q] <= base[back_lc_q] + IDX_W'(back_advance_q) + IDX_W'(back_carry_q);
     end
   end
 
