@@ -246,6 +246,8 @@ module ftr_interp
 
   for (genvar lc = 0; lc < LANE_CHANNELS; lc++) begin : g_view
     logic [IDX_W-1:1] write_index;
+    logic [IDX_W-1:1] write_index_q;
+    logic             write_stable;
     logic [IDX_W-1:0] have_room;
     logic [IDX_W-1:0] have_values;
     logic [IDX_W-1:0] written_ahead;
@@ -258,6 +260,15 @@ module ftr_interp
 
     assign write_index = level.write_index[2*lc+LANE][IDX_W-1:1];
 
+    // The written words are compared from a register, which keeps the subtraction off the input
+    // port. A job expires only while the port still equals that register, so a word written in
+    // the last cycle never counts as unwritten.
+    always_ff @(posedge clk) begin
+      write_index_q <= write_index;
+    end
+
+    assign write_stable = (write_index == write_index_q);
+
     // every word up to sample base + 5 received
     assign have_room = {rcv_word[lc], 1'b0} - base[lc] - IDX_W'(SPAN_AFTER + 2)
         + IDX_W'(!base[lc][0]);
@@ -268,7 +279,7 @@ module ftr_interp
 
     // Only words not yet written to the ring can expire at the deadline. A job
     // held back by the output ports waits for the prefetch of written words.
-    assign written_ahead = {write_index, 1'b0} - base[lc];
+    assign written_ahead = {write_index_q, 1'b0} - base[lc];
     assign written_needed = (slope_needed ? 4'(SPAN_AFTER + 2) : 4'(VALUE_AFTER + 2))
         - 4'(!base[lc][0]);
     assign unwritten = $signed(written_ahead) < $signed({{(IDX_W - 4) {1'b0}}, written_needed});
@@ -291,7 +302,7 @@ module ftr_interp
         start_q[lc]        <= 1'b0;
       end else begin
         issue_ready_q[lc] <= running && (hold_off[lc] == '0) && (zero_mode[lc] || !missing);
-        expire_q[lc] <= running && !zero_mode[lc] && missing && unwritten && late;
+        expire_q[lc] <= running && !zero_mode[lc] && missing && unwritten && late && write_stable;
         next_last_q[lc] <= !in_start[lc] && (count[lc] == length[lc] - LENGTH_W'(1));
         next_tracked_q[lc] <= !in_start[lc] && (count[lc] + LENGTH_W'(2) == held_count[lc]);
         free_q[lc] <= !in_start[lc] && (count[lc] + LENGTH_W'(1) < held_count[lc]);
@@ -586,14 +597,18 @@ module ftr_interp
   // Loop write-back
   // ===========================================================================
 
-  logic              back_valid_q;
-  logic [  LC_W-1:0] back_lc_q;
-  logic [STEP_W-1:0] back_sum_q;
-  logic [STEP_W-1:0] back_sum;
-  logic [  LC_W-1:0] loop_lc;
+  // Only the 24-bit fraction is added after the input port. Its carry joins the whole samples of
+  // the step when the base is written, to keep the input path short.
+  logic                         back_valid_q;
+  logic [             LC_W-1:0] back_lc_q;
+  logic [       POS_FRAC_W-1:0] back_mu_q;
+  logic                         back_carry_q;
+  logic [STEP_W-POS_FRAC_W-1:0] back_advance_q;
+  logic [         POS_FRAC_W:0] back_fraction;
+  logic [             LC_W-1:0] loop_lc;
 
-  assign loop_lc  = loop.channel[LC_W:1];
-  assign back_sum = {{(STEP_W - POS_FRAC_W) {1'b0}}, mu[loop_lc]} + loop.step;
+  assign loop_lc = loop.channel[LC_W:1];
+  assign back_fraction = {1'b0, mu[loop_lc]} + {1'b0, loop.step[POS_FRAC_W-1:0]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -604,8 +619,10 @@ module ftr_interp
   end
 
   always_ff @(posedge clk) begin
-    back_lc_q  <= loop_lc;
-    back_sum_q <= back_sum;
+    back_lc_q      <= loop_lc;
+    back_mu_q      <= back_fraction[POS_FRAC_W-1:0];
+    back_carry_q   <= back_fraction[POS_FRAC_W];
+    back_advance_q <= loop.step[STEP_W-1:POS_FRAC_W];
   end
 
   // ===========================================================================
@@ -613,13 +630,17 @@ module ftr_interp
   // ===========================================================================
 
   // The output pass starts at t0 plus the start pass timing estimate, and its
-  // symbols may issue from the next cycle.
-  logic            offset_valid_q;
-  logic [LC_W-1:0] offset_lc_q;
-  logic [STEP_W:0] offset_sum_q;
-  logic [LC_W-1:0] offset_lc;
+  // symbols may issue from the next cycle. The offset is split as the step is.
+  logic                         offset_valid_q;
+  logic [             LC_W-1:0] offset_lc_q;
+  logic [       POS_FRAC_W-1:0] offset_mu_q;
+  logic                         offset_carry_q;
+  logic [STEP_W-POS_FRAC_W-1:0] offset_advance_q;
+  logic [         POS_FRAC_W:0] offset_fraction;
+  logic [             LC_W-1:0] offset_lc;
 
   assign offset_lc = loop.start_channel[LC_W:1];
+  assign offset_fraction = {1'b0, mu[offset_lc]} + {1'b0, loop.start_offset[POS_FRAC_W-1:0]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -630,10 +651,10 @@ module ftr_interp
   end
 
   always_ff @(posedge clk) begin
-    offset_lc_q <= offset_lc;
-    offset_sum_q <= (STEP_W + 1)'({1'b0, mu[offset_lc]}) + (STEP_W + 1)'($signed(
-        loop.start_offset
-    ));
+    offset_lc_q      <= offset_lc;
+    offset_mu_q      <= offset_fraction[POS_FRAC_W-1:0];
+    offset_carry_q   <= offset_fraction[POS_FRAC_W];
+    offset_advance_q <= loop.start_offset[STEP_W-1:POS_FRAC_W];
   end
 
   // ===========================================================================
@@ -745,13 +766,15 @@ module ftr_interp
     end
 
     if (offset_valid_q) begin
-      mu[offset_lc_q]   <= offset_sum_q[POS_FRAC_W-1:0];
-      base[offset_lc_q] <= base[offset_lc_q] + IDX_W'($signed(offset_sum_q[STEP_W:POS_FRAC_W]));
+      mu[offset_lc_q] <= offset_mu_q;
+      base[offset_lc_q] <= base[offset_lc_q] + IDX_W'($signed(
+          offset_advance_q
+      )) + IDX_W'(offset_carry_q);
     end
 
     if (back_valid_q) begin
-      mu[back_lc_q]   <= back_sum_q[POS_FRAC_W-1:0];
-      base[back_lc_q] <= base[back_lc_q] + IDX_W'(back_sum_q[STEP_W-1:POS_FRAC_W]);
+      mu[back_lc_q]   <= back_mu_q;
+      base[back_lc_q] <= base[back_lc_q] + IDX_W'(back_advance_q) + IDX_W'(back_carry_q);
     end
   end
 
