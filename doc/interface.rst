@@ -512,7 +512,9 @@ queue event. The channelizer must switch at the same boundary and flag the first
 sync. The block derives the later grant's anchor from the boundary: idx(boundary) under the earlier
 anchor becomes n, and the boundary becomes B. This n is n_R, the index that bounds the later windows
 of the channel (section `Search window`_). The later grant's expected index x is always taken with the
-new anchor, also where t_start lies before the boundary.
+new anchor, also where t_start lies before the boundary. The boundary keeps the burst positions of
+each rate apart, but the matched filter and the interpolator of a symbol next to it can still reach
+across it, and such a symbol is emitted as zero (section `Symbols at a rate boundary`_).
 
 Boundary of a grant
 ~~~~~~~~~~~~~~~~~~~
@@ -636,6 +638,72 @@ ring before they were read, or had not arrived when the demodulator reached it a
 (section `Deadline`_), is emitted as zero and the report has truncated set. Symbols are corrected in timing and carrier phase and scaled to the unit constellation in
 Q2.13 (8192 is 1.0, so a QPSK point lies at (+-5793, +-5793)).
 
+Symbols at a rate boundary
+--------------------------
+
+A symbol is computed only from raw samples of its own burst's rate segment. The instant t of a symbol
+is its position in filtered-sample indices. The symbol is interpolated between y_n and y_(n+1) with
+n = floor(t), and its pulse is centred on raw sample t - 8. The first symbol's instant t0 is the
+refined peak when the preamble was found and x + 8 otherwise, and the timing loop places every later
+symbol about 2 samples after the one before it.
+
+The interpolator reads the filtered samples listed below, and y_n uses the raw samples n - 16 to n.
+The read span of a symbol is the range of raw samples in the last column. Symbols are counted from 0
+at the burst's first symbol, and PRE_LENGTH is the profile's, not limited by the grant length.
+
+.. list-table:: Read span of a symbol with n = floor(t)
+   :header-rows: 1
+
+   * - Symbol
+     - Filtered samples
+     - Raw samples
+   * - Symbol i with i + 1 < PRE_LENGTH, whose timing derivative enters the ranging sums
+     - y_(n-4) to y_(n+5)
+     - n - 20 to n + 5
+   * - Every other symbol
+     - y_(n-2) to y_(n+3)
+     - n - 18 to n + 3
+
+Before the burst's symbols are emitted, its first M symbols are interpolated once at the instants
+t0 + 2i, i = 0 to M - 1, for the start estimates of timing and carrier. M is 2 min(floor(L' / 2), 16)
+with L' = min(PRE_LENGTH, length), and 1 where L' is below 2. These estimate symbols are not emitted
+and have the read spans of the table, with i their own index.
+
+A burst has two limits, given as the index n_R of a boundary of its channel (section `Rate
+changes`_). The lower limit L is the boundary that installed the rate and coefficient set of the
+burst's own grant, and the upper limit U is the channel's next boundary after it, where the
+channelizer switches after any move by a jump. A side has no limit where there is no such boundary,
+because no boundary was installed since the clk reset, the next grant keeps the rate and coefficient
+set, or its boundary was dropped. A symbol whose read span runs from raw sample a to raw sample b is
+computed normally when L <= a and b < U. Otherwise it is emitted as zero, and the report has
+truncated and boundary set. The two limits act differently on the symbols that follow:
+
+- A symbol zeroed at U is followed by zeros up to the end of the burst, whatever their instants.
+- At L only the symbols that fail the rule are zeroed. These are the first symbols of the burst.
+- Estimate symbols are checked one by one, at either limit, and their zeroing does not carry over
+  to the emitted symbols.
+
+When an estimate symbol or an emitted symbol with i < L' is zeroed at a limit, the report has out of
+window set as well, because its offset, cfo, power and mer were taken over zeroed symbols. These four
+fields are not bounded in such a report.
+
+The demodulator judges the rule on its own instants, which the timing loop places a fraction of a
+sample away from those of a reference receiver. A symbol whose span ends within one sample of a
+limit may therefore be zeroed or not. For a symbol with the raw span n - c to n + d from the table, a
+reference model must expect the following, and the flags follow the symbols:
+
+.. list-table:: Zeroing at the limits, for instant t
+   :header-rows: 1
+
+   * - Instant
+     - Symbol
+   * - t < L + c - 1, or t >= U - d + 1
+     - Zero
+   * - L + c + 1 <= t < U - d - 1
+     - Not zeroed for a boundary
+   * - Otherwise
+     - Either
+
 Reports
 =======
 
@@ -687,7 +755,8 @@ Each report is one 128-bit beat.
      - The window energy stayed below ENERGY_THR
    * - 2
      - out of window
-     - The peak lies at a window edge, the offset saturated, or the window was cut at a rate boundary
+     - The peak lies at a window edge, the offset saturated, the window was cut at a rate boundary, or
+       a preamble or estimate symbol was zeroed at a rate boundary
    * - 3
      - collision
      - A second peak was seen (section `Bursts and symbols`_)
@@ -709,7 +778,10 @@ Each report is one 128-bit beat.
    * - 9
      - deadline
      - Samples of the burst had not arrived when they were needed after the deadline
-   * - 15:10
+   * - 10
+     - boundary
+     - A symbol needed samples across a rate boundary (section `Symbols at a rate boundary`_)
+   * - 15:11
      - 
      - Zero
 
