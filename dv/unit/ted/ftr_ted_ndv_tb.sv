@@ -50,7 +50,7 @@ module ftr_ted_ndv_tb;
   int     timeout_cycles;
   int     bpsk;
   int     only;
-  real    float_ndv[ROLLOFFS][DETECTORS][POINTS];
+  real    float_ndv      [ROLLOFFS][DETECTORS][POINTS];
   int     errors;
   int     written;
   longint cycle;
@@ -143,12 +143,14 @@ module ftr_ted_ndv_tb;
       real   value;
       line = "";
       void'($fgets(line, handle));
-      if (line.len() > 1 && line[0] != "#"
-          && $sscanf(line, "%s %f %d %f", kind, rolloff_value, esn0, value) == 4) begin
+      if (line.len() > 1 && line[0] != "#" && $sscanf(
+              line, "%s %f %d %f", kind, rolloff_value, esn0, value
+          ) == 4) begin
         for (int rolloff = 0; rolloff < ROLLOFFS; rolloff++) begin
           for (int detector = 0; detector < DETECTORS; detector++) begin
-            if (kind == DETECTOR_NAME[detector] && $rtoi(rolloff_value * 100.0 + 0.5)
-                == ROLLOFF_NAME[rolloff] && esn0 % 5 == 0 && esn0 / 5 < POINTS) begin
+            if (kind == DETECTOR_NAME[detector] && $rtoi(
+                    rolloff_value * 100.0 + 0.5
+                ) == ROLLOFF_NAME[rolloff] && esn0 % 5 == 0 && esn0 / 5 < POINTS) begin
               float_ndv[rolloff][detector][esn0/5] = value;
             end
           end

@@ -62,10 +62,10 @@ module ftr_ted_tb;
   int     start_check;
   real    start_phase_bound;
   real    start_gain_bound;
-  real    true_phase[int];
-  real    true_gain[int];
-  real    true_data_phase[int];
-  real    true_freq[int];
+  real    true_phase         [int];
+  real    true_gain          [int];
+  real    true_data_phase    [int];
+  real    true_freq          [int];
   int     errors;
   longint cycle;
 
@@ -155,20 +155,20 @@ module ftr_ted_tb;
     burst_mode_e mode;
   } burst_info_t;
 
-  job_t              jobs         [             $];
-  burst_info_t       bursts       [int];
-  iq_t               ring_memory  [int]            [int];
-  int                ring_last    [int];
-  int                sent_code    [int]            [int];
-  logic        [1:0] preamble_code[PRE_STORE_SYMS];
-  int                jobs_refine  [int];
+  job_t              jobs                    [             $];
+  burst_info_t       bursts                  [int];
+  iq_t               ring_memory             [int]            [int];
+  int                ring_last               [int];
+  int                sent_code               [int]            [int];
+  logic        [1:0] preamble_code           [PRE_STORE_SYMS];
+  int                jobs_refine             [int];
   real               esn0_db = NOISE_FREE_DB;
   real               soft_e0 = -1.0;
-  int                model_i      [int]            [int];
-  int                model_q      [int]            [int];
-  int                model_tolerance[int]          [int];
-  int                model_held   [int]            [int];
-  bit                raised_gain  [int];
+  int                model_i                 [int]            [int];
+  int                model_q                 [int]            [int];
+  int                model_tolerance         [int]            [int];
+  int                model_held              [int]            [int];
+  bit                raised_gain             [int];
   bit                any_raised_gain = 1'b0;
 
   // The case path is relative to the build folder, whose depth varies, so a
@@ -289,24 +289,24 @@ module ftr_ted_tb;
           job_desc.profile.range_gain = RANGE_GAIN_RESET;
         end
       endcase
-      job_desc.profile.range_slope = RANGE_SLOPE_W'((fields[3] - 1) << RANGE_SLOPE_FRAC_W);
+      job_desc.profile.range_slope  = RANGE_SLOPE_W'((fields[3] - 1) << RANGE_SLOPE_FRAC_W);
       job_desc.profile.range_offset = '0;
-      job_desc.profile.start_slope = RANGE_SLOPE_W'(fields[19]);
+      job_desc.profile.start_slope  = RANGE_SLOPE_W'(fields[19]);
       job_desc.profile.start_offset = RANGE_OFFSET_W'(fields[20]);
-      job_desc.det.found          = fields[9][0];
-      job_desc.det.peak_index     = IDX_W'(fields[10]);
-      job_desc.det.refine         = REFINE_W'(fields[11]);
-      job_desc.det.corr.i         = CORR_W'(fields[12]);
-      job_desc.det.corr.q         = CORR_W'(fields[13]);
-      job_desc.det.corr_first.i   = CORR_W'(fields[14]);
-      job_desc.det.corr_first.q   = CORR_W'(fields[15]);
-      job_desc.det.corr_second.i  = CORR_W'(fields[16]);
-      job_desc.det.corr_second.q  = CORR_W'(fields[17]);
-      job_desc.flags[FLAG_FOUND]  = fields[9][0];
+      job_desc.det.found            = fields[9][0];
+      job_desc.det.peak_index       = IDX_W'(fields[10]);
+      job_desc.det.refine           = REFINE_W'(fields[11]);
+      job_desc.det.corr.i           = CORR_W'(fields[12]);
+      job_desc.det.corr.q           = CORR_W'(fields[13]);
+      job_desc.det.corr_first.i     = CORR_W'(fields[14]);
+      job_desc.det.corr_first.q     = CORR_W'(fields[15]);
+      job_desc.det.corr_second.i    = CORR_W'(fields[16]);
+      job_desc.det.corr_second.q    = CORR_W'(fields[17]);
+      job_desc.flags[FLAG_FOUND]    = fields[9][0];
       for (int j = 0; j < PDET_SYMS; j++) begin
         job_desc.pre_reference[j] = preamble_code[j];
       end
-      cfg.burst.pdet_shift        = 3'(fields[18]);
+      cfg.burst.pdet_shift = 3'(fields[18]);
       jobs.push_back(job_desc);
       bursts[fields[0]].channel = fields[0];
       bursts[fields[0]].length  = fields[2];
@@ -349,7 +349,7 @@ module ftr_ted_tb;
         real freq;
         void'($sscanf(line, "%d %f %f %f %f", channel, phase, gain, data_phase, freq));
         true_phase[channel] = phase;
-        true_gain[channel]  = gain;
+        true_gain[channel] = gain;
         true_data_phase[channel] = data_phase;
         true_freq[channel] = freq;
       end
@@ -588,9 +588,8 @@ module ftr_ted_tb;
       response.ok = ring_memory.exists(channel) && ring_memory[channel].exists(index) &&
           ring_memory[channel].exists(index + 1) &&
           !(channel == hole_channel && index + 1 >= hole_first && index <= hole_last) &&
-          !(late_hole_open && channel == late_hole_channel && index + 1 >= late_hole_first
-            && index <= late_hole_last) &&
-          !(channel == stop_channel && index + 1 >= stop_index);
+          !(late_hole_open && channel == late_hole_channel && index + 1 >= late_hole_first &&
+            index <= late_hole_last) && !(channel == stop_channel && index + 1 >= stop_index);
       response.low = response.ok ? ring_memory[channel][index] : '0;
       response.high = response.ok ? ring_memory[channel][index+1] : '0;
       responses.push_back(response);
@@ -675,7 +674,8 @@ module ftr_ted_tb;
       $display("trace start %0d", cycle);
     end
     if (trace_channel >= 0 && loop.start_valid && int'(loop.start_channel) == trace_channel) begin
-      $display("trace started %0d offset %0.5f", cycle, real'($signed(loop.start_offset)) / STEP_ONE);
+      $display("trace started %0d offset %0.5f", cycle, real'($signed(loop.start_offset)
+               ) / STEP_ONE);
     end
     if (trace_channel >= 0 && derot.valid && int'(derot.channel) == trace_channel) begin
       $display("trace derot %0d raw %0d %0d on %0d %0d mid %0d %0d der %0d %0d", cycle,
@@ -709,18 +709,18 @@ module ftr_ted_tb;
   // Symbol and summary sinks
   // ===========================================================================
 
-  int       symbol_count[int];
-  int       symbol_zero [int];
-  int       symbol_miss [int];
-  summary_t summaries   [int];
-  real      soft_worst  [int];
-  real      soft_power  [int];
-  real      model_worst [2] = '{0.0, 0.0};
+  int       symbol_count [int];
+  int       symbol_zero  [int];
+  int       symbol_miss  [int];
+  summary_t summaries    [int];
+  real      soft_worst   [int];
+  real      soft_power   [int];
+  real      model_worst  [2] = '{0.0, 0.0};
   int       model_checked[2] = '{0, 0};
-  real      soft_size   [int];
-  real      soft_angle  [int];
-  int       soft_over   [int];
-  real      data_worst  [int];
+  real      soft_size    [int];
+  real      soft_angle   [int];
+  int       soft_over    [int];
+  real      data_worst   [int];
 
   // Distance of a soft symbol from the unit point of the code sent, and the
   // magnitude and angle of the symbol over that point
@@ -752,8 +752,13 @@ module ftr_ted_tb;
       errors++;
       return;
     end
-    distance = $sqrt(real'((int'($signed(iq.i)) - model_i[channel][n]) ** 2)
-                     + real'((int'($signed(iq.q)) - model_q[channel][n]) ** 2));
+    distance = $sqrt(
+        real'((int'($signed(
+            iq.i
+        )) - model_i[channel][n]) ** 2) + real'((int'($signed(
+            iq.q
+        )) - model_q[channel][n]) ** 2)
+    );
     held = model_held[channel][n];
     model_checked[held]++;
     if (distance > model_worst[held]) model_worst[held] = distance;
@@ -874,12 +879,12 @@ module ftr_ted_tb;
   // The carrier's effective gain is 8192 x 2^shift / (0.75 abs(P)): the sample
   // amplitude of a unit symbol that it scales to 1.0. The start pass's estimate
   // is checked at symbol 0, the second one at the first data symbol.
-  real start_phase_error[int];
-  real start_gain_error[int];
-  real start_freq_error[int];
+  real start_phase_error [int];
+  real start_gain_error  [int];
+  real start_freq_error  [int];
   real second_phase_error[int];
-  real second_gain_error[int];
-  real second_freq_error[int];
+  real second_gain_error [int];
+  real second_freq_error [int];
 
   function automatic real wrapped(input real angle);
     return angle - TURN * $floor(angle / TURN + 0.5);
@@ -895,23 +900,28 @@ module ftr_ted_tb;
       channel = int'(u_carrier.estimate_channel);
       start_phase_error[channel] = wrapped(
           real'($signed(u_carrier.estimate_phase)) / 4294967296.0 * TURN - true_phase[channel]);
-      start_freq_error[channel] = real'($signed(u_carrier.estimate_freq)) / 4294967296.0 * TURN
-          - true_freq[channel];
+      start_freq_error[channel] = real'($signed(u_carrier.estimate_freq)) / 4294967296.0 * TURN -
+          true_freq[channel];
       start_gain_error[channel] = gain_of(
-          real'($signed(u_carrier.estimate_phasor.i)), real'($signed(u_carrier.estimate_phasor.q)),
-          int'(u_carrier.estimate_shift)) / true_gain[channel] - 1.0;
+        real'($signed(
+            u_carrier.estimate_phasor.i
+        )),
+        real'($signed(
+            u_carrier.estimate_phasor.q
+        )),
+        int'(u_carrier.estimate_shift)
+      ) / true_gain[channel] - 1.0;
     end
     if (start_check && u_carrier.turn_valid) begin
       int channel;
       channel = 2 * int'(u_carrier.turn_lc) + LANE;
-      second_phase_error[channel] = wrapped(
-          real'($signed(u_carrier.turn_out.theta)) / 4294967296.0 * TURN
-          - true_data_phase[channel]);
-      second_freq_error[channel] = real'($signed(u_carrier.turn_out.freq)) / 4294967296.0 * TURN
-          - true_freq[channel];
-      second_gain_error[channel] = gain_of(
-          real'(u_carrier.turn_i), real'(u_carrier.turn_q),
-          int'(u_carrier.shift[u_carrier.turn_lc])) / true_gain[channel] - 1.0;
+      second_phase_error[channel] = wrapped(real'($signed(u_carrier.turn_out.theta)) /
+                                            4294967296.0 * TURN - true_data_phase[channel]);
+      second_freq_error[channel] = real'($signed(u_carrier.turn_out.freq)) / 4294967296.0 * TURN -
+          true_freq[channel];
+      second_gain_error[channel] =
+          gain_of(real'(u_carrier.turn_i), real'(u_carrier.turn_q),
+                  int'(u_carrier.shift[u_carrier.turn_lc])) / true_gain[channel] - 1.0;
     end
   end
 
@@ -935,9 +945,10 @@ module ftr_ted_tb;
         errors++;
         continue;
       end
-      $display("channel %0d mu %0.4f %s phase error %0.5f rad gain error %0.3f percent freq error %0.6f rad",
-               channel, bursts[channel].true_peak - $floor(bursts[channel].true_peak), label,
-               phase_error[channel], 100.0 * gain_error[channel], freq_error[channel]);
+      $display(
+          "channel %0d mu %0.4f %s phase error %0.5f rad gain error %0.3f percent freq error %0.6f rad",
+          channel, bursts[channel].true_peak - $floor(bursts[channel].true_peak), label,
+          phase_error[channel], 100.0 * gain_error[channel], freq_error[channel]);
       if (distance_from_zero(phase_error[channel]) > distance_from_zero(worst_phase)) begin
         worst_phase = phase_error[channel];
       end
@@ -957,8 +968,9 @@ module ftr_ted_tb;
         errors++;
       end
     end
-    $display("%s worst phase error %0.5f rad, worst gain error %0.3f percent, worst freq error %0.6f rad",
-             label, worst_phase, 100.0 * worst_gain, worst_freq);
+    $display(
+        "%s worst phase error %0.5f rad, worst gain error %0.3f percent, worst freq error %0.6f rad",
+        label, worst_phase, 100.0 * worst_gain, worst_freq);
   endtask
 
   task automatic check_start();
@@ -1029,8 +1041,8 @@ module ftr_ted_tb;
                  channel, peak - $floor(peak), jobs_refine[channel], soft_worst[channel],
                  $sqrt(soft_power[channel] / real'(count)), soft_bound, soft_over[channel]);
         $display("channel %0d soft magnitude worst %0.4f angle worst %0.4f rad, data worst %0.4f",
-                 channel, soft_size[channel], soft_angle[channel],
-                 data_worst.exists(channel) ? data_worst[channel] : 0.0);
+                 channel, soft_size[channel], soft_angle[channel], data_worst.exists(channel
+                 ) ? data_worst[channel] : 0.0);
         if (esn0_db < POINT_ESN0_DB) check_burst_rms(channel, count);
       end else if (soft_bound > 0.0 && bursts[channel].mode == BURST_NORMAL) begin
         $error("channel %0d has no checked soft symbols", channel);
@@ -1074,10 +1086,12 @@ module ftr_ted_tb;
         end
         // Held symbols lost after a good start pass leave the data to its estimate.
         BURST_LATE_HOLE: begin
-          $display("channel %0d late hole: data soft worst %0.4f", channel,
-                   data_worst.exists(channel) ? data_worst[channel] : -1.0);
+          $display("channel %0d late hole: data soft worst %0.4f", channel, data_worst.exists(
+                   channel) ? data_worst[channel] : -1.0);
           if (!summary.flags[FLAG_TRUNCATED] || summary.flags[FLAG_DEADLINE] || zeros == 0
-              || !data_worst.exists(channel) || data_worst[channel] > data_bound) begin
+              || !data_worst.exists(
+                  channel
+              ) || data_worst[channel] > data_bound) begin
             $error("channel %0d late hole: flags %h zeros %0d", channel, summary.flags, zeros);
             errors++;
           end
