@@ -670,8 +670,8 @@ with L' = min(PRE_LENGTH, length), and 1 where L' is below 2. These estimate sym
 and have the read spans of the table, with i their own index.
 
 A burst has two limits, given as the index n_R of a boundary of its channel (section `Rate
-changes`_). The lower limit L is the boundary that installed the rate and coefficient set of the
-burst's own grant, and the upper limit U is the channel's next boundary after it, where the
+changes`_). Every boundary counts, also one that changes only the coefficient set. The lower limit L
+is the boundary that installed the rate and coefficient set of the burst's own grant, and the upper limit U is the channel's next boundary after it, where the
 channelizer switches after any move by a jump. A side has no limit where there is no such boundary,
 because no boundary was installed since the clk reset, the next grant keeps the rate and coefficient
 set, or its boundary was dropped. A symbol whose read span runs from raw sample a to raw sample b is
@@ -685,7 +685,9 @@ truncated and boundary set. The two limits act differently on the symbols that f
 
 When an estimate symbol or an emitted symbol with i < L' is zeroed at a limit, the report has out of
 window set as well, because its offset, cfo, power and mer were taken over zeroed symbols. These four
-fields are not bounded in such a report.
+fields are not bounded in such a report. Where an estimate symbol was zeroed, the soft values of the
+burst's other symbols are not bounded either, because they are corrected with the timing, gain and
+phase of the start estimates.
 
 The demodulator judges the rule on its own instants, which the timing loop places a fraction of a
 sample away from those of a reference receiver. A symbol whose span ends within one sample of a
