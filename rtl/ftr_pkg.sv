@@ -275,6 +275,7 @@ package ftr_pkg;
   localparam int FLAG_UNANCHORED = 7;
   localparam int FLAG_INVALID = 8;
   localparam int FLAG_DEADLINE = 9;
+  localparam int FLAG_BOUNDARY = 10;
 
   localparam int OFFSET_W = 24;
   localparam int CFO_W = 16;

@@ -62,4 +62,10 @@ interface ftr_rate_if #(
       output boundary_recent
   );
   modport mf(input coef_now, input coef_next, input switch_pending, input switch_index);
+  modport interp(
+      input switch_pending,
+      input switch_dropped,
+      input switch_index,
+      input boundary_recent
+  );
 endinterface
