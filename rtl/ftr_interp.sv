@@ -17,7 +17,8 @@ module ftr_interp
           ftr_job_if.lane      job,
           ftr_ring_if.reader   ring,
           ftr_farrow_if.interp farrow,
-          ftr_loop_if.interp   loop
+          ftr_loop_if.interp   loop,
+          ftr_rate_if.interp   rate
 );
 
   // ===========================================================================
@@ -48,6 +49,17 @@ module ftr_interp
   // job begins a word before the span of its first symbol. The buffer then
   // holds exactly the eight words from b - 6 to b + 8.
   localparam int OFFSET_REACH = 2;
+
+  // Raw samples that a symbol reads on either side of its base n, through the
+  // matched filter, which uses raw samples m - 16 .. m for the filtered sample m
+  localparam int FILTER_REACH = MF_TAPS - 1;
+  localparam int SLOPE_BEFORE = FILTER_REACH + SPAN_BEFORE;
+  localparam int VALUE_BEFORE = FILTER_REACH + 2;
+
+  // A boundary at or before the burst's nominal end, less this margin, is taken
+  // as its lower limit. The next boundary lies at or after the latest end, at
+  // least 2 x length - 8 samples past the first base.
+  localparam int LOWER_MARGIN = 9;
 
   // Start pass of at most 32 symbols, two halves of h
   localparam int HALF_MAX = 16;
@@ -106,6 +118,8 @@ module ftr_interp
   logic [LANE_CHANNELS-1:0]                                         generation;
   logic [LANE_CHANNELS-1:0]                                         truncated;
   logic [LANE_CHANNELS-1:0]                                         deadline_hit;
+  logic [LANE_CHANNELS-1:0]                                         boundary_hit;
+  logic [LANE_CHANNELS-1:0]                                         pre_zeroed;
   logic [LANE_CHANNELS-1:0][       IDX_W-1:0]                       base;
   logic [LANE_CHANNELS-1:0][  POS_FRAC_W-1:0]                       mu;
   logic [LANE_CHANNELS-1:0][    LENGTH_W-1:0]                       count;
@@ -312,6 +326,117 @@ module ftr_interp
   end
 
   // ===========================================================================
+  // Rate boundaries
+  // ===========================================================================
+
+  // Each channel keeps the last two boundaries installed on it. A job takes one
+  // of them as its lower limit, and a later one, or the pending switch, as its
+  // upper limit.
+  logic [LANE_CHANNELS-1:0]            switch_pending_q;
+  logic [LANE_CHANNELS-1:0]            switch_pending_qq;
+  logic [LANE_CHANNELS-1:0]            switch_dropped_q;
+  logic [LANE_CHANNELS-1:0][IDX_W-1:0] switch_index_q;
+  logic [LANE_CHANNELS-1:0]            boundary_recent_q;
+  logic [LANE_CHANNELS-1:0]            installed;
+  logic [LANE_CHANNELS-1:0][IDX_W-1:0] last_index;
+  logic [LANE_CHANNELS-1:0]            last_valid;
+  logic [LANE_CHANNELS-1:0][IDX_W-1:0] previous_index;
+  logic [LANE_CHANNELS-1:0]            previous_valid;
+  logic [LANE_CHANNELS-1:0]            lower_valid;
+  logic [LANE_CHANNELS-1:0]            lower_on_last;
+  logic [LANE_CHANNELS-1:0]            upper_on_last;
+  logic [LANE_CHANNELS-1:0]            upper_on_previous;
+
+  // Input registers. A pending switch that ends without a drop was installed,
+  // and its index is still the registered switch index.
+  for (genvar lc = 0; lc < LANE_CHANNELS; lc++) begin : g_rate
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        switch_pending_q[lc]  <= 1'b0;
+        switch_pending_qq[lc] <= 1'b0;
+        switch_dropped_q[lc]  <= 1'b0;
+        boundary_recent_q[lc] <= 1'b0;
+      end else begin
+        switch_pending_q[lc]  <= rate.switch_pending[2*lc+LANE];
+        switch_pending_qq[lc] <= switch_pending_q[lc];
+        switch_dropped_q[lc]  <= rate.switch_dropped[2*lc+LANE];
+        boundary_recent_q[lc] <= rate.boundary_recent[2*lc+LANE];
+      end
+      switch_index_q[lc] <= rate.switch_index[2*lc+LANE];
+    end
+  end
+
+  assign installed = switch_pending_qq & ~switch_pending_q & ~switch_dropped_q;
+
+  // job limits, chosen three cycles after the take
+  logic             classify_valid_q;
+  logic [ LC_W-1:0] classify_lc_q;
+  logic             classify_end_valid_q;
+  logic [ LC_W-1:0] classify_end_lc_q;
+  logic [IDX_W-1:0] classify_end_q;
+  logic             classify_apply_q;
+  logic [ LC_W-1:0] classify_apply_lc_q;
+  logic             classify_lower_q;
+  logic [IDX_W-1:0] classify_behind;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      classify_valid_q     <= 1'b0;
+      classify_end_valid_q <= 1'b0;
+      classify_apply_q     <= 1'b0;
+    end else begin
+      classify_valid_q     <= job_take && !job_skip;
+      classify_end_valid_q <= classify_valid_q;
+      classify_apply_q     <= classify_end_valid_q;
+    end
+  end
+
+  assign classify_behind = classify_end_q - last_index[classify_end_lc_q];
+
+  always_ff @(posedge clk) begin
+    classify_lc_q <= job_lc;
+    classify_end_lc_q <= classify_lc_q;
+    classify_end_q      <= start_base[classify_lc_q] + IDX_W'({length[classify_lc_q], 1'b0})
+        - IDX_W'(LOWER_MARGIN);
+    classify_apply_lc_q <= classify_end_lc_q;
+    classify_lower_q <= !classify_behind[IDX_W-1];
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lc = 0; lc < LANE_CHANNELS; lc++) begin
+      if (!rst_n || !boundary_recent_q[lc]) begin
+        last_valid[lc]     <= 1'b0;
+        previous_valid[lc] <= 1'b0;
+      end else if (installed[lc]) begin
+        last_valid[lc]     <= 1'b1;
+        previous_valid[lc] <= last_valid[lc];
+      end
+      if (installed[lc]) begin
+        last_index[lc]     <= switch_index_q[lc];
+        previous_index[lc] <= last_index[lc];
+      end
+
+      // An install moves the limits that named the last boundary to the previous one.
+      if (!rst_n) begin
+        lower_valid[lc]       <= 1'b0;
+        lower_on_last[lc]     <= 1'b0;
+        upper_on_last[lc]     <= 1'b0;
+        upper_on_previous[lc] <= 1'b0;
+      end else if (classify_apply_q && (classify_apply_lc_q == LC_W'(lc))) begin
+        lower_valid[lc]       <= classify_lower_q ? last_valid[lc] : previous_valid[lc];
+        lower_on_last[lc]     <= classify_lower_q;
+        upper_on_last[lc]     <= !classify_lower_q && last_valid[lc];
+        upper_on_previous[lc] <= 1'b0;
+      end else if (installed[lc] && active[lc]) begin
+        lower_valid[lc]       <= lower_valid[lc] && lower_on_last[lc];
+        lower_on_last[lc]     <= 1'b0;
+        upper_on_last[lc]     <= !upper_on_last[lc] && !upper_on_previous[lc];
+        upper_on_previous[lc] <= upper_on_last[lc] || upper_on_previous[lc];
+      end
+    end
+  end
+
+  // ===========================================================================
   // Symbol issue
   // ===========================================================================
 
@@ -418,6 +543,7 @@ module ftr_interp
   logic   [     2*SLOTS-1:0][$bits(iq_t)-1:0]                  read_samples;
   logic   [        SPAN/2:0]                                   read_bad;
   logic                                                        read_missing;
+  logic                                                        read_bound;
   logic                                                        read_slope;
   logic                                                        read_pass;
   logic                                                        read_held;
@@ -465,6 +591,37 @@ module ftr_interp
   assign read_slope = (count[issue_lc_q] + LENGTH_W'(1)) < LENGTH_W'(pre_length[issue_lc_q]);
   assign read_missing = read_slope ? ((|read_bad[SPAN/2-1:0]) || (read_odd && read_bad[SPAN/2]))
       : ((|read_bad[3:1]) || (read_odd && read_bad[4]));
+
+  // Read span against the channel's limits, as signed differences for the ring
+  // index wrap. Both spans are compared, so that the slope only picks a result.
+  logic [IDX_W-1:0] read_lower;
+  logic [IDX_W-1:0] read_upper;
+  logic [IDX_W-1:0] lower_slope_behind;
+  logic [IDX_W-1:0] lower_value_behind;
+  logic [IDX_W-1:0] upper_slope_ahead;
+  logic [IDX_W-1:0] upper_value_ahead;
+  logic             read_upper_valid;
+  logic             read_below;
+  logic             read_above;
+
+  assign read_lower = lower_on_last[issue_lc_q] ? last_index[issue_lc_q]
+      : previous_index[issue_lc_q];
+  assign read_upper = upper_on_last[issue_lc_q] ? last_index[issue_lc_q]
+      : (upper_on_previous[issue_lc_q] ? previous_index[issue_lc_q] : switch_index_q[issue_lc_q]);
+  assign read_upper_valid = upper_on_last[issue_lc_q] || upper_on_previous[issue_lc_q]
+      || switch_pending_q[issue_lc_q];
+
+  assign lower_slope_behind = base[issue_lc_q] - read_lower - IDX_W'(SLOPE_BEFORE);
+  assign lower_value_behind = base[issue_lc_q] - read_lower - IDX_W'(VALUE_BEFORE);
+  assign upper_slope_ahead = read_upper - base[issue_lc_q] - IDX_W'(SPAN_AFTER + 1);
+  assign upper_value_ahead = read_upper - base[issue_lc_q] - IDX_W'(VALUE_AFTER + 1);
+
+  assign read_below = lower_valid[issue_lc_q]
+      && (read_slope ? lower_slope_behind[IDX_W-1] : lower_value_behind[IDX_W-1]);
+  assign read_above = read_upper_valid
+      && (read_slope ? upper_slope_ahead[IDX_W-1] : upper_value_ahead[IDX_W-1]);
+  assign read_bound = read_below || read_above;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       start_head_q <= '0;
@@ -495,11 +652,14 @@ module ftr_interp
     read_token.start_last = read_pass_end;
     read_token.second = read_second;
     read_token.second_last = read_second_last;
-    read_token.zero = zero_mode[issue_lc_q] || read_missing;
+    read_token.zero = zero_mode[issue_lc_q] || read_missing || read_bound;
     read_token.pre_symbol = read_ref_symbol;
     read_token.flags = '0;
+    read_token.flags[FLAG_OUT_OF_WINDOW] = pre_zeroed[issue_lc_q]
+        || (read_bound && (read_pass || read_token.preamble));
     read_token.flags[FLAG_TRUNCATED] = truncated[issue_lc_q] || read_token.zero;
     read_token.flags[FLAG_DEADLINE] = deadline_hit[issue_lc_q];
+    read_token.flags[FLAG_BOUNDARY] = boundary_hit[issue_lc_q] || read_bound;
   end
 
   logic              farrow_in_valid;
@@ -666,6 +826,8 @@ module ftr_interp
       generation   <= '0;
       truncated    <= '0;
       deadline_hit <= '0;
+      boundary_hit <= '0;
+      pre_zeroed   <= '0;
     end else begin
       // job start
       if (job_take && !job_skip) begin
@@ -677,6 +839,8 @@ module ftr_interp
         zero_mode[job_lc]    <= 1'b0;
         truncated[job_lc]    <= 1'b0;
         deadline_hit[job_lc] <= 1'b0;
+        boundary_hit[job_lc] <= 1'b0;
+        pre_zeroed[job_lc]   <= 1'b0;
         generation[job_lc]   <= !generation[job_lc];
       end
 
@@ -690,6 +854,19 @@ module ftr_interp
       end
       if (issue_valid_q && read_missing && !zero_mode[issue_lc_q]) begin
         truncated[issue_lc_q] <= 1'b1;
+      end
+
+      // Samples across a rate boundary. Past the upper limit the rest of the output
+      // pass is zero, and start-pass symbols are zeroed one by one.
+      if (issue_valid_q && read_bound) begin
+        truncated[issue_lc_q]    <= 1'b1;
+        boundary_hit[issue_lc_q] <= 1'b1;
+        if (read_pass || read_token.preamble) begin
+          pre_zeroed[issue_lc_q] <= 1'b1;
+        end
+        if (read_above && !read_pass) begin
+          zero_mode[issue_lc_q] <= 1'b1;
+        end
       end
 
       // The first loop symbol waits for the second carrier estimate.

@@ -265,7 +265,8 @@ module ftr_top
         .job   (job[lane]),
         .ring  (ring[lane]),
         .farrow(farrow),
-        .loop  (loop)
+        .loop  (loop),
+        .rate  (rate)
     );
 
     ftr_carrier #(

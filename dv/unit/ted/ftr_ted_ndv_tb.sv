@@ -175,6 +175,7 @@ module ftr_ted_ndv_tb;
     ftr_loop_if loop ();
     ftr_sym_if sym ();
     ftr_sum_if sum ();
+    ftr_rate_if #(.CHANNELS(CHANNELS)) rate ();
 
     localparam logic [15:0] GAIN[DETECTORS] = '{
         ndv_gain(rolloff, 0),
@@ -196,7 +197,8 @@ module ftr_ted_ndv_tb;
         .job   (job),
         .ring  (ring),
         .farrow(farrow),
-        .loop  (loop)
+        .loop  (loop),
+        .rate  (rate)
     );
 
     ftr_carrier #(
@@ -240,6 +242,11 @@ module ftr_ted_ndv_tb;
       level.overflow         = 1'b0;
       level.overflow_channel = '0;
       level.stray            = 1'b0;
+      rate.switch_pending    = '0;
+      rate.switch_dropped    = '0;
+      rate.switch_index      = '0;
+      rate.boundary_index    = '0;
+      rate.boundary_recent   = '0;
       level.write_index      = {CHANNELS{32'h0001_0000}};
       sym.ready              = 1'b1;
       sum.ready              = 1'b1;

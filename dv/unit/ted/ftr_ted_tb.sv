@@ -88,6 +88,7 @@ module ftr_ted_tb;
   ftr_loop_if loop ();
   ftr_sym_if sym ();
   ftr_sum_if sum ();
+  ftr_rate_if #(.CHANNELS(CHANNELS)) rate ();
 
   ftr_interp #(
       .LANE    (LANE),
@@ -101,7 +102,8 @@ module ftr_ted_tb;
       .job   (job),
       .ring  (ring),
       .farrow(farrow),
-      .loop  (loop)
+      .loop  (loop),
+      .rate  (rate)
   );
 
   ftr_carrier #(
@@ -140,7 +142,9 @@ module ftr_ted_tb;
     BURST_LOST,
     BURST_SKIP,
     BURST_HELD,
-    BURST_BPSK
+    BURST_BPSK,
+    BURST_BOUND_HIGH,
+    BURST_BOUND_LOW
   } burst_mode_e;
 
   typedef struct {
@@ -436,6 +440,10 @@ module ftr_ted_tb;
   // +kc_phase=<shift>, +kc_freq=<shift>: carrier loop gains of every job, 6 and 12 by default
   // +rolloff=<25|50|100>: detector and ranging gains of that roll-off, 25 by default
   // +serial: a job is sent only after the summary of the one before, so each burst runs alone
+  // +bound_high=<channel>,<index>,<symbols>: the channel's next rate boundary is pending at raw
+  // sample index and is installed once the channel has emitted that many symbols, or before its
+  // job for 0
+  // +bound_low=<channel>,<index>: the boundary that started the channel's rate is at index
   // +start_phase_bound=<rad>, +start_gain_bound=<fraction>: carrier start of every burst against
   // the true phase and amplitude in start.txt
   int hole_channel = -1;
@@ -452,6 +460,11 @@ module ftr_ted_tb;
   int held_channel = -1;
   int bpsk_channel = -1;
   int skip_count = 0;
+  int bound_high_channel = -1;
+  int bound_high_index;
+  int bound_high_install;
+  int bound_low_channel = -1;
+  int bound_low_index;
 
   task automatic apply_modes();
     string text;
@@ -472,6 +485,14 @@ module ftr_ted_tb;
       bursts[lost_channel].mode = BURST_LOST;
     end
     void'($value$plusargs("skip=%d", skip_count));
+    if ($value$plusargs("bound_high=%s", text)) begin
+      void'($sscanf(text, "%d,%d,%d", bound_high_channel, bound_high_index, bound_high_install));
+      bursts[bound_high_channel].mode = BURST_BOUND_HIGH;
+    end
+    if ($value$plusargs("bound_low=%s", text)) begin
+      void'($sscanf(text, "%d,%d", bound_low_channel, bound_low_index));
+      bursts[bound_low_channel].mode = BURST_BOUND_LOW;
+    end
     if ($value$plusargs("held=%d", held_channel)) begin
       bursts[held_channel].mode = BURST_HELD;
     end
@@ -534,6 +555,11 @@ module ftr_ted_tb;
     level.overflow         = 1'b0;
     level.overflow_channel = '0;
     level.stray            = 1'b0;
+    rate.switch_pending    = '0;
+    rate.switch_dropped    = '0;
+    rate.switch_index      = '0;
+    rate.boundary_index    = '0;
+    rate.boundary_recent   = '0;
   end
 
   always @(posedge clk) begin
@@ -543,6 +569,36 @@ module ftr_ted_tb;
   always_comb begin
     for (int channel = 0; channel < CHANNELS; channel++) begin
       level.write_index[channel] = ring_last.exists(channel) ? IDX_W'(ring_last[channel] + 1) : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Rate boundaries
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    // The lower boundary is pending for the first cycles and installed before any job.
+    if (bound_low_channel >= 0) begin
+      rate.switch_index[bound_low_channel] <= IDX_W'(bound_low_index);
+      if (cycle < 8) begin
+        rate.switch_pending[bound_low_channel] <= 1'b1;
+      end else begin
+        rate.switch_pending[bound_low_channel]  <= 1'b0;
+        rate.boundary_index[bound_low_channel]  <= IDX_W'(bound_low_index);
+        rate.boundary_recent[bound_low_channel] <= 1'b1;
+      end
+    end
+    if (bound_high_channel >= 0) begin
+      if ((bound_high_install == 0 && cycle >= 8) || (symbol_count.exists(
+              bound_high_channel
+          ) && symbol_count[bound_high_channel] >= bound_high_install)) begin
+        rate.switch_pending[bound_high_channel]  <= 1'b0;
+        rate.boundary_index[bound_high_channel]  <= IDX_W'(bound_high_index);
+        rate.boundary_recent[bound_high_channel] <= 1'b1;
+      end else begin
+        rate.switch_pending[bound_high_channel] <= 1'b1;
+        rate.switch_index[bound_high_channel]   <= IDX_W'(bound_high_index);
+      end
     end
   end
 
@@ -711,6 +767,7 @@ module ftr_ted_tb;
 
   int       symbol_count [int];
   int       symbol_zero  [int];
+  bit       zero_at      [int]             [int];
   int       symbol_miss  [int];
   summary_t summaries    [int];
   real      soft_worst   [int];
@@ -798,6 +855,7 @@ module ftr_ted_tb;
         $error("channel %0d symbol %0d last %0b", channel, n, sym.symbol.last);
         errors++;
       end
+      zero_at[channel][n] = (sym.symbol.iq == '0);
       if (sym.symbol.iq == '0) begin
         symbol_zero[channel] = (symbol_zero.exists(channel) ? symbol_zero[channel] : 0) + 1;
       end
@@ -1004,6 +1062,50 @@ module ftr_ted_tb;
     end
   endtask
 
+  // Each symbol against the boundary rule at its true instant, free within one
+  // sample of the limit. The read span runs from n - span_before to n + span_after in raw
+  // samples, wider for preamble symbols whose derivative is summed.
+  task automatic check_bound(input int channel, input bit upper, input int limit,
+                             input logic [FLAGS_W-1:0] flags, input int count);
+    bit seen_zero;
+    bit preamble_zero;
+    int first_zero;
+    seen_zero = 1'b0;
+    preamble_zero = 1'b0;
+    first_zero = -1;
+    for (int n = 0; n < count; n++) begin
+      real instant;
+      int  span_before;
+      int  span_after;
+      bit  must_zero;
+      bit  must_keep;
+      instant = bursts[channel].true_peak + 2.0 * n;
+      span_before = (n + 1 < bursts[channel].pre_length) ? 20 : 18;
+      span_after = (n + 1 < bursts[channel].pre_length) ? 5 : 3;
+      if (upper) begin
+        must_zero = instant >= real'(limit - span_after + 1) || seen_zero;
+        must_keep = instant < real'(limit - span_after - 1) && !seen_zero;
+      end else begin
+        must_zero = instant < real'(limit + span_before - 1);
+        must_keep = instant >= real'(limit + span_before + 1);
+      end
+      if (zero_at[channel][n] && first_zero < 0) first_zero = n;
+      if (zero_at[channel][n] && n < bursts[channel].pre_length) preamble_zero = 1'b1;
+      if ((must_zero && !zero_at[channel][n]) || (must_keep && zero_at[channel][n])) begin
+        $error("channel %0d symbol %0d at %0.3f, limit %0d: zero %0b", channel, n, instant, limit,
+               zero_at[channel][n]);
+        errors++;
+      end
+      if (zero_at[channel][n]) seen_zero = 1'b1;
+    end
+    $display("channel %0d limit %0d, first zero symbol %0d", channel, limit, first_zero);
+    if (first_zero < 0 || !flags[FLAG_TRUNCATED] || !flags[FLAG_BOUNDARY] || flags[FLAG_DEADLINE]
+        || (flags[FLAG_OUT_OF_WINDOW] != (preamble_zero || !upper))) begin
+      $error("channel %0d boundary: flags %h first zero %0d", channel, flags, first_zero);
+      errors++;
+    end
+  endtask
+
   task automatic check_results();
     foreach (bursts[channel]) begin
       real      estimate;
@@ -1123,6 +1225,8 @@ module ftr_ted_tb;
             errors++;
           end
         end
+        BURST_BOUND_HIGH: check_bound(channel, 1'b1, bound_high_index, summary.flags, count);
+        BURST_BOUND_LOW: check_bound(channel, 1'b0, bound_low_index, summary.flags, count);
         BURST_SKIP: begin
           if (!summary.flags[FLAG_LATE] || summary.correction != '0) begin
             $error("channel %0d skip: flags %h", channel, summary.flags);
