@@ -103,15 +103,23 @@ not a measurement.
    * - Sync beat in the cycle of a rate switch install
      - ftr_tbase drops a sync beat of the channel whose pending switch is installed in the same
        cycle. A slip that only this beat would show is corrected at the channel's next sync beat
-   * - Latest end short of the filter and correlator reach
-     - e_A is the instant of sample x_A + post_A + 2 x length_A, but the matched filter of A's last
-       symbol reads 8 samples past it, the interpolator a few more, and the last correlator position
-       of A's window reads raw samples up to ceil(x_A + post_A) + 69. With A at k = 3, x_A = 0, 64
-       symbols and plus or minus 8 samples, and B at k = 2 one 8-symbol guard later, the boundary
-       lies on sample 136 of A. A burst that arrives 5 samples late then filters its last symbol over
-       4 samples of the new rate, and no flag is set. Moving e_A to cover that reach moves the
-       boundary of every rate change, which the channelizers and the reference model follow, so it
-       is left for a later revision of the rate rule
+   * - Correlator reach of a grant shorter than 35 symbols
+     - The last correlator position of A's window reads raw samples up to ceil(x_A + post_A) + 69,
+       which lies past A's latest end x_A + post_A + 2 x length_A when length_A is below 35 symbols.
+       At the minimum guard the last positions of such a window then correlate samples of the next
+       rate, and no flag is set. Symbols that read across the boundary are zeroed and flagged
+   * - Lower limit of a burst expected well before its own boundary
+     - The interpolator takes the last installed boundary as a burst's lower limit when it lies at or
+       before t0 + 2 x length - 9, and as its upper limit otherwise, because the next boundary can be
+       installed before a short burst's job starts. A burst that is not found and whose expected
+       position lies more than about 2 x length samples before its own boundary, which needs a
+       window reaching far past the boundary, takes the boundary before as its lower limit. Its
+       symbols before its own boundary are then emitted from samples of the old rate, and the rest
+       are zeroed at that boundary as if it were the upper limit
+   * - Two installs during one burst
+     - The interpolator keeps the last two boundaries installed on a channel. A burst still in the
+       demodulator when a second boundary after its own is installed loses the older of its limits
+       and is not checked against it
    * - Third grant of a short rate sequence
      - A channel plans its next grant only after the pending switch is installed, at the boundary
        plus LATENCY_c plus 4 ticks. When B and C both change the rate and C's boundary lies less than
