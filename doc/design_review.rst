@@ -568,9 +568,13 @@ reconfiguration, and low where it needs a rare edge case.
        matched filter span reaches four samples past its latest end, which are already of the new
        rate, with no flag
      - high
-     - None. Placing the boundary past the filter and correlator reach moves every boundary and cuts
-       the next window at the minimum guard. Listed in the known issues
-     - none
+     - Boundaries stay where they are. A symbol whose read span through the matched filter and the
+       interpolator reaches before the boundary that started its rate, or to the channel's next
+       boundary, is emitted as zero with truncated and the new boundary flag (interface
+       specification, Symbols at a rate boundary). Past the upper limit the rest of the burst is
+       zero. A zeroed preamble or start-pass symbol also sets out of window
+     - ted_bound_high (pending upper limit, installed during the burst), ted_bound_next (upper limit
+       installed before the job), ted_bound_low (first symbols at the lower limit)
    * - RV-3
      - Three grants of rates 3, 1 and 2 whose middle grant is 16 symbols long. The third is planned
        only after the second switch is installed, less than PLAN_LEAD before its own boundary, so
