@@ -50,7 +50,7 @@ module ftr_ted_ndv_tb;
   int     timeout_cycles;
   int     bpsk;
   int     only;
-  real    float_ndv[ROLLOFFS][DETECTORS][POINTS];
+  real    float_ndv      [ROLLOFFS][DETECTORS][POINTS];
   int     errors;
   int     written;
   longint cycle;
@@ -143,12 +143,14 @@ module ftr_ted_ndv_tb;
       real   value;
       line = "";
       void'($fgets(line, handle));
-      if (line.len() > 1 && line[0] != "#"
-          && $sscanf(line, "%s %f %d %f", kind, rolloff_value, esn0, value) == 4) begin
+      if (line.len() > 1 && line[0] != "#" && $sscanf(
+              line, "%s %f %d %f", kind, rolloff_value, esn0, value
+          ) == 4) begin
         for (int rolloff = 0; rolloff < ROLLOFFS; rolloff++) begin
           for (int detector = 0; detector < DETECTORS; detector++) begin
-            if (kind == DETECTOR_NAME[detector] && $rtoi(rolloff_value * 100.0 + 0.5)
-                == ROLLOFF_NAME[rolloff] && esn0 % 5 == 0 && esn0 / 5 < POINTS) begin
+            if (kind == DETECTOR_NAME[detector] && $rtoi(
+                    rolloff_value * 100.0 + 0.5
+                ) == ROLLOFF_NAME[rolloff] && esn0 % 5 == 0 && esn0 / 5 < POINTS) begin
               float_ndv[rolloff][detector][esn0/5] = value;
             end
           end
@@ -173,6 +175,7 @@ module ftr_ted_ndv_tb;
     ftr_loop_if loop ();
     ftr_sym_if sym ();
     ftr_sum_if sum ();
+    ftr_rate_if #(.CHANNELS(CHANNELS)) rate ();
 
     localparam logic [15:0] GAIN[DETECTORS] = '{
         ndv_gain(rolloff, 0),
@@ -194,7 +197,8 @@ module ftr_ted_ndv_tb;
         .job   (job),
         .ring  (ring),
         .farrow(farrow),
-        .loop  (loop)
+        .loop  (loop),
+        .rate  (rate)
     );
 
     ftr_carrier #(
@@ -238,6 +242,11 @@ module ftr_ted_ndv_tb;
       level.overflow         = 1'b0;
       level.overflow_channel = '0;
       level.stray            = 1'b0;
+      rate.switch_pending    = '0;
+      rate.switch_dropped    = '0;
+      rate.switch_index      = '0;
+      rate.boundary_index    = '0;
+      rate.boundary_recent   = '0;
       level.write_index      = {CHANNELS{32'h0001_0000}};
       sym.ready              = 1'b1;
       sum.ready              = 1'b1;

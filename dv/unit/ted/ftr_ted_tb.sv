@@ -62,10 +62,10 @@ module ftr_ted_tb;
   int     start_check;
   real    start_phase_bound;
   real    start_gain_bound;
-  real    true_phase[int];
-  real    true_gain[int];
-  real    true_data_phase[int];
-  real    true_freq[int];
+  real    true_phase         [int];
+  real    true_gain          [int];
+  real    true_data_phase    [int];
+  real    true_freq          [int];
   int     errors;
   longint cycle;
 
@@ -88,6 +88,7 @@ module ftr_ted_tb;
   ftr_loop_if loop ();
   ftr_sym_if sym ();
   ftr_sum_if sum ();
+  ftr_rate_if #(.CHANNELS(CHANNELS)) rate ();
 
   ftr_interp #(
       .LANE    (LANE),
@@ -101,7 +102,8 @@ module ftr_ted_tb;
       .job   (job),
       .ring  (ring),
       .farrow(farrow),
-      .loop  (loop)
+      .loop  (loop),
+      .rate  (rate)
   );
 
   ftr_carrier #(
@@ -140,7 +142,9 @@ module ftr_ted_tb;
     BURST_LOST,
     BURST_SKIP,
     BURST_HELD,
-    BURST_BPSK
+    BURST_BPSK,
+    BURST_BOUND_HIGH,
+    BURST_BOUND_LOW
   } burst_mode_e;
 
   typedef struct {
@@ -155,20 +159,20 @@ module ftr_ted_tb;
     burst_mode_e mode;
   } burst_info_t;
 
-  job_t              jobs         [             $];
-  burst_info_t       bursts       [int];
-  iq_t               ring_memory  [int]            [int];
-  int                ring_last    [int];
-  int                sent_code    [int]            [int];
-  logic        [1:0] preamble_code[PRE_STORE_SYMS];
-  int                jobs_refine  [int];
+  job_t              jobs                    [             $];
+  burst_info_t       bursts                  [int];
+  iq_t               ring_memory             [int]            [int];
+  int                ring_last               [int];
+  int                sent_code               [int]            [int];
+  logic        [1:0] preamble_code           [PRE_STORE_SYMS];
+  int                jobs_refine             [int];
   real               esn0_db = NOISE_FREE_DB;
   real               soft_e0 = -1.0;
-  int                model_i      [int]            [int];
-  int                model_q      [int]            [int];
-  int                model_tolerance[int]          [int];
-  int                model_held   [int]            [int];
-  bit                raised_gain  [int];
+  int                model_i                 [int]            [int];
+  int                model_q                 [int]            [int];
+  int                model_tolerance         [int]            [int];
+  int                model_held              [int]            [int];
+  bit                raised_gain             [int];
   bit                any_raised_gain = 1'b0;
 
   // The case path is relative to the build folder, whose depth varies, so a
@@ -289,24 +293,24 @@ module ftr_ted_tb;
           job_desc.profile.range_gain = RANGE_GAIN_RESET;
         end
       endcase
-      job_desc.profile.range_slope = RANGE_SLOPE_W'((fields[3] - 1) << RANGE_SLOPE_FRAC_W);
+      job_desc.profile.range_slope  = RANGE_SLOPE_W'((fields[3] - 1) << RANGE_SLOPE_FRAC_W);
       job_desc.profile.range_offset = '0;
-      job_desc.profile.start_slope = RANGE_SLOPE_W'(fields[19]);
+      job_desc.profile.start_slope  = RANGE_SLOPE_W'(fields[19]);
       job_desc.profile.start_offset = RANGE_OFFSET_W'(fields[20]);
-      job_desc.det.found          = fields[9][0];
-      job_desc.det.peak_index     = IDX_W'(fields[10]);
-      job_desc.det.refine         = REFINE_W'(fields[11]);
-      job_desc.det.corr.i         = CORR_W'(fields[12]);
-      job_desc.det.corr.q         = CORR_W'(fields[13]);
-      job_desc.det.corr_first.i   = CORR_W'(fields[14]);
-      job_desc.det.corr_first.q   = CORR_W'(fields[15]);
-      job_desc.det.corr_second.i  = CORR_W'(fields[16]);
-      job_desc.det.corr_second.q  = CORR_W'(fields[17]);
-      job_desc.flags[FLAG_FOUND]  = fields[9][0];
+      job_desc.det.found            = fields[9][0];
+      job_desc.det.peak_index       = IDX_W'(fields[10]);
+      job_desc.det.refine           = REFINE_W'(fields[11]);
+      job_desc.det.corr.i           = CORR_W'(fields[12]);
+      job_desc.det.corr.q           = CORR_W'(fields[13]);
+      job_desc.det.corr_first.i     = CORR_W'(fields[14]);
+      job_desc.det.corr_first.q     = CORR_W'(fields[15]);
+      job_desc.det.corr_second.i    = CORR_W'(fields[16]);
+      job_desc.det.corr_second.q    = CORR_W'(fields[17]);
+      job_desc.flags[FLAG_FOUND]    = fields[9][0];
       for (int j = 0; j < PDET_SYMS; j++) begin
         job_desc.pre_reference[j] = preamble_code[j];
       end
-      cfg.burst.pdet_shift        = 3'(fields[18]);
+      cfg.burst.pdet_shift = 3'(fields[18]);
       jobs.push_back(job_desc);
       bursts[fields[0]].channel = fields[0];
       bursts[fields[0]].length  = fields[2];
@@ -349,7 +353,7 @@ module ftr_ted_tb;
         real freq;
         void'($sscanf(line, "%d %f %f %f %f", channel, phase, gain, data_phase, freq));
         true_phase[channel] = phase;
-        true_gain[channel]  = gain;
+        true_gain[channel] = gain;
         true_data_phase[channel] = data_phase;
         true_freq[channel] = freq;
       end
@@ -436,6 +440,10 @@ module ftr_ted_tb;
   // +kc_phase=<shift>, +kc_freq=<shift>: carrier loop gains of every job, 6 and 12 by default
   // +rolloff=<25|50|100>: detector and ranging gains of that roll-off, 25 by default
   // +serial: a job is sent only after the summary of the one before, so each burst runs alone
+  // +bound_high=<channel>,<index>,<symbols>: the channel's next rate boundary is pending at raw
+  // sample index and is installed once the channel has emitted that many symbols, or before its
+  // job for 0
+  // +bound_low=<channel>,<index>: the boundary that started the channel's rate is at index
   // +start_phase_bound=<rad>, +start_gain_bound=<fraction>: carrier start of every burst against
   // the true phase and amplitude in start.txt
   int hole_channel = -1;
@@ -452,6 +460,11 @@ module ftr_ted_tb;
   int held_channel = -1;
   int bpsk_channel = -1;
   int skip_count = 0;
+  int bound_high_channel = -1;
+  int bound_high_index;
+  int bound_high_install;
+  int bound_low_channel = -1;
+  int bound_low_index;
 
   task automatic apply_modes();
     string text;
@@ -472,6 +485,14 @@ module ftr_ted_tb;
       bursts[lost_channel].mode = BURST_LOST;
     end
     void'($value$plusargs("skip=%d", skip_count));
+    if ($value$plusargs("bound_high=%s", text)) begin
+      void'($sscanf(text, "%d,%d,%d", bound_high_channel, bound_high_index, bound_high_install));
+      bursts[bound_high_channel].mode = BURST_BOUND_HIGH;
+    end
+    if ($value$plusargs("bound_low=%s", text)) begin
+      void'($sscanf(text, "%d,%d", bound_low_channel, bound_low_index));
+      bursts[bound_low_channel].mode = BURST_BOUND_LOW;
+    end
     if ($value$plusargs("held=%d", held_channel)) begin
       bursts[held_channel].mode = BURST_HELD;
     end
@@ -534,6 +555,11 @@ module ftr_ted_tb;
     level.overflow         = 1'b0;
     level.overflow_channel = '0;
     level.stray            = 1'b0;
+    rate.switch_pending    = '0;
+    rate.switch_dropped    = '0;
+    rate.switch_index      = '0;
+    rate.boundary_index    = '0;
+    rate.boundary_recent   = '0;
   end
 
   always @(posedge clk) begin
@@ -543,6 +569,36 @@ module ftr_ted_tb;
   always_comb begin
     for (int channel = 0; channel < CHANNELS; channel++) begin
       level.write_index[channel] = ring_last.exists(channel) ? IDX_W'(ring_last[channel] + 1) : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Rate boundaries
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    // The lower boundary is pending for the first cycles and installed before any job.
+    if (bound_low_channel >= 0) begin
+      rate.switch_index[bound_low_channel] <= IDX_W'(bound_low_index);
+      if (cycle < 8) begin
+        rate.switch_pending[bound_low_channel] <= 1'b1;
+      end else begin
+        rate.switch_pending[bound_low_channel]  <= 1'b0;
+        rate.boundary_index[bound_low_channel]  <= IDX_W'(bound_low_index);
+        rate.boundary_recent[bound_low_channel] <= 1'b1;
+      end
+    end
+    if (bound_high_channel >= 0) begin
+      if ((bound_high_install == 0 && cycle >= 8) || (symbol_count.exists(
+              bound_high_channel
+          ) && symbol_count[bound_high_channel] >= bound_high_install)) begin
+        rate.switch_pending[bound_high_channel]  <= 1'b0;
+        rate.boundary_index[bound_high_channel]  <= IDX_W'(bound_high_index);
+        rate.boundary_recent[bound_high_channel] <= 1'b1;
+      end else begin
+        rate.switch_pending[bound_high_channel] <= 1'b1;
+        rate.switch_index[bound_high_channel]   <= IDX_W'(bound_high_index);
+      end
     end
   end
 
@@ -588,9 +644,8 @@ module ftr_ted_tb;
       response.ok = ring_memory.exists(channel) && ring_memory[channel].exists(index) &&
           ring_memory[channel].exists(index + 1) &&
           !(channel == hole_channel && index + 1 >= hole_first && index <= hole_last) &&
-          !(late_hole_open && channel == late_hole_channel && index + 1 >= late_hole_first
-            && index <= late_hole_last) &&
-          !(channel == stop_channel && index + 1 >= stop_index);
+          !(late_hole_open && channel == late_hole_channel && index + 1 >= late_hole_first &&
+            index <= late_hole_last) && !(channel == stop_channel && index + 1 >= stop_index);
       response.low = response.ok ? ring_memory[channel][index] : '0;
       response.high = response.ok ? ring_memory[channel][index+1] : '0;
       responses.push_back(response);
@@ -675,7 +730,8 @@ module ftr_ted_tb;
       $display("trace start %0d", cycle);
     end
     if (trace_channel >= 0 && loop.start_valid && int'(loop.start_channel) == trace_channel) begin
-      $display("trace started %0d offset %0.5f", cycle, real'($signed(loop.start_offset)) / STEP_ONE);
+      $display("trace started %0d offset %0.5f", cycle, real'($signed(loop.start_offset)
+               ) / STEP_ONE);
     end
     if (trace_channel >= 0 && derot.valid && int'(derot.channel) == trace_channel) begin
       $display("trace derot %0d raw %0d %0d on %0d %0d mid %0d %0d der %0d %0d", cycle,
@@ -709,18 +765,19 @@ module ftr_ted_tb;
   // Symbol and summary sinks
   // ===========================================================================
 
-  int       symbol_count[int];
-  int       symbol_zero [int];
-  int       symbol_miss [int];
-  summary_t summaries   [int];
-  real      soft_worst  [int];
-  real      soft_power  [int];
-  real      model_worst [2] = '{0.0, 0.0};
+  int       symbol_count [int];
+  int       symbol_zero  [int];
+  bit       zero_at      [int]             [int];
+  int       symbol_miss  [int];
+  summary_t summaries    [int];
+  real      soft_worst   [int];
+  real      soft_power   [int];
+  real      model_worst  [2] = '{0.0, 0.0};
   int       model_checked[2] = '{0, 0};
-  real      soft_size   [int];
-  real      soft_angle  [int];
-  int       soft_over   [int];
-  real      data_worst  [int];
+  real      soft_size    [int];
+  real      soft_angle   [int];
+  int       soft_over    [int];
+  real      data_worst   [int];
 
   // Distance of a soft symbol from the unit point of the code sent, and the
   // magnitude and angle of the symbol over that point
@@ -752,8 +809,13 @@ module ftr_ted_tb;
       errors++;
       return;
     end
-    distance = $sqrt(real'((int'($signed(iq.i)) - model_i[channel][n]) ** 2)
-                     + real'((int'($signed(iq.q)) - model_q[channel][n]) ** 2));
+    distance = $sqrt(
+        real'((int'($signed(
+            iq.i
+        )) - model_i[channel][n]) ** 2) + real'((int'($signed(
+            iq.q
+        )) - model_q[channel][n]) ** 2)
+    );
     held = model_held[channel][n];
     model_checked[held]++;
     if (distance > model_worst[held]) model_worst[held] = distance;
@@ -793,6 +855,7 @@ module ftr_ted_tb;
         $error("channel %0d symbol %0d last %0b", channel, n, sym.symbol.last);
         errors++;
       end
+      zero_at[channel][n] = (sym.symbol.iq == '0);
       if (sym.symbol.iq == '0) begin
         symbol_zero[channel] = (symbol_zero.exists(channel) ? symbol_zero[channel] : 0) + 1;
       end
@@ -874,12 +937,12 @@ module ftr_ted_tb;
   // The carrier's effective gain is 8192 x 2^shift / (0.75 abs(P)): the sample
   // amplitude of a unit symbol that it scales to 1.0. The start pass's estimate
   // is checked at symbol 0, the second one at the first data symbol.
-  real start_phase_error[int];
-  real start_gain_error[int];
-  real start_freq_error[int];
+  real start_phase_error [int];
+  real start_gain_error  [int];
+  real start_freq_error  [int];
   real second_phase_error[int];
-  real second_gain_error[int];
-  real second_freq_error[int];
+  real second_gain_error [int];
+  real second_freq_error [int];
 
   function automatic real wrapped(input real angle);
     return angle - TURN * $floor(angle / TURN + 0.5);
@@ -895,23 +958,28 @@ module ftr_ted_tb;
       channel = int'(u_carrier.estimate_channel);
       start_phase_error[channel] = wrapped(
           real'($signed(u_carrier.estimate_phase)) / 4294967296.0 * TURN - true_phase[channel]);
-      start_freq_error[channel] = real'($signed(u_carrier.estimate_freq)) / 4294967296.0 * TURN
-          - true_freq[channel];
+      start_freq_error[channel] = real'($signed(u_carrier.estimate_freq)) / 4294967296.0 * TURN -
+          true_freq[channel];
       start_gain_error[channel] = gain_of(
-          real'($signed(u_carrier.estimate_phasor.i)), real'($signed(u_carrier.estimate_phasor.q)),
-          int'(u_carrier.estimate_shift)) / true_gain[channel] - 1.0;
+        real'($signed(
+            u_carrier.estimate_phasor.i
+        )),
+        real'($signed(
+            u_carrier.estimate_phasor.q
+        )),
+        int'(u_carrier.estimate_shift)
+      ) / true_gain[channel] - 1.0;
     end
     if (start_check && u_carrier.turn_valid) begin
       int channel;
       channel = 2 * int'(u_carrier.turn_lc) + LANE;
-      second_phase_error[channel] = wrapped(
-          real'($signed(u_carrier.turn_out.theta)) / 4294967296.0 * TURN
-          - true_data_phase[channel]);
-      second_freq_error[channel] = real'($signed(u_carrier.turn_out.freq)) / 4294967296.0 * TURN
-          - true_freq[channel];
-      second_gain_error[channel] = gain_of(
-          real'(u_carrier.turn_i), real'(u_carrier.turn_q),
-          int'(u_carrier.shift[u_carrier.turn_lc])) / true_gain[channel] - 1.0;
+      second_phase_error[channel] = wrapped(real'($signed(u_carrier.turn_out.theta)) /
+                                            4294967296.0 * TURN - true_data_phase[channel]);
+      second_freq_error[channel] = real'($signed(u_carrier.turn_out.freq)) / 4294967296.0 * TURN -
+          true_freq[channel];
+      second_gain_error[channel] =
+          gain_of(real'(u_carrier.turn_i), real'(u_carrier.turn_q),
+                  int'(u_carrier.shift[u_carrier.turn_lc])) / true_gain[channel] - 1.0;
     end
   end
 
@@ -935,9 +1003,10 @@ module ftr_ted_tb;
         errors++;
         continue;
       end
-      $display("channel %0d mu %0.4f %s phase error %0.5f rad gain error %0.3f percent freq error %0.6f rad",
-               channel, bursts[channel].true_peak - $floor(bursts[channel].true_peak), label,
-               phase_error[channel], 100.0 * gain_error[channel], freq_error[channel]);
+      $display(
+          "channel %0d mu %0.4f %s phase error %0.5f rad gain error %0.3f percent freq error %0.6f rad",
+          channel, bursts[channel].true_peak - $floor(bursts[channel].true_peak), label,
+          phase_error[channel], 100.0 * gain_error[channel], freq_error[channel]);
       if (distance_from_zero(phase_error[channel]) > distance_from_zero(worst_phase)) begin
         worst_phase = phase_error[channel];
       end
@@ -957,8 +1026,9 @@ module ftr_ted_tb;
         errors++;
       end
     end
-    $display("%s worst phase error %0.5f rad, worst gain error %0.3f percent, worst freq error %0.6f rad",
-             label, worst_phase, 100.0 * worst_gain, worst_freq);
+    $display(
+        "%s worst phase error %0.5f rad, worst gain error %0.3f percent, worst freq error %0.6f rad",
+        label, worst_phase, 100.0 * worst_gain, worst_freq);
   endtask
 
   task automatic check_start();
@@ -988,6 +1058,50 @@ module ftr_ted_tb;
     if (rms > bound) begin
       $error("channel %0d soft RMS %0.4f over %0d symbols, bound %0.4f", channel, rms, count,
              bound);
+      errors++;
+    end
+  endtask
+
+  // Each symbol against the boundary rule at its true instant, free within one
+  // sample of the limit. The read span runs from n - span_before to n + span_after in raw
+  // samples, wider for preamble symbols whose derivative is summed.
+  task automatic check_bound(input int channel, input bit upper, input int limit,
+                             input logic [FLAGS_W-1:0] flags, input int count);
+    bit seen_zero;
+    bit preamble_zero;
+    int first_zero;
+    seen_zero = 1'b0;
+    preamble_zero = 1'b0;
+    first_zero = -1;
+    for (int n = 0; n < count; n++) begin
+      real instant;
+      int  span_before;
+      int  span_after;
+      bit  must_zero;
+      bit  must_keep;
+      instant = bursts[channel].true_peak + 2.0 * n;
+      span_before = (n + 1 < bursts[channel].pre_length) ? 20 : 18;
+      span_after = (n + 1 < bursts[channel].pre_length) ? 5 : 3;
+      if (upper) begin
+        must_zero = instant >= real'(limit - span_after + 1) || seen_zero;
+        must_keep = instant < real'(limit - span_after - 1) && !seen_zero;
+      end else begin
+        must_zero = instant < real'(limit + span_before - 1);
+        must_keep = instant >= real'(limit + span_before + 1);
+      end
+      if (zero_at[channel][n] && first_zero < 0) first_zero = n;
+      if (zero_at[channel][n] && n < bursts[channel].pre_length) preamble_zero = 1'b1;
+      if ((must_zero && !zero_at[channel][n]) || (must_keep && zero_at[channel][n])) begin
+        $error("channel %0d symbol %0d at %0.3f, limit %0d: zero %0b", channel, n, instant, limit,
+               zero_at[channel][n]);
+        errors++;
+      end
+      if (zero_at[channel][n]) seen_zero = 1'b1;
+    end
+    $display("channel %0d limit %0d, first zero symbol %0d", channel, limit, first_zero);
+    if (first_zero < 0 || !flags[FLAG_TRUNCATED] || !flags[FLAG_BOUNDARY] || flags[FLAG_DEADLINE]
+        || (flags[FLAG_OUT_OF_WINDOW] != (preamble_zero || !upper))) begin
+      $error("channel %0d boundary: flags %h first zero %0d", channel, flags, first_zero);
       errors++;
     end
   endtask
@@ -1029,8 +1143,8 @@ module ftr_ted_tb;
                  channel, peak - $floor(peak), jobs_refine[channel], soft_worst[channel],
                  $sqrt(soft_power[channel] / real'(count)), soft_bound, soft_over[channel]);
         $display("channel %0d soft magnitude worst %0.4f angle worst %0.4f rad, data worst %0.4f",
-                 channel, soft_size[channel], soft_angle[channel],
-                 data_worst.exists(channel) ? data_worst[channel] : 0.0);
+                 channel, soft_size[channel], soft_angle[channel], data_worst.exists(channel
+                 ) ? data_worst[channel] : 0.0);
         if (esn0_db < POINT_ESN0_DB) check_burst_rms(channel, count);
       end else if (soft_bound > 0.0 && bursts[channel].mode == BURST_NORMAL) begin
         $error("channel %0d has no checked soft symbols", channel);
@@ -1074,10 +1188,12 @@ module ftr_ted_tb;
         end
         // Held symbols lost after a good start pass leave the data to its estimate.
         BURST_LATE_HOLE: begin
-          $display("channel %0d late hole: data soft worst %0.4f", channel,
-                   data_worst.exists(channel) ? data_worst[channel] : -1.0);
+          $display("channel %0d late hole: data soft worst %0.4f", channel, data_worst.exists(
+                   channel) ? data_worst[channel] : -1.0);
           if (!summary.flags[FLAG_TRUNCATED] || summary.flags[FLAG_DEADLINE] || zeros == 0
-              || !data_worst.exists(channel) || data_worst[channel] > data_bound) begin
+              || !data_worst.exists(
+                  channel
+              ) || data_worst[channel] > data_bound) begin
             $error("channel %0d late hole: flags %h zeros %0d", channel, summary.flags, zeros);
             errors++;
           end
@@ -1109,6 +1225,8 @@ module ftr_ted_tb;
             errors++;
           end
         end
+        BURST_BOUND_HIGH: check_bound(channel, 1'b1, bound_high_index, summary.flags, count);
+        BURST_BOUND_LOW: check_bound(channel, 1'b0, bound_low_index, summary.flags, count);
         BURST_SKIP: begin
           if (!summary.flags[FLAG_LATE] || summary.correction != '0) begin
             $error("channel %0d skip: flags %h", channel, summary.flags);
