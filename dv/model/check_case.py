@@ -17,6 +17,7 @@ each burst below.  Exits 1 when a found flag differs or an offset misses its
 tolerance.
 """
 
+import copy
 import math
 import sys
 from pathlib import Path
@@ -25,7 +26,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from ftr_model import burst, expect, receiver, regs, rrc  # noqa: E402
+from ftr_model import burst, expect, reach, receiver, regs, rrc  # noqa: E402
 from ftr_model.case import CYCLES_PER_TICK, UNIT_POINT, WRAP, Case, Slot, wrap_signed  # noqa: E402
 
 ROLLOFFS = (0.25, 0.5, 1.0)
@@ -293,7 +294,44 @@ def load(folder):
                 flags = int(expected[slot.grant.channel, slot.grant.tag][2], 16)
                 slot.immediate = expect.LATE if flags & expect.LATE else 0
         case.plan_rates(channels=set(single))
+
+    place_limits(case, anchors, expected)
     return case, expected
+
+
+def set_boundaries(case, anchors, expected):
+    """First samples of the coefficient-set switches of every channel of one rate.
+
+    The rule is run on a copy, so the windows and flags of the case stay as
+    the loader placed them.
+    """
+    single = [c for c, items in anchors.items() if len({a[0] for a in items}) == 1]
+    planned = copy.deepcopy(case)
+    for slot in planned.slots:
+        flags = int(expected[slot.grant.channel, slot.grant.tag][2], 16)
+        if flags & expect.INVALID or not 1 <= planned.regs.profiles[slot.grant.profile].k <= 6:
+            slot.immediate = expect.INVALID
+    for channel in single:
+        k, n, boundary = anchors[channel][0]
+        planned.origins[channel] = boundary - n * (1 << (k - 1))
+    planned.plan_rates(channels=set(single))
+    out = {}
+    for slot in planned.slots:
+        channel = slot.grant.channel
+        if channel in single and slot.boundary is not None:
+            period = 1 << (planned.regs.profiles[slot.grant.profile].k - 1)
+            out.setdefault(channel, []).append(round((slot.boundary - planned.origins[channel]) / period))
+    return out
+
+
+def place_limits(case, anchors, expected):
+    """Lower and upper limit of every burst, from the switches of its channel."""
+    indices = rate_switches(anchors)
+    for channel, found in set_boundaries(case, anchors, expected).items():
+        indices[channel] = sorted(set(indices.get(channel, [])) | set(found))
+    for slot in case.slots:
+        if not slot.immediate:
+            slot.lower, slot.upper = reach.limits(indices.get(slot.grant.channel, []), slot.span[1])
 
 
 def soft_distances(folder, soft):
@@ -347,10 +385,49 @@ def point_bound_applies(folder):
     return float(keys(Path(folder) / "case.txt").get("esn0_db", "inf")) >= expect.SOFT_POINT_ESN0_DB
 
 
+def listed_symbols(folder):
+    """Symbols of symbols.txt per tag, as index and whether the symbol is listed as zero."""
+    path = Path(folder) / "symbols.txt"
+    if not path.exists():
+        return {}
+    out = {}
+    for _, tag, n, i, q in ((int(v) for v in r[:5]) for r in rows(path)):
+        out.setdefault(tag, {})[n] = i == 0 and q == 0
+    return out
+
+
+def boundary_misses(slot, report, instants, listed, profile):
+    """What the expected report and symbols of a burst claim against the rule at the rate limits."""
+    flags, mask = int(report[2], 16), int(report[3], 16)
+    first, timing = instants
+    symbols, boundary, window = reach.burst_outcome(first, timing, profile.pre_length, slot.grant.length,
+                                                    slot.lower, slot.upper)
+    misses = []
+    if mask & expect.BOUNDARY:
+        if boundary == reach.ZERO and not flags & expect.BOUNDARY:
+            misses.append("boundary clear, a symbol reads across a limit")
+        if boundary == reach.NORMAL and flags & expect.BOUNDARY:
+            misses.append("boundary set, no symbol reaches a limit")
+    if mask & expect.TRUNCATED and boundary == reach.ZERO and not flags & expect.TRUNCATED:
+        misses.append("truncated clear, a symbol reads across a limit")
+    if mask & expect.OUT_OF_WINDOW and window == reach.ZERO and not flags & expect.OUT_OF_WINDOW:
+        misses.append("out of window clear, a preamble or estimate symbol reads across a limit")
+    for n, zero in sorted(listed.items()):
+        if n >= len(symbols):
+            continue
+        if zero and symbols[n] == reach.NORMAL:
+            misses.append(f"symbol {n} listed as zero, reads inside the limits")
+        if not zero and symbols[n] == reach.ZERO:
+            misses.append(f"symbol {n} listed as a point, reads across a limit")
+    return misses
+
+
 def check(folder):
     case, expected = load(folder)
     soft = {}
-    seen = receiver.receive(case, fields=True, symbols=soft)
+    instants = {}
+    seen = receiver.receive(case, fields=True, symbols=soft, instants=instants)
+    listed = listed_symbols(folder)
     misses = 0
     for slot in case.slots:
         g = slot.grant
@@ -364,7 +441,15 @@ def check(folder):
             misses += 1
             print(f"{g.channel:3d} {g.tag:6d} {'late' if late else 'cut'} at the rate boundary, "
                   f"flags {flags:04x} MISS")
-        if slot.immediate or not int(report[3], 16) & expect.FOUND:
+        if slot.immediate:
+            continue
+
+        # Symbols across the rate limits, the flags following them
+        profile = case.regs.profiles[g.profile]
+        for text in boundary_misses(slot, report, instants[g.tag], listed.get(g.tag, {}), profile):
+            misses += 1
+            print(f"{g.channel:3d} {g.tag:6d} {text} MISS")
+        if not int(report[3], 16) & expect.FOUND:
             continue
         found, measured, _, mer = seen[g.tag]
         want = bool(flags & expect.FOUND)

@@ -9,7 +9,7 @@ from pathlib import Path
 
 import numpy as np
 
-from . import burst, expect, rate
+from . import burst, expect, rate, reach
 from .regs import Channel, Profile, RegisterImage
 
 CYCLES_PER_TICK = 75 / 2
@@ -22,6 +22,10 @@ SILENT_GRANT_CYCLE = 4000
 UNIT_POINT = 5793
 SYMBOL_TOLERANCE = 819
 SYMBOL_ESN0_DB = 30.0
+
+# Matched filter delay in samples, and an offset tolerance past the 24-bit field
+MF_DELAY = 8
+OFFSET_UNBOUNDED = 1 << 24
 
 # Report field bounds: cfo in 2^-20 cycle per symbol, MER in 1/256 dB
 CFO_TOLERANCE = 1024
@@ -65,6 +69,8 @@ class Slot:
     boundary: float = None  # case timeline instant of the grant's rate switch
     planned: bool = True  # False where the grant is late or early at rate planning
     restart: bool = False  # first grant of its channel after a clk reset
+    lower: int = None  # first sample of the burst's rate segment
+    upper: int = None  # first sample past it
 
 
 @dataclass
@@ -382,8 +388,36 @@ class Case:
                 report.flags |= expect.OUT_OF_WINDOW
             if report.flags & expect.FOUND:
                 report.tolerance = expect.offset_tolerance(profile.k, self.bound_symbol)
+            self.apply_limits(slot, report, profile)
             out.append(report)
         return out
+
+    def boundary_indices(self):
+        """First sample of every installed boundary, per channel."""
+        out = {}
+        for slot in self.slots:
+            if slot.boundary is not None:
+                period = 1 << (self.regs.profiles[slot.grant.profile].k - 1)
+                first = self.first_instant(slot.grant.channel)
+                out.setdefault(slot.grant.channel, set()).add(round((slot.boundary - first) / period))
+        return out
+
+    def apply_limits(self, slot, report, profile):
+        """Zero symbols and flags of a burst that reads across its rate limits."""
+        indices = self.boundary_indices().get(slot.grant.channel, ())
+        slot.lower, slot.upper = reach.limits(indices, slot.span[1])
+        if slot.lower is None and slot.upper is None:
+            return
+        first = slot.x + MF_DELAY
+        if report.flags & expect.FOUND:
+            period = 1 << (profile.k - 1)
+            first += report.offset / 256 / period
+        instants = first + 2.0 * np.arange(slot.grant.length)
+        symbols, boundary, window = reach.burst_outcome(first, instants, profile.pre_length, slot.grant.length,
+                                                        slot.lower, slot.upper)
+        report.flags, report.mask, unbounded = reach.report_flags(report.flags, report.mask, boundary, window)
+        if unbounded and report.flags & expect.FOUND:
+            report.tolerance = OFFSET_UNBOUNDED
 
     def port_order(self):
         """Slots in grant port order, which is the queue order of every channel."""

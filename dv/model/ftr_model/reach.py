@@ -5,6 +5,8 @@
 
 import math
 
+from . import expect
+
 # Raw samples read before and after n = floor(t)
 WIDE_SPAN = (20, 5)
 NARROW_SPAN = (18, 3)
@@ -96,3 +98,32 @@ def combine(outcomes):
     if ZERO in outcomes:
         return ZERO
     return EITHER if EITHER in outcomes else NORMAL
+
+
+def report_flags(flags, mask, boundary, window):
+    """Flags and mask of a report after the rule, and whether its offset is left unbounded.
+
+    A flag that may go either way leaves the mask.
+    """
+    marks = expect.TRUNCATED | expect.BOUNDARY
+    if boundary == ZERO:
+        flags |= marks
+    elif boundary == EITHER:
+        mask &= ~marks
+    if window == ZERO:
+        flags |= expect.OUT_OF_WINDOW
+    elif window == EITHER:
+        mask &= ~expect.OUT_OF_WINDOW
+    return flags, mask, window != NORMAL
+
+
+def limits(indices, stop):
+    """Lower and upper limit of a burst whose window ends before sample stop.
+
+    The burst's own boundary lies before its window's stop and the next one
+    at or after it, because a boundary never precedes the earlier grant's
+    latest end.
+    """
+    lower = max((n for n in indices if n < stop), default=None)
+    upper = min((n for n in indices if n >= stop), default=None)
+    return lower, upper

@@ -7,7 +7,7 @@ from collections import defaultdict
 
 import numpy as np
 
-from . import burst, expect, ranging
+from . import burst, expect, ranging, reach
 from .rrc import MF_HALF, mf_apply_float, mf_coefficients
 
 SEGMENT_LEAD = 16
@@ -18,14 +18,17 @@ def channel_samples(case, number):
     return np.array(values)
 
 
-def receive(case, config=None, fields=False, symbols=None):
+def receive(case, config=None, fields=False, symbols=None, instants=None):
     """Found flag and offset in 1/256 tick per grant tag, from the float model.
 
     Slots with the same profile, roll-off, window width and length run as one
     batch on segments cut from their channels' filtered streams.  With fields
     the preamble power (mean I^2 + Q^2 of the on-time points over 2^16) and
     MER (dB) follow the offset.  A dict passed as symbols receives the soft
-    symbols of every grant, on the unit constellation.
+    symbols of every grant, on the unit constellation, with the symbols read
+    across the slot's rate limits set to zero.  A dict passed as instants
+    receives each grant's first estimate instant and the instants of its
+    symbols, in filtered-sample indices.
     """
     filtered = {}
     groups = defaultdict(list)
@@ -98,6 +101,18 @@ def receive(case, config=None, fields=False, symbols=None):
         for row, slot in enumerate(slots):
             origin = slot.span[0] + MF_HALF - SEGMENT_LEAD
             arrival = result.estimate[row] + origin - MF_HALF
+
+            # A burst not found is demodulated from its expected index
+            if found[row]:
+                first = det.peak[row] + det.refine[row] + origin
+                timing = result.timing[row] + origin
+            else:
+                first = slot.x + MF_HALF
+                timing = first + 2.0 * np.arange(count)
+            zeros = reach.emitted_zeros(timing, profile.pre_length, slot.lower, slot.upper)
+            result.soft[row, np.array(zeros, dtype=bool)] = 0
+            if instants is not None:
+                instants[slot.grant.tag] = (float(first), timing)
             offset = int(round((arrival - slot.x) * period * 256)) if found[row] else 0
             results[slot.grant.tag] = (bool(found[row]), offset)
             if fields:
