@@ -21,6 +21,7 @@ from ftr_model import ranging as model_ranging  # noqa: E402
 from ftr_model import receiver as model_receiver  # noqa: E402
 from ftr_model import regs as model_regs  # noqa: E402
 from ftr_model import rate as model_rate  # noqa: E402
+from ftr_model import reach as model_reach  # noqa: E402
 from ftr_model import rrc as model_rrc  # noqa: E402
 import check_case  # noqa: E402
 import load_cases  # noqa: E402
@@ -186,6 +187,8 @@ class Burst:
         self.dropped = False
         self.symbols = []
         self.cut = None
+        self.segment = 0
+        self.reach = None
 
 
 class Case:
@@ -288,6 +291,7 @@ def plan_channel(case, channel):
                 closing = burst.t_start + channel.calibration / 256.0 + post_ticks
                 closing = math.ceil(closing / burst.sample_ticks) * burst.sample_ticks
                 burst.cut = "late" if boundary >= closing else boundary
+        burst.segment = len(segments) - 1
         post_samples = post_ticks // burst.sample_ticks
         burst.deadline = (burst.t_start + (post_samples // 2 + burst.length + 16)
                           * burst.symbol_ticks + DEADLINE_MARGIN)
@@ -336,7 +340,45 @@ def waveform(channel, instants, rates, rng):
 def expected_report(channel, burst):
     if burst.cut == "late":
         return LATE, ALL_FLAGS, 0, 0, 0
-    if burst.cut is not None:
+    flags, mask, offset, tolerance, symbols = cut_report(channel, burst)
+    if burst.reach is None:
+        return flags, mask, offset, tolerance, symbols
+    _, boundary, window = burst.reach
+    flags, mask, unbounded = model_reach.report_flags(flags, mask, boundary, window)
+    if unbounded and flags & FOUND:
+        tolerance = model_case.OFFSET_UNBOUNDED
+    return flags, mask, offset, tolerance, symbols
+
+
+def place_limits(channel, instants, rate_starts):
+    """Rate limits of every burst and the outcome of each of its symbols.
+
+    The reference instants are those of the strongest arrival, or of the
+    expected index for a burst with none.
+    """
+    starts = [0] + [int(n) for n in np.flatnonzero(rate_starts)]
+    for burst in channel.bursts:
+        burst.reach = None
+        if burst.cut == "late" or burst.flags is not None and burst.flags & (LATE | EARLY | UNANCHORED
+                                                                              | INVALID):
+            continue
+        lower = starts[burst.segment] if burst.segment > 0 else None
+        upper = starts[burst.segment + 1] if burst.segment + 1 < len(starts) else None
+        if lower is None and upper is None:
+            continue
+        origin = starts[burst.segment]
+        x = origin + (burst.t_start + channel.calibration / 256.0 - instants[origin]) / burst.sample_ticks
+        flags = cut_report(channel, burst)[0]
+        delay = burst.arrivals[0][0] * 2 if burst.arrivals and flags & FOUND else 0.0
+        first = x + delay + model_case.MF_DELAY
+        times = first + 2.0 * np.arange(burst.length)
+        burst.reach = model_reach.burst_outcome(first, times, PREAMBLE_SYMBOLS, burst.length, lower, upper)
+        burst.limits = (lower, upper)
+        burst.first_instant = first
+
+
+def cut_report(channel, burst):
+    if burst.cut not in (None, "late"):
         # The correlator's first position is the boundary sample, which the strongest burst must follow
         centre = (burst.t_start + channel.calibration / 256.0
                   + burst.arrivals[0][0] * burst.symbol_ticks)
@@ -499,6 +541,7 @@ def write_case(case, root):
     beats = {}
     for channel in case.channels:
         instants, rates, rate_starts = plan_channel(case, channel)
+        place_limits(channel, instants, rate_starts)
         samples = waveform(channel, instants, rates, rng)
         sync_period = 2 ** case.sync_shift
         for instant, value, rate_start in zip(instants, samples, rate_starts):
@@ -624,9 +667,13 @@ def write_case(case, root):
                 flags = expected_report(channel, burst)[0]
                 if not flags & FOUND or burst.dropped or not case.symbol_values:
                     continue
-                for n, symbol in enumerate(burst.symbols):
-                    out.write(f"{channel.number} {burst.tag} {n} {round(symbol.real * 8192)} "
-                              f"{round(symbol.imag * 8192)} {SYMBOL_TOLERANCE}\n")
+                outcomes = burst.reach[0] if burst.reach else [model_reach.NORMAL] * burst.length
+                for n, (symbol, outcome) in enumerate(zip(burst.symbols, outcomes)):
+                    if outcome == model_reach.ZERO:
+                        out.write(f"{channel.number} {burst.tag} {n} 0 0 0\n")
+                    elif outcome == model_reach.NORMAL:
+                        out.write(f"{channel.number} {burst.tag} {n} {round(symbol.real * 8192)} "
+                                  f"{round(symbol.imag * 8192)} {SYMBOL_TOLERANCE}\n")
 
 
 # =============================================================================
