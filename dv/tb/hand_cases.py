@@ -853,6 +853,86 @@ def sync_shift_max():
     return case
 
 
+# =============================================================================
+# Symbols at a rate boundary
+# =============================================================================
+
+# Later-grant guard of 8 k = 3 symbols, counted in k = 2 symbols
+REACH_GUARD_SYMBOLS = 16
+
+
+def rate_reach():
+    """Rate boundary on the latest end of a k = 3 grant, and the symbols that read past it.
+
+    Every channel has grant A at k = 3 (64 symbols, window of 8 samples each
+    side) and grant B at k = 2 and set 1 one guard of 8 k = 3 symbols later.
+    B's window starts at A's latest end, so the boundary lies on sample
+    x_A + 136 and B's window is not cut. A arrives 5 samples late on channel
+    0, at its last window position on channel 1 (found with out of window),
+    and on time on channel 2. Every B arrives on time, clear of the boundary.
+    """
+    case = Case("rate_reach", ts_start=0x0730_0000)
+    case.strobes = True
+    for number, (delay, flags) in enumerate(((2.5, None), (3.5, FOUND | OUT_OF_WINDOW), (0.0, None))):
+        channel = Channel(number, k=3, profile=2, latency=3.0 + 0.5 * number)
+        channel.bursts.append(Burst(tag=0xE00 + 16 * number, length=64, arrivals=[(delay, 1.0)],
+                                    flags=flags))
+        channel.bursts.append(Burst(tag=0xE01 + 16 * number, length=64, arrivals=[(0.0, 1.0)],
+                                    guard_symbols=REACH_GUARD_SYMBOLS, mode=(2, 3, 1, 0),
+                                    fields={"window": (8, 4)}))
+        case.channels.append(channel)
+    case.verify = lambda built: check_reach_boundaries(built, "floor")
+    return case
+
+
+def rate_reach_early():
+    """Later burst on the first position of its window, which starts on the boundary.
+
+    Channels 0 and 2 change from k = 1 to k = 6, channels 1 and 3 from k = 3
+    to k = 2 (a 60-symbol earlier grant, so the later one starts on a minislot
+    at the 8-symbol guard), each with its later window starting on a grid point less than
+    one grid step after the earlier grant's latest end, so the boundary lies
+    on the cap at the window's start. B arrives on the first window position
+    on channels 0 and 1, where its first preamble symbols read across the
+    boundary, and on time on channels 2 and 3.
+    """
+    case = Case("rate_reach_early", ts_start=0x0740_0000)
+    case.strobes = True
+    shapes = (
+        (1, 0, 64, (4, 4), 0.3, 6, 5, (7, 4)),
+        (3, 2, 60, (4, 1), -0.3, 2, 3, (5, 4)),
+    )
+    for number in range(4):
+        k, profile, length, window, delay, later_k, later_profile, later_window = shapes[number % 2]
+        channel = Channel(number, k=k, profile=profile, latency=3.0 + 0.5 * number)
+        channel.bursts.append(Burst(tag=0xE40 + 16 * number, length=length, arrivals=[(delay, 1.0)],
+                                    fields={"window": window}))
+        first = number < 2
+        channel.bursts.append(Burst(tag=0xE41 + 16 * number, length=64,
+                                    arrivals=[(-later_window[0] if first else 0.0, 1.0)],
+                                    flags=FOUND | OUT_OF_WINDOW if first else None, guard_symbols=8,
+                                    mode=(later_k, later_profile, 1, 0), fields={"window": later_window}))
+        case.channels.append(channel)
+    case.verify = lambda built: check_reach_boundaries(built, "cap")
+    return case
+
+
+def check_reach_boundaries(case, term):
+    """Refuses a case whose boundaries moved off the term they were built on."""
+    for channel in case.channels:
+        earlier, later = channel.bursts[:2]
+        (boundary, _), = case.boundaries[channel.number]
+        m = max(earlier.k, later.k)
+        latest = (earlier.t_start + window_ticks(case, earlier)[1]
+                  + earlier.length * earlier.symbol_ticks)
+        start = later.t_start - window_ticks(case, later)[0]
+        floor, cap = model_rate.grid_ceil(latest, m), model_rate.grid_floor(start, m)
+        if term == "floor" and boundary != floor or term == "cap" and (boundary != cap or floor == cap):
+            raise ValueError(f"channel {channel.number}: boundary {boundary} not on the {term}")
+        if later.cut is not None:
+            raise ValueError(f"grant {later.tag:#x}: window cut")
+
+
 # One millisecond of idle channel before the rate change, and the MAC's lead
 IDLE_GRANT_CYCLE = 400_000
 IDLE_LEAD_SYMBOLS = 200
@@ -1680,6 +1760,8 @@ CASES = {
     "rate_guard": rate_guard,
     "rate_idle": rate_idle,
     "rate_cap": rate_cap,
+    "rate_reach": rate_reach,
+    "rate_reach_early": rate_reach_early,
     "sync_shift_max": sync_shift_max,
     "link_stress": link_stress,
     "failover": failover,
