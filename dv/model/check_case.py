@@ -17,7 +17,6 @@ each burst below.  Exits 1 when a found flag differs or an offset misses its
 tolerance.
 """
 
-import copy
 import math
 import sys
 from pathlib import Path
@@ -295,42 +294,34 @@ def load(folder):
                 slot.immediate = expect.LATE if flags & expect.LATE else 0
         case.plan_rates(channels=set(single))
 
-    place_limits(case, anchors, expected)
+    place_limits(case, anchors, folder)
     return case, expected
 
 
-def set_boundaries(case, anchors, expected):
-    """First samples of the coefficient-set switches of every channel of one rate.
+def read_limits(folder):
+    """Limits per (channel, tag) from limits.txt, which the model's case writer keeps."""
+    path = Path(folder) / "limits.txt"
+    if not path.exists():
+        return None
+    value = lambda word: None if word == "-" else int(word)  # noqa: E731
+    return {(int(r[0]), int(r[1])): (value(r[2]), value(r[3])) for r in rows(path)}
 
-    The rule is run on a copy, so the windows and flags of the case stay as
-    the loader placed them.
+
+def place_limits(case, anchors, folder):
+    """Lower and upper limit of every burst.
+
+    A case from the model's writer lists them, because a switch of the
+    coefficient set alone and a switch dropped by a jump leave no mark in the
+    sample stream. Otherwise they come from the rate switches of the stream.
     """
-    single = [c for c, items in anchors.items() if len({a[0] for a in items}) == 1]
-    planned = copy.deepcopy(case)
-    for slot in planned.slots:
-        flags = int(expected[slot.grant.channel, slot.grant.tag][2], 16)
-        if flags & expect.INVALID or not 1 <= planned.regs.profiles[slot.grant.profile].k <= 6:
-            slot.immediate = expect.INVALID
-    for channel in single:
-        k, n, boundary = anchors[channel][0]
-        planned.origins[channel] = boundary - n * (1 << (k - 1))
-    planned.plan_rates(channels=set(single))
-    out = {}
-    for slot in planned.slots:
-        channel = slot.grant.channel
-        if channel in single and slot.boundary is not None:
-            period = 1 << (planned.regs.profiles[slot.grant.profile].k - 1)
-            out.setdefault(channel, []).append(round((slot.boundary - planned.origins[channel]) / period))
-    return out
-
-
-def place_limits(case, anchors, expected):
-    """Lower and upper limit of every burst, from the switches of its channel."""
+    listed = read_limits(folder)
     indices = rate_switches(anchors)
-    for channel, found in set_boundaries(case, anchors, expected).items():
-        indices[channel] = sorted(set(indices.get(channel, [])) | set(found))
     for slot in case.slots:
-        if not slot.immediate:
+        if slot.immediate:
+            continue
+        if listed is not None:
+            slot.lower, slot.upper = listed.get((slot.grant.channel, slot.grant.tag), (None, None))
+        else:
             slot.lower, slot.upper = reach.limits(indices.get(slot.grant.channel, []), slot.span[1])
 
 

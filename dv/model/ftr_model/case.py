@@ -465,6 +465,13 @@ class Case:
         lines += [r.line() for r in self.reports()]
         (folder / "expect.txt").write_text("\n".join(lines) + "\n")
 
+        limited = [s for s in self.port_order() if s.lower is not None or s.upper is not None]
+        if limited:
+            text = lambda value: "-" if value is None else str(value)  # noqa: E731
+            lines = [header, "# channel tag lower upper, first sample of the burst's rate segment and past it"]
+            lines += [f"{s.grant.channel} {s.grant.tag} {text(s.lower)} {text(s.upper)}" for s in limited]
+            (folder / "limits.txt").write_text("\n".join(lines) + "\n")
+
         lines = [header, "# channel tag n i q tol"]
         for g, codes in self.expected_symbols():
             for n, point in enumerate(burst.qpsk(codes) * np.sqrt(2) * UNIT_POINT):
