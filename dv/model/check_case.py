@@ -391,8 +391,8 @@ def boundary_misses(slot, report, instants, listed, profile):
     """What the expected report and symbols of a burst claim against the rule at the rate limits."""
     flags, mask = int(report[2], 16), int(report[3], 16)
     first, timing = instants
-    symbols, boundary, window = reach.burst_outcome(first, timing, profile.pre_length, slot.grant.length,
-                                                    slot.lower, slot.upper)
+    symbols, boundary, window, estimates = reach.burst_outcome(first, timing, profile.pre_length,
+                                                               slot.grant.length, slot.lower, slot.upper)
     misses = []
     if mask & expect.BOUNDARY:
         if boundary == reach.ZERO and not flags & expect.BOUNDARY:
@@ -410,6 +410,8 @@ def boundary_misses(slot, report, instants, listed, profile):
             misses.append(f"symbol {n} listed as zero, reads inside the limits")
         if not zero and symbols[n] == reach.ZERO:
             misses.append(f"symbol {n} listed as a point, reads across a limit")
+        if not zero and estimates != reach.NORMAL:
+            misses.append(f"symbol {n} listed as a point, unbounded after a zeroed estimate symbol")
     return misses
 
 

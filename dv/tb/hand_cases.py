@@ -343,7 +343,7 @@ def expected_report(channel, burst):
     flags, mask, offset, tolerance, symbols = cut_report(channel, burst)
     if burst.reach is None:
         return flags, mask, offset, tolerance, symbols
-    _, boundary, window = burst.reach
+    _, boundary, window, _ = burst.reach
     flags, mask, unbounded = model_reach.report_flags(flags, mask, boundary, window)
     if unbounded and flags & FOUND:
         tolerance = model_case.OFFSET_UNBOUNDED
@@ -667,11 +667,13 @@ def write_case(case, root):
                 flags = expected_report(channel, burst)[0]
                 if not flags & FOUND or burst.dropped or not case.symbol_values:
                     continue
-                outcomes = burst.reach[0] if burst.reach else [model_reach.NORMAL] * burst.length
+                outcomes, bounded = [model_reach.NORMAL] * burst.length, True
+                if burst.reach:
+                    outcomes, bounded = burst.reach[0], burst.reach[3] == model_reach.NORMAL
                 for n, (symbol, outcome) in enumerate(zip(burst.symbols, outcomes)):
                     if outcome == model_reach.ZERO:
                         out.write(f"{channel.number} {burst.tag} {n} 0 0 0\n")
-                    elif outcome == model_reach.NORMAL:
+                    elif outcome == model_reach.NORMAL and bounded:
                         out.write(f"{channel.number} {burst.tag} {n} {round(symbol.real * 8192)} "
                                   f"{round(symbol.imag * 8192)} {SYMBOL_TOLERANCE}\n")
 

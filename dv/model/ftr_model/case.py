@@ -413,8 +413,8 @@ class Case:
             period = 1 << (profile.k - 1)
             first += report.offset / 256 / period
         instants = first + 2.0 * np.arange(slot.grant.length)
-        symbols, boundary, window = reach.burst_outcome(first, instants, profile.pre_length, slot.grant.length,
-                                                        slot.lower, slot.upper)
+        symbols, boundary, window, _ = reach.burst_outcome(first, instants, profile.pre_length,
+                                                           slot.grant.length, slot.lower, slot.upper)
         report.flags, report.mask, unbounded = reach.report_flags(report.flags, report.mask, boundary, window)
         if unbounded and report.flags & expect.FOUND:
             report.tolerance = OFFSET_UNBOUNDED

@@ -83,15 +83,17 @@ def burst_outcome(start, instants, pre_length, length, lower, upper):
 
     start is the first estimate instant t0 and instants those of the emitted
     symbols, all in filtered-sample indices. Returns the emitted outcomes, the
-    boundary outcome (truncated and boundary set) and the out-of-window
-    outcome (a preamble or estimate symbol zeroed), each ZERO where the flag
-    must be set, NORMAL where it must be clear of this rule, and EITHER.
+    boundary outcome (truncated and boundary set), the out-of-window outcome
+    (a preamble or estimate symbol zeroed) and the estimate outcome, each
+    ZERO where the flag must be set, NORMAL where it must be clear of this
+    rule, and EITHER. A zeroed estimate symbol leaves the soft values of the
+    burst's other symbols unbounded.
     """
     emitted = emitted_outcomes(instants, pre_length, lower, upper)
     count = estimate_count(pre_length, length)
-    estimates = [outcome(start + 2 * i, i, pre_length, lower, upper) for i in range(count)]
+    estimates = combine([outcome(start + 2 * i, i, pre_length, lower, upper) for i in range(count)])
     held = min(pre_length, length)
-    return emitted, combine(emitted + estimates), combine(emitted[:held] + estimates)
+    return emitted, combine(emitted + [estimates]), combine(emitted[:held] + [estimates]), estimates
 
 
 def combine(outcomes):

@@ -82,13 +82,21 @@ def test_band_holds_the_block_rule_within_one_sample():
 def test_burst_flags_from_estimate_symbols():
     # Emitted preamble symbols clear of L, but the estimate at t0 reads past it
     emitted = [130.0 + 2 * i for i in range(64)]
-    symbols, boundary, window = reach.burst_outcome(127.5, emitted, 32, 64, 109, None)
+    symbols, boundary, window, estimates = reach.burst_outcome(127.5, emitted, 32, 64, 109, None)
     assert all(s == NORMAL for s in symbols)
-    assert boundary == ZERO and window == ZERO
+    assert boundary == ZERO and window == ZERO and estimates == ZERO
 
 
 def test_burst_flags_from_data_symbols():
     emitted = [100.0 + 2 * i for i in range(64)]
-    symbols, boundary, window = reach.burst_outcome(100.0, emitted, 32, 64, 70, 228)
+    symbols, boundary, window, estimates = reach.burst_outcome(100.0, emitted, 32, 64, 70, 228)
     assert symbols[-1] == ZERO and symbols[:60] == [NORMAL] * 60
-    assert boundary == ZERO and window == NORMAL
+    assert boundary == ZERO and window == NORMAL and estimates == NORMAL
+
+
+def test_estimate_symbols_of_a_short_grant_reach_the_upper_limit():
+    # A 20-symbol grant has 20 estimate symbols at t0 + 2i, the last against U
+    emitted = [99.0 + 2 * i for i in range(20)]
+    symbols, boundary, window, estimates = reach.burst_outcome(100.0, emitted, 32, 20, None, 142)
+    assert symbols[-1] == EITHER and symbols[:-1] == [NORMAL] * 19
+    assert estimates == ZERO and window == ZERO and boundary == ZERO
