@@ -229,6 +229,10 @@ def load(folder):
     if "reset_cycle" in settings:
         reset_end = int(settings["reset_cycle"]) + int(settings.get("reset_length", 16))
     case.beats = [b for b in beats if b[0] >= reset_end]
+    case.reset_beats = {}
+    for b in beats:
+        if b[0] < reset_end:
+            case.reset_beats[b[1]] = case.reset_beats.get(b[1], 0) + 1
     expected = {(int(r[0]), int(r[1])): r for r in rows(folder / "expect.txt")}
     anchors = anchors_of(case, case.beats)
     jumps = jumps_of(folder)
@@ -320,7 +324,10 @@ def place_limits(case, anchors, folder):
         if slot.immediate:
             continue
         if listed is not None:
-            slot.lower, slot.upper = listed.get((slot.grant.channel, slot.grant.tag), (None, None))
+            # The list counts samples from the case's start, the block from the end of a clk reset
+            shift = case.reset_beats.get(slot.grant.channel, 0)
+            limits = listed.get((slot.grant.channel, slot.grant.tag), (None, None))
+            slot.lower, slot.upper = (None if n is None else n - shift for n in limits)
         else:
             slot.lower, slot.upper = reach.limits(indices.get(slot.grant.channel, []), slot.span[1])
 

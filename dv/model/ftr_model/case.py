@@ -393,18 +393,25 @@ class Case:
         return out
 
     def boundary_indices(self):
-        """First sample of every installed boundary, per channel."""
-        out = {}
+        """First sample of every installed boundary, per channel and run between clk resets.
+
+        Returns the indices per (channel, run) and the run of every slot.
+        """
+        out, runs, run = {}, {}, {}
         for slot in self.slots:
+            channel = slot.grant.channel
+            run[channel] = run.get(channel, 0) + int(slot.restart)
+            runs[id(slot)] = run[channel]
             if slot.boundary is not None:
                 period = 1 << (self.regs.profiles[slot.grant.profile].k - 1)
-                first = self.first_instant(slot.grant.channel)
-                out.setdefault(slot.grant.channel, set()).add(round((slot.boundary - first) / period))
-        return out
+                first = self.first_instant(channel)
+                out.setdefault((channel, run[channel]), set()).add(round((slot.boundary - first) / period))
+        return out, runs
 
     def apply_limits(self, slot, report, profile):
         """Zero symbols and flags of a burst that reads across its rate limits."""
-        indices = self.boundary_indices().get(slot.grant.channel, ())
+        indices, runs = self.boundary_indices()
+        indices = indices.get((slot.grant.channel, runs[id(slot)]), ())
         slot.lower, slot.upper = reach.limits(indices, slot.span[1])
         if slot.lower is None and slot.upper is None:
             return
