@@ -373,8 +373,6 @@ def place_limits(channel, instants, rate_starts):
         first = x + delay + model_case.MF_DELAY
         times = first + 2.0 * np.arange(burst.length)
         burst.reach = model_reach.burst_outcome(first, times, PREAMBLE_SYMBOLS, burst.length, lower, upper)
-        burst.limits = (lower, upper)
-        burst.first_instant = first
 
 
 def cut_report(channel, burst):
@@ -891,10 +889,10 @@ def rate_reach_early():
     """Later burst on the first position of its window, which starts on the boundary.
 
     Channels 0 and 2 change from k = 1 to k = 6, channels 1 and 3 from k = 3
-    to k = 2 (a 60-symbol earlier grant, so the later one starts on a minislot
-    at the 8-symbol guard), each with its later window starting on a grid point less than
-    one grid step after the earlier grant's latest end, so the boundary lies
-    on the cap at the window's start. B arrives on the first window position
+    to k = 2 (a 60-symbol earlier grant, so the later one starts on a
+    minislot at the 8-symbol guard). Each later window starts on a grid point
+    less than one grid step after the earlier grant's latest end, so the
+    boundary lies on the cap at the window's start. B arrives on the first window position
     on channels 0 and 1, where its first preamble symbols read across the
     boundary, and on time on channels 2 and 3.
     """
