@@ -25,7 +25,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from ftr_model import burst, expect, receiver, regs, rrc  # noqa: E402
+from ftr_model import burst, expect, reach, receiver, regs, rrc  # noqa: E402
 from ftr_model.case import CYCLES_PER_TICK, UNIT_POINT, WRAP, Case, Slot, wrap_signed  # noqa: E402
 
 ROLLOFFS = (0.25, 0.5, 1.0)
@@ -229,6 +229,10 @@ def load(folder):
     if "reset_cycle" in settings:
         reset_end = int(settings["reset_cycle"]) + int(settings.get("reset_length", 16))
     case.beats = [b for b in beats if b[0] >= reset_end]
+    case.reset_beats = {}
+    for b in beats:
+        if b[0] < reset_end:
+            case.reset_beats[b[1]] = case.reset_beats.get(b[1], 0) + 1
     expected = {(int(r[0]), int(r[1])): r for r in rows(folder / "expect.txt")}
     anchors = anchors_of(case, case.beats)
     jumps = jumps_of(folder)
@@ -293,7 +297,39 @@ def load(folder):
                 flags = int(expected[slot.grant.channel, slot.grant.tag][2], 16)
                 slot.immediate = expect.LATE if flags & expect.LATE else 0
         case.plan_rates(channels=set(single))
+
+    place_limits(case, anchors, folder)
     return case, expected
+
+
+def read_limits(folder):
+    """Limits per (channel, tag) from limits.txt, which the model's case writer keeps."""
+    path = Path(folder) / "limits.txt"
+    if not path.exists():
+        return None
+    value = lambda word: None if word == "-" else int(word)  # noqa: E731
+    return {(int(r[0]), int(r[1])): (value(r[2]), value(r[3])) for r in rows(path)}
+
+
+def place_limits(case, anchors, folder):
+    """Lower and upper limit of every burst.
+
+    A case from the model's writer lists them, because a switch of the
+    coefficient set alone and a switch dropped by a jump leave no mark in the
+    sample stream. Otherwise they come from the rate switches of the stream.
+    """
+    listed = read_limits(folder)
+    indices = rate_switches(anchors)
+    for slot in case.slots:
+        if slot.immediate:
+            continue
+        if listed is not None:
+            # The list counts samples from the case's start, the block from the end of a clk reset
+            shift = case.reset_beats.get(slot.grant.channel, 0)
+            limits = listed.get((slot.grant.channel, slot.grant.tag), (None, None))
+            slot.lower, slot.upper = (None if n is None else n - shift for n in limits)
+        else:
+            slot.lower, slot.upper = reach.limits(indices.get(slot.grant.channel, []), slot.span[1])
 
 
 def soft_distances(folder, soft):
@@ -347,10 +383,51 @@ def point_bound_applies(folder):
     return float(keys(Path(folder) / "case.txt").get("esn0_db", "inf")) >= expect.SOFT_POINT_ESN0_DB
 
 
+def listed_symbols(folder):
+    """Symbols of symbols.txt per tag, as index and whether the symbol is listed as zero."""
+    path = Path(folder) / "symbols.txt"
+    if not path.exists():
+        return {}
+    out = {}
+    for _, tag, n, i, q in ((int(v) for v in r[:5]) for r in rows(path)):
+        out.setdefault(tag, {})[n] = i == 0 and q == 0
+    return out
+
+
+def boundary_misses(slot, report, instants, listed, profile):
+    """What the expected report and symbols of a burst claim against the rule at the rate limits."""
+    flags, mask = int(report[2], 16), int(report[3], 16)
+    first, timing = instants
+    symbols, boundary, window, estimates = reach.burst_outcome(first, timing, profile.pre_length,
+                                                               slot.grant.length, slot.lower, slot.upper)
+    misses = []
+    if mask & expect.BOUNDARY:
+        if boundary == reach.ZERO and not flags & expect.BOUNDARY:
+            misses.append("boundary clear, a symbol reads across a limit")
+        if boundary == reach.NORMAL and flags & expect.BOUNDARY:
+            misses.append("boundary set, no symbol reaches a limit")
+    if mask & expect.TRUNCATED and boundary == reach.ZERO and not flags & expect.TRUNCATED:
+        misses.append("truncated clear, a symbol reads across a limit")
+    if mask & expect.OUT_OF_WINDOW and window == reach.ZERO and not flags & expect.OUT_OF_WINDOW:
+        misses.append("out of window clear, a preamble or estimate symbol reads across a limit")
+    for n, zero in sorted(listed.items()):
+        if n >= len(symbols):
+            continue
+        if zero and symbols[n] == reach.NORMAL:
+            misses.append(f"symbol {n} listed as zero, reads inside the limits")
+        if not zero and symbols[n] == reach.ZERO:
+            misses.append(f"symbol {n} listed as a point, reads across a limit")
+        if not zero and estimates != reach.NORMAL:
+            misses.append(f"symbol {n} listed as a point, unbounded after a zeroed estimate symbol")
+    return misses
+
+
 def check(folder):
     case, expected = load(folder)
     soft = {}
-    seen = receiver.receive(case, fields=True, symbols=soft)
+    instants = {}
+    seen = receiver.receive(case, fields=True, symbols=soft, instants=instants)
+    listed = listed_symbols(folder)
     misses = 0
     for slot in case.slots:
         g = slot.grant
@@ -364,7 +441,15 @@ def check(folder):
             misses += 1
             print(f"{g.channel:3d} {g.tag:6d} {'late' if late else 'cut'} at the rate boundary, "
                   f"flags {flags:04x} MISS")
-        if slot.immediate or not int(report[3], 16) & expect.FOUND:
+        if slot.immediate:
+            continue
+
+        # Symbols across the rate limits, the flags following them
+        profile = case.regs.profiles[g.profile]
+        for text in boundary_misses(slot, report, instants[g.tag], listed.get(g.tag, {}), profile):
+            misses += 1
+            print(f"{g.channel:3d} {g.tag:6d} {text} MISS")
+        if not int(report[3], 16) & expect.FOUND:
             continue
         found, measured, _, mer = seen[g.tag]
         want = bool(flags & expect.FOUND)

@@ -21,6 +21,7 @@ from ftr_model import ranging as model_ranging  # noqa: E402
 from ftr_model import receiver as model_receiver  # noqa: E402
 from ftr_model import regs as model_regs  # noqa: E402
 from ftr_model import rate as model_rate  # noqa: E402
+from ftr_model import reach as model_reach  # noqa: E402
 from ftr_model import rrc as model_rrc  # noqa: E402
 import check_case  # noqa: E402
 import load_cases  # noqa: E402
@@ -186,6 +187,8 @@ class Burst:
         self.dropped = False
         self.symbols = []
         self.cut = None
+        self.segment = 0
+        self.reach = None
 
 
 class Case:
@@ -288,6 +291,7 @@ def plan_channel(case, channel):
                 closing = burst.t_start + channel.calibration / 256.0 + post_ticks
                 closing = math.ceil(closing / burst.sample_ticks) * burst.sample_ticks
                 burst.cut = "late" if boundary >= closing else boundary
+        burst.segment = len(segments) - 1
         post_samples = post_ticks // burst.sample_ticks
         burst.deadline = (burst.t_start + (post_samples // 2 + burst.length + 16)
                           * burst.symbol_ticks + DEADLINE_MARGIN)
@@ -336,7 +340,43 @@ def waveform(channel, instants, rates, rng):
 def expected_report(channel, burst):
     if burst.cut == "late":
         return LATE, ALL_FLAGS, 0, 0, 0
-    if burst.cut is not None:
+    flags, mask, offset, tolerance, symbols = cut_report(channel, burst)
+    if burst.reach is None:
+        return flags, mask, offset, tolerance, symbols
+    _, boundary, window, _ = burst.reach
+    flags, mask, unbounded = model_reach.report_flags(flags, mask, boundary, window)
+    if unbounded and flags & FOUND:
+        tolerance = model_case.OFFSET_UNBOUNDED
+    return flags, mask, offset, tolerance, symbols
+
+
+def place_limits(channel, instants, rate_starts):
+    """Rate limits of every burst and the outcome of each of its symbols.
+
+    The reference instants are those of the strongest arrival, or of the
+    expected index for a burst with none.
+    """
+    starts = [0] + [int(n) for n in np.flatnonzero(rate_starts)]
+    for burst in channel.bursts:
+        burst.reach = None
+        if burst.cut == "late" or burst.flags is not None and burst.flags & (LATE | EARLY | UNANCHORED
+                                                                              | INVALID):
+            continue
+        lower = starts[burst.segment] if burst.segment > 0 else None
+        upper = starts[burst.segment + 1] if burst.segment + 1 < len(starts) else None
+        if lower is None and upper is None:
+            continue
+        origin = starts[burst.segment]
+        x = origin + (burst.t_start + channel.calibration / 256.0 - instants[origin]) / burst.sample_ticks
+        flags = cut_report(channel, burst)[0]
+        delay = burst.arrivals[0][0] * 2 if burst.arrivals and flags & FOUND else 0.0
+        first = x + delay + model_case.MF_DELAY
+        times = first + 2.0 * np.arange(burst.length)
+        burst.reach = model_reach.burst_outcome(first, times, PREAMBLE_SYMBOLS, burst.length, lower, upper)
+
+
+def cut_report(channel, burst):
+    if burst.cut not in (None, "late"):
         # The correlator's first position is the boundary sample, which the strongest burst must follow
         centre = (burst.t_start + channel.calibration / 256.0
                   + burst.arrivals[0][0] * burst.symbol_ticks)
@@ -499,6 +539,7 @@ def write_case(case, root):
     beats = {}
     for channel in case.channels:
         instants, rates, rate_starts = plan_channel(case, channel)
+        place_limits(channel, instants, rate_starts)
         samples = waveform(channel, instants, rates, rng)
         sync_period = 2 ** case.sync_shift
         for instant, value, rate_start in zip(instants, samples, rate_starts):
@@ -624,9 +665,15 @@ def write_case(case, root):
                 flags = expected_report(channel, burst)[0]
                 if not flags & FOUND or burst.dropped or not case.symbol_values:
                     continue
-                for n, symbol in enumerate(burst.symbols):
-                    out.write(f"{channel.number} {burst.tag} {n} {round(symbol.real * 8192)} "
-                              f"{round(symbol.imag * 8192)} {SYMBOL_TOLERANCE}\n")
+                outcomes, bounded = [model_reach.NORMAL] * burst.length, True
+                if burst.reach:
+                    outcomes, bounded = burst.reach[0], burst.reach[3] == model_reach.NORMAL
+                for n, (symbol, outcome) in enumerate(zip(burst.symbols, outcomes)):
+                    if outcome == model_reach.ZERO:
+                        out.write(f"{channel.number} {burst.tag} {n} 0 0 0\n")
+                    elif outcome == model_reach.NORMAL and bounded:
+                        out.write(f"{channel.number} {burst.tag} {n} {round(symbol.real * 8192)} "
+                                  f"{round(symbol.imag * 8192)} {SYMBOL_TOLERANCE}\n")
 
 
 # =============================================================================
@@ -804,6 +851,86 @@ def sync_shift_max():
     channel.bursts.append(Burst(tag=0x72, length=64, arrivals=[(-0.4, 1.0)], guard_symbols=8))
     case.channels.append(channel)
     return case
+
+
+# =============================================================================
+# Symbols at a rate boundary
+# =============================================================================
+
+# Later-grant guard of 8 k = 3 symbols, counted in k = 2 symbols
+REACH_GUARD_SYMBOLS = 16
+
+
+def rate_reach():
+    """Rate boundary on the latest end of a k = 3 grant, and the symbols that read past it.
+
+    Every channel has grant A at k = 3 (64 symbols, window of 8 samples each
+    side) and grant B at k = 2 and set 1 one guard of 8 k = 3 symbols later.
+    B's window starts at A's latest end, so the boundary lies on sample
+    x_A + 136 and B's window is not cut. A arrives 5 samples late on channel
+    0, at its last window position on channel 1 (found with out of window),
+    and on time on channel 2. Every B arrives on time, clear of the boundary.
+    """
+    case = Case("rate_reach", ts_start=0x0730_0000)
+    case.strobes = True
+    for number, (delay, flags) in enumerate(((2.5, None), (3.5, FOUND | OUT_OF_WINDOW), (0.0, None))):
+        channel = Channel(number, k=3, profile=2, latency=3.0 + 0.5 * number)
+        channel.bursts.append(Burst(tag=0xE00 + 16 * number, length=64, arrivals=[(delay, 1.0)],
+                                    flags=flags))
+        channel.bursts.append(Burst(tag=0xE01 + 16 * number, length=64, arrivals=[(0.0, 1.0)],
+                                    guard_symbols=REACH_GUARD_SYMBOLS, mode=(2, 3, 1, 0),
+                                    fields={"window": (8, 4)}))
+        case.channels.append(channel)
+    case.verify = lambda built: check_reach_boundaries(built, "floor")
+    return case
+
+
+def rate_reach_early():
+    """Later burst on the first position of its window, which starts on the boundary.
+
+    Channels 0 and 2 change from k = 1 to k = 6, channels 1 and 3 from k = 3
+    to k = 2 (a 60-symbol earlier grant, so the later one starts on a
+    minislot at the 8-symbol guard). Each later window starts on a grid point
+    less than one grid step after the earlier grant's latest end, so the
+    boundary lies on the cap at the window's start. B arrives on the first window position
+    on channels 0 and 1, where its first preamble symbols read across the
+    boundary, and on time on channels 2 and 3.
+    """
+    case = Case("rate_reach_early", ts_start=0x0740_0000)
+    case.strobes = True
+    shapes = (
+        (1, 0, 64, (4, 4), 0.3, 6, 5, (7, 4)),
+        (3, 2, 60, (4, 1), -0.3, 2, 3, (5, 4)),
+    )
+    for number in range(4):
+        k, profile, length, window, delay, later_k, later_profile, later_window = shapes[number % 2]
+        channel = Channel(number, k=k, profile=profile, latency=3.0 + 0.5 * number)
+        channel.bursts.append(Burst(tag=0xE40 + 16 * number, length=length, arrivals=[(delay, 1.0)],
+                                    fields={"window": window}))
+        first = number < 2
+        channel.bursts.append(Burst(tag=0xE41 + 16 * number, length=64,
+                                    arrivals=[(-later_window[0] if first else 0.0, 1.0)],
+                                    flags=FOUND | OUT_OF_WINDOW if first else None, guard_symbols=8,
+                                    mode=(later_k, later_profile, 1, 0), fields={"window": later_window}))
+        case.channels.append(channel)
+    case.verify = lambda built: check_reach_boundaries(built, "cap")
+    return case
+
+
+def check_reach_boundaries(case, term):
+    """Refuses a case whose boundaries moved off the term they were built on."""
+    for channel in case.channels:
+        earlier, later = channel.bursts[:2]
+        (boundary, _), = case.boundaries[channel.number]
+        m = max(earlier.k, later.k)
+        latest = (earlier.t_start + window_ticks(case, earlier)[1]
+                  + earlier.length * earlier.symbol_ticks)
+        start = later.t_start - window_ticks(case, later)[0]
+        floor, cap = model_rate.grid_ceil(latest, m), model_rate.grid_floor(start, m)
+        if term == "floor" and boundary != floor or term == "cap" and (boundary != cap or floor == cap):
+            raise ValueError(f"channel {channel.number}: boundary {boundary} not on the {term}")
+        if later.cut is not None:
+            raise ValueError(f"grant {later.tag:#x}: window cut")
 
 
 # One millisecond of idle channel before the rate change, and the MAC's lead
@@ -1633,6 +1760,8 @@ CASES = {
     "rate_guard": rate_guard,
     "rate_idle": rate_idle,
     "rate_cap": rate_cap,
+    "rate_reach": rate_reach,
+    "rate_reach_early": rate_reach_early,
     "sync_shift_max": sync_shift_max,
     "link_stress": link_stress,
     "failover": failover,

@@ -9,7 +9,7 @@ from pathlib import Path
 
 import numpy as np
 
-from . import burst, expect, rate
+from . import burst, expect, rate, reach
 from .regs import Channel, Profile, RegisterImage
 
 CYCLES_PER_TICK = 75 / 2
@@ -24,6 +24,10 @@ SILENT_GRANT_CYCLE = 4000
 UNIT_POINT = 5793
 SYMBOL_TOLERANCE = 819
 SYMBOL_ESN0_DB = 30.0
+
+# Matched filter delay in samples, and an offset tolerance past the 24-bit field
+MF_DELAY = 8
+OFFSET_UNBOUNDED = 1 << 24
 
 # Report field bounds: cfo in 2^-20 cycle per symbol, MER in 1/256 dB
 CFO_TOLERANCE = 1024
@@ -69,6 +73,8 @@ class Slot:
     restart: bool = False  # first grant of its channel after a clk reset
     after: float = None  # window stop of the channel's previous searched grant
     head_early: bool = False  # early at its window opening but not at rate planning
+    lower: int = None  # first sample of the burst's rate segment
+    upper: int = None  # first sample past it
 
 
 @dataclass
@@ -411,8 +417,43 @@ class Case:
                 report.flags |= expect.OUT_OF_WINDOW
             if report.flags & expect.FOUND:
                 report.tolerance = expect.offset_tolerance(profile.k, self.bound_symbol)
+            self.apply_limits(slot, report, profile)
             out.append(report)
         return out
+
+    def boundary_indices(self):
+        """First sample of every installed boundary, per channel and run between clk resets.
+
+        Returns the indices per (channel, run) and the run of every slot.
+        """
+        out, runs, run = {}, {}, {}
+        for slot in self.slots:
+            channel = slot.grant.channel
+            run[channel] = run.get(channel, 0) + int(slot.restart)
+            runs[id(slot)] = run[channel]
+            if slot.boundary is not None:
+                period = 1 << (self.regs.profiles[slot.grant.profile].k - 1)
+                first = self.first_instant(channel)
+                out.setdefault((channel, run[channel]), set()).add(round((slot.boundary - first) / period))
+        return out, runs
+
+    def apply_limits(self, slot, report, profile):
+        """Zero symbols and flags of a burst that reads across its rate limits."""
+        indices, runs = self.boundary_indices()
+        indices = indices.get((slot.grant.channel, runs[id(slot)]), ())
+        slot.lower, slot.upper = reach.limits(indices, slot.span[1])
+        if slot.lower is None and slot.upper is None:
+            return
+        first = slot.x + MF_DELAY
+        if report.flags & expect.FOUND:
+            period = 1 << (profile.k - 1)
+            first += report.offset / 256 / period
+        instants = first + 2.0 * np.arange(slot.grant.length)
+        symbols, boundary, window, _ = reach.burst_outcome(first, instants, profile.pre_length,
+                                                           slot.grant.length, slot.lower, slot.upper)
+        report.flags, report.mask, unbounded = reach.report_flags(report.flags, report.mask, boundary, window)
+        if unbounded and report.flags & expect.FOUND:
+            report.tolerance = OFFSET_UNBOUNDED
 
     def port_order(self):
         """Slots in grant port order, which is the queue order of every channel."""
@@ -459,6 +500,13 @@ class Case:
         lines = [header, "# channel tag flags mask offset offset_tol symbols"]
         lines += [r.line() for r in self.reports()]
         (folder / "expect.txt").write_text("\n".join(lines) + "\n")
+
+        limited = [s for s in self.port_order() if s.lower is not None or s.upper is not None]
+        if limited:
+            text = lambda value: "-" if value is None else str(value)  # noqa: E731
+            lines = [header, "# channel tag lower upper, first sample of the burst's rate segment and past it"]
+            lines += [f"{s.grant.channel} {s.grant.tag} {text(s.lower)} {text(s.upper)}" for s in limited]
+            (folder / "limits.txt").write_text("\n".join(lines) + "\n")
 
         lines = [header, "# channel tag n i q tol"]
         for g, codes in self.expected_symbols():
