@@ -544,7 +544,7 @@ and these instants are used:
 
 Both e_A and s_B are expected positions and carry CALIBRATION_c / 256. From them the block forms the
 floor F, the first grid point at or after e_A, the cap C, the last grid point at or before s_B, the
-midpoint M, the first grid point at or after (e_A + s_B) / 2, and the notice point N, the first grid
+midpoint M, the first grid point at or after e_A + (s_B - e_A) / 2 with a signed difference, and the notice point N, the first grid
 point at or after t_acc + NOTICE, where NOTICE is 128 ticks. The boundary is
 
 .. math::
@@ -576,7 +576,9 @@ the rate and coefficient set of its first valid grant at once when that grant is
 A is no earlier grant that took part for B when t_acc of B lies more than 2^30 ticks after e_A, with
 e_A read in the time scale in effect when B is taken for rate planning. B is then compared with the rate
 and coefficient set in effect. t_acc keeps its tick value across a jump, like t_start, and the
-expiry is judged from t_acc and e_A alone, so it never depends on when B is planned.
+expiry is judged from t_acc and e_A alone, so it never depends on when B is planned. The block also
+drops a kept grant once ts_tick passes its e_A by 1.5 x 2^30 ticks, so a gap of 2^31 ticks or more,
+whose signed difference would wrap, never counts as recent.
 
 Boundaries and jumps
 ~~~~~~~~~~~~~~~~~~~~
