@@ -353,6 +353,15 @@ def eqy_script(tree, top, params, kept):
             f"prep -top {top}\n")
 
 
+def netlist(tree, top, params, kept, path):
+    """The design as the proof reads it, written out by yosys, or None where it does not build."""
+    with open(path + ".ys", "w") as out:
+        out.write(eqy_script(tree, top, params, kept) + f"opt_clean -purge\nwrite_rtlil {path}.il\n")
+    if subprocess.run(["yosys", "-q", "-s", path + ".ys"], capture_output=True).returncode:
+        return None
+    return open(path + ".il").read()
+
+
 def prove(row, spec, slots):
     """Proves the mutant equal to the original for every parameter set, or gives the reason."""
     work = os.path.join(ROOT, "build", "mutants", row["id"] + "_eqy")
@@ -369,8 +378,27 @@ def prove(row, spec, slots):
         if re.search(rf"^\s*module\s+{module}\b", mutated, re.M):
             return False, f"{module} holds the mutant line and can't be kept as a black box"
 
+    unchanged = []
+
     def prove_set(index, params):
         name = f"set{index}"
+
+        # A mutant that leaves the netlist as it was, source locations aside, is equal by
+        # construction and needs no partitioned proof. The gate netlist must hold the mutated file,
+        # or the top does not reach the mutant and no proof of it would mean anything.
+        with slots.slot():
+            gold_netlist = netlist(ROOT, spec["top"], params, spec["kept"],
+                                   os.path.join(work, name + "_gold"))
+            gate_netlist = netlist(gate, spec["top"], params, spec["kept"],
+                                   os.path.join(work, name + "_gate"))
+        if gate_netlist is not None and f"{row['file']}:" not in gate_netlist:
+            return f"{params}: {spec['top']} does not hold {row['file']}"
+        located = re.compile(r"(?m)^\s*attribute \\src .*\n")
+        if gold_netlist is not None and gate_netlist is not None \
+                and located.sub("", gold_netlist) == located.sub("", gate_netlist):
+            unchanged.append(params)
+            return None
+
         with open(os.path.join(work, name + ".eqy"), "w") as out:
             out.write("[gold]\n" + eqy_script(ROOT, spec["top"], params, spec["kept"]) + "\n")
             out.write("[gate]\n" + eqy_script(gate, spec["top"], params, spec["kept"]) + "\n")
@@ -394,7 +422,8 @@ def prove(row, spec, slots):
         failures = [f for f in sets.map(prove_set, range(len(spec["params"])), spec["params"]) if f]
     if failures:
         return False, "; ".join(failures)
-    return True, "proved equivalent for " + " ".join(spec["params"])
+    return True, "proved equivalent for " + " ".join(
+        p + (" (same netlist)" if p in unchanged else "") for p in spec["params"])
 
 
 JOBS = int(os.environ.get("MUTANT_JOBS", cores()))
