@@ -183,8 +183,10 @@ def main():
             print(f"{word} {test['name']:32s} {seconds:7.1f} s  {reason}", flush=True)
 
     # Every build and run holds a job slot, so at most --jobs are busy, or under make -j the slots
-    # that make gives. Waiting jobs start in rank order: the largest build, simulator runs, the
-    # other builds largest first, then runs longest first by their cycle limits.
+    # that make gives. Waiting jobs start in rank order: the largest build, then runs longest first
+    # by their cycle limits, then the other builds largest first. A run is queued only once its
+    # build is done, so the long top-level runs start as soon as they can and the unit builds fill
+    # the slots around them.
     queue = []
     ready = threading.Condition(lock)
     serial = itertools.count()
@@ -196,6 +198,8 @@ def main():
             heapq.heappush(queue, (rank, next(serial), work, args))
             ready.notify()
 
+    # A worker takes its slot before it picks a job, so that the job is the best one waiting when
+    # the slot comes free. Under make -j a slot can take minutes to come.
     def worker():
         while True:
             with ready:
@@ -204,12 +208,16 @@ def main():
                 if not queue:
                     ready.notify_all()
                     return
-                _, _, work, args = heapq.heappop(queue)
                 busy[0] += 1
-            try:
-                work(*args)
-            except Exception as error:
-                crashes.append(f"{work.__name__}{args[:1]}: {error!r}")
+            with slots.slot():
+                with ready:
+                    job = heapq.heappop(queue) if queue else None
+                if job:
+                    _, _, work, args = job
+                    try:
+                        work(*args)
+                    except Exception as error:
+                        crashes.append(f"{work.__name__}{args[:1]}: {error!r}")
             with ready:
                 busy[0] -= 1
                 ready.notify_all()
@@ -218,9 +226,8 @@ def main():
     def run_one(test, binary):
         # Runs sit as deep as the simulator's, because some plusargs hold relative paths.
         folder = os.path.join(options.build, test["name"])
-        with slots.slot():
-            began = time.time()
-            passed, reason, log = run(test, binary, folder, options)
+        began = time.time()
+        passed, reason, log = run(test, binary, folder, options)
         report(test, passed, reason, time.time() - began, log)
 
     # With a run id, the simulator run is shared with the test target of the same make call.
@@ -235,21 +242,30 @@ def main():
 
     def build_one(key):
         folder = os.path.join(options.build, "builds", build_name(key))
-        with slots.slot():
-            began = time.time()
-            built, log = build(key, folder, options)
+        began = time.time()
+        built, log = build(key, folder, options)
         print(f"BUILD {build_name(key):40s} {time.time() - began:7.1f} s"
               f"{'' if built else '  failed (' + log + ')'}", flush=True)
         for test in groups[key]:
             if built:
-                put((2, -run_tests.cycles(simulated[test["name"]])), run_one, test,
+                put((1, -run_tests.cycles(simulated[test["name"]])), run_one, test,
                     os.path.join(folder, "obj", "sim"))
             else:
                 report(test, False, f"build failed ({log})", 0.0, log)
 
     simulated = {t["name"]: t for t in run_tests.parse(options.list)}
-    for test in skipped:
-        put((0, 1), simulate_one, test)
+
+    # A simulator run shared with the test target can wait a long time for that target's run. It
+    # waits in a thread of its own, so that it keeps no worker from the builds and runs.
+    def wait_for(test):
+        try:
+            simulate_one(test)
+        except Exception as error:
+            crashes.append(f"simulate_one({test['name']}): {error!r}")
+
+    waiting = [threading.Thread(target=wait_for, args=(test,)) for test in skipped]
+    for thread in waiting:
+        thread.start()
 
     # The smallest build runs alone beside the largest, so that the Verilator runtime library that
     # it compiles is in the compiler cache for every other build. The largest starts at once
@@ -262,14 +278,15 @@ def main():
         thread.start()
     try:
         if order:
-            build_one(order.pop())
+            with slots.slot():
+                build_one(order.pop())
         for key in order:
-            put((1, -source_bytes(key[1])), build_one, key)
+            put((2, -source_bytes(key[1])), build_one, key)
     finally:
         with ready:
             busy[0] -= 1
             ready.notify_all()
-    for thread in workers:
+    for thread in workers + waiting:
         thread.join()
     if crashes:
         sys.exit("coverage runner: " + "; ".join(crashes))

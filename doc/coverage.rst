@@ -73,8 +73,10 @@ One build or run per core is active at a time (``COV_JOBS``), and each build com
 (``COV_THREADS``). Under ``make -j`` every build and run also takes one of make's job slots, so that
 coverage shares the cores with the other targets of the test command. The largest build starts at
 once, beside the smallest, which puts the runtime library into the compiler cache for the others.
-The other builds follow largest first. Runs waiting for a slot start longest first by their cycle
-limits, whichever build they come from. ``COV_ONLY=<test>[,<test>]``
+A run is queued when its build is done, and queued runs start ahead of the builds still waiting,
+longest first by their cycle limits. The long top-level runs therefore start as soon as the
+top-level build is done, and the unit builds fill the slots around them. A simulator run of
+``COV_SKIP`` waits in a thread of its own and holds a slot only while it runs. ``COV_ONLY=<test>[,<test>]``
 runs a subset. The target first writes the generated stimulus of make ted-ndv-gen, make load-cases and
 make model-cases.
 
@@ -85,7 +87,9 @@ A run passes when it exits with 0, prints ``PASS <test>``, and prints no line co
   merged. They are listed in the report and do not fail the target.
 - The tests of ``COV_SKIP``, listed below with their reasons. Their lines and branches are not
   counted. The target runs them in the simulator instead, in build/cov/<test>/, and for the cover
-  point check they count as passing only when that run passes.
+  point check they count as passing only when that run passes. Where the test target runs in the
+  same make call, as in the test command of .ci/run, both targets take the one run made in
+  build/tests/<test>/.
 
 .. list-table:: Tests left out of the Verilator runs
    :header-rows: 1
