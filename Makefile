@@ -76,7 +76,7 @@ elab:
 test: model-test ted-ndv test-sims
 
 test-sims: model-cases load-cases
-	+$(PYTHON) dv/run_tests.py --list dv/tests.list --build $(BUILD_DIR)/tests --run-id $(RUN_ID)
+	$(PYTHON) dv/run_tests.py --list dv/tests.list --build $(BUILD_DIR)/tests --run-id $(RUN_ID)
 
 sim: load-cases $(if $(filter model_ranging,$(TEST)),model-cases)
 	$(PYTHON) dv/run_tests.py --list dv/tests.list --build $(BUILD_DIR)/tests --only $(TEST)
@@ -91,7 +91,7 @@ build-one:
 	$(SIM_ELAB) $(call SIM_FILES,$(abspath $(FLIST))) $(abspath $(SIM_MODELS)) $(call SIM_TOP,$(TOP))
 
 mutants: ted-ndv-gen load-cases
-	+$(PYTHON) dv/mutants/mutate.py run
+	$(PYTHON) dv/mutants/mutate.py run
 
 # equivalence proofs of dv/mutants/equivalent.tsv alone, IDS=M35 for one row
 mutants-prove:

@@ -44,7 +44,7 @@ COV_REPORT = $(PYTHON) cov/cov_report.py --build $(COV_BUILD) --rtl $(RTL_FLIST)
 # The report also runs after a failed test, and the target then exits with the runner's status.
 coverage: ted-ndv-gen load-cases model-cases
 	@mkdir -p $(COV_BUILD)
-	+@CCACHE_DIR=$(abspath $(COV_BUILD))/ccache \
+	@CCACHE_DIR=$(abspath $(COV_BUILD))/ccache \
 	  $(PYTHON) cov/cov_run.py --list $(COV_LIST) --build $(COV_BUILD) \
 	  --jobs $(COV_JOBS) --threads $(COV_THREADS) --models "$(SIM_MODELS)" \
 	  --verilator "$(VERILATOR_COV) $(COV_FLAGS)" --optimize "$(COV_OPTIMIZE)" \

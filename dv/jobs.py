@@ -21,6 +21,8 @@ class Slots:
     Under make -j the slots are the tokens of make's jobserver, so that all targets of one make
     call share its job count. The runner owns one slot, the one make started it in, and reads a
     token from the jobserver for every further one. Without a jobserver it runs up to jobs at once.
+    Make 4.4 names its jobserver fifo in MAKEFLAGS for every recipe, so a runner's recipe line
+    needs no `+`, and make -n only prints it.
     """
 
     def __init__(self, jobs):
