@@ -55,11 +55,6 @@ Missed targets
        e0, and the second reading also gives the second carrier estimate. At k >= 3 the last symbol needs ring samples up
        to four samples past the burst's last sample, 600 cycles at k = 3, so the bound can't be met
        there at any issue rate
-   * - No negative setup slack after layout, ftr_interp at WC
-     - Missed by 19.0 ps (make pnr-unit-ftr_interp, commit 36102d5) on a path from the input port
-       level.write_index to the expiry register, after -19.3 ps on c64bace from the input port
-       ts.jump_amount, which the unit now registers. Synthesis of the unit alone meets the clock by
-       +0.2 ps. Every other criterion is met and the routed netlist is proved equal (doc/layout.rst)
    * - No negative setup slack after layout, ftr_grant at WC
      - Missed by 38.2 ps in the third layout (make pnr-unit-ftr_grant, commit 072489d), after -44.5 ps
        on 5476cc5 and -66.5 ps on 90eb64e. The worst path now runs from the grant port s_tdata, which

@@ -207,7 +207,7 @@ The figures below were measured by ``make pnr-layout-<unit>`` and ``make pnr-equ
 after the other for each unit by ``make pnr-unit-<unit>``, and collected by ``make pnr-table``. The
 Commit column gives the commit each row was laid out on. The six units whose RTL changed for the
 release were laid out again on this revision's RTL: ftr_rpt and ftr_pdet on commit 03f3c49, ftr_servo
-on c64bace, ftr_tbase on be98546, ftr_grant on 072489d and ftr_interp on 36102d5. Commit 75cff0b
+on c64bace, ftr_tbase on be98546, ftr_grant on 072489d and ftr_interp on c2702e5. Commit 75cff0b
 later gives ftr_grant's deadline time module another name (ftr_deadline_time, shared with
 ftr_interp) and changes no logic of the unit. ftr_tlink and ftr_tdelay (a80033f), ftr_ingest
 (8f4833b), and ftr_mf, ftr_carrier and ftr_ted (90eb64e) hold the same RTL as this revision and were
@@ -329,17 +329,17 @@ the layout and the proof together, on a build machine shared with other jobs.
      - 11.5
      - 072489d
    * - ftr_interp
-     - 128,892
+     - 134,479
      - 0
      - all
      - 0
-     - -19.0
-     - 44.8
-     - 717.3
-     - 15.7
+     - 91.7
+     - 45.5
+     - 729.7
+     - 18.2
      - proved
-     - 25.3
-     - 36102d5
+     - 46.8
+     - c2702e5
    * - ftr_carrier
      - 97,769
      - 0
@@ -377,8 +377,8 @@ the layout and the proof together, on a build machine shared with other jobs.
      - 12.7
      - 03f3c49
 
-Ten units meet every criterion. ftr_grant and ftr_interp fail one each, setup at WC on a path from
-an input port. ftr_grant fails it in each of its three layouts. On 90eb64e its
+Eleven units meet every criterion. ftr_grant fails one, setup at WC on a path from an input port,
+in each of its three layouts. On 90eb64e its
 worst setup slack at WC was -66.5 ps, on a path from the input port ts.now, whose input delay is 781.2
 ps, through the subtraction s1_t_start - now - pre_ticks of ftr_grant_rate to u_rate.s2_lead. Commit
 5476cc5 registers the timestamp before that subtraction, and its layout missed by -44.5 ps at WC on a
@@ -409,10 +409,16 @@ delay of 0. All twelve routed netlists are proved equal to their RTL.
 ftr_interp met with +14.3 ps on 90eb64e. On c64bace, after its split, it missed setup at WC by 19.3
 ps on a path from the input port ts.jump_amount to the jump total of its deadline time. Commit
 76b0892 takes the deadline time from the shared module that registers the timestamp at the unit's
-input, and the layout on 36102d5, shown in the table, misses by 19.0 ps on a path from the input port
-level.write_index to the expiry register expire_q. Its other criteria are met and its routed netlist
-is proved equal to its RTL. Synthesis of the unit alone meets the clock by only +0.2 ps, so the
-layout misses wherever the routed input wires add a little delay.
+input, and the layout on 36102d5 missed by 19.0 ps on a path from the input port level.write_index
+through the compare of written words to the expiry register expire_q. Commit 01910fd makes that
+compare from a register of the write index. A job expires only in a cycle in which the port still
+equals the register, so a word written in the cycle before never lets a job expire. Its layout met
+with +6.2 ps of setup at WC (49.8 minutes), on a path from the input port loop.channel through the
+selected mu and the 32-bit step add to back_sum_q. Commit c2702e5 adds only the 24-bit fraction of
+the loop step and of the start offset after their ports, and its carry joins the whole samples when
+the base is written. Its layout, shown in the table, meets with +91.7 ps of setup at WC on a path
+from the input port loop.start_channel to offset_mu_q. Synthesis of c2702e5 alone meets the clock by
++30.0 ps, on a path inside the Farrow.
 
 The six units laid out and proved on 90eb64e took 128.0 minutes of wall time between them,
 ftr_interp 47.8 of it (20.2 for the layout and 27.7 for the proof, within the 30 minutes that a proof is given). The worst
