@@ -368,39 +368,42 @@ module ftr_interp
 
   assign installed = switch_pending_qq & ~switch_pending_q & ~switch_dropped_q;
 
-  // job limits, chosen three cycles after the take
-  logic             classify_valid_q;
-  logic [ LC_W-1:0] classify_lc_q;
-  logic             classify_end_valid_q;
-  logic [ LC_W-1:0] classify_end_lc_q;
-  logic [IDX_W-1:0] classify_end_q;
-  logic             classify_apply_q;
-  logic [ LC_W-1:0] classify_apply_lc_q;
-  logic             classify_lower_q;
-  logic [IDX_W-1:0] classify_behind;
+  // Job limits, chosen four cycles after the take. The stages keep each mux
+  // apart from the add or compare behind it.
+  localparam int CLASSIFY_STAGES = 4;
+
+  logic [CLASSIFY_STAGES-1:0]           classify_valid_q;
+  logic [CLASSIFY_STAGES-1:0][LC_W-1:0] classify_lc_q;
+  logic [          IDX_W-1:0]           classify_base_q;
+  logic [       LENGTH_W-1:0]           classify_length_q;
+  logic [          IDX_W-1:0]           classify_end_q;
+  logic [          IDX_W-1:0]           classify_last_q;
+  logic [          IDX_W-1:0]           classify_behind;
+  logic                                 classify_lower_q;
+  logic                                 classify_apply;
+  logic [           LC_W-1:0]           classify_apply_lc;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      classify_valid_q     <= 1'b0;
-      classify_end_valid_q <= 1'b0;
-      classify_apply_q     <= 1'b0;
+      classify_valid_q <= '0;
     end else begin
-      classify_valid_q     <= job_take && !job_skip;
-      classify_end_valid_q <= classify_valid_q;
-      classify_apply_q     <= classify_end_valid_q;
+      classify_valid_q <= {classify_valid_q[CLASSIFY_STAGES-2:0], job_take && !job_skip};
     end
   end
 
-  assign classify_behind = classify_end_q - last_index[classify_end_lc_q];
+  assign classify_behind = classify_end_q - classify_last_q;
 
   always_ff @(posedge clk) begin
-    classify_lc_q <= job_lc;
-    classify_end_lc_q <= classify_lc_q;
-    classify_end_q      <= start_base[classify_lc_q] + IDX_W'({length[classify_lc_q], 1'b0})
-        - IDX_W'(LOWER_MARGIN);
-    classify_apply_lc_q <= classify_end_lc_q;
-    classify_lower_q <= !classify_behind[IDX_W-1];
+    classify_lc_q     <= {classify_lc_q[CLASSIFY_STAGES-2:0], job_lc};
+    classify_base_q   <= start_base[classify_lc_q[0]];
+    classify_length_q <= length[classify_lc_q[0]];
+    classify_end_q    <= classify_base_q + IDX_W'({classify_length_q, 1'b0}) - IDX_W'(LOWER_MARGIN);
+    classify_last_q   <= last_index[classify_lc_q[1]];
+    classify_lower_q  <= !classify_behind[IDX_W-1];
   end
+
+  assign classify_apply    = classify_valid_q[CLASSIFY_STAGES-1];
+  assign classify_apply_lc = classify_lc_q[CLASSIFY_STAGES-1];
 
   always_ff @(posedge clk) begin
     for (int lc = 0; lc < LANE_CHANNELS; lc++) begin
@@ -422,7 +425,7 @@ module ftr_interp
         lower_on_last[lc]     <= 1'b0;
         upper_on_last[lc]     <= 1'b0;
         upper_on_previous[lc] <= 1'b0;
-      end else if (classify_apply_q && (classify_apply_lc_q == LC_W'(lc))) begin
+      end else if (classify_apply && (classify_apply_lc == LC_W'(lc))) begin
         lower_valid[lc]       <= classify_lower_q ? last_valid[lc] : previous_valid[lc];
         lower_on_last[lc]     <= classify_lower_q;
         upper_on_last[lc]     <= !classify_lower_q && last_valid[lc];
@@ -652,26 +655,29 @@ module ftr_interp
     read_token.start_last = read_pass_end;
     read_token.second = read_second;
     read_token.second_last = read_second_last;
-    read_token.zero = zero_mode[issue_lc_q] || read_missing || read_bound;
+    read_token.zero = zero_mode[issue_lc_q] || read_missing;
     read_token.pre_symbol = read_ref_symbol;
     read_token.flags = '0;
-    read_token.flags[FLAG_OUT_OF_WINDOW] = pre_zeroed[issue_lc_q]
-        || (read_bound && (read_pass || read_token.preamble));
+    read_token.flags[FLAG_OUT_OF_WINDOW] = pre_zeroed[issue_lc_q];
     read_token.flags[FLAG_TRUNCATED] = truncated[issue_lc_q] || read_token.zero;
     read_token.flags[FLAG_DEADLINE] = deadline_hit[issue_lc_q];
-    read_token.flags[FLAG_BOUNDARY] = boundary_hit[issue_lc_q] || read_bound;
+    read_token.flags[FLAG_BOUNDARY] = boundary_hit[issue_lc_q];
   end
 
   logic              farrow_in_valid;
   iq_t    [SPAN-1:0] farrow_in_samples;
   logic   [MU_W-1:0] farrow_in_mu;
   token_t            farrow_in_token;
+  logic              farrow_in_bound;
+  logic              farrow_in_above;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       farrow_in_valid <= 1'b0;
+      farrow_in_bound <= 1'b0;
     end else begin
       farrow_in_valid <= issue_valid_q;
+      farrow_in_bound <= issue_valid_q && read_bound;
     end
   end
 
@@ -679,6 +685,28 @@ module ftr_interp
     farrow_in_samples <= read_token.zero ? '0 : align_samples;
     farrow_in_mu      <= mu[issue_lc_q][POS_FRAC_W-1-:MU_W];
     farrow_in_token   <= read_token;
+    farrow_in_above   <= read_above;
+  end
+
+  // The boundary compare ends in its own register, so a symbol across a limit is
+  // zeroed here, a cycle after the read.
+  iq_t    [SPAN-1:0] farrow_samples;
+  token_t            farrow_token;
+  logic   [LC_W-1:0] bound_lc;
+
+  assign bound_lc = farrow_in_token.channel[LC_W:1];
+  assign farrow_samples = farrow_in_bound ? '0 : farrow_in_samples;
+
+  always_comb begin
+    farrow_token = farrow_in_token;
+    if (farrow_in_bound) begin
+      farrow_token.zero = 1'b1;
+      farrow_token.flags[FLAG_TRUNCATED] = 1'b1;
+      farrow_token.flags[FLAG_BOUNDARY] = 1'b1;
+      if (farrow_in_token.start_pass || farrow_in_token.preamble) begin
+        farrow_token.flags[FLAG_OUT_OF_WINDOW] = 1'b1;
+      end
+    end
   end
 
   // ===========================================================================
@@ -722,9 +750,9 @@ module ftr_interp
       .clk           (clk),
       .rst_n         (rst_n),
       .in_valid      (farrow_in_valid),
-      .in_samples    (farrow_in_samples),
+      .in_samples    (farrow_samples),
       .in_mu         (farrow_in_mu),
-      .in_user       (farrow_in_token),
+      .in_user       (farrow_token),
       .out_valid     (farrow_out_valid),
       .out_on_time   (farrow.on_time),
       .out_mid       (farrow.mid),
@@ -858,14 +886,14 @@ module ftr_interp
 
       // Samples across a rate boundary. Past the upper limit the rest of the output
       // pass is zero, and start-pass symbols are zeroed one by one.
-      if (issue_valid_q && read_bound) begin
-        truncated[issue_lc_q]    <= 1'b1;
-        boundary_hit[issue_lc_q] <= 1'b1;
-        if (read_pass || read_token.preamble) begin
-          pre_zeroed[issue_lc_q] <= 1'b1;
+      if (farrow_in_bound) begin
+        truncated[bound_lc]    <= 1'b1;
+        boundary_hit[bound_lc] <= 1'b1;
+        if (farrow_in_token.start_pass || farrow_in_token.preamble) begin
+          pre_zeroed[bound_lc] <= 1'b1;
         end
-        if (read_above && !read_pass) begin
-          zero_mode[issue_lc_q] <= 1'b1;
+        if (farrow_in_above && !farrow_in_token.start_pass) begin
+          zero_mode[bound_lc] <= 1'b1;
         end
       end
 

@@ -37,12 +37,8 @@ module ftr_interp_chk
     input logic [LANE_CHANNELS-1:0]               deadline_hit,
     input logic [LANE_CHANNELS-1:0]               boundary_hit,
     input logic [LANE_CHANNELS-1:0]               truncated,
-    input logic                                   classify_valid,
-    input logic [         LC_W-1:0]               classify_lc,
-    input logic                                   classify_end_valid,
-    input logic [         LC_W-1:0]               classify_end_lc,
-    input logic                                   classify_apply,
-    input logic [         LC_W-1:0]               classify_apply_lc,
+    input logic [              3:0]               classify_valid,
+    input logic [              3:0][    LC_W-1:0] classify_lc,
     input logic [LANE_CHANNELS-1:0][   IDX_W-1:0] base,
     input logic [     CHANNELS-1:0][   IDX_W-1:0] write_index,
     input logic [LANE_CHANNELS-1:0][LENGTH_W-1:0] count,
@@ -131,13 +127,13 @@ module ftr_interp_chk
   // Rate boundary zeroing
   // ===========================================================================
 
-  // The limits of a job are chosen over three cycles after its take, before
+  // The limits of a job are chosen over four cycles after its take, before
   // its first symbol can issue.
-  a_bound_classified :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      issue_take |-> !(classify_valid && (classify_lc == issue_lc))
-      && !(classify_end_valid && (classify_end_lc == issue_lc))
-      && !(classify_apply && (classify_apply_lc == issue_lc)));
+  for (genvar stage = 0; stage < 4; stage++) begin : g_classify
+    a_bound_classified :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        issue_take |-> !(classify_valid[stage] && (classify_lc[stage] == issue_lc)));
+  end
 
   for (genvar lc = 0; lc < LANE_CHANNELS; lc++) begin : g_bound
     a_bound_truncated :
@@ -179,42 +175,38 @@ bind ftr_interp ftr_interp_chk #(
     .LANE_CHANNELS(LANE_CHANNELS),
     .LC_W         (LC_W)
 ) u_interp_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .active            (active),
-    .in_flight         (in_flight),
-    .resume_wait       (resume_wait),
-    .resume_valid      (farrow.resume_valid),
-    .resume_channel    (farrow.resume_channel),
-    .issue_take        (issue_take),
-    .issue_lc          (issue_pick[LC_W-1:0]),
-    .loop_valid        (loop.valid),
-    .loop_free         (loop.free),
-    .loop_step         (loop.step),
-    .loop_channel      (loop.channel),
-    .loop_advance      (loop.step[31:24]),
-    .ring_req_valid    (ring.req_valid),
-    .ring_req_ready    (ring.req_ready),
-    .ring_req_channel  (ring.req_channel),
-    .ring_req_index    (ring.req_index),
-    .ring_resp_valid   (ring.resp_valid),
-    .fetch_fifo_valid  (u_fetch.fetch_fifo_valid),
-    .back_valid_q      (back_valid_q),
-    .back_lc_q         (back_lc_q),
-    .zero_mode         (zero_mode),
-    .deadline_hit      (deadline_hit),
-    .boundary_hit      (boundary_hit),
-    .truncated         (truncated),
-    .classify_valid    (classify_valid_q),
-    .classify_lc       (classify_lc_q),
-    .classify_end_valid(classify_end_valid_q),
-    .classify_end_lc   (classify_end_lc_q),
-    .classify_apply    (classify_apply_q),
-    .classify_apply_lc (classify_apply_lc_q),
-    .base              (base),
-    .write_index       (level.write_index),
-    .count             (count),
-    .length            (length),
-    .symbol_credits    (symbol_credits),
-    .summary_credits   (summary_credits)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .active          (active),
+    .in_flight       (in_flight),
+    .resume_wait     (resume_wait),
+    .resume_valid    (farrow.resume_valid),
+    .resume_channel  (farrow.resume_channel),
+    .issue_take      (issue_take),
+    .issue_lc        (issue_pick[LC_W-1:0]),
+    .loop_valid      (loop.valid),
+    .loop_free       (loop.free),
+    .loop_step       (loop.step),
+    .loop_channel    (loop.channel),
+    .loop_advance    (loop.step[31:24]),
+    .ring_req_valid  (ring.req_valid),
+    .ring_req_ready  (ring.req_ready),
+    .ring_req_channel(ring.req_channel),
+    .ring_req_index  (ring.req_index),
+    .ring_resp_valid (ring.resp_valid),
+    .fetch_fifo_valid(u_fetch.fetch_fifo_valid),
+    .back_valid_q    (back_valid_q),
+    .back_lc_q       (back_lc_q),
+    .zero_mode       (zero_mode),
+    .deadline_hit    (deadline_hit),
+    .boundary_hit    (boundary_hit),
+    .truncated       (truncated),
+    .classify_valid  (classify_valid_q),
+    .classify_lc     (classify_lc_q),
+    .base            (base),
+    .write_index     (level.write_index),
+    .count           (count),
+    .length          (length),
+    .symbol_credits  (symbol_credits),
+    .summary_credits (summary_credits)
 );
