@@ -368,9 +368,9 @@ module ftr_interp
 
   assign installed = switch_pending_qq & ~switch_pending_q & ~switch_dropped_q;
 
-  // Job limits, chosen four cycles after the take. The stages keep each mux
+  // Job limits, chosen three cycles after the take. The stages keep each mux
   // apart from the add or compare behind it.
-  localparam int CLASSIFY_STAGES = 4;
+  localparam int CLASSIFY_STAGES = 3;
 
   logic [CLASSIFY_STAGES-1:0]           classify_valid_q;
   logic [CLASSIFY_STAGES-1:0][LC_W-1:0] classify_lc_q;
@@ -379,7 +379,7 @@ module ftr_interp
   logic [          IDX_W-1:0]           classify_end_q;
   logic [          IDX_W-1:0]           classify_last_q;
   logic [          IDX_W-1:0]           classify_behind;
-  logic                                 classify_lower_q;
+  logic                                 classify_lower;
   logic                                 classify_apply;
   logic [           LC_W-1:0]           classify_apply_lc;
 
@@ -399,9 +399,9 @@ module ftr_interp
     classify_length_q <= length[classify_lc_q[0]];
     classify_end_q    <= classify_base_q + IDX_W'({classify_length_q, 1'b0}) - IDX_W'(LOWER_MARGIN);
     classify_last_q   <= last_index[classify_lc_q[1]];
-    classify_lower_q  <= !classify_behind[IDX_W-1];
   end
 
+  assign classify_lower    = !classify_behind[IDX_W-1];
   assign classify_apply    = classify_valid_q[CLASSIFY_STAGES-1];
   assign classify_apply_lc = classify_lc_q[CLASSIFY_STAGES-1];
 
@@ -426,9 +426,9 @@ module ftr_interp
         upper_on_last[lc]     <= 1'b0;
         upper_on_previous[lc] <= 1'b0;
       end else if (classify_apply && (classify_apply_lc == LC_W'(lc))) begin
-        lower_valid[lc]       <= classify_lower_q ? last_valid[lc] : previous_valid[lc];
-        lower_on_last[lc]     <= classify_lower_q;
-        upper_on_last[lc]     <= !classify_lower_q && last_valid[lc];
+        lower_valid[lc]       <= classify_lower ? last_valid[lc] : previous_valid[lc];
+        lower_on_last[lc]     <= classify_lower;
+        upper_on_last[lc]     <= !classify_lower && last_valid[lc];
         upper_on_previous[lc] <= 1'b0;
       end else if (installed[lc] && active[lc]) begin
         lower_valid[lc]       <= lower_valid[lc] && lower_on_last[lc];

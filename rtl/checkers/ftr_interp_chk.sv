@@ -37,8 +37,8 @@ module ftr_interp_chk
     input logic [LANE_CHANNELS-1:0]               deadline_hit,
     input logic [LANE_CHANNELS-1:0]               boundary_hit,
     input logic [LANE_CHANNELS-1:0]               truncated,
-    input logic [              3:0]               classify_valid,
-    input logic [              3:0][    LC_W-1:0] classify_lc,
+    input logic [              2:0]               classify_valid,
+    input logic [              2:0][    LC_W-1:0] classify_lc,
     input logic [LANE_CHANNELS-1:0][   IDX_W-1:0] base,
     input logic [     CHANNELS-1:0][   IDX_W-1:0] write_index,
     input logic [LANE_CHANNELS-1:0][LENGTH_W-1:0] count,
@@ -127,9 +127,9 @@ module ftr_interp_chk
   // Rate boundary zeroing
   // ===========================================================================
 
-  // The limits of a job are chosen over four cycles after its take, before
+  // The limits of a job are chosen over three cycles after its take, before
   // its first symbol can issue.
-  for (genvar stage = 0; stage < 4; stage++) begin : g_classify
+  for (genvar stage = 0; stage < 3; stage++) begin : g_classify
     a_bound_classified :
     assert property (@(posedge clk) disable iff (!rst_n)
         issue_take |-> !(classify_valid[stage] && (classify_lc[stage] == issue_lc)));
