@@ -14,7 +14,10 @@ reading of the burst half's RTL and the report path before release found RL-1 to
 the random and stall tests written for the release found RL-4 to RL-7. The release candidate's
 failing and listed cases gave RL-8 to RL-17. The restated rate rules of RL-9 to RL-12 were reviewed
 in the same way as the plan, by a reader of the requirements and the changed rules only, and its
-findings are RV-1 to RV-13. Each fault,
+findings are RV-1 to RV-13. A floor of the rate boundary at the earlier burst's last read, proposed
+for RV-2, was reviewed in the same way, and its findings are RV-14 to RV-24. Top-level probes of the
+listed weaknesses and the reading of their failures gave RL-18 to RL-20, and the last layouts RL-21.
+Each fault,
 its fix and the test or run that covers it are listed below. Severity is high where a report, a symbol
 count or a target would be wrong in normal operation, medium where it would be wrong after an error or a
 reconfiguration, and low where it needs a rare edge case.
@@ -643,3 +646,105 @@ reconfiguration, and low where it needs a rare edge case.
      - They are read at acceptance, as the register section already stated, and the rate section now
        says so
      - top_profile_snapshot
+   * - RL-18
+     - Five channels switch from k = 1 to k = 2 with a one-sample channelizer slip on the sync beat at
+       the later window's start. The switch was installed up to a tick before boundary plus latency,
+       the window was placed from the old anchor, and a beat that met the install was dropped. The
+       later burst was ranged one sample off with no flag
+     - high
+     - The install tick is rounded up, and a sync beat that meets an install is applied after it, to
+       the new anchor when it was read against the pending one
+     - slip_switch, tbase_sync_install
+   * - RL-19
+     - A slip of the old-rate samples while a switch is pending. n_R kept its place, the boundary's
+       first new-rate beat missed it and was rounded onto the sync grid, and the later grant was
+       ranged wrong with no flag. The same followed from a slip during a request's conversion and
+       from slips on several channels around a jump
+     - medium
+     - A slip of the earlier anchor moves the pending n_R by the same number of samples, also when it
+       meets a request's conversion or a jump, with a hold per channel
+     - slip_pending, tbase_sync_slip, tbase_sync_slip_jump, tbase_sync_slip_request,
+       tbase_sync_slip_train
+   * - RL-20
+     - A grant with a rate boundary 90 ticks inside the horizon at planning was searched, where the
+       text reported it early at the head of the window queue. Its window is placed only after its
+       switch is installed, and the early test is made then
+     - low
+     - The text states the early test on the first window position when the window would open, which
+       is after the grant's own switch is installed
+     - horizon_hold
+   * - RL-21
+     - ftr_grant and ftr_interp laid out alone missed setup at WC on paths from input ports, which
+       carry 30% of the period and about 500 ps of hold buffers
+     - low
+     - The grant beat is registered before its profile lookup, and ftr_interp compares its written
+       words from a registered write index and adds only the fraction of the loop step after its
+       port
+     - make pnr (doc/layout.rst)
+   * - RV-14
+     - The floor moved to A's last read, sample x_A + post_A + max(2 x length_A + 12, 70), at k = 3 to
+       k = 2 with an 8-symbol guard. B's window was then cut whole and B reported late although on
+       time, and at k = 6 to 5 or 6 to 1 every B at the minimum guard was lost
+     - high
+     - That floor was not adopted. Boundaries stay on e_A, and a symbol whose read span crosses a
+       boundary is zeroed and flagged (RV-2)
+     - top_rate_reach, top_rate_reach_early
+   * - RV-15
+     - A jump of 2 ticks at k = 3 before A's opening tick, with the boundary on the floor. The
+       boundary moved back by the nearest whole number of samples, half a sample before A's last
+       read
+     - high
+     - Symbols that read across the boundary are zeroed and flagged. The placement rule is kept and
+       listed in the known issues
+     - none for the jump, the zeroing by top_rate_reach
+   * - RV-16
+     - A jump between A's opening tick and its later real opening, with B 20 symbols after A. The
+       floor moved with the anchors while A was still read in the new scale
+     - medium
+     - Listed in the known issues. B is cut or late with its flag, and a symbol that reads across
+       the boundary is zeroed and flagged
+     - jump_late_open
+   * - RV-17
+     - Outcomes that the text leaves free around a jump (e_A in either form, late at planning within
+       64 ticks) decide whether a grant takes part, which a channelizer cannot see
+     - medium
+     - None. Listed in the known issues
+     - none
+   * - RV-18
+     - e_A = 0x7FFF_FF00 and s_B = 0x8000_0300. A 32-bit (e_A + s_B) / 2 wraps to 0x100
+     - high
+     - The block forms e_A + (s_B - e_A) / 2 with a signed difference, and the text now says so
+     - none, by reading of ftr_grant_rate_boundary
+   * - RV-19
+     - An initial-ranging grant A1 with a window of 150 samples and a data grant A2 inside it. B's
+       floor came from A2 only, and a late A1 read past the boundary
+     - medium
+     - Symbols that read across the boundary are zeroed and flagged
+     - none for A1 and A2, the zeroing by top_rate_reach
+   * - RV-20
+     - A channel idle for 2^31 + 1,000 ticks. t_acc - e_A wraps negative, and A would count as recent
+     - high
+     - The block already dropped a kept grant 1.5 x 2^30 ticks old by the timestamp, and the text now
+       says so
+     - grant_rate_expiry
+   * - RV-21
+     - A burst whose timing loop moves its instants by more than a sample, 20 ppm over 25,000 symbols
+     - medium
+     - Symbols that read across the boundary are zeroed and flagged
+     - none for the drift, the zeroing by ted_bound_high
+   * - RV-22
+     - k = 1 to k = 6 with the boundary on the cap, B early in its window. Its first symbols' filter
+       and interpolator spans reached over k = 1 samples with no flag
+     - medium
+     - The lower limit zeroes such symbols, with truncated, boundary and out of window
+     - top_rate_reach_early, ted_bound_low
+   * - RV-23
+     - k = 6 to k = 1, B lost to the cut. B still took part, and the next grant C was late
+     - medium
+     - None. C is reported late with its flag. Listed in the known issues
+     - none
+   * - RV-24
+     - k = 5 to k = 6, B found on time in a cut window. Its report has out of window set
+     - low
+     - None. The flag marks every window cut at a boundary, as specified
+     - top_rate_guard
