@@ -147,6 +147,26 @@ flag the specification leaves free is held to being right or flagged (flagged.tx
        window set, and a burst that arrives early in its window is not found (rate_guard, whose
        third burst arrives after the cut). The cut follows from never placing a boundary before the
        earlier grant's latest end
+   * - Last symbol before a boundary on its floor
+     - The floor covers the earlier burst's latest end but not the reach of its last symbol's filter
+       and interpolator. When the boundary lies on the floor and the earlier window reaches less than
+       about 12 samples past the burst's end, its last symbol is zeroed with truncated and boundary
+       set even when the burst is on time (rate_reach, channel 2)
+   * - Boundary after a jump that is not a whole number of samples
+     - A pending boundary moves back by the whole number of samples nearest to J / 2^(k-1), so a jump
+       before A's opening tick can put it up to half a sample before A's last read, and after such a
+       jump the tick grid no longer falls on sample instants. Symbols that read across the boundary
+       are zeroed and flagged. No jump of this kind is tested with a rate change
+   * - Outcomes left free around a jump
+     - A jump within one tick of A's opening tick, or a grant planned within 64 ticks of a jump, may
+       find e_A in either form or turn late at planning, which decides whether a grant takes part in
+       rate changes. A channelizer cannot see which outcome the block took, and both can place the
+       boundary differently. Deciding these from the grant fields, t_acc and t_J alone would need
+       exact ordering in the rate stage and the timebase
+   * - Later grant lost to a cut still takes part
+     - A grant whose window is cut whole at its boundary is reported late but keeps its boundary, and
+       the grant after it is planned from it. At k = 6 to 1 with 4-symbol grants the third grant's
+       boundary then lies less than PLAN_LEAD ahead when it is planned, and it is reported late
 
 Not built or not run
 ====================
