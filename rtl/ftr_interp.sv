@@ -329,9 +329,9 @@ module ftr_interp
   // Rate boundaries
   // ===========================================================================
 
-  // Each channel keeps the last two boundaries installed on it. A job takes one
-  // of them as its lower limit, and a later one, or the pending switch, as its
-  // upper limit.
+  // Each channel keeps the last two boundaries installed on it, from which a
+  // new job picks its lower limit. The job then holds its own limits, so later
+  // installs never move them while its demodulation lags behind.
   logic [LANE_CHANNELS-1:0]            switch_pending_q;
   logic [LANE_CHANNELS-1:0]            switch_pending_qq;
   logic [LANE_CHANNELS-1:0]            switch_dropped_q;
@@ -342,10 +342,10 @@ module ftr_interp
   logic [LANE_CHANNELS-1:0]            last_valid;
   logic [LANE_CHANNELS-1:0][IDX_W-1:0] previous_index;
   logic [LANE_CHANNELS-1:0]            previous_valid;
+  logic [LANE_CHANNELS-1:0][IDX_W-1:0] lower_index;
   logic [LANE_CHANNELS-1:0]            lower_valid;
-  logic [LANE_CHANNELS-1:0]            lower_on_last;
-  logic [LANE_CHANNELS-1:0]            upper_on_last;
-  logic [LANE_CHANNELS-1:0]            upper_on_previous;
+  logic [LANE_CHANNELS-1:0][IDX_W-1:0] upper_index;
+  logic [LANE_CHANNELS-1:0]            upper_valid;
 
   // Input registers. A pending switch that ends without a drop was installed,
   // and its index is still the registered switch index.
@@ -368,43 +368,7 @@ module ftr_interp
 
   assign installed = switch_pending_qq & ~switch_pending_q & ~switch_dropped_q;
 
-  // Job limits, chosen three cycles after the take. The stages keep each mux
-  // apart from the add or compare behind it.
-  localparam int CLASSIFY_STAGES = 3;
-
-  logic [CLASSIFY_STAGES-1:0]           classify_valid_q;
-  logic [CLASSIFY_STAGES-1:0][LC_W-1:0] classify_lc_q;
-  logic [          IDX_W-1:0]           classify_base_q;
-  logic [       LENGTH_W-1:0]           classify_length_q;
-  logic [          IDX_W-1:0]           classify_end_q;
-  logic [          IDX_W-1:0]           classify_last_q;
-  logic [          IDX_W-1:0]           classify_behind;
-  logic                                 classify_lower;
-  logic                                 classify_apply;
-  logic [           LC_W-1:0]           classify_apply_lc;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      classify_valid_q <= '0;
-    end else begin
-      classify_valid_q <= {classify_valid_q[CLASSIFY_STAGES-2:0], job_take && !job_skip};
-    end
-  end
-
-  assign classify_behind = classify_end_q - classify_last_q;
-
-  always_ff @(posedge clk) begin
-    classify_lc_q     <= {classify_lc_q[CLASSIFY_STAGES-2:0], job_lc};
-    classify_base_q   <= start_base[classify_lc_q[0]];
-    classify_length_q <= length[classify_lc_q[0]];
-    classify_end_q    <= classify_base_q + IDX_W'({classify_length_q, 1'b0}) - IDX_W'(LOWER_MARGIN);
-    classify_last_q   <= last_index[classify_lc_q[1]];
-  end
-
-  assign classify_lower    = !classify_behind[IDX_W-1];
-  assign classify_apply    = classify_valid_q[CLASSIFY_STAGES-1];
-  assign classify_apply_lc = classify_lc_q[CLASSIFY_STAGES-1];
-
+  // Installed boundaries
   always_ff @(posedge clk) begin
     for (int lc = 0; lc < LANE_CHANNELS; lc++) begin
       if (!rst_n || !boundary_recent_q[lc]) begin
@@ -418,23 +382,94 @@ module ftr_interp
         last_index[lc]     <= switch_index_q[lc];
         previous_index[lc] <= last_index[lc];
       end
+    end
+  end
 
-      // An install moves the limits that named the last boundary to the previous one.
+  // Job limits, chosen three cycles after the take. The stages keep each mux
+  // apart from the add or compare behind it.
+  localparam int CLASSIFY_STAGES = 3;
+
+  logic [CLASSIFY_STAGES-1:0]           classify_valid_q;
+  logic [CLASSIFY_STAGES-1:0][LC_W-1:0] classify_lc_q;
+  logic [          IDX_W-1:0]           classify_base_q;
+  logic [       LENGTH_W-1:0]           classify_length_q;
+  logic [          IDX_W-1:0]           classify_end_q;
+  logic [          IDX_W-1:0]           classify_last_q;
+  logic                                 classify_last_valid_q;
+  logic [          IDX_W-1:0]           classify_previous_q;
+  logic                                 classify_previous_valid_q;
+  logic [          IDX_W-1:0]           classify_behind;
+  logic                                 classify_lower;
+  logic                                 classify_open;
+  logic [           LC_W-1:0]           classify_open_lc;
+  logic                                 classify_apply;
+  logic [           LC_W-1:0]           classify_apply_lc;
+  logic [          IDX_W-1:0]           classify_lower_index;
+  logic                                 classify_lower_valid;
+  logic                                 classify_upper_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      classify_valid_q <= '0;
+    end else begin
+      classify_valid_q <= {classify_valid_q[CLASSIFY_STAGES-2:0], job_take && !job_skip};
+    end
+  end
+
+  assign classify_behind = classify_end_q - classify_last_q;
+
+  always_ff @(posedge clk) begin
+    classify_lc_q <= {classify_lc_q[CLASSIFY_STAGES-2:0], job_lc};
+    classify_base_q <= start_base[classify_lc_q[0]];
+    classify_length_q <= length[classify_lc_q[0]];
+    classify_end_q <= classify_base_q + IDX_W'({classify_length_q, 1'b0}) - IDX_W'(LOWER_MARGIN);
+    classify_last_q <= last_index[classify_lc_q[1]];
+    classify_last_valid_q <= last_valid[classify_lc_q[1]];
+    classify_previous_q <= previous_index[classify_lc_q[1]];
+    classify_previous_valid_q <= previous_valid[classify_lc_q[1]];
+  end
+
+  // The history is read in the second stage. Installs from the cycle after that
+  // read on are caught by the upper limit, which opens a stage earlier.
+  assign classify_lower       = !classify_behind[IDX_W-1];
+  assign classify_open        = classify_valid_q[0];
+  assign classify_open_lc     = classify_lc_q[0];
+  assign classify_apply       = classify_valid_q[CLASSIFY_STAGES-1];
+  assign classify_apply_lc    = classify_lc_q[CLASSIFY_STAGES-1];
+  assign classify_lower_index = classify_lower ? classify_last_q : classify_previous_q;
+  assign classify_lower_valid = classify_lower ? classify_last_valid_q : classify_previous_valid_q;
+  assign classify_upper_last  = !classify_lower && classify_last_valid_q;
+
+  // The upper limit is the first boundary installed after the lower one. Until
+  // then the pending switch, which can still move with a jump, stands in for it.
+  for (genvar lc = 0; lc < LANE_CHANNELS; lc++) begin : g_limit
+    logic open_here;
+    logic apply_here;
+    logic catch_install;
+
+    assign open_here     = classify_open && (classify_open_lc == LC_W'(lc));
+    assign apply_here    = classify_apply && (classify_apply_lc == LC_W'(lc));
+    assign catch_install = installed[lc] && !upper_valid[lc];
+
+    always_ff @(posedge clk) begin
       if (!rst_n) begin
-        lower_valid[lc]       <= 1'b0;
-        lower_on_last[lc]     <= 1'b0;
-        upper_on_last[lc]     <= 1'b0;
-        upper_on_previous[lc] <= 1'b0;
-      end else if (classify_apply && (classify_apply_lc == LC_W'(lc))) begin
-        lower_valid[lc]       <= classify_lower ? last_valid[lc] : previous_valid[lc];
-        lower_on_last[lc]     <= classify_lower;
-        upper_on_last[lc]     <= !classify_lower && last_valid[lc];
-        upper_on_previous[lc] <= 1'b0;
-      end else if (installed[lc] && active[lc]) begin
-        lower_valid[lc]       <= lower_valid[lc] && lower_on_last[lc];
-        lower_on_last[lc]     <= 1'b0;
-        upper_on_last[lc]     <= !upper_on_last[lc] && !upper_on_previous[lc];
-        upper_on_previous[lc] <= upper_on_last[lc] || upper_on_previous[lc];
+        lower_valid[lc] <= 1'b0;
+      end else if (apply_here) begin
+        lower_valid[lc] <= classify_lower_valid;
+      end
+      if (apply_here) begin
+        lower_index[lc] <= classify_lower_index;
+      end
+
+      if (!rst_n || open_here) begin
+        upper_valid[lc] <= 1'b0;
+      end else if ((apply_here && classify_upper_last) || catch_install) begin
+        upper_valid[lc] <= 1'b1;
+      end
+      if (apply_here && classify_upper_last) begin
+        upper_index[lc] <= classify_last_q;
+      end else if (catch_install) begin
+        upper_index[lc] <= switch_index_q[lc];
       end
     end
   end
@@ -607,12 +642,9 @@ module ftr_interp
   logic             read_below;
   logic             read_above;
 
-  assign read_lower = lower_on_last[issue_lc_q] ? last_index[issue_lc_q]
-      : previous_index[issue_lc_q];
-  assign read_upper = upper_on_last[issue_lc_q] ? last_index[issue_lc_q]
-      : (upper_on_previous[issue_lc_q] ? previous_index[issue_lc_q] : switch_index_q[issue_lc_q]);
-  assign read_upper_valid = upper_on_last[issue_lc_q] || upper_on_previous[issue_lc_q]
-      || switch_pending_q[issue_lc_q];
+  assign read_lower = lower_index[issue_lc_q];
+  assign read_upper = upper_valid[issue_lc_q] ? upper_index[issue_lc_q] : switch_index_q[issue_lc_q];
+  assign read_upper_valid = upper_valid[issue_lc_q] || switch_pending_q[issue_lc_q];
 
   assign lower_slope_behind = base[issue_lc_q] - read_lower - IDX_W'(SLOPE_BEFORE);
   assign lower_value_behind = base[issue_lc_q] - read_lower - IDX_W'(VALUE_BEFORE);

@@ -39,6 +39,10 @@ module ftr_interp_chk
     input logic [LANE_CHANNELS-1:0]               truncated,
     input logic [              2:0]               classify_valid,
     input logic [              2:0][    LC_W-1:0] classify_lc,
+    input logic [LANE_CHANNELS-1:0][   IDX_W-1:0] lower_index,
+    input logic [LANE_CHANNELS-1:0]               lower_valid,
+    input logic [LANE_CHANNELS-1:0][   IDX_W-1:0] upper_index,
+    input logic [LANE_CHANNELS-1:0]               upper_valid,
     input logic [LANE_CHANNELS-1:0][   IDX_W-1:0] base,
     input logic [     CHANNELS-1:0][   IDX_W-1:0] write_index,
     input logic [LANE_CHANNELS-1:0][LENGTH_W-1:0] count,
@@ -135,6 +139,31 @@ module ftr_interp_chk
         issue_take |-> !(classify_valid[stage] && (classify_lc[stage] == issue_lc)));
   end
 
+  // Later installs never move a job's limits. The upper one is taken once, at
+  // the first install after the lower one, and both hold up to the next job.
+  for (genvar lc = 0; lc < LANE_CHANNELS; lc++) begin : g_limits
+    logic choosing;
+
+    always_comb begin
+      choosing = 1'b0;
+      for (int stage = 0; stage < 3; stage++) begin
+        choosing |= classify_valid[stage] && (classify_lc[stage] == LC_W'(lc));
+      end
+    end
+
+    a_bound_lower_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lower_valid[lc] && !choosing |=> lower_valid[lc] && $stable(
+        lower_index[lc]
+    ));
+
+    a_bound_upper_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        upper_valid[lc] && !choosing |=> upper_valid[lc] && $stable(
+        upper_index[lc]
+    ));
+  end
+
   for (genvar lc = 0; lc < LANE_CHANNELS; lc++) begin : g_bound
     a_bound_truncated :
     assert property (@(posedge clk) disable iff (!rst_n) boundary_hit[lc] |-> truncated[lc]);
@@ -203,6 +232,10 @@ bind ftr_interp ftr_interp_chk #(
     .truncated       (truncated),
     .classify_valid  (classify_valid_q),
     .classify_lc     (classify_lc_q),
+    .lower_index     (lower_index),
+    .lower_valid     (lower_valid),
+    .upper_index     (upper_index),
+    .upper_valid     (upper_valid),
     .base            (base),
     .write_index     (level.write_index),
     .count           (count),
