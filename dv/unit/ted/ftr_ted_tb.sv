@@ -443,6 +443,8 @@ module ftr_ted_tb;
   // +bound_high=<channel>,<index>,<symbols>: the channel's next rate boundary is pending at raw
   // sample index and is installed once the channel has emitted that many symbols, or before its
   // job for 0
+  // +bound_more=<count>: that many later boundaries, 64 samples apart, are installed one after
+  // another right after it, while the burst is still being demodulated
   // +bound_low=<channel>,<index>: the boundary that started the channel's rate is at index
   // +start_phase_bound=<rad>, +start_gain_bound=<fraction>: carrier start of every burst against
   // the true phase and amplitude in start.txt
@@ -463,6 +465,11 @@ module ftr_ted_tb;
   int bound_high_channel = -1;
   int bound_high_index;
   int bound_high_install;
+  int bound_high_done = 0;
+  int bound_more = 0;
+  int bound_more_done = 0;
+  int bound_more_wait = 0;
+  int bound_more_symbols;
   int bound_low_channel = -1;
   int bound_low_index;
 
@@ -489,6 +496,7 @@ module ftr_ted_tb;
       void'($sscanf(text, "%d,%d,%d", bound_high_channel, bound_high_index, bound_high_install));
       bursts[bound_high_channel].mode = BURST_BOUND_HIGH;
     end
+    void'($value$plusargs("bound_more=%d", bound_more));
     if ($value$plusargs("bound_low=%s", text)) begin
       void'($sscanf(text, "%d,%d", bound_low_channel, bound_low_index));
       bursts[bound_low_channel].mode = BURST_BOUND_LOW;
@@ -588,16 +596,32 @@ module ftr_ted_tb;
         rate.boundary_recent[bound_low_channel] <= 1'b1;
       end
     end
-    if (bound_high_channel >= 0) begin
+    if (bound_high_channel >= 0 && !bound_high_done) begin
       if ((bound_high_install == 0 && cycle >= 8) || (symbol_count.exists(
               bound_high_channel
           ) && symbol_count[bound_high_channel] >= bound_high_install)) begin
         rate.switch_pending[bound_high_channel]  <= 1'b0;
         rate.boundary_index[bound_high_channel]  <= IDX_W'(bound_high_index);
         rate.boundary_recent[bound_high_channel] <= 1'b1;
+        bound_high_done = 1;
       end else begin
         rate.switch_pending[bound_high_channel] <= 1'b1;
         rate.switch_index[bound_high_channel]   <= IDX_W'(bound_high_index);
+      end
+    end else if (bound_high_channel >= 0 && bound_more_done < bound_more) begin
+      // each later boundary is pending for three cycles, then installed
+      int later_index;
+      later_index = bound_high_index + 64 * (bound_more_done + 1);
+      if (bound_more_wait < 3) begin
+        rate.switch_pending[bound_high_channel] <= 1'b1;
+        rate.switch_index[bound_high_channel]   <= IDX_W'(later_index);
+        bound_more_wait++;
+      end else begin
+        rate.switch_pending[bound_high_channel] <= 1'b0;
+        rate.boundary_index[bound_high_channel] <= IDX_W'(later_index);
+        bound_more_wait = 0;
+        bound_more_done++;
+        bound_more_symbols = symbol_count[bound_high_channel];
       end
     end
   end
@@ -1225,7 +1249,17 @@ module ftr_ted_tb;
             errors++;
           end
         end
-        BURST_BOUND_HIGH: check_bound(channel, 1'b1, bound_high_index, summary.flags, count);
+        BURST_BOUND_HIGH: begin
+          check_bound(channel, 1'b1, bound_high_index, summary.flags, count);
+          // the later boundaries must all be in before the burst reaches its own
+          if (bound_more > 0 && (bound_more_done < bound_more
+              || bursts[channel].true_peak + 2.0 * bound_more_symbols >= real'(bound_high_index - 5)))
+              begin
+            $error("channel %0d: %0d later boundaries installed, the last after symbol %0d",
+                   channel, bound_more_done, bound_more_symbols);
+            errors++;
+          end
+        end
         BURST_BOUND_LOW: check_bound(channel, 1'b0, bound_low_index, summary.flags, count);
         BURST_SKIP: begin
           if (!summary.flags[FLAG_LATE] || summary.correction != '0) begin
