@@ -116,10 +116,12 @@ not a measurement.
        window reaching far past the boundary, takes the boundary before as its lower limit. Its
        symbols before its own boundary are then emitted from samples of the old rate, and the rest
        are zeroed at that boundary as if it were the upper limit
-   * - Two installs during one burst
-     - The interpolator keeps the last two boundaries installed on a channel. A burst still in the
-       demodulator when a second boundary after its own is installed loses the older of its limits
-       and is not checked against it
+   * - Job taken after two later installs
+     - The interpolator chooses a burst's limits from the last two boundaries installed on its
+       channel when it takes the job, and holds them from then on. A job that waits behind the
+       channel's previous burst until two boundaries after its own are installed takes the first of
+       them as its lower limit, and every symbol of the burst is then zeroed with truncated and
+       boundary set. Avoiding this needs the job to carry the index of its own boundary
    * - Third grant of a short rate sequence
      - A channel plans its next grant only after the pending switch is installed, at the boundary
        plus LATENCY_c plus 4 ticks. When B and C both change the rate and C's boundary lies less than
