@@ -71,6 +71,7 @@ class Slot:
     boundary: float = None  # case timeline instant of the grant's rate switch
     planned: bool = True  # False where the grant is late or early at rate planning
     restart: bool = False  # first grant of its channel after a clk reset
+    reset_mode: tuple = None  # rate and coefficient set of a grant taken with the registers at reset
     after: float = None  # window stop of the channel's previous searched grant
     head_early: bool = False  # early at its window opening but not at rate planning
     lower: int = None  # first sample of the burst's rate segment
@@ -202,7 +203,7 @@ class Case:
             if channels is not None and g.channel not in channels:
                 continue
             profile = self.regs.profiles[g.profile]
-            mode = (profile.k, profile.coef_set)
+            mode = slot.reset_mode or (profile.k, profile.coef_set)
             period = 1 << (profile.k - 1)
             config = self.channel_config(g.channel)
             first = self.first_instant(g.channel)
