@@ -935,12 +935,17 @@ grants cannot bring it inside. Unanchored grants go to a channel that gets no sa
        low, and channel 1's four grants wait behind it. The reset drops the 16 queued grants. The
        seven waiting grants are taken as the reset ends, before either channel's next sync beat, and
        are reported unanchored. They use profile k - 1, which runs at the channel's own rate with
-       the registers at their reset values. Grants offered 130,000 cycles after the reset are
-       compared in full. They are offered 250 samples ahead, which leaves the notice of a
-       coefficient set change before their windows
+       the registers at their reset values, and the first of each channel gives it coefficient
+       set 0. Grants offered 130,000 cycles after the reset are compared in full. They are offered
+       250 samples ahead, which leaves the notice of a coefficient set change before their windows.
+       The first of them with another set has a boundary at or before its window start, which its
+       first symbols can read across
    * - reset_coef_boundary
      - Channel 0 at k = 1 with an unanchored grant in the first cycle after a clk reset, then two
-       grants of coefficient set 1 once the registers are written again. Channel 1 keeps set 0
+       grants of coefficient set 1 once the registers are written again. The unanchored grant gives
+       the channel set 0, so the first set-1 grant has a boundary at or before its window start and
+       is expected with its first symbols zero and with truncated, boundary and out of window set.
+       Channel 1 keeps set 0
    * - unanchored_coef_overlap
      - Channels 0 and 1 at k = 1 with SYNC_SHIFT 10. Channel 0 is offered a grant at case cycle
        5,000, before its first sync beat, which is reported unanchored. Its minislot lies after the

@@ -84,6 +84,11 @@ class StressCase(model_case.Case):
         return slot
 
 
+def reset_mode(profile):
+    """Rate and coefficient set of a profile at its register reset values."""
+    return profile % 6 + 1, 0
+
+
 def profile_writes(built, extra):
     """Appends raw profile writes after the model's own, so they take effect."""
     writes = built.regs.writes
@@ -666,10 +671,13 @@ def stress_reset():
             slot.offer = min(slot.offer, hold)
             dropped.add(slot.grant.tag)
 
+        # The prompt grant is the channel's first after the reset and sets its rate
         if channel == 0:
             prompt = built.forced_grant(0, 0x0F00, traffic.sample + 400, 64, DATA, 0,
                                         expect.UNANCHORED)
             prompt.planned = False
+            prompt.restart = True
+            prompt.reset_mode = reset_mode(0)
         resumed = len(traffic.plans)
 
         resume = sample_estimate(built, channel, k, reset_cycle + RESET_RESUME)
@@ -679,7 +687,8 @@ def stress_reset():
             slot = traffic.add(int(rng.integers(33, 100)), DATA, int(rng.choice(profiles)),
                                lead=150)
             slot.offer = max(slot.offer, resume)
-        traffic.plans[resumed][0].restart = True
+        if channel != 0:
+            traffic.plans[resumed][0].restart = True
         plans += traffic.plans
 
     built.place()
@@ -868,10 +877,13 @@ def stress_reset_full():
             else:
                 # Taken with the registers at reset, where profile p runs at K = p mod 6 + 1,
                 # so the profile number gives the channel's own rate. The timestamp restarts
-                # from zero, so they are early at rate planning and take no part in it.
+                # from zero, so they are early at rate planning and take no part in it, but
+                # the first of them gives the channel its rate and coefficient set 0.
                 waiting = built.forced_grant(channel, tag, first + 180 * n, 64, DATA, k - 1,
                                              expect.UNANCHORED, offer=offer)
                 waiting.planned = False
+                waiting.restart = n == (16 if channel == 0 else 0)
+                waiting.reset_mode = reset_mode(k - 1)
         traffic.plans = []
         # The model keeps the dropped windows, so later windows must not overlap them
         traffic.sample = sample_estimate(built, channel, k, reset_cycle + RESET_FULL_RESUME) + 200
@@ -880,7 +892,6 @@ def stress_reset_full():
         while traffic.sample < traffic.stop:
             traffic.add(int(rng.integers(33, 100)), DATA, int(rng.choice(MIX_RATE_PROFILES[k])),
                         lead=RESET_FULL_LEAD)
-        traffic.plans[0][0].restart = True
         plans += traffic.plans
 
     built.place()
@@ -904,7 +915,10 @@ def reset_coef_boundary():
     The unanchored grant 0x0E02 takes profile 0 at its reset values (K = 1,
     coefficient set 0). Once the registers are written again, channel 0's next
     grants use profile 11 (set 1) and channel 1's use profile 0, so only
-    channel 0 changes its coefficient set after the unanchored grant.
+    channel 0 changes its coefficient set after the unanchored grant. The
+    unanchored grant is early at rate planning and gives the channel its
+    first rate and set, so 0x0E03 has a boundary no later than its window
+    start, and its first symbols read across it.
     """
     built, rng = directed_jump_case("reset_coef_boundary", 73)
     reset_cycle = 40_000
@@ -915,11 +929,13 @@ def reset_coef_boundary():
         if channel == 0:
             prompt = built.forced_grant(0, tag + 1, 3000, 64, DATA, 0, expect.UNANCHORED)
             prompt.planned = False
+            prompt.restart = True
+            prompt.reset_mode = reset_mode(0)
         resume = sample_estimate(built, channel, 1, reset_cycle + RESET_RESUME)
         for n in range(2):
             slot = built.grant(channel, tag + 2 + n, resume + 300 + 300 * n, 64, DATA, profile,
                                offer=resume + 150 + 300 * n)
-            slot.restart = n == 0
+            slot.restart = channel == 1 and n == 0
             arrive(slot, rng.uniform(-5, 5))
     built.build()
     syncs = [b[0] for b in built.beats if b[1] == 0 and b[4]]
