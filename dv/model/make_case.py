@@ -119,6 +119,7 @@ def short_grants(case):
 
 def long_grant(case):
     # A burst longer than the ring, then a short one on the same channel
+    case.esn0_db = expect.SOFT_POINT_ESN0_DB
     case.profile(0, k=1)
     case.grant(0, 0x241, 200, 1500, DATA, 0, arrivals=[Arrival(2.3, phase=-0.5)])
     case.grant(0, 0x242, 3300, 64, DATA, 0, arrivals=[Arrival(-1.1, phase=0.8)])
