@@ -256,9 +256,9 @@ class Case:
                 channel["ready"] = ((slot.boundary + config.latency + 4 - self.ts_start)
                                     * CYCLES_PER_TICK)
             channel["mode"] = mode
-            channel["last"] = (first + (slot.x + 2 * profile.window_post + 2 * g.length) * period
-                               if g.grant_class != expect.CLASS_INITIAL
-                               else first + (slot.x + g.ir_window + 2 * g.length) * period, mode)
+            post = g.ir_window if g.grant_class == expect.CLASS_INITIAL else 2 * profile.window_post
+            channel["last"] = (self.latest_end(slot, first + (slot.x + post + 2 * g.length) * period,
+                                               planned), mode)
 
             # Positions below the last installed boundary are not searched
             if slot.immediate:
@@ -272,6 +272,42 @@ class Case:
                 if channel["noticed"]:
                     raise ValueError(f"grant {g.tag}: window cut by the notice after its acceptance")
                 slot.span, slot.cut = (lo, hi), True
+
+    def latest_end(self, slot, end, planned):
+        """e_A on the case timeline, from its instant at the burst's own samples.
+
+        e_A is read in the scale that names the grant and keeps that tick
+        value until the timestamp reaches the opening tick o_A, or until the
+        grant's rate planning if later. From then on it stays on the samples.
+        """
+        if not slot.scale and not self.jumps:
+            return end
+        g = slot.grant
+        profile = self.regs.profiles[g.profile]
+        period = 1 << (profile.k - 1)
+        pre = g.ir_window if g.grant_class == expect.CLASS_INITIAL else 2 * profile.window_pre
+        config = self.channel_config(g.channel)
+        start = self.first_instant(g.channel) + slot.x * period - config.calibration / 256 + slot.scale
+        opening = start - pre * period - OPEN_LEAD_TICKS
+        fixed = max(planned, self.reached_cycle(opening))
+        return end + slot.scale - self.tick_shift(fixed)
+
+    def reached_cycle(self, tick):
+        """First case cycle whose timestamp is at or after a tick.
+
+        A jump made within one tick of it may leave e_A in either form, so a
+        case that puts one there is refused.
+        """
+        for cycle, _ in self.jumps:
+            if abs(self.time_at_cycle(cycle) + self.tick_shift(cycle - 1) - tick) < 1:
+                raise ValueError(f"the jump at case cycle {cycle} lies within one tick of o_A")
+        edges = sorted(cycle for cycle, _ in self.jumps)
+        for start, stop in zip([-math.inf] + edges, edges + [math.inf]):
+            shift = 0 if start == -math.inf else self.tick_shift(start)
+            cycle = max(start, (tick - shift - self.ts_start) * CYCLES_PER_TICK)
+            if cycle < stop:
+                return cycle
+        return math.inf
 
     def immediate(self, slot, profile):
         """Flags of a grant reported at once, with margins that leave no doubt."""
