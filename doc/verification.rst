@@ -1132,7 +1132,9 @@ listed below.
        0.05 symbol. tbase_sync_install covers the same meeting cycle by cycle in the timebase
    * - jump_late_open
      - A forward jump of 64 ticks between grant A's opening tick and its window opening, which waits
-       for an initial-ranging predecessor. B (coefficient set 1) starts 40 samples after A's real end.
+       for an initial-ranging predecessor. The jump comes 80 samples after A's opening tick, which
+       is read from A's minislot in the new scale, so A's latest end and B's boundary lie 64
+       samples past A's real end. B (coefficient set 1) starts 40 samples after A's real end.
        A and C must be found, B found or flagged out of window or late
    * - horizon_hold
      - HORIZON 1,024 samples, latency 30 ticks and calibration 127 ticks. B changes the coefficient

@@ -248,7 +248,9 @@ def check_slip_pending(case):
 LATE_OPEN_JUMP = 64
 LATE_OPEN_PREDECESSOR = (600, 200)
 LATE_OPEN_FIRST = 908
-LATE_OPEN_JUMP_SAMPLE = 750
+# A's opening tick is read from its minislot in the new scale, near sample 750. A jump within one
+# tick of it may leave A's latest end in either form, so the jump is kept well after it.
+LATE_OPEN_JUMP_SAMPLE = 830
 LATE_OPEN_CUT_WINDOW = 60
 
 
@@ -256,15 +258,14 @@ def jump_late_open():
     """Forward jump of 64 ticks after grant A's opening tick and before its window opens.
 
     Channel 0's A (set 0) follows an initial-ranging grant of 200 samples each
-    side, whose window closes 219 samples after A's opening tick. The jump
-    comes 106 samples after that tick, so A opens after it and is named in the
+    side, whose window closes 159 samples after A's opening tick. The jump
+    comes 80 samples after that tick, so A opens after it and is named in the
     new scale, and A's latest end has already moved with the anchors, 64
     samples past A's real end. B (set 1) is an initial-ranging grant of 60
     samples each side starting 40 samples after A's real end, so its boundary
     may cut its window. B's burst lies 20 samples late. A must be found, B found
-    or flagged out of window or late, and C (set 1) found. The boundary of B
-    is not predicted here, so B is checked for that invariant only. Channel 1
-    has the same grants on set 0.
+    or flagged out of window or late, and C (set 1) found. B's first symbols
+    may read across its boundary. Channel 1 has the same grants on set 0.
     """
     built, rng = stalled_case("jump_late_open", 91, {0: 1, 1: 1})
     built.profile(11, k=1, coef_set=1)
