@@ -347,8 +347,8 @@ module ftr_interp
   logic [LANE_CHANNELS-1:0][IDX_W-1:0] upper_index;
   logic [LANE_CHANNELS-1:0]            upper_valid;
 
-  // Input registers. A pending switch that ends without a drop was installed,
-  // and its index is still the registered switch index.
+  // Input registers. Once the switch is installed the index is taken from the boundary, because
+  // a slip carried in the install cycle moves the stale pending index after its copy.
   for (genvar lc = 0; lc < LANE_CHANNELS; lc++) begin : g_rate
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -362,7 +362,8 @@ module ftr_interp
         switch_dropped_q[lc]  <= rate.switch_dropped[2*lc+LANE];
         boundary_recent_q[lc] <= rate.boundary_recent[2*lc+LANE];
       end
-      switch_index_q[lc] <= rate.switch_index[2*lc+LANE];
+      switch_index_q[lc] <= rate.switch_pending[2*lc+LANE] ? rate.switch_index[2*lc+LANE]
+          : rate.boundary_index[2*lc+LANE];
     end
   end
 
@@ -440,8 +441,9 @@ module ftr_interp
   assign classify_lower_valid = classify_lower ? classify_last_valid_q : classify_previous_valid_q;
   assign classify_upper_last  = !classify_lower && classify_last_valid_q;
 
-  // The upper limit is the first boundary installed after the lower one. Until
-  // then the pending switch, which can still move with a jump, stands in for it.
+  // The upper limit is the first boundary installed after the lower one. Until then the pending
+  // switch, which can still move with a jump, stands in for it, and in the install cycle the
+  // installed index does, so that no read goes without a limit.
   for (genvar lc = 0; lc < LANE_CHANNELS; lc++) begin : g_limit
     logic open_here;
     logic apply_here;
@@ -644,7 +646,8 @@ module ftr_interp
 
   assign read_lower = lower_index[issue_lc_q];
   assign read_upper = upper_valid[issue_lc_q] ? upper_index[issue_lc_q] : switch_index_q[issue_lc_q];
-  assign read_upper_valid = upper_valid[issue_lc_q] || switch_pending_q[issue_lc_q];
+  assign read_upper_valid = upper_valid[issue_lc_q] || switch_pending_q[issue_lc_q]
+      || installed[issue_lc_q];
 
   assign lower_slope_behind = base[issue_lc_q] - read_lower - IDX_W'(SLOPE_BEFORE);
   assign lower_value_behind = base[issue_lc_q] - read_lower - IDX_W'(VALUE_BEFORE);

@@ -66,6 +66,7 @@ interface ftr_rate_if #(
       input switch_pending,
       input switch_dropped,
       input switch_index,
+      input boundary_index,
       input boundary_recent
   );
 endinterface

@@ -445,6 +445,10 @@ module ftr_ted_tb;
   // job for 0
   // +bound_more=<count>: that many later boundaries, 64 samples apart, are installed one after
   // another right after it, while the burst is still being demodulated
+  // +bound_catch: the boundary of +bound_high is installed instead just before the read of the
+  // first symbol whose span reaches it, so that the read falls in the install cycle
+  // +bound_carry=<samples>: the pending index of +bound_high moves by that many samples in the
+  // install cycle, as a slip carried at the install moves it
   // +bound_low=<channel>,<index>: the boundary that started the channel's rate is at index
   // +start_phase_bound=<rad>, +start_gain_bound=<fraction>: carrier start of every burst against
   // the true phase and amplitude in start.txt
@@ -466,6 +470,8 @@ module ftr_ted_tb;
   int bound_high_index;
   int bound_high_install;
   int bound_high_done = 0;
+  int bound_catch = 0;
+  int bound_carry = 0;
   int bound_more = 0;
   int bound_more_done = 0;
   int bound_more_wait = 0;
@@ -497,6 +503,8 @@ module ftr_ted_tb;
       bursts[bound_high_channel].mode = BURST_BOUND_HIGH;
     end
     void'($value$plusargs("bound_more=%d", bound_more));
+    void'($value$plusargs("bound_carry=%d", bound_carry));
+    bound_catch = $test$plusargs("bound_catch");
     if ($value$plusargs("bound_low=%s", text)) begin
       void'($sscanf(text, "%d,%d", bound_low_channel, bound_low_index));
       bursts[bound_low_channel].mode = BURST_BOUND_LOW;
@@ -597,10 +605,11 @@ module ftr_ted_tb;
       end
     end
     if (bound_high_channel >= 0 && !bound_high_done) begin
-      if ((bound_high_install == 0 && cycle >= 8) || (symbol_count.exists(
+      if (!bound_catch && ((bound_high_install == 0 && cycle >= 8) || (symbol_count.exists(
               bound_high_channel
-          ) && symbol_count[bound_high_channel] >= bound_high_install)) begin
+          ) && symbol_count[bound_high_channel] >= bound_high_install))) begin
         rate.switch_pending[bound_high_channel]  <= 1'b0;
+        rate.switch_index[bound_high_channel]    <= IDX_W'(bound_high_index + bound_carry);
         rate.boundary_index[bound_high_channel]  <= IDX_W'(bound_high_index);
         rate.boundary_recent[bound_high_channel] <= 1'b1;
         bound_high_done = 1;
@@ -622,6 +631,28 @@ module ftr_ted_tb;
         bound_more_wait = 0;
         bound_more_done++;
         bound_more_symbols = symbol_count[bound_high_channel];
+      end
+    end
+  end
+
+  // The pick is seen half a cycle before its read, so the pending flag that falls here is the
+  // interpolator's install in the read cycle.
+  always @(negedge clk) begin
+    if (bound_catch && bound_high_channel >= 0 && !bound_high_done && rst_n
+        && u_interp.issue_take && 2 * (int'(u_interp.issue_pick) % (1 << ($bits(
+            u_interp.issue_pick
+        ) - 1))) + LANE == bound_high_channel) begin
+      int lc;
+      int span_after;
+      lc = bound_high_channel / 2;
+      span_after = (int'(u_interp.count[lc]) + 1 < int'(u_interp.pre_length[lc])) ? 5 : 3;
+      if ($signed(IDX_W'(bound_high_index) - u_interp.base[lc] - IDX_W'(span_after + 1)) < 0) begin
+        rate.switch_pending[bound_high_channel]  <= 1'b0;
+        rate.boundary_index[bound_high_channel]  <= IDX_W'(bound_high_index);
+        rate.boundary_recent[bound_high_channel] <= 1'b1;
+        bound_high_done = 1;
+        $display("channel %0d boundary %0d installed before the read at base %0d",
+                 bound_high_channel, bound_high_index, u_interp.base[lc]);
       end
     end
   end
@@ -1251,6 +1282,11 @@ module ftr_ted_tb;
         end
         BURST_BOUND_HIGH: begin
           check_bound(channel, 1'b1, bound_high_index, summary.flags, count);
+          if (bound_catch && !bound_high_done) begin
+            $error("channel %0d: no read met the install of boundary %0d", channel,
+                   bound_high_index);
+            errors++;
+          end
           // the later boundaries must all be in before the burst reaches its own
           if (bound_more > 0 && (bound_more_done < bound_more
               || bursts[channel].true_peak + 2.0 * bound_more_symbols >= real'(bound_high_index - 5)))
