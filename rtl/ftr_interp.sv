@@ -245,7 +245,32 @@ module ftr_interp
       .deadline_now(deadline_now)
   );
 
-  assign unused_time = ^{time_now_tick, time_jump, time_jump_amount, time_jump_tick};
+  assign unused_time = ^{time_now_tick, time_jump_amount, time_jump_tick};
+
+  // Hold after a jump
+  // The timebase shifts a pending switch to its floor three cycles after the jump and moves it on
+  // three cycles later, and a request written just after the jump does the same up to five
+  // cycles later. The stand-in upper limit could then cut a symbol at the floor, so no symbol is
+  // issued until the pending index has settled.
+  localparam int JUMP_HOLD = 12;
+  localparam int JUMP_HOLD_W = 4;
+
+  logic [JUMP_HOLD_W-1:0] jump_hold;
+  logic                   jump_quiet;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jump_hold  <= '0;
+      jump_quiet <= 1'b1;
+    end else begin
+      if (time_jump) begin
+        jump_hold <= JUMP_HOLD_W'(JUMP_HOLD - 1);
+      end else if (jump_hold != '0) begin
+        jump_hold <= jump_hold - JUMP_HOLD_W'(1);
+      end
+      jump_quiet <= !time_jump && (jump_hold <= JUMP_HOLD_W'(1));
+    end
+  end
 
   // ===========================================================================
   // Channel state views
@@ -497,7 +522,7 @@ module ftr_interp
     if (issue_valid_q) begin
       issue_mask[issue_lc_q] = 1'b0;
     end
-    issue_request = issue_ready_q & issue_mask & ~expire_q;
+    issue_request = issue_ready_q & issue_mask & ~expire_q & {LANE_CHANNELS{jump_quiet}};
     if (summary_credits == '0) begin
       issue_request = issue_request & ~next_last_q;
     end

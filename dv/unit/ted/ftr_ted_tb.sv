@@ -449,6 +449,10 @@ module ftr_ted_tb;
   // first symbol whose span reaches it, so that the read falls in the install cycle
   // +bound_carry=<samples>: the pending index of +bound_high moves by that many samples in the
   // install cycle, as a slip carried at the install moves it
+  // +jump_floor=<channel>,<index>,<floor>: the channel's next boundary is pending at index, and
+  // from its second symbol on a jump of zero every 40 cycles shows the pending index at floor
+  // in the fourth to sixth cycles after it, as the timebase does between a jump's shift and
+  // its move-on
   // +bound_low=<channel>,<index>: the boundary that started the channel's rate is at index
   // +start_phase_bound=<rad>, +start_gain_bound=<fraction>: carrier start of every burst against
   // the true phase and amplitude in start.txt
@@ -471,6 +475,11 @@ module ftr_ted_tb;
   int bound_high_install;
   int bound_high_done = 0;
   int bound_catch = 0;
+  int jump_floor_channel = -1;
+  int jump_floor_index;
+  int jump_floor_floor;
+  int jump_floor_start = -1;
+  int jump_floor_count = 0;
   int bound_carry = 0;
   int bound_more = 0;
   int bound_more_done = 0;
@@ -505,6 +514,9 @@ module ftr_ted_tb;
     void'($value$plusargs("bound_more=%d", bound_more));
     void'($value$plusargs("bound_carry=%d", bound_carry));
     bound_catch = $test$plusargs("bound_catch");
+    if ($value$plusargs("jump_floor=%s", text)) begin
+      void'($sscanf(text, "%d,%d,%d", jump_floor_channel, jump_floor_index, jump_floor_floor));
+    end
     if ($value$plusargs("bound_low=%s", text)) begin
       void'($sscanf(text, "%d,%d", bound_low_channel, bound_low_index));
       bursts[bound_low_channel].mode = BURST_BOUND_LOW;
@@ -631,6 +643,33 @@ module ftr_ted_tb;
         bound_more_wait = 0;
         bound_more_done++;
         bound_more_symbols = symbol_count[bound_high_channel];
+      end
+    end
+  end
+
+  localparam int JUMP_FLOOR_PERIOD = 40;
+  localparam int JUMP_FLOOR_JUMPS = 40;
+
+  always @(posedge clk) begin
+    ts.jump <= 1'b0;
+    if (jump_floor_channel >= 0) begin
+      int phase;
+      rate.switch_pending[jump_floor_channel] <= 1'b1;
+      rate.switch_index[jump_floor_channel]   <= IDX_W'(jump_floor_index);
+      if (jump_floor_start < 0 && symbol_count.exists(
+              jump_floor_channel
+          ) && symbol_count[jump_floor_channel] >= 2) begin
+        jump_floor_start = cycle;
+      end
+      if (jump_floor_start >= 0 && jump_floor_count < JUMP_FLOOR_JUMPS) begin
+        phase = (cycle - jump_floor_start) % JUMP_FLOOR_PERIOD;
+        ts.jump <= (phase == 0);
+        if (phase >= 4 && phase <= 6) begin
+          rate.switch_index[jump_floor_channel] <= IDX_W'(jump_floor_floor);
+        end
+        if (phase == JUMP_FLOOR_PERIOD - 1) begin
+          jump_floor_count++;
+        end
       end
     end
   end
