@@ -98,8 +98,8 @@ module ftr_grant
     done.accepted_channel <= CHANNEL_W'(in_channel);
   end
 
-  // The beat is taken as it arrives, and its profile is looked up a cycle later. Both stages load
-  // without an enable, so the port sees no fanout of accept, and only a valid stage is used.
+  // The beat is taken as it arrives, and its profile is looked up a cycle later. The store stage
+  // loads under enq_valid, so the port sees no fanout of accept.
   logic                enq_valid;
   logic   [  CH_W-1:0] enq_channel;
   logic   [SLOT_W-1:0] enq_slot;

@@ -50,15 +50,12 @@ module ftr_interp
   // holds exactly the eight words from b - 6 to b + 8.
   localparam int OFFSET_REACH = 2;
 
-  // Raw samples that a symbol reads on either side of its base n, through the
-  // matched filter, which uses raw samples m - 16 .. m for the filtered sample m
+  // Raw read span around the base
   localparam int FILTER_REACH = MF_TAPS - 1;
   localparam int SLOPE_BEFORE = FILTER_REACH + SPAN_BEFORE;
   localparam int VALUE_BEFORE = FILTER_REACH + 2;
 
-  // A boundary at or before the burst's nominal end, less this margin, is taken
-  // as its lower limit. The next boundary lies at or after the latest end, at
-  // least 2 x length - 8 samples past the first base.
+  // Lower limit margin
   localparam int LOWER_MARGIN = 9;
 
   // Start pass of at most 32 symbols, two halves of h
@@ -354,11 +351,9 @@ module ftr_interp
   // Rate boundaries
   // ===========================================================================
 
-  // Each channel keeps the last two boundaries installed on it, from which a
-  // new job picks its lower limit. The job then holds its own limits, so later
-  // installs never move them while its demodulation lags behind.
+  // Installed boundaries and job limits
   logic [LANE_CHANNELS-1:0]            switch_pending_q;
-  logic [LANE_CHANNELS-1:0]            switch_pending_qq;
+  logic [LANE_CHANNELS-1:0]            switch_pending_late;
   logic [LANE_CHANNELS-1:0]            switch_dropped_q;
   logic [LANE_CHANNELS-1:0][IDX_W-1:0] switch_index_q;
   logic [LANE_CHANNELS-1:0]            boundary_recent_q;
@@ -377,14 +372,14 @@ module ftr_interp
   for (genvar lc = 0; lc < LANE_CHANNELS; lc++) begin : g_rate
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        switch_pending_q[lc]  <= 1'b0;
-        switch_pending_qq[lc] <= 1'b0;
-        switch_dropped_q[lc]  <= 1'b0;
+        switch_pending_q[lc] <= 1'b0;
+        switch_pending_late[lc] <= 1'b0;
+        switch_dropped_q[lc] <= 1'b0;
         boundary_recent_q[lc] <= 1'b0;
       end else begin
-        switch_pending_q[lc]  <= rate.switch_pending[2*lc+LANE];
-        switch_pending_qq[lc] <= switch_pending_q[lc];
-        switch_dropped_q[lc]  <= rate.switch_dropped[2*lc+LANE];
+        switch_pending_q[lc] <= rate.switch_pending[2*lc+LANE];
+        switch_pending_late[lc] <= switch_pending_q[lc];
+        switch_dropped_q[lc] <= rate.switch_dropped[2*lc+LANE];
         boundary_recent_q[lc] <= rate.boundary_recent[2*lc+LANE];
       end
       switch_index_q[lc] <= rate.switch_pending[2*lc+LANE] ? rate.switch_index[2*lc+LANE]
@@ -392,7 +387,7 @@ module ftr_interp
     end
   end
 
-  assign installed = switch_pending_qq & ~switch_pending_q & ~switch_dropped_q;
+  assign installed = switch_pending_late & ~switch_pending_q & ~switch_dropped_q;
 
   // Installed boundaries
   always_ff @(posedge clk) begin
@@ -411,8 +406,7 @@ module ftr_interp
     end
   end
 
-  // Job limits, chosen three cycles after the take. The stages keep each mux
-  // apart from the add or compare behind it.
+  // Job limits, three stages after the take
   localparam int CLASSIFY_STAGES = 3;
 
   logic [CLASSIFY_STAGES-1:0]           classify_valid_q;
@@ -657,8 +651,7 @@ module ftr_interp
   assign read_missing = read_slope ? ((|read_bad[SPAN/2-1:0]) || (read_odd && read_bad[SPAN/2]))
       : ((|read_bad[3:1]) || (read_odd && read_bad[4]));
 
-  // Read span against the channel's limits, as signed differences for the ring
-  // index wrap. Both spans are compared, so that the slope only picks a result.
+  // Read span against the limits
   logic [IDX_W-1:0] read_lower;
   logic [IDX_W-1:0] read_upper;
   logic [IDX_W-1:0] lower_slope_behind;
@@ -670,7 +663,8 @@ module ftr_interp
   logic             read_above;
 
   assign read_lower = lower_index[issue_lc_q];
-  assign read_upper = upper_valid[issue_lc_q] ? upper_index[issue_lc_q] : switch_index_q[issue_lc_q];
+  assign read_upper = upper_valid[issue_lc_q] ? upper_index[issue_lc_q]
+      : switch_index_q[issue_lc_q];
   assign read_upper_valid = upper_valid[issue_lc_q] || switch_pending_q[issue_lc_q]
       || installed[issue_lc_q];
 
@@ -748,8 +742,7 @@ module ftr_interp
     farrow_in_above   <= read_above;
   end
 
-  // The boundary compare ends in its own register, so a symbol across a limit is
-  // zeroed here, a cycle after the read.
+  // Boundary zeroing, a cycle late
   iq_t    [SPAN-1:0] farrow_samples;
   token_t            farrow_token;
   logic   [LC_W-1:0] bound_lc;
@@ -845,8 +838,7 @@ module ftr_interp
   // Loop write-back
   // ===========================================================================
 
-  // Only the 24-bit fraction is added after the input port. Its carry joins the whole samples of
-  // the step when the base is written, to keep the input path short.
+  // Fraction first, carry at the base write
   logic                         back_valid_q;
   logic [             LC_W-1:0] back_lc_q;
   logic [       POS_FRAC_W-1:0] back_mu_q;

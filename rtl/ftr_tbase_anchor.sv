@@ -121,7 +121,7 @@ module ftr_tbase_anchor
   logic  [       LATENCY_TOP:0]                 rate_low;
   logic  [TS_W-LATENCY_TOP-1:0]                 rate_high;
   logic  [          TICK_W-1:0]                 rate_late;
-  logic                                         rate_late_part;
+  logic                                         rate_late_fraction;
   logic  [       RATE_STAGES:3][    TICK_W-1:0] rate_install;
   logic  [           IDX_W-1:0]                 rate_switch_index;
   logic                                         rate_anchored;
@@ -174,10 +174,10 @@ module ftr_tbase_anchor
     };
     rate_latency_1 <= LATENCY_TOP'({latency[req_channel], LATENCY_FRAC_W'(0)});
     rate_late <= {rate_high, rate_low[LATENCY_TOP-1:FRAC_W]};
-    rate_late_part <= |rate_low[FRAC_W-1:0];
+    rate_late_fraction <= |rate_low[FRAC_W-1:0];
     rate_install <= {
       rate_install[RATE_STAGES-1:3],
-      rate_late + TICK_W'(INSTALL_MARGIN_TICKS) + TICK_W'(rate_late_part)
+      rate_late + TICK_W'(INSTALL_MARGIN_TICKS) + TICK_W'(rate_late_fraction)
     };
   end
 

@@ -130,8 +130,7 @@ module ftr_tbase_sync
   assign core_channel = sync_channel[3];
   assign core_time    = sync_bound[3];
 
-  // Beat index minus the predicted index rounded to the nearest sample. The rounding bit enters
-  // as the carry of the subtraction, so one adder forms the difference.
+  // Slip, rounding as the carry
   always_ff @(posedge clk) begin
     sync_delta <= sync_index[SYNC_STAGES-1] + ~core_out_index[IDX_FRAC_W+:IDX_W] +
         IDX_W'(!core_out_index[IDX_FRAC_W-1]);
