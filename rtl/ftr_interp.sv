@@ -50,15 +50,12 @@ module ftr_interp
   // holds exactly the eight words from b - 6 to b + 8.
   localparam int OFFSET_REACH = 2;
 
-  // Raw samples that a symbol reads on either side of its base n, through the
-  // matched filter, which uses raw samples m - 16 .. m for the filtered sample m
+  // Raw read span around the base
   localparam int FILTER_REACH = MF_TAPS - 1;
   localparam int SLOPE_BEFORE = FILTER_REACH + SPAN_BEFORE;
   localparam int VALUE_BEFORE = FILTER_REACH + 2;
 
-  // A boundary at or before the burst's nominal end, less this margin, is taken
-  // as its lower limit. The next boundary lies at or after the latest end, at
-  // least 2 x length - 8 samples past the first base.
+  // Lower limit margin
   localparam int LOWER_MARGIN = 9;
 
   // Start pass of at most 32 symbols, two halves of h
@@ -245,7 +242,32 @@ module ftr_interp
       .deadline_now(deadline_now)
   );
 
-  assign unused_time = ^{time_now_tick, time_jump, time_jump_amount, time_jump_tick};
+  assign unused_time = ^{time_now_tick, time_jump_amount, time_jump_tick};
+
+  // Hold after a jump
+  // The timebase shifts a pending switch to its floor three cycles after the jump and moves it on
+  // three cycles later, and a request written just after the jump does the same up to five
+  // cycles later. The stand-in upper limit could then cut a symbol at the floor, so no symbol is
+  // issued until the pending index has settled.
+  localparam int JUMP_HOLD = 12;
+  localparam int JUMP_HOLD_W = 4;
+
+  logic [JUMP_HOLD_W-1:0] jump_hold;
+  logic                   jump_quiet;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jump_hold  <= '0;
+      jump_quiet <= 1'b1;
+    end else begin
+      if (time_jump) begin
+        jump_hold <= JUMP_HOLD_W'(JUMP_HOLD - 1);
+      end else if (jump_hold != '0) begin
+        jump_hold <= jump_hold - JUMP_HOLD_W'(1);
+      end
+      jump_quiet <= !time_jump && (jump_hold <= JUMP_HOLD_W'(1));
+    end
+  end
 
   // ===========================================================================
   // Channel state views
@@ -329,11 +351,9 @@ module ftr_interp
   // Rate boundaries
   // ===========================================================================
 
-  // Each channel keeps the last two boundaries installed on it, from which a
-  // new job picks its lower limit. The job then holds its own limits, so later
-  // installs never move them while its demodulation lags behind.
+  // Installed boundaries and job limits
   logic [LANE_CHANNELS-1:0]            switch_pending_q;
-  logic [LANE_CHANNELS-1:0]            switch_pending_qq;
+  logic [LANE_CHANNELS-1:0]            switch_pending_late;
   logic [LANE_CHANNELS-1:0]            switch_dropped_q;
   logic [LANE_CHANNELS-1:0][IDX_W-1:0] switch_index_q;
   logic [LANE_CHANNELS-1:0]            boundary_recent_q;
@@ -347,26 +367,27 @@ module ftr_interp
   logic [LANE_CHANNELS-1:0][IDX_W-1:0] upper_index;
   logic [LANE_CHANNELS-1:0]            upper_valid;
 
-  // Input registers. A pending switch that ends without a drop was installed,
-  // and its index is still the registered switch index.
+  // Input registers. Once the switch is installed the index is taken from the boundary, because
+  // a slip carried in the install cycle moves the stale pending index after its copy.
   for (genvar lc = 0; lc < LANE_CHANNELS; lc++) begin : g_rate
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        switch_pending_q[lc]  <= 1'b0;
-        switch_pending_qq[lc] <= 1'b0;
-        switch_dropped_q[lc]  <= 1'b0;
+        switch_pending_q[lc] <= 1'b0;
+        switch_pending_late[lc] <= 1'b0;
+        switch_dropped_q[lc] <= 1'b0;
         boundary_recent_q[lc] <= 1'b0;
       end else begin
-        switch_pending_q[lc]  <= rate.switch_pending[2*lc+LANE];
-        switch_pending_qq[lc] <= switch_pending_q[lc];
-        switch_dropped_q[lc]  <= rate.switch_dropped[2*lc+LANE];
+        switch_pending_q[lc] <= rate.switch_pending[2*lc+LANE];
+        switch_pending_late[lc] <= switch_pending_q[lc];
+        switch_dropped_q[lc] <= rate.switch_dropped[2*lc+LANE];
         boundary_recent_q[lc] <= rate.boundary_recent[2*lc+LANE];
       end
-      switch_index_q[lc] <= rate.switch_index[2*lc+LANE];
+      switch_index_q[lc] <= rate.switch_pending[2*lc+LANE] ? rate.switch_index[2*lc+LANE]
+          : rate.boundary_index[2*lc+LANE];
     end
   end
 
-  assign installed = switch_pending_qq & ~switch_pending_q & ~switch_dropped_q;
+  assign installed = switch_pending_late & ~switch_pending_q & ~switch_dropped_q;
 
   // Installed boundaries
   always_ff @(posedge clk) begin
@@ -385,8 +406,7 @@ module ftr_interp
     end
   end
 
-  // Job limits, chosen three cycles after the take. The stages keep each mux
-  // apart from the add or compare behind it.
+  // Job limits, three stages after the take
   localparam int CLASSIFY_STAGES = 3;
 
   logic [CLASSIFY_STAGES-1:0]           classify_valid_q;
@@ -440,8 +460,9 @@ module ftr_interp
   assign classify_lower_valid = classify_lower ? classify_last_valid_q : classify_previous_valid_q;
   assign classify_upper_last  = !classify_lower && classify_last_valid_q;
 
-  // The upper limit is the first boundary installed after the lower one. Until
-  // then the pending switch, which can still move with a jump, stands in for it.
+  // The upper limit is the first boundary installed after the lower one. Until then the pending
+  // switch, which can still move with a jump, stands in for it, and in the install cycle the
+  // installed index does, so that no read goes without a limit.
   for (genvar lc = 0; lc < LANE_CHANNELS; lc++) begin : g_limit
     logic open_here;
     logic apply_here;
@@ -495,7 +516,7 @@ module ftr_interp
     if (issue_valid_q) begin
       issue_mask[issue_lc_q] = 1'b0;
     end
-    issue_request = issue_ready_q & issue_mask & ~expire_q;
+    issue_request = issue_ready_q & issue_mask & ~expire_q & {LANE_CHANNELS{jump_quiet}};
     if (summary_credits == '0) begin
       issue_request = issue_request & ~next_last_q;
     end
@@ -630,8 +651,7 @@ module ftr_interp
   assign read_missing = read_slope ? ((|read_bad[SPAN/2-1:0]) || (read_odd && read_bad[SPAN/2]))
       : ((|read_bad[3:1]) || (read_odd && read_bad[4]));
 
-  // Read span against the channel's limits, as signed differences for the ring
-  // index wrap. Both spans are compared, so that the slope only picks a result.
+  // Read span against the limits
   logic [IDX_W-1:0] read_lower;
   logic [IDX_W-1:0] read_upper;
   logic [IDX_W-1:0] lower_slope_behind;
@@ -643,8 +663,10 @@ module ftr_interp
   logic             read_above;
 
   assign read_lower = lower_index[issue_lc_q];
-  assign read_upper = upper_valid[issue_lc_q] ? upper_index[issue_lc_q] : switch_index_q[issue_lc_q];
-  assign read_upper_valid = upper_valid[issue_lc_q] || switch_pending_q[issue_lc_q];
+  assign read_upper = upper_valid[issue_lc_q] ? upper_index[issue_lc_q]
+      : switch_index_q[issue_lc_q];
+  assign read_upper_valid = upper_valid[issue_lc_q] || switch_pending_q[issue_lc_q]
+      || installed[issue_lc_q];
 
   assign lower_slope_behind = base[issue_lc_q] - read_lower - IDX_W'(SLOPE_BEFORE);
   assign lower_value_behind = base[issue_lc_q] - read_lower - IDX_W'(VALUE_BEFORE);
@@ -720,8 +742,7 @@ module ftr_interp
     farrow_in_above   <= read_above;
   end
 
-  // The boundary compare ends in its own register, so a symbol across a limit is
-  // zeroed here, a cycle after the read.
+  // Boundary zeroing, a cycle late
   iq_t    [SPAN-1:0] farrow_samples;
   token_t            farrow_token;
   logic   [LC_W-1:0] bound_lc;
@@ -817,8 +838,7 @@ module ftr_interp
   // Loop write-back
   // ===========================================================================
 
-  // Only the 24-bit fraction is added after the input port. Its carry joins the whole samples of
-  // the step when the base is written, to keep the input path short.
+  // Fraction first, carry at the base write
   logic                         back_valid_q;
   logic [             LC_W-1:0] back_lc_q;
   logic [       POS_FRAC_W-1:0] back_mu_q;

@@ -445,6 +445,14 @@ module ftr_ted_tb;
   // job for 0
   // +bound_more=<count>: that many later boundaries, 64 samples apart, are installed one after
   // another right after it, while the burst is still being demodulated
+  // +bound_catch: the boundary of +bound_high is installed instead just before the read of the
+  // first symbol whose span reaches it, so that the read falls in the install cycle
+  // +bound_carry=<samples>: the pending index of +bound_high moves by that many samples in the
+  // install cycle, as a slip carried at the install moves it
+  // +jump_floor=<channel>,<index>,<floor>: the channel's next boundary is pending at index, and
+  // from its second symbol on a jump of zero every 40 cycles shows the pending index at floor
+  // in the fourth to sixth cycles after it, as the timebase does between a jump's shift and
+  // its move-on
   // +bound_low=<channel>,<index>: the boundary that started the channel's rate is at index
   // +start_phase_bound=<rad>, +start_gain_bound=<fraction>: carrier start of every burst against
   // the true phase and amplitude in start.txt
@@ -466,6 +474,13 @@ module ftr_ted_tb;
   int bound_high_index;
   int bound_high_install;
   int bound_high_done = 0;
+  int bound_catch = 0;
+  int jump_floor_channel = -1;
+  int jump_floor_index;
+  int jump_floor_floor;
+  int jump_floor_start = -1;
+  int jump_floor_count = 0;
+  int bound_carry = 0;
   int bound_more = 0;
   int bound_more_done = 0;
   int bound_more_wait = 0;
@@ -497,6 +512,11 @@ module ftr_ted_tb;
       bursts[bound_high_channel].mode = BURST_BOUND_HIGH;
     end
     void'($value$plusargs("bound_more=%d", bound_more));
+    void'($value$plusargs("bound_carry=%d", bound_carry));
+    bound_catch = $test$plusargs("bound_catch");
+    if ($value$plusargs("jump_floor=%s", text)) begin
+      void'($sscanf(text, "%d,%d,%d", jump_floor_channel, jump_floor_index, jump_floor_floor));
+    end
     if ($value$plusargs("bound_low=%s", text)) begin
       void'($sscanf(text, "%d,%d", bound_low_channel, bound_low_index));
       bursts[bound_low_channel].mode = BURST_BOUND_LOW;
@@ -597,10 +617,11 @@ module ftr_ted_tb;
       end
     end
     if (bound_high_channel >= 0 && !bound_high_done) begin
-      if ((bound_high_install == 0 && cycle >= 8) || (symbol_count.exists(
+      if (!bound_catch && ((bound_high_install == 0 && cycle >= 8) || (symbol_count.exists(
               bound_high_channel
-          ) && symbol_count[bound_high_channel] >= bound_high_install)) begin
+          ) && symbol_count[bound_high_channel] >= bound_high_install))) begin
         rate.switch_pending[bound_high_channel]  <= 1'b0;
+        rate.switch_index[bound_high_channel]    <= IDX_W'(bound_high_index + bound_carry);
         rate.boundary_index[bound_high_channel]  <= IDX_W'(bound_high_index);
         rate.boundary_recent[bound_high_channel] <= 1'b1;
         bound_high_done = 1;
@@ -622,6 +643,55 @@ module ftr_ted_tb;
         bound_more_wait = 0;
         bound_more_done++;
         bound_more_symbols = symbol_count[bound_high_channel];
+      end
+    end
+  end
+
+  localparam int JUMP_FLOOR_PERIOD = 40;
+  localparam int JUMP_FLOOR_JUMPS = 40;
+
+  always @(posedge clk) begin
+    ts.jump <= 1'b0;
+    if (jump_floor_channel >= 0) begin
+      int phase;
+      rate.switch_pending[jump_floor_channel] <= 1'b1;
+      rate.switch_index[jump_floor_channel]   <= IDX_W'(jump_floor_index);
+      if (jump_floor_start < 0 && symbol_count.exists(
+              jump_floor_channel
+          ) && symbol_count[jump_floor_channel] >= 2) begin
+        jump_floor_start = cycle;
+      end
+      if (jump_floor_start >= 0 && jump_floor_count < JUMP_FLOOR_JUMPS) begin
+        phase = (cycle - jump_floor_start) % JUMP_FLOOR_PERIOD;
+        ts.jump <= (phase == 0);
+        if (phase >= 4 && phase <= 6) begin
+          rate.switch_index[jump_floor_channel] <= IDX_W'(jump_floor_floor);
+        end
+        if (phase == JUMP_FLOOR_PERIOD - 1) begin
+          jump_floor_count++;
+        end
+      end
+    end
+  end
+
+  // The pick is seen half a cycle before its read, so the pending flag that falls here is the
+  // interpolator's install in the read cycle.
+  always @(negedge clk) begin
+    if (bound_catch && bound_high_channel >= 0 && !bound_high_done && rst_n
+        && u_interp.issue_take && 2 * (int'(u_interp.issue_pick) % (1 << ($bits(
+            u_interp.issue_pick
+        ) - 1))) + LANE == bound_high_channel) begin
+      int lc;
+      int span_after;
+      lc = bound_high_channel / 2;
+      span_after = (int'(u_interp.count[lc]) + 1 < int'(u_interp.pre_length[lc])) ? 5 : 3;
+      if ($signed(IDX_W'(bound_high_index) - u_interp.base[lc] - IDX_W'(span_after + 1)) < 0) begin
+        rate.switch_pending[bound_high_channel]  <= 1'b0;
+        rate.boundary_index[bound_high_channel]  <= IDX_W'(bound_high_index);
+        rate.boundary_recent[bound_high_channel] <= 1'b1;
+        bound_high_done = 1;
+        $display("channel %0d boundary %0d installed before the read at base %0d",
+                 bound_high_channel, bound_high_index, u_interp.base[lc]);
       end
     end
   end
@@ -1251,6 +1321,11 @@ module ftr_ted_tb;
         end
         BURST_BOUND_HIGH: begin
           check_bound(channel, 1'b1, bound_high_index, summary.flags, count);
+          if (bound_catch && !bound_high_done) begin
+            $error("channel %0d: no read met the install of boundary %0d", channel,
+                   bound_high_index);
+            errors++;
+          end
           // the later boundaries must all be in before the burst reaches its own
           if (bound_more > 0 && (bound_more_done < bound_more
               || bursts[channel].true_peak + 2.0 * bound_more_symbols >= real'(bound_high_index - 5)))
