@@ -143,7 +143,7 @@ def main():
     parser.add_argument("--optimize", default="")
     parser.add_argument("--jobs", type=int, default=cores())
     parser.add_argument("--threads", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--only", default=None)
     parser.add_argument("--skip", default="")
     parser.add_argument("--skip-known", action="store_true")
