@@ -17,6 +17,7 @@ in the same way as the plan, by a reader of the requirements and the changed rul
 findings are RV-1 to RV-13. A floor of the rate boundary at the earlier burst's last read, proposed
 for RV-2, was reviewed in the same way, and its findings are RV-14 to RV-24. Top-level probes of the
 listed weaknesses and the reading of their failures gave RL-18 to RL-20, and the last layouts RL-21.
+The zeroing of symbols at a boundary gave RL-22, and a reading of its RTL RL-23 to RL-25.
 Each fault,
 its fix and the test or run that covers it are listed below. Severity is high where a report, a symbol
 count or a target would be wrong in normal operation, medium where it would be wrong after an error or a
@@ -577,7 +578,8 @@ reconfiguration, and low where it needs a rare edge case.
        specification, Symbols at a rate boundary). Past the upper limit the rest of the burst is
        zero. A zeroed preamble or start-pass symbol also sets out of window
      - ted_bound_high (pending upper limit, installed during the burst), ted_bound_next (upper limit
-       installed before the job), ted_bound_low (first symbols at the lower limit)
+       installed before the job), ted_bound_low (first symbols at the lower limit), ted_bound_lag
+       (two more installs while the burst lags), top_rate_reach, top_rate_reach_early
    * - RV-3
      - Three grants of rates 3, 1 and 2 whose middle grant is 16 symbols long. The third is planned
        only after the second switch is installed, less than PLAN_LEAD before its own boundary, so
@@ -752,3 +754,30 @@ reconfiguration, and low where it needs a rare edge case.
      - low
      - None. The flag marks every window cut at a boundary, as specified
      - top_rate_guard
+   * - RL-22
+     - A burst whose demodulation lags behind two later boundaries of its channel, under a stall of
+       the symbol port. Its upper limit followed the newest install, and its symbols past the true
+       limit were computed from samples of another rate with no flag
+     - medium
+     - Each job latches its own lower and upper limit, and later installs leave them alone
+     - ted_bound_lag
+   * - RL-23
+     - An upper limit installed while the job's symbols are read. In the second cycle after the
+       install no limit was valid, and a symbol reading past it was not zeroed
+     - high
+     - The install cycle itself counts as a valid upper limit
+     - ted_bound_catch
+   * - RL-24
+     - A sync beat that moves the earlier anchor by -2 samples in the cycle of the install. The slip
+       moved the stale pending index, which the interpolator took as n_R, two samples off the
+       grant unit's
+     - medium
+     - The interpolator takes the installed boundary index on an install
+     - ted_bound_carry
+   * - RL-25
+     - A jump with a pending boundary held at its floor. For a few cycles the pending index showed
+       the floor before it moved on, and a symbol of the earlier burst was zeroed although its
+       samples were of its own rate
+     - medium
+     - The interpolator issues no symbol for 12 cycles after a jump
+     - ted_bound_jump
