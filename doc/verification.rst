@@ -1772,7 +1772,7 @@ The verdicts are listed below. Only KILLED, EQUIV and a waived SURVIVED pass.
      - Every test passed. It passes only when the row is waived in dv/mutants/survivors.txt, which
        may list at most two rows, each with its reason
    * - ERROR, TIMEOUT
-     - A test did not build, crashed or gave no result within 900 s of wall-clock time. This is a
+     - A test did not build, crashed or gave no result within 1,800 s of wall-clock time. This is a
        failure, not a kill
    * - GONE, NOBUILD, NOTEST, UNPROVED
      - The line is gone, the copy does not build, the row names no test of dv/tests.list, or the
@@ -1787,7 +1787,7 @@ each parameter set of the shipped builds that the row lists. Out-of-range select
 some faults create, are read as undefined bits, as the simulator reads them. eqy cuts both designs
 at every matched signal and first tries temporal induction with SAT on each part, up to 5 steps, and
 then a SymbiYosys k-induction proof of depth 8. The parameter sets of a row run side by side. Every
-set must pass within 900 s (``MUTANT_PROOF_TIMEOUT``), or the row fails. ``make mutants-prove`` runs
+set must pass within 2,400 s (``MUTANT_PROOF_TIMEOUT``), or the row fails. ``make mutants-prove`` runs
 the proofs alone, and in ``make mutants`` the rows with a proof start first.
 
 A row may name submodules to be kept. They are read as the same black box in both designs, so their

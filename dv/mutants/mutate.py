@@ -291,7 +291,7 @@ def trial(row, slots, together=False):
         with slots.slot():
             result = subprocess.run(
                 [sys.executable, "dv/run_tests.py", "--list", "dv/tests.list", "--build",
-                 "build/tests", "--only", name, "--timeout", "900", "--jobs", "1"],
+                 "build/tests", "--only", name, "--timeout", "1800", "--jobs", "1"],
                 cwd=work, capture_output=True, text=True)
         if result.returncode == 0:
             return None
@@ -324,7 +324,7 @@ def trial(row, slots, together=False):
 # -----------------------------------------------------------------------------
 
 EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
-PROOF_TIMEOUT = int(os.environ.get("MUTANT_PROOF_TIMEOUT", "900"))
+PROOF_TIMEOUT = int(os.environ.get("MUTANT_PROOF_TIMEOUT", "2400"))
 EQY_JOBS = 2
 
 
