@@ -499,6 +499,13 @@ Test plan
 Hand-made cases
 ---------------
 
+Every case expects a symbol whose read span crosses a rate boundary of its channel to be zero, with
+truncated and boundary set, as doc/interface.rst (Symbols at a rate boundary) requires. A symbol in
+the one-sample band around a limit is not listed, and a flag that only such symbols decide is masked.
+Besides rate_reach and rate_reach_early this changes the expectations of rate_guard, rate_cap,
+strobes, profile_snapshot, store_snapshot, stress_jump, jump_rate_drop, reset_coef_boundary and
+stress_reset_full, whose bursts next to a boundary read across it.
+
 The hand-made cases are written by dv/tb/hand_cases.py (``python3 dv/tb/hand_cases.py``). Each burst is
 a QPSK burst without noise: the 32-symbol reset preamble, then random QPSK data, shaped with the
 root-raised-cosine pulse of the profile's coefficient set at 2 samples per symbol. A unit symbol leaves
@@ -590,6 +597,17 @@ and one burst carries BPSK data. SYNC_SHIFT is 5 in every case.
        to 8 ticks past that window start, so the boundary is capped on the latest end and the window
        is not cut. The burst lies 6 samples into the window. Symbol strobes are checked across the
        boundary
+   * - rate_reach
+     - Four channels, each with A at k = 3 (64 symbols, window of plus or minus 8 samples) and B one
+       guard of 8 symbols of k = 3 later, at k = 2 with set 1 or at the same rate with another set. A
+       arrives 5 samples late, at its last window position or on time. The symbols of A whose read
+       span reaches the boundary are expected zero, with truncated and boundary set, and every B is
+       found
+   * - rate_reach_early
+     - k = 1 to 6 and k = 3 to 2 with the boundary on the cap, and B at its first window position or
+       on time. B's first symbols, whose filter and interpolator spans reach back over the boundary,
+       are expected zero with truncated, boundary and out of window set, and A's last symbols at the
+       upper limit
    * - sync_shift_max
      - Channel 0 at k = 1 with SYNC_SHIFT written as 31, which is taken as 30. The channel's one sync
        beat lies at tick 0x4000_0000, halfway between two multiples of 2^31, and two grants follow it
@@ -804,6 +822,12 @@ and top_prof_start_reduced is ftr_tb_apb_regs.
    * - top_rate_cap
      - +case=dv/tests/cases/rate_cap
      - Boundary capped at the grid point at or before the later window's start, strobes across it
+   * - top_rate_reach
+     - +case=dv/tests/cases/rate_reach
+     - Symbols of a late, edge or on-time burst that read across the next boundary are zeroed
+   * - top_rate_reach_early
+     - +case=dv/tests/cases/rate_reach_early
+     - Symbols of an early burst that read back across its own boundary are zeroed
    * - top_sync_shift_max
      - +case=dv/tests/cases/sync_shift_max
      - SYNC_SHIFT of 31 taken as 30
