@@ -1103,6 +1103,16 @@ with the held preamble tracked. The results are given below (make test).
        finds its first half absent and is not loaded, and the data symbols keep the start pass's
        estimate, within 0.042 of their points with a carrier offset of 1.2 x 10^-3 cycle per symbol.
        In a probe run with the load forced, outside make test, they lie up to 0.107 away
+   * - ted_bound_high, ted_bound_next, ted_bound_low
+     - Upper limit pending and installed during the burst, upper limit installed before the job is
+       taken, and a lower limit under the first symbols. Every symbol is checked against the band of
+       its limit, the zeroed ones with truncated and boundary, and out of window where a preamble or
+       start-pass symbol is zeroed
+   * - ted_bound_lag, ted_bound_catch, ted_bound_carry, ted_bound_jump
+     - Two more installs while a burst lags behind its upper limit, an install in the cycle in which
+       a crossing symbol is read, a pending index moved by a slip in the install cycle, and pending
+       indices that show a floor for a few cycles after each of 40 jumps. The job keeps its own
+       limits, none of the crossing symbols escapes, and no symbol is zeroed after a jump
    * - ted_serial
      - The ted_lock case with each burst sent only after the summary of the one before, so every burst
        runs alone in its lane with its free symbols three cycles apart and its tracked symbol six

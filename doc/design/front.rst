@@ -321,6 +321,17 @@ them pass. The tests are listed below.
    * - tbase_floor_open
      - As tbase_floor, with the opening tick of the grant ahead after the jump on two channels. Their
        boundaries move by the whole jump and keep their slack, and the other two stop at the floor
+   * - tbase_sync_install
+     - Sync beats with a slip, on the boundary and on time timed so that a switch install falls on
+       every stage of the beat's pipeline. No beat is lost, and n_R stays the planned index
+   * - tbase_sync_slip, tbase_sync_slip_jump
+     - Slips of -3 to +2 samples of the earlier anchor while a switch is pending, alone and around
+       jumps that shift or leave the switches behind. n_R moves with each slip, the boundary's beat
+       confirms it, and one slip is counted
+   * - tbase_sync_slip_request, tbase_sync_slip_train
+     - A slip in each stage of a rate request's conversion, and slips on eight channels in
+       consecutive cycles around a jump that leaves their switches behind. Every pending n_R carries
+       its slip
    * - tbase_drop
      - A jump of -26,384 ticks drops the switches to k = 2, which then lie past the horizon, with a
        pulse on rate.switch_dropped, and keeps the switch to k = 6
