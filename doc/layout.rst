@@ -207,7 +207,7 @@ The figures below were measured by ``make pnr-layout-<unit>`` and ``make pnr-equ
 after the other for each unit by ``make pnr-unit-<unit>``, and collected by ``make pnr-table``. The
 Commit column gives the commit each row was laid out on. The six units whose RTL changed for the
 release were laid out again on this revision's RTL: ftr_rpt and ftr_pdet on commit 03f3c49, ftr_servo
-on c64bace, ftr_tbase on be98546, ftr_grant on 2d7e7e0 and ftr_interp on c2702e5. ftr_tlink and
+on c64bace, ftr_tbase on 4ec653b, ftr_grant on 2d7e7e0 and ftr_interp on c2702e5. ftr_tlink and
 ftr_tdelay (a80033f), ftr_ingest
 (8f4833b), and ftr_mf, ftr_carrier and ftr_ted (90eb64e) hold the same RTL as this revision and were
 not laid out again. Units were laid out on two or three cores each (PNR_CORES), beside other jobs.
@@ -268,17 +268,17 @@ the layout and the proof together, on a build machine shared with other jobs.
      - 3.0
      - c64bace
    * - ftr_tbase
-     - 130,719
+     - 148,046
      - 0
      - all
      - 0
-     - 23.6
-     - 40.9
-     - 965.6
-     - 14.8
+     - 121.2
+     - 34.0
+     - 1024.3
+     - 17.3
      - proved (8 proofs)
-     - 13.1
-     - be98546
+     - 15.8
+     - 4ec653b
    * - ftr_ingest
      - 49,714
      - 144
@@ -402,7 +402,10 @@ rate.boundary_index to the cut check of the decision (s4_start_behind_cut) and b
 WC, with 149,665 cells, although its routed netlist was proved equal. The change was reverted, and
 the RTL at the head of this revision is that of 2d7e7e0.
 
-ftr_tbase meets every criterion. Its eight proofs took 1.5 minutes together, and the proof of
+ftr_tbase meets every criterion on 4ec653b, which holds the ordering of sync beats and switch
+installs and the pending boundary that follows a slip, with +121.2 ps of setup at WC. The later
+commits change only names and comments in its RTL. On be98546 it met with +23.6 ps. Its eight proofs
+took 1.5 minutes together, and the proof of
 ftr_tbase_anchor alone took 37 seconds. That proof had ended without an answer while the jump
 shift tables of the part were read past their end for a channel without a valid rate, which left
 the value open in the RTL. Commit 2d5e873 gives every rate code an entry, and the reach table of
