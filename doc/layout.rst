@@ -207,7 +207,7 @@ The figures below were measured by ``make pnr-layout-<unit>`` and ``make pnr-equ
 after the other for each unit by ``make pnr-unit-<unit>``, and collected by ``make pnr-table``. The
 Commit column gives the commit each row was laid out on. The six units whose RTL changed for the
 release were laid out again on this revision's RTL: ftr_rpt and ftr_pdet on commit 03f3c49, ftr_servo
-on c64bace, ftr_tbase on 4ec653b, ftr_grant on 2d7e7e0 and ftr_interp on c2702e5. ftr_tlink and
+on c64bace, ftr_tbase on 4ec653b, ftr_grant on 2d7e7e0 and ftr_interp on 188eb3f. ftr_tlink and
 ftr_tdelay (a80033f), ftr_ingest
 (8f4833b), and ftr_mf, ftr_carrier and ftr_ted (90eb64e) hold the same RTL as this revision and were
 not laid out again. Units were laid out on two or three cores each (PNR_CORES), beside other jobs.
@@ -328,17 +328,17 @@ the layout and the proof together, on a build machine shared with other jobs.
      - 17.4
      - 2d7e7e0
    * - ftr_interp
-     - 134,479
+     - 152,529
      - 0
      - all
      - 0
-     - 91.7
-     - 45.5
-     - 729.7
-     - 18.2
+     - 98.3
+     - 46.7
+     - 704.7
+     - 17.1
      - proved
-     - 46.8
-     - c2702e5
+     - 31.2
+     - 188eb3f
    * - ftr_carrier
      - 97,769
      - 0
@@ -426,7 +426,10 @@ selected mu and the 32-bit step add to back_sum_q. Commit c2702e5 adds only the 
 the loop step and of the start offset after their ports, and its carry joins the whole samples when
 the base is written. Its layout, shown in the table, meets with +91.7 ps of setup at WC on a path
 from the input port loop.start_channel to offset_mu_q. Synthesis of c2702e5 alone meets the clock by
-+30.0 ps, on a path inside the Farrow.
++30.0 ps, on a path inside the Farrow. Commit 188eb3f adds the check of symbols against the rate
+boundaries of their burst, with registered limits per job and the compare a stage after the read.
+Its layout, shown in the table, meets with +98.3 ps of setup at WC, and synthesis of the unit alone
+meets by +17.0 ps on a path from the issued channel to the registered boundary compare.
 
 The six units laid out and proved on 90eb64e took 128.0 minutes of wall time between them,
 ftr_interp 47.8 of it (20.2 for the layout and 27.7 for the proof, within the 30 minutes that a proof is given). The worst
