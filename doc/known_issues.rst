@@ -220,9 +220,10 @@ Not built or not run
        split netlists were proved equal to their own RTL, synthesis gives the same cell and flop
        counts for the split and unsplit RTL, and every unit and top-level test passes on them
    * - Test command within 25 minutes on 8 cores
-     - Estimated at about 21 minutes from the CPU time of its jobs. Its one measured run on the release
-       revision took 35 minutes with synthesis, gate-level tests and a layout proof beside it on the
-       same 8 cores, and no run on an otherwise idle machine was made (README, Building and testing)
+     - Not met. .ci/run took 1,733 s (29 minutes) on a clean clone of a282f8c on 8 otherwise idle
+       cores, against an estimate of about 19 minutes from the CPU time of its jobs (README, Building
+       and testing). The top-level runs under Verilator cost about 150 us of CPU a cycle whatever the
+       traffic, so the long, mostly idle cases dominate coverage
    * - Layout of the full block
      - Not laid out. The units are laid out alone (doc/layout.rst), as the full block is far past the
        40,000 cells of one layout
