@@ -64,7 +64,7 @@ No file sets a timescale, so only the ratio of the two periods is fixed.
      - 384 MHz core clock. All cycle counts in this document are clk cycles
    * - pclk
      - 10,010 time units
-     - About 99.9 MHz, with a start phase drawn from the seed
+     - About 99.9 MHz, with a start phase drawn from the seed. +pclk_half sets another period
    * - rst_n, presetn
      - 16 cycles low at start
      - Released about one pclk cycle apart. rst_n can be pulsed again in mid-case (section
@@ -102,6 +102,12 @@ The plusargs are listed below.
      - Percentage of cycles in which the symbol or report sink is ready, 100 by default
    * - +check_regs
      - Smoke test also checks the reset values of the identification and control registers
+   * - +pclk_half=N
+     - pclk half period in the units of the clk half period (1,302), 5,005 by default
+   * - +reset_access
+     - Runs the register access test after resets in place of the smoke test
+   * - +unaligned
+     - Runs the unaligned address test in place of the smoke test
    * - +verbose
      - Prints every report
 
@@ -188,8 +194,8 @@ Case files
 ==========
 
 A case is a folder. Cases are committed under dv/tests/cases/, and the first line of each file names
-the script that wrote it, the reference model's make_case.py, dv/tb/hand_cases.py, dv/tb/stress_cases.py
-or dv/tb/probe_cases.py. The model can
+the script that wrote it, the reference model's make_case.py, dv/tb/hand_cases.py, dv/tb/stress_cases.py,
+dv/tb/probe_cases.py or dv/tb/fault_cases.py. The model can
 also write cases under build/. Numbers are decimal unless the
 column says hex, and lines that start with # are comments.
 
@@ -252,7 +258,11 @@ rms_limit_symbol, model_rms_symbol and symbol_ticks (ticks per symbol of its one
      - Timestamp tick at case cycle 0
    * - time_source
      - jump
-     - ``jump`` sets the timestamp by software, ``link`` locks it over link 0
+     - ``jump`` sets the timestamp by software, ``link`` locks it over link 0, ``free`` makes no
+       jump and starts the case when the free-running timestamp reaches ts_start
+   * - link1_late
+     - 0
+     - 1 holds link 1's receive strobes off from the start until a link_up event (link only)
    * - lock_cycle
      - 600000
      - Case cycle by which ts_locked must be high (link only). ts_locked's first rise is printed
@@ -348,7 +358,8 @@ The events of events.txt run in their case cycle, one after another. The events 
      - Software jump by a/65536 tick. The case timeline moves by the same amount, and the timestamp
        must be on it 1,500 cycles later
    * - expect s v
-     - ts_locked (s = 0), ts_holdover (1) or ts_active_link (2) must equal v
+     - ts_locked (s = 0), ts_holdover (1), ts_active_link (2) or ACTIVE_LINK of STATUS read over APB
+       (3) must equal v
    * - reference p
      - Phase error in ps that later watches expect, for a link whose asymmetry is left out of its
        register
@@ -375,6 +386,12 @@ The events of events.txt run in their case cycle, one after another. The events 
    * - write a d
      - APB write of d to address a, both in hex, which must be answered without PSLVERR. Writes of
        one cycle run in file order
+   * - watch_change n c
+     - The phase error against the server must not change by more than c ps from one exchange period
+       to the next over n periods
+   * - pclk_reset n
+     - presetn low for n pclk cycles between transfers, then an ID read in the first pclk cycle
+       after it rises, which must be served
    * - stall s n
      - Holds tready of the symbol sink (s = 0) or the report sink (s = 1) low for n cycles from the
        next clock edge. The event does not wait for the stall to end
@@ -1180,6 +1197,60 @@ listed below.
        a sync beat on the 512-tick grid and 68 ticks before the boundary. The first new-rate sample
        carries sync at its slipped index. One slip must be counted per channel and the later burst,
        which ends before the next sync beat, ranged within 0.05 symbol
+
+Anchor, horizon, link, access and short reset cases
+---------------------------------------------------
+
+dv/tb/fault_cases.py writes the cases below with the hand-made case writer (anchor_free,
+anchor_free_servo, preferred_start and preferred_return) or the reference model's case builder at
+Es/N0 = 40 dB (early_head and reset_one_cycle). Two tests need no case. The tests are listed below.
+
+.. list-table:: Anchor, horizon, link, access and short reset tests
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Stimulus and check
+   * - top_anchor_free
+     - CTRL = 0 and no jump at all, the case starting when the free-running timestamp reaches 1,024
+       ticks. SYNC_SHIFT 9, one channel at k = 1. Both grants follow the first sync beat and must be
+       found within 0.05 symbol. The last two beats carry sync off the grid, so SYNC_SLIP must count
+       2 and IRQ_STATUS must show SYNC_SLIP and no JUMP
+   * - top_anchor_free_servo
+     - As top_anchor_free with SERVO_ENABLE set and no link up, so the servo makes no step
+   * - top_reset_access_8, _16, _24, _32
+     - pclk period of exactly 8, 16, 24 or 32 clk periods. Both resets, then presetn alone for 1 to
+       4 pclk cycles. Two pclk cycles after presetn rises an ID read or a write of the last channel's
+       CHAN_CALIBRATION is set up, and must be answered within 7 pclk plus 15 clk cycles plus the
+       recovery allowance of 24 pclk plus 24 clk cycles, without PSLVERR and with the right data
+   * - top_early_head
+     - HORIZON 1,000, three channels at k = 1 with latencies of 150, 220 and 290 ticks. Each first
+       grant is offered 100, 130 or 160 ticks inside HORIZON, when its first window position lies 58
+       to 138 samples beyond the write index plus HORIZON, and well inside it when the window opens.
+       Every grant must be found within 0.05 symbol
+   * - top_preferred_start
+     - CTRL = 0x11 (PREFERRED_LINK 1) written before either link is up. Link 0 comes up first and
+       link 1 five frame periods later, both serving the same time. By lock_cycle, 158 exchange
+       periods after link 1 is up, ts_active_link and STATUS must show link 1, and over the next 60
+       periods the phase error must stay within 2,000 ps (RMS 500 ps) and change by at most 500 ps
+       per period
+   * - top_preferred_return
+     - PREFERRED_LINK 0, lock on link 0. Link 0 stops for 40 exchange periods, so the servo fails
+       over to link 1, and then resumes. 60 periods later ts_active_link and STATUS must show link 0
+       and ts_locked must be high. Across both changes the phase error must stay within 2,000 ps and
+       change by at most 500 ps per period
+   * - top_unaligned
+     - Reads of ID, VERSION, TS_LO and IRQ_ENABLE at their addresses plus 1 to 3, and writes of
+       IRQ_ENABLE, CTRL and JUMP_LO at their addresses plus 1 to 3. Each must be answered OKAY and
+       act on the register at the aligned address
+   * - top_reset_one_cycle
+     - The stimulus of stress_reset with a clk reset of exactly one cycle, symbol sink ready in 40%
+       and report sink in 30% of cycles, and a one-cycle pclk reset in the later traffic followed by
+       an ID read. Every grant offered after the clk reset must be reported once with its symbols,
+       and no bound checker may fire
+
+The link cases assume no more of the return rule than that the servo is on the preferred link within
+60 exchange periods of both links being up and current, and that the change is hitless.
 
 Soft symbols against the model
 ------------------------------

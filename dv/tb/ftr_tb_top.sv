@@ -22,12 +22,15 @@ module ftr_tb_top
   logic   presetn = 1'b0;
   longint cycle = 0;
   int     pclk_start;
+  int     pclk_half = PCLK_HALF;
 
   always #(CLK_HALF) clk = ~clk;
 
+  // +pclk_half sets the pclk half period in the units of CLK_HALF
   initial begin
+    void'($value$plusargs("pclk_half=%d", pclk_half));
     #(pclk_start);
-    forever #(PCLK_HALF) pclk = ~pclk;
+    forever #(pclk_half) pclk = ~pclk;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -345,6 +348,119 @@ module ftr_tb_top
   endtask
 
   // ===========================================================================
+  // Access after a reset at the set pclk period
+  // ===========================================================================
+
+  localparam int RECOVER_PCLK_CYCLES = 24;
+  localparam int RECOVER_CLK_CYCLES = 24;
+  localparam int RESET_ACCESS_WAIT_LIMIT = 400;
+  localparam logic [APB_ADDR_W-1:0] CALIBRATION_REG =
+      APB_ADDR_W'(16'h0408 + 16'h10 * (CHANNELS - 1));
+
+  // A transfer set up two pclk cycles after presetn rises, timed against the
+  // access bound plus the recovery bound
+  task automatic access_after_reset(input string what, input logic write,
+                                    input logic [APB_ADDR_W-1:0] address,
+                                    input logic [APB_DATA_W-1:0] data);
+    logic    [APB_DATA_W-1:0] read_data;
+    logic                     error;
+    realtime                  waited;
+    realtime                  bound;
+
+    bound = 2.0 * ((ACCESS_PCLK_CYCLES + RECOVER_PCLK_CYCLES) * pclk_half +
+                   (ACCESS_CLK_CYCLES + RECOVER_CLK_CYCLES) * CLK_HALF);
+    repeat (2) @(posedge pclk);
+    u_apb.transfer(write, address, data, 4'hF, 1'b1, read_data, error);
+    waited = u_apb.done_time - u_apb.access_time;
+    $display("reset access: %s, %s of 0x%04h answered after %0.1f pclk cycles%s", what,
+             write ? "write" : "read", address, waited / (2.0 * pclk_half),
+             pready ? "" : " (none)");
+    check(pready === 1'b1 && waited <= bound, $sformatf(
+          "reset access: %s, %s of 0x%04h not answered within %0.1f pclk cycles", what,
+          write ? "write" : "read", address, bound / (2.0 * pclk_half)));
+    if (pready !== 1'b1) return;
+    check(error === 1'b0, $sformatf("reset access: %s, PSLVERR at 0x%04h", what, address));
+    if (!write)
+      check(read_data === data, $sformatf("reset access: %s, 0x%04h read 0x%08h, expected 0x%08h",
+                                          what, address, read_data, data));
+  endtask
+
+  // Both resets, then presetn alone for 1 to 4 pclk cycles, each followed by
+  // a read of ID and a write of a channel's CHAN_CALIBRATION
+  task automatic run_reset_access();
+    logic [APB_DATA_W-1:0] value;
+    u_apb.wait_limit = RESET_ACCESS_WAIT_LIMIT;
+    $display("reset access: pclk period %0d, clk period %0d", 2 * pclk_half, 2 * CLK_HALF);
+    for (int n = 0; n < 2; n++) begin
+      rst_n   = 1'b0;
+      presetn = 1'b0;
+      repeat (RESET_CYCLES) @(posedge clk);
+      @(posedge pclk);
+      presetn <= 1'b1;
+      @(posedge clk);
+      rst_n <= 1'b1;
+      if (n == 0) access_after_reset("both resets", 1'b0, REG_ID, ID_VALUE);
+      else access_after_reset("both resets", 1'b1, CALIBRATION_REG, 32'h0000_1234 + n);
+    end
+    for (int length = 1; length <= 4; length++) begin
+      for (int n = 0; n < 2; n++) begin
+        repeat (20) @(posedge pclk);
+        presetn <= 1'b0;
+        repeat (length) @(posedge pclk);
+        presetn <= 1'b1;
+        if (n == 0)
+          access_after_reset($sformatf("presetn for %0d pclk cycles", length), 1'b0, REG_ID,
+                             ID_VALUE);
+        else
+          access_after_reset($sformatf("presetn for %0d pclk cycles", length), 1'b1,
+                             CALIBRATION_REG, APB_DATA_W'(16'h0100 * length + 16'h0055));
+      end
+    end
+    u_apb.wait_limit = APB_WAIT_LIMIT;
+    u_apb.read(CALIBRATION_REG, value);
+    check(value[15:0] === 16'h0455,
+          $sformatf("reset access: CHAN_CALIBRATION reads 0x%08h", value));
+  endtask
+
+  // ===========================================================================
+  // Unaligned addresses in the first page
+  // ===========================================================================
+
+  localparam logic [APB_ADDR_W-1:0] REG_TIMESTAMP_LO = 16'h0044;
+
+  task automatic run_unaligned();
+    logic [APB_DATA_W-1:0] earlier;
+    logic [APB_DATA_W-1:0] later;
+    logic [APB_DATA_W-1:0] data;
+
+    reset_both();
+    for (int b = 1; b < 4; b++) u_apb.read_expect(REG_ID + APB_ADDR_W'(b), ID_VALUE, '1);
+    for (int b = 1; b < 4; b++) u_apb.read_expect(REG_VERSION + APB_ADDR_W'(b), VERSION_VALUE, '1);
+    for (int b = 1; b < 4; b++) begin
+      u_apb.read(REG_TIMESTAMP_LO, earlier);
+      u_apb.read(REG_TIMESTAMP_LO + APB_ADDR_W'(b), data);
+      u_apb.read(REG_TIMESTAMP_LO, later);
+      check(data >= earlier && data <= later, $sformatf(
+            "unaligned: TS_LO at 0x%04h read 0x%08h, aligned reads 0x%08h and 0x%08h",
+            REG_TIMESTAMP_LO + APB_ADDR_W'(b), data, earlier, later));
+    end
+    u_apb.write(REG_IRQ_ENABLE, 32'h0000_00A5);
+    for (int b = 1; b < 4; b++)
+      u_apb.read_expect(REG_IRQ_ENABLE + APB_ADDR_W'(b), 32'h0000_00A5, '1);
+
+    // Writes at each unaligned address of IRQ_ENABLE, CTRL and the jump amount
+    for (int b = 1; b < 4; b++) begin
+      u_apb.write(REG_IRQ_ENABLE + APB_ADDR_W'(b), APB_DATA_W'(8'h10 + b));
+      u_apb.read_expect(REG_IRQ_ENABLE, APB_DATA_W'(8'h10 + b), '1);
+      u_apb.write(REG_CTRL + APB_ADDR_W'(b), b[0] ? 32'h0000_0010 : 32'h0000_0001);
+      u_apb.read_expect(REG_CTRL, b[0] ? 32'h0000_0010 : 32'h0000_0001, 32'h0000_0011);
+      u_apb.write(REG_JUMP_LO + APB_ADDR_W'(b), APB_DATA_W'(32'h1234_5600 + b));
+      u_apb.read_expect(REG_JUMP_LO, APB_DATA_W'(32'h1234_5600 + b), '1);
+    end
+    u_apb.write(REG_IRQ_ENABLE, '0);
+  endtask
+
+  // ===========================================================================
   // Case files
   // ===========================================================================
 
@@ -521,6 +637,25 @@ module ftr_tb_top
     arm_timing();
   endtask
 
+  // No jump at all: the case starts in the cycle in which the free-running
+  // timestamp reaches ts_start, and what is left below one cycle's advance is
+  // carried in ts_shift.
+  bit free_time = 1'b0;
+
+  task automatic wait_free_start();
+    longint behind;
+    free_time = 1'b1;
+    do begin
+      @(negedge clk);
+      behind = ts_difference(longint'(ts_start) << 16, observed_ts());
+    end while (behind > 0);
+    check(behind > -2 * 65536, $sformatf(
+          "case: timestamp 0x%08h.%04h already past ts_start when the case begins", ts_tick,
+          ts_frac));
+    ts_shift = -behind;
+    $display("case: free-running timestamp reaches ts_start at cycle %0d", cycle);
+  endtask
+
   // From here on every jump must be commanded by the case
   task automatic arm_timing();
     u_timing.armed         = 1'b1;
@@ -544,6 +679,7 @@ module ftr_tb_top
     g_link[0].u_server.jitter_ticks  = real'(key_value("jitter_ps", 0)) * 1.0e-12 * 10.24e6;
     g_link[0].u_server.ppm           = real'(key_value("ppm_milli", 0)) * 1.0e-3;
     g_link[0].u_server.error_percent = int'(key_value("frame_error_percent", 0));
+    if (key_value("link1_late", 0) > 0) set_line(1, 1'b1);
     g_link[0].u_server.start(real'(ts_start), real'(case_origin));
     if (key_value("links", 1) > 1) start_second_link();
     link_time = 1'b1;
@@ -720,6 +856,11 @@ module ftr_tb_top
       "irq": check_interrupts(APB_DATA_W'(record.values[0]), APB_DATA_W'(record.values[1]));
       "clk_reset": clk_reset(int'(record.values[0]), int'(record.values[1]));
       "pclk_sweep": pclk_reset_sweep(int'(record.values[0]));
+      "pclk_reset": pclk_reset_read(int'(record.values[0]));
+      "watch_change":
+      fork
+        watch_change(record.values[0], record.values[1]);
+      join_none
       "pclk_jump_sweep": pclk_jump_sweep(int'(record.values[0]), record.values[1]);
       "clk_apb_sweep": clk_apb_sweep(int'(record.values[0]));
       "link_check": check_link(int'(record.values[0]));
@@ -771,11 +912,19 @@ module ftr_tb_top
     check_timeline("after the commanded jump", JUMP_TOLERANCE);
   endtask
 
-  // Status codes: 0 ts_locked, 1 ts_holdover, 2 ts_active_link
+  // Status codes: 0 ts_locked, 1 ts_holdover, 2 ts_active_link, 3 STATUS.ACTIVE_LINK
+  localparam int STATUS_ACTIVE_LINK_BIT = 8;
+
   task automatic expect_status(input int which, input int value);
-    logic  seen;
-    string name;
+    logic                  seen;
+    string                 name;
+    logic [APB_DATA_W-1:0] status;
     case (which)
+      3: begin
+        u_apb.read(REG_STATUS, status);
+        seen = status[STATUS_ACTIVE_LINK_BIT];
+        name = $sformatf("STATUS.ACTIVE_LINK (STATUS 0x%08h)", status);
+      end
       0: begin
         seen = ts_locked;
         name = "ts_locked";
@@ -839,6 +988,26 @@ module ftr_tb_top
                                             rms_ps));
   endtask
 
+  // Largest change of the phase error from one exchange period to the next
+  task automatic watch_change(input longint periods, input longint max_change_ps);
+    real error_ps;
+    real last_ps;
+    real largest_change;
+    largest_change = 0.0;
+    for (longint n = 0; n < periods; n++) begin
+      @(negedge clk);
+      error_ps = real'(ts_difference(observed_ts(), reference_ts())) / 65536.0 / 10.24e6 * 1.0e12;
+      if (n > 0 && magnitude(error_ps - last_ps) > largest_change)
+        largest_change = magnitude(error_ps - last_ps);
+      last_ps = error_ps;
+      repeat (CYCLES_PER_EXCHANGE - 1) @(posedge clk);
+    end
+    $display("phase: largest change per period %0.1f ps over %0d periods", largest_change, periods);
+    check(largest_change <= real'(max_change_ps), $sformatf(
+          "phase: change of %0.1f ps in one exchange period, limit %0d ps", largest_change,
+          max_change_ps));
+  endtask
+
   // Reads IRQ_STATUS, compares it under a mask, clears the masked bits and
   // checks that irq follows the enabled bits that are left.
   task automatic check_interrupts(input logic [APB_DATA_W-1:0] mask,
@@ -894,6 +1063,19 @@ module ftr_tb_top
     check(error === 1'b0 && !$isunknown(data),
           $sformatf("case: read of 0x%04h in the first pclk cycle after presetn gave 0x%08h, error %b",
                     address, data, error));
+  endtask
+
+  // presetn low for the given number of pclk cycles between transfers, then a
+  // read of ID in the first pclk cycle after it rises
+  task automatic pclk_reset_read(input int length);
+    logic [APB_DATA_W-1:0] data;
+    @(posedge pclk);
+    presetn <= 1'b0;
+    repeat (length) @(posedge pclk);
+    presetn <= 1'b1;
+    read_after_presetn(REG_ID, data);
+    check(data === ID_VALUE, $sformatf(
+          "case: ID read 0x%08h after a pclk reset of %0d cycles", data, length));
   endtask
 
   // Writes of the scratch register cut by a pclk reset at every pclk edge of
@@ -1202,8 +1384,13 @@ module ftr_tb_top
     u_apb.wait_limit = int'(key_value("apb_wait_limit", APB_WAIT_LIMIT));
     program_registers({case_path, "/regs.txt"});
 
-    @(negedge clk);
-    case_origin = cycle + 1;
+    if (case_keys.exists("time_source") && case_keys["time_source"] == "free") begin
+      wait_free_start();
+      case_origin = cycle;
+    end else begin
+      @(negedge clk);
+      case_origin = cycle + 1;
+    end
     u_board.case_origin = case_origin;
     u_timing.case_origin = case_origin;
     @(posedge clk);
@@ -1214,7 +1401,10 @@ module ftr_tb_top
       begin
         if (case_keys.exists("time_source") && case_keys["time_source"] == "link")
           start_link_time();
-        else start_software_time();
+        else if (free_time) begin
+          check_timeline("at the start of the free-running case", JUMP_TOLERANCE);
+          arm_timing();
+        end else start_software_time();
         if (reset_cycle >= 0) reset_core(reset_cycle, int'(key_value("reset_length", 16)));
       end
     join
@@ -1286,7 +1476,7 @@ module ftr_tb_top
       if (key_value($sformatf("sync_slips_%0d", c), 0) > 0) expected[IRQ_SYNC_SLIP] = 1'b1;
     if (!link_time && timing_events == 0) begin
       mask[IRQ_JUMP:0] = '1;
-      expected[IRQ_JUMP] = 1'b1;
+      expected[IRQ_JUMP] = !free_time;
     end
     u_apb.read(REG_IRQ_STATUS, status);
     check((status & mask) === (expected & mask), $sformatf(
@@ -1458,7 +1648,11 @@ module ftr_tb_top
 
     check(crc32_check_value() == 32'h0376_E6E7, "CRC-32 of the check string is wrong");
 
-    if (case_dir == "") begin
+    if ($test$plusargs("reset_access")) begin
+      run_reset_access();
+    end else if ($test$plusargs("unaligned")) begin
+      run_unaligned();
+    end else if (case_dir == "") begin
       run_smoke();
     end else begin
       reset_both();
