@@ -53,7 +53,6 @@ module ftr_tbase
   logic  [ TICK_W-1:0] jump_tick_c;
   logic  [ FRAC_W-1:0] jump_frac_neg_c;
   logic  [EPOCH_W-1:0] epoch_c;
-  logic                time_set;
 
   ftr_tbase_nco u_nco (
       .clk            (clk),
@@ -69,8 +68,7 @@ module ftr_tbase
       .jump_amount_c  (jump_amount_c),
       .jump_tick_c    (jump_tick_c),
       .jump_frac_neg_c(jump_frac_neg_c),
-      .epoch_c        (epoch_c),
-      .time_set       (time_set)
+      .epoch_c        (epoch_c)
   );
 
   assign ts.now         = now_c;
@@ -271,7 +269,6 @@ module ftr_tbase
       .beat_valid       (anchor.sync_valid),
       .beat_channel     (CH_W'(anchor.sync_channel)),
       .beat_index       (anchor.sync_index),
-      .time_set         (time_set),
       .now_c            (now_c),
       .jump_tick_c      (jump_tick_c),
       .jump_frac_neg_c  (jump_frac_neg_c),

@@ -19,8 +19,7 @@ module ftr_tbase_nco
     output logic        [      TS_W-1:0] jump_amount_c,
     output logic        [    TICK_W-1:0] jump_tick_c,
     output logic        [    FRAC_W-1:0] jump_frac_neg_c,
-    output logic        [   EPOCH_W-1:0] epoch_c,
-    output logic                         time_set
+    output logic        [   EPOCH_W-1:0] epoch_c
 );
 
   // ===========================================================================
@@ -167,7 +166,6 @@ module ftr_tbase_nco
       jump_c          <= 1'b0;
       jump_amount_c   <= '0;
       epoch_c         <= '0;
-      time_set        <= 1'b0;
     end else begin
       now_b <= {out_frac_sum[FRAC_W] ? out_tick_more : out_tick, out_frac_sum[FRAC_W-1:0]};
       jump_total_b <= jump_total;
@@ -179,8 +177,7 @@ module ftr_tbase_nco
       jump_c <= jump_b;
       jump_amount_c <= jump_amount_b;
       if (jump_b) begin
-        epoch_c  <= epoch_c + 1'b1;
-        time_set <= 1'b1;
+        epoch_c <= epoch_c + 1'b1;
       end
     end
   end

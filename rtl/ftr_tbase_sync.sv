@@ -14,7 +14,6 @@ module ftr_tbase_sync
     input  logic                                   beat_valid,
     input  logic     [        CH_W-1:0]            beat_channel,
     input  logic     [       IDX_W-1:0]            beat_index,
-    input  logic                                   time_set,
     input  logic     [        TS_W-1:0]            now_c,
     input  logic     [      TICK_W-1:0]            jump_tick_c,
     input  logic     [      FRAC_W-1:0]            jump_frac_neg_c,
@@ -83,7 +82,7 @@ module ftr_tbase_sync
     if (!rst_n) begin
       sync_valid <= '0;
     end else begin
-      sync_valid <= {sync_valid[SYNC_STAGES-1:1], beat_valid && time_set};
+      sync_valid <= {sync_valid[SYNC_STAGES-1:1], beat_valid};
     end
   end
 

@@ -70,8 +70,9 @@ The timing of the ftr_ts_if outputs is given below.
      - Registered with ts.now, high in the cycle whose ts.now crossed the multiple
 
 Only nco.step moves the timestamp. A software jump reaches the timebase through the servo, which also
-settles a software jump that meets a servo step. After a clk reset the timestamp restarts at zero, and
-sync beats are ignored until the first jump has been applied.
+settles a software jump that meets a servo step. After a clk reset the timestamp restarts at zero and
+free-runs until a jump. Sync beats are taken from the first one after the reset, whether or not a jump
+has been applied, and a later jump moves the anchors and pending switches they set like any other.
 
 Anchors
 -------
@@ -303,8 +304,8 @@ them pass. The tests are listed below.
    * - tbase_strobe
      - Symbol strobes at every k and minislot strobes at every M, through the wrap and a jump
    * - tbase_conv
-     - 2,800 conversions across the 2^32 wrap, slips and kept anchors, sync beats at -3 to +3 cycles
-       from a jump
+     - A sync beat before the first jump on a channel without a rate, 2,800 conversions across the
+       2^32 wrap, slips and kept anchors, sync beats at -3 to +3 cycles from a jump
    * - tbase_rate
      - Rate switches up and down, switch index, pending conversions, confirmation and installation
    * - tbase_strobe_rate
@@ -332,6 +333,11 @@ them pass. The tests are listed below.
      - A slip in each stage of a rate request's conversion, and slips on eight channels in
        consecutive cycles around a jump that leaves their switches behind. Every pending n_R carries
        its slip
+   * - tbase_sync_free
+     - Sync beats on a timestamp that never jumps. Every channel is anchored by its first beat,
+       conversions follow the anchors, beats on the grid keep them and misplaced beats slip them.
+       Switches are confirmed and installed, and the first jump then moves the anchors and shifts the
+       switches still pending
    * - tbase_drop
      - A jump of -26,384 ticks drops the switches to k = 2, which then lie past the horizon, with a
        pulse on rate.switch_dropped, and keeps the switch to k = 6

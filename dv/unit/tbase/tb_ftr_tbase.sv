@@ -112,7 +112,6 @@ module tb_ftr_tbase;
   logic [TS_W-1:0] seen_now[$];
   logic seen_jump[$];
   logic [TS_W-1:0] seen_jump_amount[$];
-  bit model_time_set = 1'b0;
   logic [TS_W-1:0] previous_now;
   logic previous_valid = 1'b0;
   int step_cycles = -1;
@@ -139,7 +138,6 @@ module tb_ftr_tbase;
         end
       end
       if (ts.jump) begin
-        model_time_set = 1'b1;
         for (int c = 0; c < CHANNELS; c++) begin
           cur_model[c].bound  = cur_model[c].bound + longint'(ts.jump_amount);
           pend_model[c].bound = pend_model[c].bound + longint'(ts.jump_amount);
@@ -238,7 +236,6 @@ module tb_ftr_tbase;
       lag            = -1;
       epoch_model    = '0;
       previous_valid = 1'b0;
-      model_time_set = 1'b0;
       step_cycles    = -1;
       for (int c = 0; c < CHANNELS; c++) begin
         cur_model[c]       = '{default: 0};
@@ -420,19 +417,15 @@ module tb_ftr_tbase;
     longint bound;
     longint predicted;
     bit     mismatch;
-    if (!model_time_set) begin
+    bound = sync_bound(channel, seen_now.size() - 1 - SYNC_PORT_DELAY);
+    predicted = (model_index(channel, bound) + 4096) >> 13;
+    mismatch = !model_anchored(channel) ||
+        ((predicted & 32'hFFFF_FFFF) != (index & 32'hFFFF_FFFF));
+    if (pend_model[channel].valid && index == pend_model[channel].index) begin
       mismatch = 1'b0;
-    end else begin
-      bound = sync_bound(channel, seen_now.size() - 1 - SYNC_PORT_DELAY);
-      predicted = (model_index(channel, bound) + 4096) >> 13;
-      mismatch = !model_anchored(channel) ||
-          ((predicted & 32'hFFFF_FFFF) != (index & 32'hFFFF_FFFF));
-      if (pend_model[channel].valid && index == pend_model[channel].index) begin
-        mismatch = 1'b0;
-      end
-      if (installed_valid[channel] && index == installed_index[channel]) begin
-        mismatch = 1'b0;
-      end
+    end
+    if (installed_valid[channel] && index == installed_index[channel]) begin
+      mismatch = 1'b0;
     end
     if (mismatch != expect_change) begin
       $error("channel %0d: sync at %0d gives change %b, test expected %b", channel, index,
@@ -616,9 +609,8 @@ module tb_ftr_tbase;
     end
     wait_cycles(10);
 
-    // unanchored before the first step
-    sync_beat(0, 5, 1'b0);
-    cur_model[0].valid = 1'b0;
+    // anchored before the first step, but without a rate
+    sync_beat(0, 5, 1'b1);
     wait_cycles(20);
     convert_random(20, 1000);
     step({32'hFFFF_0000, 16'h0000});
@@ -1504,6 +1496,98 @@ module tb_ftr_tbase;
     end
   endtask
 
+  // Sync beats on a free-running timestamp that has never jumped. The first beat of each channel
+  // anchors it, grants convert against it, a beat on the grid keeps it and a misplaced beat slips it.
+  // Rate switches are planned, confirmed and installed, and the first jump then moves the anchors and
+  // shifts the switches still pending.
+  task automatic run_sync_free();
+    for (int c = 0; c < CHANNELS; c++) begin
+      set_rate(c, 1 + c % 6, 0, '0);
+    end
+    wait_cycles(10);
+    anchor_all(10);
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (!anchor.anchored[c]) begin
+        $error("channel %0d: no anchor from its first sync beat", c);
+        errors++;
+      end
+    end
+    convert_random(500, 1 << 16);
+
+    // on the grid and misplaced
+    for (int c = 0; c < CHANNELS; c++) begin
+      slip_beat(c, (c % 3 == 0) ? 1 + c % 4 : 0);
+    end
+    wait_cycles(20);
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (slips_seen[c] != ((c % 3 == 0) ? 1 : 0)) begin
+        $error("channel %0d: %0d slips", c, slips_seen[c]);
+        errors++;
+      end
+    end
+    convert_random(500, 1 << 16);
+
+    // switches confirmed and installed without a jump
+    for (int c = 0; c < 4; c++) begin
+      logic [TICK_W-1:0] boundary;
+      boundary = ((tick_now() + 32'd400 + TICK_W'(c * 40)) >> 5) << 5;
+      set_rate(c, 2 + c, 1, boundary);
+      pend_model[c].index = (model_index(c, longint'(boundary) << 16) + 4096) >> 13;
+      pend_model[c].valid = 1'b1;
+      pend_model[c].bound = (longint'(boundary) << 16);
+      pend_model[c].k     = 2 + c;
+    end
+    wait_cycles(10);
+    check_switches();
+    convert_random(200, 2000);
+    for (int c = 0; c < 4; c++) begin
+      sync_beat(c, pend_model[c].index, 1'b0);
+    end
+    wait_cycles(38 * (400 + 160 + 64 + INSTALL_MARGIN_TICKS + 8) + 100);
+    for (int c = 0; c < 4; c++) begin
+      if (rate.switch_pending[c] || rate.k_now[c] != K_W'(2 + c) ||
+          rate.boundary_index[c] != IDX_W'(pend_model[c].index)) begin
+        $error("channel %0d: switch not installed at index %0d (boundary index %0d)", c,
+               IDX_W'(pend_model[c].index), rate.boundary_index[c]);
+        errors++;
+      end
+      cur_model[c] = pend_model[c];
+      pend_model[c].valid = 1'b0;
+      installed_valid[c] = 1'b1;
+      installed_index[c] = cur_model[c].index;
+    end
+    convert_random(300, 3000);
+
+    // the first jump, with switches pending on channels 4 to 7
+    for (int c = 4; c < 8; c++) begin
+      logic [TICK_W-1:0] boundary;
+      boundary = ((tick_now() + 32'd2000 + TICK_W'(c * 32)) >> 5) << 5;
+      set_rate(c, 1 + (c + 2) % 6, 1, boundary);
+      pend_model[c].index = (model_index(c, longint'(boundary) << 16) + 4096) >> 13;
+      pend_model[c].valid = 1'b1;
+      pend_model[c].bound = (longint'(boundary) << 16);
+      pend_model[c].k     = 1 + (c + 2) % 6;
+    end
+    wait_cycles(10);
+    step({32'd1000, 16'h4000});
+    wait_cycles(20);
+    for (int c = 4; c < 8; c++) begin
+      if (!rate.switch_pending[c] || rate.switch_index[c] != IDX_W'(pend_model[c].index)) begin
+        $error("channel %0d: switch pending %b index %0d expected %0d", c, rate.switch_pending[c],
+               rate.switch_index[c], IDX_W'(pend_model[c].index));
+        errors++;
+      end
+    end
+    convert_random(500, 3000);
+
+    // the anchors moved with the jump, so a beat at the index they predict keeps them
+    for (int c = 8; c < CHANNELS; c++) begin
+      slip_beat(c, 0);
+    end
+    wait_cycles(20);
+    convert_random(300, 3000);
+  endtask
+
   task automatic check_switches();
     for (int c = 0; c < 4; c++) begin
       if (!rate.switch_pending[c] || rate.switch_index[c] != IDX_W'(pend_model[c].index)) begin
@@ -1598,6 +1682,7 @@ module tb_ftr_tbase;
       "tbase_sync_slip_jump": run_sync_slip_jump();
       "tbase_sync_slip_request": run_sync_slip_request();
       "tbase_sync_slip_train": run_sync_slip_train();
+      "tbase_sync_free": run_sync_free();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
