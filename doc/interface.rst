@@ -317,10 +317,22 @@ The servo updates once per passed exchange of the active link. Its behaviour at 
 - The change of the correction per update is limited to SLEW_LIMIT.
 - When the active link goes down the servo holds the last averaged frequency (ts_holdover high). If the
   other link is up it fails over to it (ts_active_link changes).
-- A failover between two current links latches the difference of their filtered offsets as a bias,
-  which then ramps to zero by 3 x SLEW_LIMIT / 2^18 per update, so neither phase nor frequency steps.
-  A link's offset is current when it is from the last 16 exchange periods. After holdover no bias is
-  latched and the measured offset is removed through the loop.
+- A link's filtered offset is current when the link has passed an exchange in the last 16 exchange
+  periods, and a link is current when it is up and its offset is current. The filtered offset restarts
+  when the link comes up and at every jump, and the link is settled once 8 exchanges have passed since
+  then.
+- The servo uses PREFERRED_LINK whenever both links are up. Before its first exchange it takes the
+  preferred link as soon as that link is current. The first exchange can come from the other link
+  while the preferred link is not yet current, and the return below then follows. While the active
+  link is the other one and is up, the servo returns to the preferred link within 32 clk cycles of
+  the preferred link being current and settled. This also holds after PREFERRED_LINK is written while
+  the servo runs. A write with only one link up changes nothing until the other link is current
+  and settled.
+- A failover or a return adds the difference of the two filtered offsets (new link minus old link) to
+  the bias, which then ramps to zero by 3 x SLEW_LIMIT / 2^18 per update, so neither phase nor
+  frequency steps. Where the old link's offset is not current the bias is cleared instead, so after a
+  long holdover no bias is latched and the measured offset is removed through the loop. Each change of
+  the active link after the first exchange raises the FAILOVER event.
 
 The targets are lock within 512 exchanges from a 20 ppm frequency error and a 1 us offset, then an RMS
 phase error of at most 0.5 ns over 1,024 exchanges, with 2 ns RMS noise on the server's timestamps and

@@ -212,7 +212,9 @@ The fields of CTRL are listed below.
      - PREFERRED_LINK
      - RW
      - 0
-     - Link the servo uses when both are up
+     - Link the servo uses when both are up. After a failover, or a write with the servo running,
+       the servo returns to it hitlessly once it is current and settled (interface specification,
+       section Servo). A write with only one link up takes effect when the other link qualifies
    * - 8
      - STATS_CLEAR
      - WO

@@ -72,11 +72,12 @@ module ftr_servo
   logic [LINKS_MAX-1:0] ready;
   logic [LINKS_MAX-1:0] fresh;
   logic [LINKS_MAX-1:0] current;
+  logic [LINKS_MAX-1:0] settled;
   logic [LINKS_MAX-1:0] consume;
   logic [     TS_W-1:0] active_offset;
   logic [     TS_W-1:0] active_delay;
   logic [     TS_W-1:0] active_ema;
-  logic [     TS_W-1:0] bias_candidate;
+  logic [     TS_W-1:0] active_lead;
 
   // ===========================================================================
   // Configuration terms
@@ -120,13 +121,20 @@ module ftr_servo
     SEQ_INTEGRATE,
     SEQ_TARGET,
     SEQ_SLEW,
-    SEQ_APPLY
+    SEQ_APPLY,
+    SEQ_SWITCH,
+    SEQ_SWITCH_SUM,
+    SEQ_SWITCH_APPLY
   } seq_e;
 
   servo_state_e                     state_q;
   seq_e                             seq_q;
   logic         [       LINK_W-1:0] active_q;
   logic         [       LINK_W-1:0] other;
+  logic         [       LINK_W-1:0] preferred;
+  logic                             free_pick;
+  logic                             return_due;
+  logic                             switch_keep_q;
   logic                             enable;
   logic                             locked_q;
   logic                             holdover_q;
@@ -156,6 +164,7 @@ module ftr_servo
   logic signed  [         TS_W-1:0] bias_step_q;
   logic signed  [         TS_W-1:0] bias_next_q;
   logic         [         HALF_W:0] bias_low_q;
+  logic         [       HALF_W-1:0] bias_next_high;
   logic signed  [         TS_W-1:0] half_sum_diff_q;
   logic         [         HALF_W:0] error_low_q;
   logic         [         HALF_W:0] ema_error_low_q;
@@ -197,6 +206,15 @@ module ftr_servo
   assign within_step = (abs_error_q[TS_W-1:THRESHOLD_W] == '0) &&
       (abs_error_q[THRESHOLD_W-1:0] <= cfg.servo.step_threshold);
   assign other = ~active_q;
+  assign preferred = cfg.servo.preferred_link;
+
+  // Before its first exchange the servo takes the preferred link as soon as it is current. Once
+  // running, it returns to the preferred link when that link is current and settled while the
+  // active one is still up.
+  assign free_pick = (state_q == SERVO_FREE) && (active_q != preferred) && current[preferred];
+  assign return_due = (state_q != SERVO_FREE) && (state_q != SERVO_HOLDOVER) &&
+      (active_q != preferred) && x_up[active_q] && current[preferred] && settled[preferred];
+
   // A jump makes an exchange still being judged stale. Once the decision is taken the update
   // completes, including the one that commanded the jump.
   assign abort = ts.jump && (seq_q == SEQ_ERROR || seq_q == SEQ_ABS || seq_q == SEQ_DECIDE);
@@ -222,7 +240,8 @@ module ftr_servo
   always_comb begin
     for (int l = 0; l < LINKS_MAX; l++) begin
       consume[l] = (seq_q == SEQ_IDLE) && enable && (LINK_W'(l) == active_q) && ready[l] &&
-          x_up[l] && (step_wait_q == '0) && !ts.jump && (state_q != SERVO_HOLDOVER);
+          x_up[l] && (step_wait_q == '0) && !ts.jump && (state_q != SERVO_HOLDOVER) &&
+          !free_pick && !return_due;
     end
   end
 
@@ -284,6 +303,7 @@ module ftr_servo
       gear_count_q  <= '0;
       pi_update_q   <= 1'b0;
       freq_update_q <= 1'b0;
+      switch_keep_q <= 1'b0;
       bias_q        <= '0;
       freq_q        <= '0;
       corr_q        <= '0;
@@ -319,14 +339,15 @@ module ftr_servo
           SEQ_IDLE: begin
             pi_update_q   <= 1'b0;
             freq_update_q <= 1'b0;
-            if (state_q == SERVO_FREE && !x_up[active_q] && current[other]) begin
+            if (free_pick) begin
+              active_q <= preferred;
+            end else if (state_q == SERVO_FREE && !x_up[active_q] && current[other]) begin
               active_q <= other;
             end else if (state_q != SERVO_FREE && state_q != SERVO_HOLDOVER &&
                          !x_up[active_q]) begin
               if (current[other]) begin
-                active_q   <= other;
-                failover_q <= 1'b1;
-                bias_q     <= fresh[active_q] ? bias_candidate : '0;
+                switch_keep_q <= fresh[active_q];
+                seq_q         <= SEQ_SWITCH;
               end else begin
                 state_q    <= SERVO_HOLDOVER;
                 holdover_q <= 1'b1;
@@ -338,13 +359,15 @@ module ftr_servo
               holdover_q   <= 1'b0;
               lock_count_q <= '0;
               bias_q       <= '0;
+            end else if (return_due) begin
+              switch_keep_q <= fresh[active_q];
+              seq_q         <= SEQ_SWITCH;
             end else if (state_q == SERVO_HOLDOVER && current[other]) begin
-              active_q     <= other;
-              failover_q   <= 1'b1;
-              state_q      <= SERVO_PHASE;
-              holdover_q   <= 1'b0;
-              lock_count_q <= '0;
-              bias_q       <= fresh[active_q] ? bias_candidate : '0;
+              state_q       <= SERVO_PHASE;
+              holdover_q    <= 1'b0;
+              lock_count_q  <= '0;
+              switch_keep_q <= fresh[active_q];
+              seq_q         <= SEQ_SWITCH;
             end else if (consume[active_q]) begin
               seq_q <= SEQ_ERROR;
               if (clean_count_q != CLEAN_W'(CLEAN_HOLD)) begin
@@ -466,6 +489,16 @@ module ftr_servo
             end
           end
 
+          // change of active link, the bias taking up the difference of the link averages
+          SEQ_SWITCH:     seq_q <= SEQ_SWITCH_SUM;
+          SEQ_SWITCH_SUM: seq_q <= SEQ_SWITCH_APPLY;
+          SEQ_SWITCH_APPLY: begin
+            seq_q      <= SEQ_IDLE;
+            active_q   <= other;
+            failover_q <= 1'b1;
+            bias_q     <= switch_keep_q ? bias_next_q : '0;
+          end
+
           default: seq_q <= SEQ_IDLE;
         endcase
       end
@@ -477,23 +510,24 @@ module ftr_servo
   // ---------------------------------------------------------------------------
 
   ftr_servo_link u_link (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .jump          (ts.jump),
-      .x_valid       (x_valid),
-      .x_clean       (x_clean),
-      .x_up          (x_up),
-      .x_offset      (x_offset),
-      .x_delay       (x_delay),
-      .active        (active_q),
-      .consume       (consume),
-      .ready         (ready),
-      .fresh         (fresh),
-      .current       (current),
-      .active_offset (active_offset),
-      .active_delay  (active_delay),
-      .active_ema    (active_ema),
-      .bias_candidate(bias_candidate)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .jump         (ts.jump),
+      .x_valid      (x_valid),
+      .x_clean      (x_clean),
+      .x_up         (x_up),
+      .x_offset     (x_offset),
+      .x_delay      (x_delay),
+      .active       (active_q),
+      .consume      (consume),
+      .ready        (ready),
+      .fresh        (fresh),
+      .current      (current),
+      .settled      (settled),
+      .active_offset(active_offset),
+      .active_delay (active_delay),
+      .active_ema   (active_ema),
+      .active_lead  (active_lead)
   );
 
   // ---------------------------------------------------------------------------
@@ -530,6 +564,7 @@ module ftr_servo
   assign freq_high = {freq_q[F_W-1], freq_q[F_W-1:F_HALF_W]} -
       {f_delta_q[F_W-1], f_delta_q[F_W-1:F_HALF_W]} - freq_low_q[F_HALF_W];
   assign freq_diff = {freq_high, freq_low_q[F_HALF_W-1:0]};
+  assign bias_next_high = bias_q[TS_W-1:HALF_W] - bias_step_q[TS_W-1:HALF_W] - bias_low_q[HALF_W];
 
   // high half of the half-sum difference, one cycle after its low half
   always_ff @(posedge clk) begin
@@ -642,11 +677,8 @@ module ftr_servo
         end else begin
           freq_new_q <= sat_f((WIDE_W + 2)'(freq_diff));
         end
-        bias_next_q <= {
-          bias_q[TS_W-1:HALF_W] - bias_step_q[TS_W-1:HALF_W] - bias_low_q[HALF_W],
-          bias_low_q[HALF_W-1:0]
-        };
-        slew_low_q <= TARGET_W'(corr_q) - TARGET_W'(cfg.servo.slew_limit);
+        bias_next_q <= {bias_next_high, bias_low_q[HALF_W-1:0]};
+        slew_low_q  <= TARGET_W'(corr_q) - TARGET_W'(cfg.servo.slew_limit);
         slew_high_q <= TARGET_W'(corr_q) + TARGET_W'(cfg.servo.slew_limit);
       end
       SEQ_SLEW: begin
@@ -654,6 +686,13 @@ module ftr_servo
           target_q <= TARGET_W'(freq_new_q >>> F_FRAC) - p_term_q;
         end
       end
+
+      // The new bias is the old one minus the lead of the active link's average.
+      SEQ_SWITCH: begin
+        bias_step_q <= active_lead;
+        bias_low_q  <= {1'b0, bias_q[HALF_W-1:0]} - {1'b0, active_lead[HALF_W-1:0]};
+      end
+      SEQ_SWITCH_SUM: bias_next_q <= {bias_next_high, bias_low_q[HALF_W-1:0]};
       default: ;
     endcase
   end

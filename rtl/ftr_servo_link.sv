@@ -23,10 +23,11 @@ module ftr_servo_link
     output logic [LINKS_MAX-1:0] ready,
     output logic [LINKS_MAX-1:0] fresh,
     output logic [LINKS_MAX-1:0] current,
+    output logic [LINKS_MAX-1:0] settled,
     output logic [     TS_W-1:0] active_offset,
     output logic [     TS_W-1:0] active_delay,
     output logic [     TS_W-1:0] active_ema,
-    output logic [     TS_W-1:0] bias_candidate
+    output logic [     TS_W-1:0] active_lead
 );
 
   // ===========================================================================
@@ -38,6 +39,8 @@ module ftr_servo_link
   localparam int EMA_LOW_W = HALF_W + EMA_SHIFT;
   localparam int FRESH_CYCLES = 16 * CYCLES_PER_EXCHANGE;
   localparam int AGE_W = $clog2(FRESH_CYCLES + 1);
+  localparam int SETTLE_EXCHANGES = 8;
+  localparam int SETTLE_W = $clog2(SETTLE_EXCHANGES + 1);
 
   // ===========================================================================
   // Filtered offset per link
@@ -54,18 +57,34 @@ module ftr_servo_link
   logic        [               1:0] ema_stage_q    [LINKS_MAX];
   logic                             ready_q        [LINKS_MAX];
   logic        [         AGE_W-1:0] age_q          [LINKS_MAX];
+  logic                             up_q           [LINKS_MAX];
+  logic        [      SETTLE_W-1:0] settle_q       [LINKS_MAX];
 
   for (genvar l = 0; l < LINKS_MAX; l++) begin : g_link
     always_ff @(posedge clk) begin
-      if (!rst_n || jump) begin
+      if (!rst_n) begin
+        up_q[l] <= 1'b0;
+      end else begin
+        up_q[l] <= x_up[l];
+      end
+    end
+
+    // The average restarts when the link comes up, so offsets from before an outage do not enter
+    // a later failover or return bias.
+    always_ff @(posedge clk) begin
+      if (!rst_n || jump || (x_up[l] && !up_q[l])) begin
         ema_valid_q[l] <= 1'b0;
         ema_stage_q[l] <= '0;
         ready_q[l]     <= 1'b0;
+        settle_q[l]    <= '0;
       end else begin
         ema_stage_q[l] <= {ema_stage_q[l][0], x_valid[l] && x_clean[l]};
         if (ema_stage_q[l][1]) begin
           ema_valid_q[l] <= 1'b1;
           ready_q[l]     <= 1'b1;
+          if (settle_q[l] != SETTLE_W'(SETTLE_EXCHANGES)) begin
+            settle_q[l] <= settle_q[l] + 1'b1;
+          end
         end else if (consume[l]) begin
           ready_q[l] <= 1'b0;
         end
@@ -120,6 +139,7 @@ module ftr_servo_link
     assign ready[l]   = ready_q[l];
     assign fresh[l]   = ema_valid_q[l] && (age_q[l] != AGE_W'(FRESH_CYCLES));
     assign current[l] = x_up[l] && fresh[l];
+    assign settled[l] = settle_q[l] == SETTLE_W'(SETTLE_EXCHANGES);
   end
 
   assign active_offset = link_offset_q[active];
@@ -127,7 +147,7 @@ module ftr_servo_link
   assign active_ema    = ema_q[active];
 
   // ===========================================================================
-  // Failover bias
+  // Link change bias
   // ===========================================================================
 
   // Both differences of the link averages are formed in halves, the low half from the value that
@@ -152,6 +172,7 @@ module ftr_servo_link
     active_held_q <= active;
   end
 
-  assign bias_candidate = {link_diff_high_q[active_held_q], link_diff_low_held_q[active_held_q]};
+  // average of the active link minus that of the other
+  assign active_lead = {link_diff_high_q[~active_held_q], link_diff_low_held_q[~active_held_q]};
 
 endmodule

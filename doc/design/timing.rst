@@ -166,10 +166,7 @@ Servo
 
 ftr_servo contains the update sequence, the PI and slew arithmetic and the outputs. Its submodule
 ftr_servo_link keeps the exchange average of each link, whether the link is fresh, and the difference
-of the two averages from which the failover bias is taken.
-The two modules replaced a single ftr_servo with the same registers and stages, so the ports behave
-as before, cycle for cycle. The equivalence checker proved the synthesized netlist of the split unit
-equal to the split RTL and to the former RTL (LINKS = 2).
+of the two averages from which the bias of a link change is taken.
 
 Offsets are signed 32.16 ticks, so one unit is 2^-16 tick (1.49 ps). A correction of one unit
 (2^-40 tick per cycle) moves the phase by 3 x 2^-13 units per exchange, so an error e is removed in
@@ -230,20 +227,32 @@ apply the software jump, and the servo re-evaluates after its hold-off.
 Holdover and failover
 ---------------------
 
-A link is current when it is up and has passed an exchange in the last 16 exchange periods. When the
-active link goes down the servo fails over to the other link if that link is current. If the filtered
-offset of the old link is also current (an exchange passed in the last 16 exchange periods), the bias
-is latched as the difference of the two filtered offsets, so the error seen by the loop does not move.
-The bias then ramps to zero by 3 x SLEW_LIMIT / 2^18 units per update (at least one unit), the phase
-rate of a correction of SLEW_LIMIT / 32. The track loop follows that ramp without unlocking, so the
-timestamp moves over to the new link without a step in phase or frequency. A difference of 2 ns takes
-about 60 exchanges with SLEW_LIMIT at 2^21.
+A link is current when it is up and has passed an exchange in the last 16 exchange periods. The
+average of a link restarts at every jump and in the cycle the link comes up, so offsets from before an
+outage never enter a bias, and a counter per link marks it settled after 8 exchanges since then. When
+the active link goes down the servo fails over to the other link if that link is current. The servo
+returns to PREFERRED_LINK when the active link is the other one and is still up, and the preferred link
+is current and settled. The return is checked in every idle cycle of the sequencer, so a write of
+PREFERRED_LINK takes effect in the same way. Before the first exchange (state FREE) the preferred link
+is taken as soon as it is current, with no bias and no event.
+
+A failover and a return take the same three steps of the sequencer. The first loads the lead of the
+active link's average over the other's and forms the low half of the bias minus that lead, the second
+forms the high half, and the third writes the bias, changes the active link and pulses the failover
+event. The exchange that arrives on the active link while a change is due is not taken. If the
+filtered offset of the old link is not current (no exchange passed in the last 16 exchange periods)
+the bias is cleared instead. The error seen by the loop therefore does not move. The bias then ramps
+to zero by 3 x SLEW_LIMIT / 2^18 units per update (at least one unit), the phase rate of a correction
+of SLEW_LIMIT / 32. The track loop follows that ramp without unlocking, so the timestamp moves over to
+the new link without a step in phase or frequency. A difference of 2 ns takes about 60 exchanges with
+SLEW_LIMIT at 2^21. Because a change adds to the bias that is still ramping, a return soon after a
+failover is as hitless as the failover.
 
 If the other link is not current the servo enters holdover. It leaves holdover when the active link
-returns, with no bias, or when the other link becomes current. In the second case the bias rule above
-applies, so after a holdover of more than 16 exchange periods no bias is latched. The measured offset
-is then removed by the loop with the acquire gains. A bias latched after a long holdover would keep the
-drift of the holdover as a permanent phase error.
+returns and has passed a new exchange, with no bias, or when the other link becomes current. In the
+second case the bias rule above applies, so after a holdover of more than 16 exchange periods no bias
+is latched. The measured offset is then removed by the loop with the acquire gains. A bias latched
+after a long holdover would keep the drift of the holdover as a permanent phase error.
 
 Settings and results
 --------------------
@@ -335,6 +344,15 @@ The tests are listed below.
    * - servo_holdover
      - Link 1 down. Link 0 drops, holdover holds the correction while the clock moves by 2 ppm.
        Link 1 comes up, failover without bias, lock again and no residual offset
+   * - servo_preferred_start
+     - Both links down at reset, link 1 preferred and 20 ns below link 0. Link 0 comes up four frames
+       first and the servo steps on it. Link 1 must be active within 34 exchanges, with one link
+       change, one step, no unlock, and no bend of the phase slope above 0.3 ns in the three
+       exchanges after the change
+   * - servo_preferred_return
+     - As servo_failover, then link 0 resumes and must be active again within 30 frame periods, and
+       then PREFERRED_LINK is written to 1 while both links are up. Three link changes, no step,
+       holdover or unlock, and the failover bounds on phase and correction throughout
    * - servo_resume
      - Preferred link down at start, frequency estimate off. Holdover and return of the same link,
        then servo disabled and enabled again, then a 10 ppm frequency step that must unlock. No

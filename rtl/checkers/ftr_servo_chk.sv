@@ -13,6 +13,8 @@ module ftr_servo_chk
     input servo_state_e                  state,
     input logic                          locked,
     input logic                          holdover,
+    input logic         [    LINK_W-1:0] active_link,
+    input logic                          failover,
     input logic                          jumped,
     input logic                          jump,
     input logic                          accepted,
@@ -33,6 +35,15 @@ module ftr_servo_chk
   end
 
   assign change = {correction[NCO_CORR_W-1], correction} - {previous_q[NCO_CORR_W-1], previous_q};
+
+  // active link of the previous cycle, and whether the servo was running then
+  logic [LINK_W-1:0] active_link_q;
+  logic              running_q;
+
+  always_ff @(posedge clk) begin
+    active_link_q <= active_link;
+    running_q     <= rst_n && enable && state != SERVO_FREE;
+  end
 
   // exchanges taken by the loop since the last jump
   always_ff @(posedge clk) begin
@@ -80,23 +91,30 @@ module ftr_servo_chk
   a_exchange1_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) exchange1 |=> !exchange1 [* 2]);
 
+  // Once the servo has taken an exchange, the active link changes only with the failover event.
+  a_link_change_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n) running_q && enable &&
+      state != SERVO_FREE && active_link != active_link_q |-> failover);
+
   a_step_hold_off :
   assert property (@(posedge clk) disable iff (!rst_n) jumped |-> clean_q == 5'(CLEAN_HOLD));
 
 endmodule
 
 bind ftr_servo ftr_servo_chk u_servo_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .enable    (cfg.servo.servo_enable),
-    .slew_limit(cfg.servo.slew_limit),
-    .state     (status.state),
-    .locked    (status.locked),
-    .holdover  (status.holdover),
-    .jumped    (status.jumped),
-    .jump      (ts.jump),
-    .accepted  (consume[active_q]),
-    .exchange0 (x_valid[0]),
-    .exchange1 (x_valid[1]),
-    .correction(nco.correction)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .enable     (cfg.servo.servo_enable),
+    .slew_limit (cfg.servo.slew_limit),
+    .state      (status.state),
+    .locked     (status.locked),
+    .holdover   (status.holdover),
+    .active_link(status.active_link),
+    .failover   (status.failover),
+    .jumped     (status.jumped),
+    .jump       (ts.jump),
+    .accepted   (consume[active_q]),
+    .exchange0  (x_valid[0]),
+    .exchange1  (x_valid[1]),
+    .correction (nco.correction)
 );

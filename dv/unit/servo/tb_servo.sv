@@ -224,11 +224,17 @@ module tb_servo;
   real    phase_error;
   longint exchange_count = 0;
   bit     trace = 1'b0;
+  real    phase_history[$];
+  longint switch_exchange[$];
 
   always @(posedge clk) begin
+    if (rst_n && status.failover) begin
+      switch_exchange.push_back(exchange_count);
+    end
     if (rst_n && (cycle % EXCHANGE_CYCLES) == 0) begin
       phase_error = error_ns(ts.now, server_units(true_time(real'(cycle))));
       exchange_count++;
+      phase_history.push_back(phase_error);
       if (trace) begin
         $display("exchange %0d phase %0.3f ns correction %0d state %0d", exchange_count,
                  phase_error, $signed(nco.correction), status.state);
@@ -319,6 +325,43 @@ module tb_servo;
     end
     mean = sum / count;
     rms  = $sqrt(sum_squares / count);
+  endtask
+
+  // The phase change per exchange over the four exchanges after each change of active link, against
+  // the change in the exchange before it. A switch without its bias bends the phase at once.
+  task automatic check_switch_phase();
+    foreach (switch_exchange[i]) begin
+      longint at;
+      real    earlier;
+      at = switch_exchange[i];
+      if (at < 2 || at + 3 > phase_history.size()) begin
+        fail($sformatf("link change at exchange %0d too close to an end of the run", at));
+        continue;
+      end
+      earlier = phase_history[at-1] - phase_history[at-2];
+      for (longint k = at; k < at + 3; k++) begin
+        real bend;
+        bend = (phase_history[k] - phase_history[k-1]) - earlier;
+        if ((bend < 0 ? -bend : bend) > PHASE_STEP_NS) begin
+          fail($sformatf("phase bent by %0.3f ns per exchange after the link change at exchange %0d",
+                         bend, at));
+        end
+      end
+    end
+  endtask
+
+  // waits up to a number of exchanges for the given active link
+  task automatic wait_active(int link, int limit, output int taken);
+    longint begin_at;
+    begin_at = exchange_count;
+    taken = -1;
+    while (exchange_count - begin_at < limit) begin
+      @(posedge clk);
+      if (status.active_link == LINK_W'(link)) begin
+        taken = int'(exchange_count - begin_at);
+        break;
+      end
+    end
   endtask
 
   // ===========================================================================
@@ -619,6 +662,102 @@ module tb_servo;
     if (rms > RMS_LIMIT_NS) fail($sformatf("RMS phase error %0.3f ns after the jumps", rms));
   endtask
 
+  // Link 1 preferred and both links down at reset. Link 0 comes up four frames first, the servo steps
+  // on it, and it returns to link 1 once link 1 has settled. Link 1 reads 20 ns below link 0.
+  localparam int RETURN_LIMIT = 30;
+
+  task automatic run_preferred_start();
+    int  taken;
+    real rms;
+    real mean;
+    real peak;
+    real change;
+
+    configure();
+    servo_cfg.preferred_link = 1'b1;
+    set_link(1, 30000.0, 30000.0, 40.0);
+    set_line(0, 1'b1);
+    start(1000.0);
+    wait_exchanges(4);
+    set_line(1, 1'b1);
+    watch_correction = 1'b1;
+    wait_active(1, RETURN_LIMIT + 4, taken);
+    $display("servo_preferred_start active link 1 after %0d exchanges with both lines up", taken);
+    if (taken < 0) begin
+      fail($sformatf("link 1 not active %0d exchanges after it came up", RETURN_LIMIT + 4));
+      return;
+    end
+    check_lock(taken);
+    if (taken < 0) return;
+    wait_exchanges(128);
+    measure(128, rms, mean, peak, change);
+    $display("servo_preferred_start locked: rms %0.3f ns, largest change %0.3f ns, steps %0d", rms,
+             change, servo_steps);
+    if (status.active_link != 1'b1) fail("active link left link 1");
+    if (failovers != 1) fail($sformatf("%0d link changes, expected one", failovers));
+    if (servo_steps != 1) fail($sformatf("%0d servo steps, expected one", servo_steps));
+    if (unlocks != 0) fail($sformatf("lock lost %0d times", unlocks));
+    if (change > PHASE_STEP_NS) fail($sformatf("phase moved %0.3f ns in one exchange", change));
+    check_switch_phase();
+  endtask
+
+  // Locked on link 0, the preferred link, with link 1 20 ns below it. Link 0 stops and the servo
+  // fails over to link 1. Link 0 resumes, and the servo returns to it within 30 frame periods.
+  // PREFERRED_LINK is then written to 1 while the servo runs. Every change is hitless.
+  task automatic run_preferred_return();
+    int  taken;
+    int  steps_before;
+    int  unlocks_before;
+    real rms;
+    real mean;
+    real peak;
+    real change;
+    real largest;
+
+    configure();
+    set_link(1, 30000.0, 30000.0, 40.0);
+    set_line(0, 1'b1);
+    set_line(1, 1'b1);
+    start(1000.0);
+    check_lock(taken);
+    if (taken < 0) return;
+    wait_exchanges(128);
+
+    steps_before     = servo_steps;
+    unlocks_before   = unlocks;
+    watch_correction = 1'b1;
+    set_line(0, 1'b0);
+    measure(32, rms, mean, peak, largest);
+    if (status.active_link != 1'b1 || failovers != 1) fail("no failover to link 1");
+
+    set_line(0, 1'b1);
+    wait_active(0, RETURN_LIMIT, taken);
+    $display("servo_preferred_return back on link 0 after %0d frame periods", taken);
+    if (taken < 0) fail($sformatf("link 0 not active %0d frame periods after it resumed",
+                                  RETURN_LIMIT));
+    measure(64, rms, mean, peak, change);
+    largest = (change > largest) ? change : largest;
+    if (status.active_link != 1'b0) fail("active link left link 0");
+    if (failovers != 2) fail($sformatf("%0d link changes, expected two", failovers));
+
+    // preference written while running, with both links up
+    servo_cfg.preferred_link = 1'b1;
+    measure(64, rms, mean, peak, change);
+    largest = (change > largest) ? change : largest;
+    $display("servo_preferred_return largest phase change %0.3f ns, correction change %0d",
+             largest, correction_change);
+    if (status.active_link != 1'b1) fail("servo did not take link 1 once it was preferred");
+    if (failovers != 3) fail($sformatf("%0d link changes, expected three", failovers));
+    if (servo_steps != steps_before) fail("servo stepped at a link change");
+    if (status.holdover) fail("holdover with a link up");
+    if (unlocks != unlocks_before) fail("lock lost at a link change");
+    if (largest > PHASE_STEP_NS) fail($sformatf("phase moved %0.3f ns in one exchange", largest));
+    if (correction_change > CORRECTION_STEP) begin
+      fail($sformatf("correction changed by %0d in one update", correction_change));
+    end
+    check_switch_phase();
+  endtask
+
   task automatic run_resume();
     int  taken;
     int  unlocks_before;
@@ -694,6 +833,8 @@ module tb_servo;
       "resume":         run_resume();
       "holdover_drift": run_holdover_drift();
       "jump_sweep":     run_jump_sweep();
+      "preferred_start": run_preferred_start();
+      "preferred_return": run_preferred_return();
       default:          fail($sformatf("unknown scenario %s", scenario));
     endcase
     if (errors == 0) $display("PASS %s", test_name);
