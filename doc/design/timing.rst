@@ -347,8 +347,9 @@ The tests are listed below.
    * - servo_preferred_start
      - Both links down at reset, link 1 preferred and 20 ns below link 0. Link 0 comes up four frames
        first and the servo steps on it. Link 1 must be active within 34 exchanges, with one link
-       change, one step, no unlock, and no bend of the phase slope above 0.3 ns in the three
-       exchanges after the change
+       change, one step and no unlock. The change comes during the frequency estimate, so the phase
+       at lock must lie within the bias ramp's reach of link 0 (plus 2 ns), and once locked the
+       phase change per exchange is bounded as in servo_failover
    * - servo_preferred_return
      - As servo_failover, then link 0 resumes and must be active again within 30 frame periods, and
        then PREFERRED_LINK is written to 1 while both links are up. Three link changes, no step,

@@ -666,8 +666,13 @@ module tb_servo;
   // on it, and it returns to link 1 once link 1 has settled. Link 1 reads 20 ns below link 0.
   localparam int RETURN_LIMIT = 30;
 
+  // bias ramp per update, 3 x SLEW_LIMIT / 2^18 units, per unit of SLEW_LIMIT
+  localparam real RAMP_UNITS = 3.0 / 262144.0;
+  localparam real LOCK_MARGIN_NS = 2.0;
+
   task automatic run_preferred_start();
     int  taken;
+    real reach;
     real rms;
     real mean;
     real peak;
@@ -689,6 +694,21 @@ module tb_servo;
     end
     check_lock(taken);
     if (taken < 0) return;
+    if (switch_exchange.size() != 1) begin
+      fail($sformatf("%0d link changes, expected one", switch_exchange.size()));
+      return;
+    end
+
+    // The switch comes during the frequency estimate, so its bias shows in where the loop locks.
+    // Link 0 is calibrated, and the timestamp may leave it for link 1 no faster than the bias
+    // ramps to zero.
+    reach = real'(exchange_count - switch_exchange[0]) * RAMP_UNITS * UNIT_NS *
+        real'(servo_cfg.slew_limit) + LOCK_MARGIN_NS;
+    $display("servo_preferred_start lock phase %0.3f ns, %0.3f ns reachable by the ramp",
+             phase_error, reach);
+    if ((phase_error < 0 ? -phase_error : phase_error) > reach) begin
+      fail($sformatf("phase %0.3f ns at lock, beyond the bias ramp", phase_error));
+    end
     wait_exchanges(128);
     measure(128, rms, mean, peak, change);
     $display("servo_preferred_start locked: rms %0.3f ns, largest change %0.3f ns, steps %0d", rms,
