@@ -195,7 +195,7 @@ Case files
 
 A case is a folder. Cases are committed under dv/tests/cases/, and the first line of each file names
 the script that wrote it, the reference model's make_case.py, dv/tb/hand_cases.py, dv/tb/stress_cases.py,
-dv/tb/probe_cases.py or dv/tb/fault_cases.py. The model can
+dv/tb/probe_cases.py, dv/tb/fault_cases.py or dv/tb/demod_cases.py. The model can
 also write cases under build/. Numbers are decimal unless the
 column says hex, and lines that start with # are comments.
 
@@ -1251,6 +1251,48 @@ Es/N0 = 40 dB (early_head and reset_one_cycle). Two tests need no case. The test
 
 The link cases assume no more of the return rule than that the servo is on the preferred link within
 60 exchange periods of both links being up and current, and that the change is hitless.
+
+Short grant and held preamble cases
+-----------------------------------
+
+dv/tb/demod_cases.py writes the cases below with the reference model's case builder. The preamble store
+keeps its reset contents, every channel runs at k = 1 with coefficient set 0, and no burst has a carrier
+offset. The expected soft symbols are the transmitted points. These cases write no model_symbols.txt
+and leave the preamble MER unchecked in fields.txt, because the float receiver takes the same start
+estimates as the block for such bursts, so they are held to the points and bounds of doc/interface.rst
+alone. cfo and power are checked as in the other model-built cases.
+
+The generator computes PROF_RANGING and PROF_START of the 64-symbol preamble from the formulas of
+doc/registers.rst (Ranging constants), with the combined pulse and its derivatives integrated from the
+root-raised-cosine spectrum and the reset taps of set 0. For the reset preamble the same code gives the
+reset RANGE_GAIN, RANGE_SLOPE and RANGE_OFFSET. PROF_GAINS keeps its reset value, which holds for ZCD at
+roll-off 0.25. The tests are listed below.
+
+.. list-table:: Short grant and held preamble tests
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Stimulus and check
+   * - top_short_grant_offsets
+     - Six channels carry eight grants each of 16, 18, 21, 24, 28 and 31 symbols, each burst the
+       grant's first symbols of the reset preamble, at Es/N0 = 40 dB. Burst n of channel c lies
+       (2n + 1)/16 + 3c/256 sample past a whole offset of -4 to 3 samples, so every true offset is a
+       multiple of 1/256 tick. Grants of 21 symbols or more use profile 0 at its reset values. At the
+       reset PEAK_THR a grant of 16 or 18 symbols correlates at 0.92 to 1.13 times the threshold and
+       the noise would decide found, so these grants use profile 1 at k = 1, which differs from profile
+       0 at reset only in PEAK_THR 0x60. The generator checks from the narrowed samples that every
+       burst clears its threshold by 4 percent or more. Every report must be found within 0.05 symbol
+       of the true offset, and the soft RMS of each burst must lie within B(N) with e0 = 0.05
+   * - top_held_pre64
+     - Profile 0 with PRE_OFFSET 401, PRE_LENGTH 64, ZCD and the reset loop and carrier gains.
+       PROF_RANGING is 0x01140FB5 and PROF_START 0xFDAE08B5 (S = 62.83, C = 0.269 sample, S0 =
+       34.82, C0 = -0.580 sample). Two channels carry four grants each of 64 to 72 symbols, noise-free,
+       with the first symbol of every burst centred 0.61 sample after a sample instant. Every report
+       must be found within 0.05 symbol, and every soft symbol must lie within 0.1 of its point
+   * - top_held_pre64_58db
+     - The stimulus of top_held_pre64 at Es/N0 = 58 dB with its own noise and carrier phases. The soft
+       RMS of each burst must lie within B(N) with e0 = 0.03 (0.0316 for N = 64 to 72)
 
 Soft symbols against the model
 ------------------------------
