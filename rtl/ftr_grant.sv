@@ -500,6 +500,7 @@ module ftr_grant
   logic   [      IDX_W-1:0] decided_stop;
   logic   [2*PDET_SYMS-1:0] decided_reference;
   logic                     decided_due;
+  logic                     decided_settled;
   logic   [     TICK_W-1:0] decided_open_tick;
   logic                     commit;
   logic                     commit_open;
@@ -535,6 +536,7 @@ module ftr_grant
       .out_stop       (decided_stop),
       .out_reference  (decided_reference),
       .out_due        (decided_due),
+      .out_settled    (decided_settled),
       .out_open_tick  (decided_open_tick)
   );
 
@@ -552,7 +554,7 @@ module ftr_grant
       .decide_channel       (decide_pick),
       .decided              (decided),
       .decided_channel      (decided_channel),
-      .decided_skip         (decided_entry.skip),
+      .decided_settled      (decided_settled),
       .decided_due          (decided_due),
       .decided_open_tick    (decided_open_tick),
       .jump                 (ts.jump),

@@ -21,7 +21,7 @@ module ftr_grant_convert
     input  logic              [    CH_W-1:0] decide_channel,
     input  logic                             decided,
     input  logic              [    CH_W-1:0] decided_channel,
-    input  logic                             decided_skip,
+    input  logic                             decided_settled,
     input  logic                             decided_due,
     input  logic              [  TICK_W-1:0] decided_open_tick,
     input  logic                             jump,
@@ -73,9 +73,9 @@ module ftr_grant_convert
   // every anchor, so it counts as a change on every channel.
   assign abort = stale[decided_channel] || jump
       || (anchor_change && anchor_change_channel == decided_channel);
-  // A window that is not yet due is deferred, and the entry keeps its conversion until the scan
-  // below finds its opening time reached.
-  assign defer = decided && !abort && !decided_skip && !decided_due;
+  // A decision that is not yet due is deferred, unless its outcome is already settled, and the
+  // entry keeps its conversion until the scan below finds its opening time reached.
+  assign defer = decided && !abort && !decided_settled && !decided_due;
   assign commit = decided && !abort && !defer;
 
   // ===========================================================================

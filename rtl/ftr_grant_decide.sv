@@ -38,6 +38,7 @@ module ftr_grant_decide
     output logic     [         IDX_W-1:0]            out_stop,
     output logic     [   2*PDET_SYMS-1:0]            out_reference,
     output logic                                     out_due,
+    output logic                                     out_settled,
     output logic     [        TICK_W-1:0]            out_open_tick
 );
 
@@ -400,8 +401,12 @@ module ftr_grant_decide
 
   assign open_wait = now - s5_open_tick;
 
+  // Outcomes that stand before the opening time. The window tests against the write index and the
+  // rate boundary are judged only at the opening, so any other decision made before it is deferred.
   always_ff @(posedge clk) begin
     out_due <= !open_wait[TICK_W-1];
+    out_settled <= s5_entry.grant.invalid || !s5_anchored || s5_entry.flags[FLAG_LATE]
+        || s5_entry.flags[FLAG_EARLY];
   end
 
 endmodule

@@ -44,9 +44,9 @@ profile snapshot took word 0 past seven columns, so the eighth column holds its 
 54 bits unused. The RAM has no write mask, so every write carries a whole word, and no field is
 updated by read-modify-write.
 
-At 32 channels ftr_grant alone has 86,772 cells, 20,047 flops and 40 RAM macros (32 of them the entry
-RAM), and meets the 2.604 ns clock at the slow corner with 7.6 ps to spare (make synth-unit-ftr_grant).
-Synthesis trades spare time for area, and a build for speed would leave about 713 ps. The worst path
+At 32 channels ftr_grant alone has 86,706 cells, 20,169 flops and 40 RAM macros (32 of them the entry
+RAM), and meets the 2.604 ns clock at the slow corner with 17.0 ps to spare (make synth-unit-ftr_grant).
+Synthesis trades spare time for area, and a build for speed would leave about 645 ps. The worst path
 runs from the channel register of rate stage 1 through the selected kept end plus jump_total into
 stage 2. The decision's ring distance, the worst path before its write index was registered a stage
 earlier, is no longer among the critical paths. Laid out alone on commit 2d7e7e0, the unit meets
@@ -336,14 +336,19 @@ halved rather than shifted by k - 1, to keep the deadline of an invalid grant wh
 defined. The deadline is written into the entry and the window in deadline time (below), and travels
 in every job.
 
-A decision that would open a window before its opening time, t_start - pre x 2^(k-1) - 256 ticks with
-pre in samples, is not committed. The channel is marked deferred with that time, keeps its conversion,
-and asks for no further decision until a scan of one channel per cycle finds now_q.tick at or past the
-time. The decision is then made again. A jump or an anchor change while the entry waits stales the
-conversion as above, so the window opens in the new time scale. The lead of 256 ticks covers the full
-calibration range (plus or minus 128 ticks) with the decision latency to spare. Skip outcomes are never
-deferred, so an early, late, unanchored or invalid grant is still reported at once. A window that
-is already open keeps its bounds across a jump.
+A decision made before the entry's opening time, t_start - pre x 2^(k-1) - 256 ticks with pre in
+samples, is committed only for a grant that is invalid, unanchored, or marked late or early by the
+rate stage. These outcomes are settled at the head of the window queue, so such a grant is still
+reported at once. Every other decision is deferred, whether it would open a window or skip the grant
+on a test against w or the boundary cut, because those tests apply when the window would open. Made
+earlier, the HORIZON test would count the channel latency and the 256-tick lead against the grant.
+The channel is marked deferred with the opening time, keeps its conversion, and asks for no further
+decision until a scan of one channel per cycle finds now_q.tick at or past the time. The decision is
+then made again with every test. A jump or an anchor change while the entry waits stales the
+conversion as above, so the window opens, or the grant is skipped, in the new time scale. The lead of
+256 ticks covers the full calibration range (plus or minus 128 ticks) with the decision latency to
+spare. The settled flag is registered from stage 5 beside the opening test, so the deferral lengthens
+no path of the decision. A window that is already open keeps its bounds across a jump.
 
 Deadline and detection records
 ------------------------------
@@ -493,6 +498,11 @@ read for a decision before its opening time. The unit tests are listed below.
      - Two grants whose window starts lie 100 ticks outside and inside the horizon when they are
        planned, and well inside it when they reach the head of the window queue. The outer one is
        reported early and the inner one opens its window (same testbench)
+   * - grant_horizon_latency
+     - Grants on an empty queue whose window starts lie 100 to 160 ticks inside HORIZON (800 to
+       1,200) at acceptance, with the write index 150 to 300 ticks behind the timestamp. Each
+       opens its window. A grant that is still beyond a HORIZON of 400 at its opening is reported
+       early (same testbench)
    * - grant_rate_notice
      - A grant with another coefficient set after an idle gap of 100,000 ticks, accepted 100 ticks
        before its start. Its boundary is NOTICE after the acceptance, inside its wide window, which

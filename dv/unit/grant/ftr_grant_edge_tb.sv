@@ -24,6 +24,7 @@ module ftr_grant_edge_tb;
   localparam int PROFILE_K1 = 0;
   localparam int PROFILE_K2 = 1;
   localparam int PROFILE_SET1 = 2;
+  localparam int WINDOW_SAMPLES = 2 * WINDOW_SYMS;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -73,10 +74,11 @@ module ftr_grant_edge_tb;
   // Timebase and ring models
   // ===========================================================================
 
-  // Time runs one tick per cycle, and every channel's sample index follows it with a fixed lag.
-  // The anchor puts sample t at tick t whatever the rate, so x = t_start.
+  // Time runs one tick per cycle, and every channel's sample index follows it with a lag, the
+  // channel latency. The anchor puts sample t at tick t whatever the rate, so x = t_start.
   logic [TICK_W-1:0] tick;
   logic [TICK_W-1:0] idle_skip;
+  int                sample_lag = SAMPLE_LAG;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -94,7 +96,7 @@ module ftr_grant_edge_tb;
 
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
-      level.write_index[c] = tick - IDX_W'(SAMPLE_LAG);
+      level.write_index[c] = tick - IDX_W'(sample_lag);
     end
   end
 
@@ -158,7 +160,7 @@ module ftr_grant_edge_tb;
   logic [    IDX_W-1:0] open_last;
   logic [    IDX_W-1:0] beyond;
 
-  assign beyond = level.write_index[0] - open_last;
+  assign beyond = level.write_index[open_channel] - open_last;
 
   always_ff @(posedge clk) begin
     win.det_valid <= 1'b0;
@@ -239,14 +241,15 @@ module ftr_grant_edge_tb;
 
   int errors = 0;
 
-  // One data grant on channel 0, lead ticks ahead of now
-  task automatic offer(input logic [15:0] tag, input int profile, input int lead);
+  // One data grant, lead ticks ahead of now
+  task automatic offer_on(input logic [15:0] tag, input int channel, input int profile,
+                          input int lead);
     grant_t grant;
     grant             = '0;
     grant.tag         = tag;
     grant.length      = 16'd64;
     grant.minislot    = (tick + TICK_W'(lead)) >> 6;
-    grant.channel     = '0;
+    grant.channel     = CHANNEL_FIELD_W'(channel);
     grant.grant_class = CLASS_DATA;
     grant.profile     = PROFILE_W'(profile);
     @(negedge clk);
@@ -254,6 +257,19 @@ module ftr_grant_edge_tb;
     s_tdata  = GRANT_TDATA_W'(grant);
     do @(negedge clk); while (!s_tready);
     s_tvalid = 1'b0;
+  endtask
+
+  task automatic offer(input logic [15:0] tag, input int profile, input int lead);
+    offer_on(tag, 0, profile, lead);
+  endtask
+
+  // A k = 1 grant whose window starts start_lead ticks ahead of ts_tick at its acceptance, one
+  // or two cycles after the offer
+  task automatic offer_start(input logic [15:0] tag, input int channel, input int start_lead);
+    int lead;
+    lead = start_lead + WINDOW_SAMPLES + 1;
+    while (((tick + TICK_W'(lead)) & TICK_W'(63)) != '0) @(negedge clk);
+    offer_on(tag, channel, PROFILE_K1, lead);
   endtask
 
   // Next job in grant order. flags 0 expects an opened window, any other value a grant reported
@@ -354,6 +370,32 @@ module ftr_grant_edge_tb;
     expect_no_switch();
   endtask
 
+  // Grants whose window starts lie 100 to 160 ticks inside the horizon at acceptance, on channels
+  // whose samples trail the timestamp by 150 to 300 ticks. At the head of the window queue, long
+  // before the opening, the latency and the opening lead put the first position beyond the
+  // horizon, but at the opening it lies about 264 + latency samples above the write index, so each
+  // grant opens its window. With a horizon of 400 the last grant is still beyond it at the
+  // opening and is reported early.
+  task automatic run_horizon_latency();
+    int lags[4] = '{150, 220, 260, 300};
+    int horizons[4] = '{800, 996, 900, 1200};
+    int insides[4] = '{100, 130, 120, 160};
+    for (int n = 0; n < 4; n++) begin
+      sample_lag = lags[n];
+      cfg.burst.horizon = 16'(horizons[n]);
+      offer_start(16'(16'h1200 + n), 2 * (n % 2), horizons[n] - insides[n]);
+      expect_job($sformatf("grant %0d ticks inside a horizon of %0d at latency %0d", insides[n],
+                           horizons[n], lags[n]), 16'(16'h1200 + n), '0);
+    end
+    cfg.burst.horizon = 16'd400;
+    offer_start(16'h1204, 0, 300);
+    expect_job("grant beyond the horizon at the opening", 16'h1204, FLAGS_W'(1 << FLAG_EARLY));
+    cfg.burst.horizon = 16'(HORIZON);
+    offer_start(16'h1205, 2, 1000);
+    expect_job("grant after the early one", 16'h1205, '0);
+    expect_no_switch();
+  endtask
+
   // Every grant of these cases runs at the profile in effect, so no switch is requested.
   task automatic expect_no_switch();
     if (rate_requests != 0) begin
@@ -381,6 +423,7 @@ module ftr_grant_edge_tb;
       "grant_early_rate": run_early_rate();
       "grant_late_rate":  run_late_rate();
       "grant_horizon_edge": run_horizon_edge();
+      "grant_horizon_latency": run_horizon_latency();
       default: begin
         $error("no test %s", test);
         errors++;
