@@ -177,7 +177,7 @@ module ftr_grant_chk
 
     a_job_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        job_valid[lane] && !job_ready[lane] |=> job_valid[lane] && $stable(
+        rst_n && job_valid[lane] && !job_ready[lane] |=> job_valid[lane] && $stable(
         job_desc[lane]
     ))
     else begin

@@ -97,14 +97,20 @@ module ftr_interp_chk
       back_valid_q |-> count[back_lc_q] <= length[back_lc_q]);
 
   for (genvar lc = 0; lc < LANE_CHANNELS; lc++) begin : g_channel
+    // A reset clears active but not count and length, and after a one-cycle reset $fell still
+    // compares with the sample taken at the reset edge, so that first cycle is left out.
     a_end_at_length :
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $fell(
         active[lc]
     ) |-> count[lc] == length[lc]);
 
-    // loop round trip bound
+    // Loop round trip bound. The reset edge is left out by rst_n in the antecedent, because
+    // disable iff sees the new value in the cycle that reset ends, and after a one-cycle reset
+    // that edge still samples the state from before the reset.
     a_round_trip :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && $rose(
         in_flight[lc]
     ) |-> ##[1:ISSUE_TO_WRITE_BACK_MAX] (loop_valid && loop_channel[LC_W:1] == LC_W'(lc)));
   end
@@ -153,13 +159,13 @@ module ftr_interp_chk
 
     a_bound_lower_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-        lower_valid[lc] && !choosing |=> lower_valid[lc] && $stable(
+        rst_n && lower_valid[lc] && !choosing |=> lower_valid[lc] && $stable(
         lower_index[lc]
     ));
 
     a_bound_upper_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-        upper_valid[lc] && !choosing |=> upper_valid[lc] && $stable(
+        rst_n && upper_valid[lc] && !choosing |=> upper_valid[lc] && $stable(
         upper_index[lc]
     ));
   end
@@ -180,7 +186,7 @@ module ftr_interp_chk
 
   a_ring_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ring_req_valid && !ring_req_ready |=> ring_req_valid && $stable(
+      rst_n && ring_req_valid && !ring_req_ready |=> ring_req_valid && $stable(
       ring_req_channel
   ) && $stable(
       ring_req_index

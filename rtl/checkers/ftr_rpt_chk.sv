@@ -105,8 +105,12 @@ module ftr_rpt_chk
   // Four pipeline cycles, plus one cycle for each held event of another channel.
   localparam int STATS_READ_CYCLES = CHANNELS + 3;
 
+  // The reset edge is left out by rst_n in the antecedent, because disable iff sees the new value
+  // in the cycle that reset ends, and after a one-cycle reset that edge still samples the state
+  // from before the reset.
   property p_stats_read_bound;
-    @(posedge clk) disable iff (!rst_n) stats_read_valid |-> ##[1:STATS_READ_CYCLES] stats_read_done;
+    @(posedge clk) disable iff (!rst_n)
+        rst_n && stats_read_valid |-> ##[1:STATS_READ_CYCLES] stats_read_done;
   endproperty
   a_stats_read_bound :
   assert property (p_stats_read_bound);
@@ -151,7 +155,7 @@ module ftr_rpt_chk
   assert property (p_report_from_summary);
 
   property p_valid_held;
-    @(posedge clk) disable iff (!rst_n) m_tvalid && !m_tready |=> m_tvalid && $stable(
+    @(posedge clk) disable iff (!rst_n) rst_n && m_tvalid && !m_tready |=> m_tvalid && $stable(
         m_tdata
     );
   endproperty
@@ -169,7 +173,7 @@ module ftr_rpt_chk
   // ===========================================================================
 
   property p_done_per_report;
-    @(posedge clk) disable iff (!rst_n) sent |=> done_valid;
+    @(posedge clk) disable iff (!rst_n) rst_n && sent |=> done_valid;
   endproperty
   a_done_per_report :
   assert property (p_done_per_report);

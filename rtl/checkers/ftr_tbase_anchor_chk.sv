@@ -47,9 +47,13 @@ module ftr_tbase_anchor_chk
     a_drop_pending :
     assert property (switch_dropped[c] |-> $past(switch_pending[c]) && !switch_pending[c]);
 
-    // A switch left behind by a jump is moved ahead of the timestamp.
+    // A switch left behind by a jump is moved ahead of the timestamp. The reset edge is left out by
+    // rst_n in the antecedent, because disable iff sees the new value in the cycle that reset
+    // ends, and after a one-cycle reset that edge still samples the state from before the reset.
     a_moved_ahead :
-    assert property (move_left[c] |=> $signed(pend_bound[c][FRAC_W+:TICK_W] - nco_tick) > 0);
+    assert property (rst_n && move_left[c] |=> $signed(
+        pend_bound[c][FRAC_W+:TICK_W] - nco_tick
+    ) > 0);
   end
 
   // ===========================================================================
@@ -59,7 +63,7 @@ module ftr_tbase_anchor_chk
   // A held slip stays held while its switch is met, and is added before the switch is installed.
   for (genvar c = 0; c < CHANNELS; c++) begin : g_carry
     a_carry_kept :
-    assert property (carry_held[c] && carry_met[c] |=> carry_held[c]);
+    assert property (rst_n && carry_held[c] && carry_met[c] |=> carry_held[c]);
   end
 
   a_carry_before_install :

@@ -58,15 +58,18 @@ module ftr_ted_chk
   // Stream handshakes
   // ===========================================================================
 
+  // The reset edge is left out by rst_n in the antecedent, because disable iff sees the new value
+  // in the cycle that reset ends, and after a one-cycle reset that edge still samples the state
+  // from before the reset.
   a_sym_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sym_valid && !sym_ready |=> sym_valid && $stable(
+      rst_n && sym_valid && !sym_ready |=> sym_valid && $stable(
       sym_symbol
   ));
 
   a_sum_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sum_valid && !sum_ready |=> sum_valid && $stable(
+      rst_n && sum_valid && !sum_ready |=> sum_valid && $stable(
       sum_summary
   ));
 
