@@ -461,7 +461,9 @@ read for a decision before its opening time. The unit tests are listed below.
      - Samples of one channel stop with 18 grants for it on the port. Every window closes at its
        deadline, its queue drains and another channel's grants get through
    * - grant_reset
-     - clk reset in mid-traffic, a grant in the first cycle after reset
+     - clk reset of 7 cycles in mid-traffic, a grant in the first cycle after reset
+   * - grant_reset_one
+     - grant_reset with a clk reset of one cycle
    * - grant_anchor
      - Anchor changes while the next entry waits, at delays covering the conversion and the decision in
        flight

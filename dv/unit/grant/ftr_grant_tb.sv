@@ -69,6 +69,7 @@ module ftr_grant_tb
   string report_name;
   int conv_latency;
   int ready_percent;
+  int reset_cycles;
   int errors = 0;
   longint cycle = 0;
   longint watchdog_cycles;
@@ -1494,7 +1495,7 @@ module ftr_grant_tb
     end
   endtask
 
-  // clk reset in mid-traffic, then a grant in the first cycle after reset
+  // clk reset in mid-traffic, of 7 cycles or of one, then a grant in the first cycle after reset
   task automatic run_reset();
     logic [31:0] slot;
     anchor_all(1);
@@ -1510,11 +1511,21 @@ module ftr_grant_tb
     @(posedge clk);
     rst_n <= 1'b0;
     @(posedge clk);
-    model_reset();
-    wait_cycles(4);
-    send_grant(5, 16'd500, slot_ahead(300), 40, 0, 0, 0, EXPECT_UNANCHORED);
-    wait_cycles(2);
-    rst_n <= 1'b1;
+    if (reset_cycles == 1) begin
+      // The grant is driven onto the port here as well, because the source would put it there
+      // only a cycle after the reset.
+      rst_n <= 1'b1;
+      model_reset();
+      send_grant(5, 16'd500, slot_ahead(300), 40, 0, 0, 0, EXPECT_UNANCHORED);
+      s_tvalid <= 1'b1;
+      s_tdata  <= grant_queue[0];
+    end else begin
+      model_reset();
+      wait_cycles(4);
+      send_grant(5, 16'd500, slot_ahead(300), 40, 0, 0, 0, EXPECT_UNANCHORED);
+      wait_cycles(2);
+      rst_n <= 1'b1;
+    end
     wait_cycles(4);
     if (first_accept != release_cycle) begin
       fail($sformatf(
@@ -1543,6 +1554,7 @@ module ftr_grant_tb
     if (!$value$plusargs("ready_percent=%d", ready_percent)) ready_percent = 70;
     if (!$value$plusargs("rate_latency=%d", rate_latency)) rate_latency = 6;
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 3_000_000;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 7;
     if (conv_latency < 1 || conv_latency > 8) begin
       $display("FAIL %s conversion latency %0d", report_name, conv_latency);
       $finish;
