@@ -463,7 +463,8 @@ read for a decision before its opening time. The unit tests are listed below.
    * - grant_reset
      - clk reset of 7 cycles in mid-traffic, a grant in the first cycle after reset
    * - grant_reset_one
-     - grant_reset with a clk reset of one cycle
+     - grant_reset with a clk reset of one cycle, at an edge at which a lane holds a job that is not
+       taken (lanes ready 30% of cycles)
    * - grant_anchor
      - Anchor changes while the next entry waits, at delays covering the conversion and the decision in
        flight

@@ -1508,8 +1508,23 @@ module ftr_grant_tb
       end
     end
     wait_ticks(64 * 2 + 300);
-    @(posedge clk);
-    rst_n <= 1'b0;
+    if (reset_cycles == 1) begin
+      // The one-cycle reset lands on an edge at which a lane holds a job that is not taken.
+      int held_wait = 0;
+      @(negedge clk);
+      while (!(job0.valid && !job0.ready) && !(job1.valid && !job1.ready)) begin
+        @(negedge clk);
+        held_wait++;
+        if (held_wait > 100_000) begin
+          fail("no lane held a job for the one-cycle reset");
+          break;
+        end
+      end
+      rst_n = 1'b0;
+    end else begin
+      @(posedge clk);
+      rst_n <= 1'b0;
+    end
     @(posedge clk);
     if (reset_cycles == 1) begin
       // The grant is driven onto the port here as well, because the source would put it there
