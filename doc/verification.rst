@@ -555,7 +555,10 @@ and one burst carries BPSK data. SYNC_SHIFT is 5 in every case.
        -23.5 symbols at 0.85. Expected found and collision, the offset of the stronger burst
    * - reset_mid
      - Channel 0 at k = 1 with two grants queued. A 24-cycle clk reset drops them. A grant offered in the
-       first cycle after the reset is reported unanchored with no symbols. A later grant is found
+       first cycle after the reset is reported unanchored with no symbols. A later grant is found. The
+       channelizer raises no sync from the reset until the registers have been written again and the
+       jump back onto the case timeline has been answered, with a margin, so the channel is anchored
+       again in the case's time scale and SYNC_SLIP stays 0
    * - rate_switch
      - Channel 0 with three grants: k = 1 (set 0), k = 2 (set 1) 8 symbols after the first burst's last
        granted symbol, and k = 1 again 16 symbols after the second. The channelizer changes rate at the
@@ -969,7 +972,8 @@ grants cannot bring it inside. Unanchored grants go to a channel that gets no sa
        three grants of each channel queued or in their windows, and a 24-cycle clk reset comes
        15,000 cycles later (moved past any sync beat of channel 0). A grant in the first cycle after
        the reset is reported unanchored, the queued grants are dropped, and the grants offered
-       80,000 cycles after the reset are compared in full
+       80,000 cycles after the reset are compared in full. Sync is held after the reset as in
+       reset_mid
    * - stress_reset_full
      - Channels 0 (k = 1) and 1 (k = 2) with random traffic. Channel 0 is offered 19 grants at once
        6,000 cycles before a 24-cycle clk reset, so 16 are queued and the 17th holds s_grant_tready
@@ -980,13 +984,13 @@ grants cannot bring it inside. Unanchored grants go to a channel that gets no sa
        set 0. Grants offered 130,000 cycles after the reset are compared in full. They are offered
        250 samples ahead, which leaves the notice of a coefficient set change before their windows.
        The first of them with another set has a boundary at or before its window start, which its
-       first symbols can read across
+       first symbols can read across. Sync is held after the reset as in reset_mid
    * - reset_coef_boundary
      - Channel 0 at k = 1 with an unanchored grant in the first cycle after a clk reset, then two
        grants of coefficient set 1 once the registers are written again. The unanchored grant gives
        the channel set 0, so the first set-1 grant has a boundary at or before its window start and
        is expected with its first symbols zero and with truncated, boundary and out of window set.
-       Channel 1 keeps set 0
+       Channel 1 keeps set 0. Sync is held after the reset as in reset_mid
    * - unanchored_coef_overlap
      - Channels 0 and 1 at k = 1 with SYNC_SHIFT 10. Channel 0 is offered a grant at case cycle
        5,000, before its first sync beat, which is reported unanchored. Its minislot lies after the

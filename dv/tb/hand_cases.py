@@ -26,6 +26,7 @@ from ftr_model import rrc as model_rrc  # noqa: E402
 import check_case  # noqa: E402
 import load_cases  # noqa: E402
 import make_case  # noqa: E402
+import stress_cases  # noqa: E402
 
 # =============================================================================
 # Block constants
@@ -209,6 +210,7 @@ class Case:
         self.symbol_values = True
         self.coefficient_gains = {}
         self.verify = None
+        self.hold_reset_syncs = False
 
     def cycle_of(self, ticks):
         return math.ceil((ticks - self.ts_start) * CYCLES_PER_TICK)
@@ -549,6 +551,15 @@ def write_case(case, root):
             sync = instant % sync_period == 0 or rate_start
             beats[cycle] = (channel.number, int(value.real), int(value.imag), int(sync))
 
+    # No sync beat between the clk reset and the jump back onto the case timeline
+    if case.hold_reset_syncs:
+        reset_cycle = case.keys["reset_cycle"]
+        end = stress_cases.sync_hold_end(reset_cycle, case.keys["reset_length"],
+                                         len(registers(case)))
+        for cycle, beat in beats.items():
+            if reset_cycle <= cycle < end:
+                beats[cycle] = beat[:3] + (0,)
+
     with open(os.path.join(folder, "case.txt"), "w") as out:
         out.write(header)
         out.write(f"channels {len(case.channels)}\nseed {case.seed}\nesn0_db 99\n")
@@ -750,6 +761,7 @@ def reset_mid_traffic():
     reset_length = 24
     after = reset_cycle + reset_length
     case.keys.update(reset_cycle=reset_cycle, reset_length=reset_length)
+    case.hold_reset_syncs = True
 
     # Offered in the first cycle after the reset, before any sync beat
     unanchored = Burst(tag=3, length=64, arrivals=[], flags=UNANCHORED, grant_cycle=after)

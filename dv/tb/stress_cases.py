@@ -642,6 +642,39 @@ RESET_QUIET = 12_000
 RESET_RESUME = 80_000
 RESET_END_CYCLE = 330_000
 
+# The testbench writes every register again after a clk reset and then jumps
+# the timestamp back onto the case timeline. A sync beat before that jump
+# would anchor the channel in the restarted scale, and the jump would carry
+# the anchor off the sync grid and count a slip, so the channelizer keeps
+# sync low from the reset until the jump has been answered, plus a margin.
+# Each transfer is given twice the answer time of 7 pclk plus 15 clk cycles,
+# and the first also the bridge recovery of 24 pclk plus 24 clk cycles.
+PCLK_CYCLES = 4
+TRANSFER_CYCLES = 2 * (7 * PCLK_CYCLES + 15)
+RECOVERY_CYCLES = 24 * PCLK_CYCLES + 24
+JUMP_TRANSFERS = 4
+SYNC_HOLD_MARGIN = 1000
+
+
+def sync_hold_end(reset_cycle, reset_length, writes):
+    """Case cycle from which the channelizer raises sync again after a clk reset."""
+    transfers = writes + JUMP_TRANSFERS
+    return (reset_cycle + reset_length + RECOVERY_CYCLES + transfers * TRANSFER_CYCLES
+            + SYNC_HOLD_MARGIN)
+
+
+def hold_syncs(beats, reset_cycle, end):
+    """Beats with sync cleared from the clk reset until the given case cycle."""
+    return [(c, ch, i, q, 0 if reset_cycle <= c < end else s) for c, ch, i, q, s in beats]
+
+
+def hold_reset_syncs(built):
+    reset_cycle = built.keys["reset_cycle"]
+    writes = sum(1 for line in built.regs.text("").splitlines()
+                 if line and not line.startswith("#"))
+    end = sync_hold_end(reset_cycle, built.keys["reset_length"], writes)
+    built.beats = hold_syncs(built.beats, reset_cycle, end)
+
 
 def stress_reset():
     """clk reset while grants of four channels are queued or in their windows and both
@@ -1325,6 +1358,8 @@ def main():
     options = parser.parse_args()
     for name in options.names:
         built = CASES[name]()
+        if "reset_cycle" in built.keys:
+            hold_reset_syncs(built)
         folder = os.path.join(options.out, name)
         built.write(folder)
         make_case.write_model_soft(built, folder)
