@@ -287,6 +287,8 @@ def write_hand(case, root):
 
 
 def write_model(built, folder):
+    if "reset_cycle" in built.keys:
+        stress_cases.hold_reset_syncs(built)
     built.write(folder)
     make_case.write_model_soft(built, folder)
     stress_cases.write_events(built, folder)
