@@ -184,9 +184,10 @@ signed 32.16 amount in one cycle. Jumps are made only by the servo's step thresh
 command (register JUMP_CMD).
 
 sym_strobe[c] is high for one cycle in each cycle in which the timestamp crosses a multiple of 2^k ticks,
-where k is the rate in effect on channel c. minislot_strobe[c] is high in each cycle in which it crosses a
+where k is the rate in effect on channel c. A channel without a rate has no symbol strobe.
+minislot_strobe[c] is high in each cycle in which it crosses a
 multiple of 2^(6+M) ticks, where M is the channel's MINISLOT_SHIFT field. A crossing made by a jump does
-not pulse the strobes.
+not pulse the strobes. No strobe pulses in the cycle in which a jump is applied.
 
 Timing links
 ============
@@ -248,7 +249,8 @@ transmission.
      - CRC-32 over type to tod
 
 The client frame is sent by the block once every 6,144 clk cycles (16 us) on each enabled link, with a
-sequence number that increases by one per frame and wraps at 2^16.
+sequence number that increases by one per frame and wraps at 2^16. A disabled link holds link_tx_bit at
+0 and restarts its sequence number at 0 when enabled.
 
 .. list-table:: Client frame (type 0x02, 96 bits)
    :header-rows: 1
@@ -352,7 +354,7 @@ presented when the timestamp is T, the boundary B is the multiple of 2^S nearest
 channel's channelizer latency, 16.8 ticks). If the channel has a valid anchor and idx(B) equals n, nothing
 changes. Otherwise the anchor becomes (n, B, k) and, if it was valid, a sync slip is counted. An anchor
 is valid from the first sync beat after a clk reset until the next clk reset. A jump of J adds J to every
-anchor's B in the same cycle.
+anchor's B in the same cycle. Before a channel has a rate, a sync beat sets its anchor and counts no slip.
 
 A sync beat whose index is the first new-rate sample n_R of a pending rate boundary, or of the last
 installed one, changes nothing and counts no slip. That sample lies on the boundary, which need not be
@@ -448,12 +450,15 @@ Search window
 
 The search window is the half-open range of preamble start instants [x - pre, x + post) in samples.
 For data and periodic ranging pre and post are the profile's WINDOW_PRE and WINDOW_POST in symbols,
-times 2. For initial ranging they are W samples each, so the window is W symbols wide and centred on
+times 2. A data window with WINDOW_PRE and WINDOW_POST zero has no position. Its burst is demodulated
+at x with found clear and no energy set. For initial ranging they are W samples each, so the window is W symbols wide and centred on
 x. The correlator searches the positions [ceil(x - pre) + 8, ceil(x + post) + 8) in filtered-sample
 indices, because the matched filter delays the preamble by 8 samples.
 
 Windows of one channel must not overlap. A window that would overlap its predecessor's is started at
-the predecessor's window end. A window must also not reach back across the last rate boundary
+the predecessor's window end. A window that this leaves without a position is opened empty, and its
+burst is demodulated at x with found clear and no energy set.
+A window must also not reach back across the last rate boundary
 installed on its channel before it opens, whose first new-rate sample has the index n_R (section `Rate
 changes`_). A boundary still pending when a window opens does not bound it. Positions below
 n_R + 8 are not searched, so the first position is raised to n_R + 8 where it lies below. A grant whose
@@ -492,13 +497,19 @@ once, in order, with no symbols, in these cases:
        window would open, which for a grant with a rate boundary is after its own switch is installed
      - early
 
-Where several cases apply, the flag of the first one in the table is reported. A grant is taken for
+The write index of a channel is the count of its samples written to its ring. It trails the sample
+port by the samples of the channel taken in the last 14 cycles, which is at most one sample at the
+channel's rate.
+
+Where several cases apply, the flag of the first one in the table is reported. A flag from rate
+planning and the cases found at the head are taken together in this order. A grant is taken for
 rate planning after its acceptance, after the earlier grants of its channel, and after the
 installation of a rate switch pending on its channel (boundary plus LATENCY_c plus 4 ticks). This
 happens within 64 ticks of the latest of these events, so the outcome of a grant whose earliest window
 start or rate boundary lies within 64 ticks of a limit tested at rate planning is free. A grant that
 is late or early when taken for rate planning is reported with that flag when it reaches the head of
-the window queue, even if its window has come within reach by then.
+the window queue, even if its window has come within reach by then. A grant reported at once leaves in
+its channel's report order, with no latency bound of its own.
 
 Deadline
 --------
@@ -651,7 +662,8 @@ the limit toward the larger neighbour (4095 when m(p+1) > m(p-1), -4096 when m(p
 when the neighbours are equal. A best position at a window edge has a refinement of zero.
 
 The burst then emits exactly length symbols on m_sym, in order, the first with first set and the last
-with tlast set. Symbols of different channels interleave. A symbol whose samples were overwritten in the
+with tlast set. Symbols of different channels interleave. Bursts of one channel do not interleave on
+m_sym. A symbol whose samples were overwritten in the
 ring before they were read, or had not arrived when the demodulator reached it after the deadline
 (section `Deadline`_), is emitted as zero and the report has truncated set. Symbols are corrected in timing and carrier phase and scaled to the unit constellation in
 Q2.13 (8192 is 1.0, so a QPSK point lies at (+-5793, +-5793)).
@@ -756,7 +768,8 @@ Each report is one 128-bit beat.
        saturated
    * - 111:96
      - mer
-     - Preamble MER in 1/256 dB, saturated to 0 and 65535
+     - Preamble MER in 1/256 dB, 10 log10(N / E) saturated to 0 and 65535, with E the sum of
+       abs(y - c)^2 over the N counted preamble symbols on the unit constellation (see below)
    * - 127:112
      - 
      - Zero
@@ -804,6 +817,12 @@ Each report is one 128-bit beat.
    * - 15:11
      - 
      - Zero
+
+The counted preamble symbols of a burst are its first L' = min(PRE_LENGTH, length) symbols, less any
+emitted as zero. c is the known preamble symbol and y the symbol's on-time interpolant, the cubic
+interpolant of the filtered samples at the symbol's instant, derotated and scaled by the carrier
+phase, frequency and gain estimated from the first M preamble symbols (section `Symbols at a rate
+boundary`_). From symbol M on, a preamble's derotation is also tracked against its known symbols.
 
 The offset is the arrival minus the expected position. With a the estimated sample index of the first
 preamble symbol's centre (32.13), offset = ((a - x) << (k - 1)) >>> 5 in 1/256 tick, saturated to signed
@@ -873,8 +892,8 @@ match exactly. The other fields must lie within these bounds.
      - within 0.05 symbol of the true offset
    * - offset, 2,000 bursts at Es/N0 = 10 dB, roll-off 0.25, 32-symbol preamble
      - RMS error at most 0.025 symbol and at most 1.25 times the model's RMS error
-   * - cfo, Es/N0 of 20 dB or more
-     - within 2^-10 cycles per symbol
+   * - cfo, Es/N0 of 20 dB or more, 32 or more preamble symbols sent
+     - within 2^-10 cycles per symbol (a burst that sends fewer preamble symbols has no cfo bound)
    * - power
      - within 0.5 dB of the model
    * - mer, model MER from 10 to 30 dB
@@ -994,7 +1013,8 @@ Resets of one domain
 A clk reset clears every clk-domain state and every queued grant without reports. During it
 s_sample_tready and s_grant_tready are low, every output valid is low and link_tx_bit is held at 0.
 After it the timestamp restarts at zero, every anchor is invalid, and the registers hold their reset
-values.
+values. ts_tick and ts_frac read zero for the first three cycles after a clk reset and then advance by
+2/75 tick per cycle.
 
 An APB transfer that meets a clk reset has one of the outcomes below, and its answer tells software
 whether it took effect. The clk side sees the reset at the first clk edge with rst_n low.
@@ -1062,7 +1082,8 @@ Where requests can meet on one resource the outcome is fixed as follows.
        the window with the anchors. A window already open keeps its sample positions
    * - Software jump and servo step in one cycle
      - The software jump is applied and the servo step is dropped. The servo judges the offset again
-       after the 16-exchange hold-off that follows every jump
+       after the 16-exchange hold-off that follows every jump. A servo step that falls due within two
+       cycles after a software jump may be applied or dropped
    * - Profile, coefficient or preamble write while a grant using it is queued or in flight
      - Grants past the head of the window queue keep their snapshot, which holds the first 32 preamble
        symbols (section `Registers`_). The coefficient set of a channel changes only at a rate boundary

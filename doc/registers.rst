@@ -250,6 +250,10 @@ The fields of STATUS are listed below.
 The jump amount is added to the timestamp and to every channel anchor in one cycle, a few cycles after
 the write of JUMP_CMD. Writing JUMP_LO and JUMP_HI does nothing by itself.
 
+OFFSET and DELAY are those of the last exchange of the active link that passed the minimum filter,
+whether or not the servo took it. They also follow the exchanges of PREFERRED_LINK while SERVO_ENABLE
+is clear, and are undefined until the first such exchange after a clk reset.
+
 Interrupts
 ==========
 
@@ -427,7 +431,7 @@ Link l occupies 0x0200 + 0x20 x l. Its registers are listed below. Counters are 
      - LINK_FRAMES
      - RO
      - 0x00000000
-     - Good server frames, bits 15:0
+     - Good frames of either type, bits 15:0
    * - 0x10
      - LINK_CRC_ERRORS
      - RO
@@ -478,7 +482,8 @@ Channel c occupies 0x0400 + 0x10 x c. Its registers are listed below.
      - CALIBRATION, signed receive-path calibration in 1/256 tick, bits 15:0
 
 LATENCY is used at the next sync beat of the channel. CALIBRATION and MINISLOT_SHIFT are used at the
-next conversion of a grant, so they are written before the channel's grants are queued.
+next conversion of a grant, so they are written before the channel's grants are queued. ENABLE is
+stored and has no effect.
 
 Profiles
 ========
@@ -616,7 +621,10 @@ estimator, so the sums over n end at L - 2.
      - unsigned 16-bit
      - round(2^15 x sqrt(2) / (-sigma)), where sigma is the slope at zero offset of the mean error of
        the profile's detector against the timing offset in samples, for random QPSK symbols with
-       interpolants normalized to +-1 on each axis. sigma is negative for every detector
+       interpolants normalized to +-1 on each axis. sigma is taken with the block's Farrow
+       interpolants and derivative filter on the combined pulse, and is negative for every detector.
+       At roll-off 0.25 with coefficient set 0 the values are 19,036 (ZCD), 38,072 (MZCD), 19,034
+       (ELD), 39,361 (MELD) and 24,742 (MMD)
    * - RANGE_GAIN
      - unsigned 16-bit
      - round(2^15 / (1.25 x sqrt(2) x (-kappa))), where kappa = p''(0) / p(0) in 1/sample^2

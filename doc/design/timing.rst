@@ -47,7 +47,8 @@ frame. Server frames start on bit slots, so their spacing jitters by up to a bit
 is therefore counted 768 cycles late. Each further 6,144 cycles without a good server frame counts one
 missing period while the link is up, and the link goes down after DOWN_FRAMES of them (a value of 0
 acts as 1). A CRC or framing error also clears the run of good frames. With ENABLE clear the deframer
-stays idle, the link is down and the framer sends idle fill. The signals of ftr_frame_if are listed
+stays idle, the link is down and the framer holds tx_bit at 0. It restarts with the sequence number
+at 0 when ENABLE is set again. The signals of ftr_frame_if are listed
 below.
 
 .. list-table:: ftr_frame_if signals
