@@ -4,7 +4,7 @@ Fafe-TR Layout
 
 .. sectnum::
 
-Fafe-TR is laid out unit by unit on ASAP7, because the full block (821,063 cells in ``make synth``)
+Fafe-TR is laid out unit by unit on ASAP7, because the full block (935,253 cells in ``make synth`` on ec615e4)
 is far past the 40,000 cells that one layout takes. Each of the 12 units is synthesized alone, and
 its netlist is placed, given a clock tree and routed by the router under the stock OpenROAD flow,
 all from one configuration (syn/layout/config.mk) and the unit constraints (syn/ftr_unit.sdc). Each

@@ -181,8 +181,9 @@ listed below.
    * - stages/
      - the design after each inner step of synthesis, with hints for the equivalence check
 
-The unit figures below were measured by ``make synth-units`` on commit 75cff0b, the release
-revision. Areas are in um^2 and times in ps.
+The unit figures below were measured by ``make synth-units`` on commit 75cff0b. On ec615e4, the
+release revision, every unit meets the clock, the tightest by +0.3 ps (ftr_tbase) and +0.5 ps
+(ftr_carrier). Areas are in um^2 and times in ps.
 
 .. list-table:: Units alone (make synth-units)
    :header-rows: 1
@@ -300,31 +301,38 @@ and its data-aided tracking of long held preambles, the start-pass ranging word 
 ftr_servo. Commit 2d24752 adds the carrier and ted splits, the grant rate marks and boundary fixes,
 the timebase's pending boundaries and the deadlines kept across a jump, and the W-sample
 initial-ranging window. Commit 441fd8a builds the one-read one-write arrays from two banks of
-single-port macros. Commit 75cff0b, the release revision, adds the restated rate rules and the
-split timebase and grant units. The figures of the four are listed below.
+single-port macros. Commit 75cff0b adds the restated rate rules and the
+split timebase and grant units. Commit ec615e4, the release revision, adds the zeroing of symbols
+across a rate boundary with the interpolator's limits per job, the registered grant beat and write
+index, and the timebase's handling of sync slips at a rate switch. The figures of the five are listed
+below.
 
 .. list-table:: Full block (make synth)
    :header-rows: 1
-   :widths: 24 19 19 19 19
+   :widths: 20 16 16 16 16 16
 
    * - Item
      - ed3b443
      - 2d24752
      - 441fd8a
      - 75cff0b
+     - ec615e4
    * - Cells
      - 829,159
      - 851,439
      - 857,297
      - 908,255
+     - 935,253
    * - Flip-flops
      - 205,540
      - 205,927
      - 207,114
      - 217,851
+     - not given
    * - RAM macros
      - 211
      - 211
+     - 238
      - 238
      - 238
    * - Area (um^2)
@@ -332,15 +340,18 @@ split timebase and grant units. The figures of the four are listed below.
      - 258,222
      - 292,116
      - 299,565
+     - not given
    * - Slack before layout (ps)
      - +5.8
      - -2.4
      - +5.2
      - +8.2
+     - +4.9
    * - Slack in a build for speed (ps)
      - 710
      - not given
      - 711
+     - not given
      - not given
    * - Worst path
      - g_lane[0].u_carrier.u_start.u_first_slope.angle_q[77] to
@@ -349,6 +360,7 @@ split timebase and grant units. The figures of the four are listed below.
      - u_tbase.rate_jumped[5] to u_tbase.pend_bound[526]
      - g_lane[1].u_interp.issue_lc_q[3] to
        g_lane[1].u_interp.farrow_in_token[22]
+     - not given
 
 The slack is that of the estimate before layout. The block has not been placed and routed, so no
 figure after layout is given. Commit 2d24752 missed the clock by 2.4 ps, and pend_index[575] by
