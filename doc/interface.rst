@@ -451,7 +451,8 @@ Search window
 The search window is the half-open range of preamble start instants [x - pre, x + post) in samples.
 For data and periodic ranging pre and post are the profile's WINDOW_PRE and WINDOW_POST in symbols,
 times 2. A data window with WINDOW_PRE and WINDOW_POST zero has no position. Its burst is demodulated
-at x with found clear and no energy set. For initial ranging they are W samples each, so the window is W symbols wide and centred on
+at x with found clear and no energy set.
+For initial ranging they are W samples each, so the window is W symbols wide and centred on
 x. The correlator searches the positions [ceil(x - pre) + 8, ceil(x + post) + 8) in filtered-sample
 indices, because the matched filter delays the preamble by 8 samples.
 
@@ -857,7 +858,10 @@ grant rate and symbol load of 8-symbol guards and includes back-to-back grants.
      - the later of the window's close plus T_close and 150 x 2^(k-1) + 170 cycles after the burst's
        last sample, because the last symbol needs ring samples up to four samples past it
    * - Initial ranging, and any grant shorter than PRE_LENGTH
-     - the later of the window's close plus T_close and the bound of the two rows above for its k
+     - the later of the window's close plus T_close and the bound of the two rows above for its k,
+       except that a grant shorter than PRE_LENGTH at k >= 3 has 187.5 x 2^(k-1) + 170 cycles after
+       the burst's last sample, because its last symbol is a preamble symbol whose read span runs to
+       five samples past it
 
 T_close is computed from the grant and its lane as follows:
 
@@ -881,7 +885,8 @@ Verification bounds
 -------------------
 
 The reference model and the RTL are compared as follows. Counts, order per channel, tags and flags must
-match exactly. The other fields must lie within these bounds.
+match exactly. The other fields must lie within these bounds, for bursts of 500 to 7,000 RMS per axis
+at the sample port.
 
 .. list-table:: Bounds on report and symbol values
    :header-rows: 1

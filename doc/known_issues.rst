@@ -45,16 +45,38 @@ Missed targets
    * - Report within 512 cycles of the burst's last sample
      - Met at full load: load_aligned (make test) reports every burst within 378 cycles of its last
        sample (134 cycles to spare, 160 before the second carrier estimate). Counted as 512 cycles
-       after the last sample it is missed by grants of 48 symbols or less on a loaded lane (up to
-       2,310 cycles, latency_lane_33_w8), by 64-symbol grants at plus or minus 8 on a loaded lane (706
-       cycles, latency_lane_64_w8) and on one channel by 33-symbol grants and by 40-symbol grants at
-       plus or minus 8 (up to 1,114 cycles, latency_one_33_w8). 40-symbol grants at plus or minus 4
-       on one channel stay 4 cycles inside it (latency_one_40_w4). These shapes meet the report
-       latency table of the specification, which allows for the window's close. Every burst reads
+       after the last sample it is missed at k = 1 by the shapes below, given with their worst
+       latency after the burst's last sample over arrivals swept across the window in quarter-sample
+       steps. On one channel these are 33-symbol grants at plus or minus 4 and 8 symbols (954 and
+       1,554 cycles), 40-symbol grants (583 and 1,183 cycles) and 48-symbol grants at plus or minus 8
+       (759 cycles). On a lane of 16 channels with equal arrivals they are 33-symbol grants (1,869
+       and 2,469 cycles), 40-symbol grants (1,507 and 2,107 cycles), 48-symbol grants (1,083 and
+       1,683 cycles) and 64-symbol grants at plus or minus 8 (835 cycles). 48-symbol grants at plus
+       or minus 4 on one channel, 64-symbol grants at plus or minus 4 and 256-symbol grants stay
+       within it (183 cycles on one channel, 306 on a lane). The worst case is a burst in the first
+       two samples of its window, which waits longest for the window's close. Every shape meets the
+       report latency table of the specification, which allows for that close, by 12 cycles at the
+       least. The sweeps were run with the shapes of the latency cases of dv/tb/load_cases.py and
+       are not part of make test, whose latency_one_* and latency_lane_* cases place arrivals at
+       random within plus or minus W - 1.5 symbols. Every burst reads
        its preamble from the ring twice, in its start pass at t0 and for its held preamble at t0 +
        e0, and the second reading also gives the second carrier estimate. At k >= 3 the last symbol needs ring samples up
-       to four samples past the burst's last sample, 600 cycles at k = 3, so the bound can't be met
-       there at any issue rate
+       to four samples past the burst's last sample, 600 cycles at k = 3, and up to five (750 cycles)
+       in a grant shorter than PRE_LENGTH, whose last symbol is a preamble symbol, so the bound can't
+       be met there at any issue rate
+   * - Report latency of grants shorter than PRE_LENGTH at k >= 3
+     - On one channel, with windows of plus or minus 4 symbols, grants of 36 to 60 symbols and
+       PRE_LENGTH 48 and 64, the report left four or five sample periods plus 70 cycles after the
+       burst's last sample (670 or 820 cycles at k = 3, 1,270 or 1,570 at k = 4, 2,470 at k = 5 and
+       4,870 at k = 6 at the positions run), within the specification's 187.5 x 2^(k-1) + 170
+       cycles. A burst at the window's last position, reported with out of window set, took six
+       sample periods plus 70 cycles (970 cycles at k = 3, 1,870 at k = 4, 3,670 at k = 5 and 7,270
+       at k = 6), one sample period past that bound. 36-symbol grants with PRE_LENGTH 64 that
+       arrived early in their window missed the window's close plus T_close by 1 cycle at k = 3 and
+       4. Grants of 40 and 64 symbols with PRE_LENGTH 32 stayed within their four-sample bound at
+       every position run, with up to four sample periods plus 70 cycles at the window's last
+       position.
+       These runs were made outside make test, which has no latency case at k >= 3
 
 Surviving mutants
 =================
@@ -228,6 +250,14 @@ Not built or not run
        cores, against an estimate of about 19 minutes from the CPU time of its jobs (README, Building
        and testing). The top-level runs under Verilator cost about 150 us of CPU a cycle whatever the
        traffic, so the long, mostly idle cases dominate coverage
+   * - Input level at the ends of the specified range
+     - The value bounds hold for bursts of 500 to 7,000 RMS per axis (doc/interface.rst, Verification
+       bounds), but the top-level cases send their bursts at or near 4,096 RMS per axis. The
+       stimulus of model_rolloffs, written again at 500, 1,000, 5,000, 6,000 and 7,000 RMS per axis
+       and run outside make test, met every bound, the held preamble symbols at 7,000 within 198 (in
+       Q2.13) of the float receiver's. At 8,000 RMS
+       they lay up to 282 from it, past the 246 allowed, and at 250 RMS the power field missed its
+       0.5 dB bound by one unit of its resolution
    * - Layout of the full block
      - Not laid out. The units are laid out alone (doc/layout.rst), as the full block is far past the
        40,000 cells of one layout
