@@ -72,11 +72,10 @@ Missed targets
        cycles. A burst at the window's last position, reported with out of window set, took six
        sample periods plus 70 cycles (970 cycles at k = 3, 1,870 at k = 4, 3,670 at k = 5 and 7,270
        at k = 6), one sample period past that bound. 36-symbol grants with PRE_LENGTH 64 that
-       arrived early in their window missed the window's close plus T_close by 1 cycle at k = 3 and
-       4. Grants of 40 and 64 symbols with PRE_LENGTH 32 stayed within their four-sample bound at
-       every position run, with up to four sample periods plus 70 cycles at the window's last
-       position.
-       These runs were made outside make test, which has no latency case at k >= 3
+       arrived early in their window missed the window's close plus T_close by 1 cycle at k = 3
+       and 4. Grants of 40 and 64 symbols with PRE_LENGTH 32 stayed within their four-sample bound
+       at every position run, with up to four sample periods plus 70 cycles at the window's last
+       position. These runs were made outside make test, which has no latency case at k >= 3
 
 Surviving mutants
 =================
