@@ -559,6 +559,7 @@ module ftr_carrier
       .start_lc          (start_lc),
       .start_kc_phase    (farrow.start_job.profile.kc_phase),
       .start_kc_freq     (farrow.start_job.profile.kc_freq),
+      .start_line        (start_pre_symbols > LENGTH_W'(2 * HALF_MAX + 1)),
       .pick_valid        (farrow.held_valid),
       .pick_lc           (held_lc),
       .symbol_valid      (stage_valid[4]),

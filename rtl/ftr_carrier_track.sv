@@ -20,6 +20,7 @@ module ftr_carrier_track
     input logic [        LC_W-1:0] start_lc,
     input logic [GAIN_SHIFT_W-1:0] start_kc_phase,
     input logic [GAIN_SHIFT_W-1:0] start_kc_freq,
+    input logic                    start_line,
 
     // held pick, seven cycles ahead of its interpolants
     input logic            pick_valid,
@@ -91,6 +92,19 @@ module ftr_carrier_track
   localparam logic [GAIN_SHIFT_W-1:0] HELD_PHASE_MIN = GAIN_SHIFT_W'(3);
   localparam logic [GAIN_SHIFT_W-1:0] HELD_PHASE_MAX = GAIN_SHIFT_W'(4);
 
+  // Line correction of a preamble longer than 33 symbols. The errors of held
+  // symbols 0 to 11 and 12 to 23 form two half sums, and the line through
+  // them is added at the pick of symbol 28, so that symbols 29 and up take
+  // it. Each error is weighted as it is summed, in 2^-32 turn with e / 11,585
+  // read as radians: the phase at symbol 29 is (47 H2 - 23 H1) / 288 and the
+  // frequency (H2 - H1) / 144.
+  localparam int LINE_HALF = 12;
+  localparam int LINE_PICK = 28;
+  localparam int PICK_INDEX_W = 5;
+  localparam logic signed [TURN_W-1:0] LINE_PHASE_FIRST = -TURN_W'(4712);
+  localparam logic signed [TURN_W-1:0] LINE_PHASE_SECOND = TURN_W'(9629);
+  localparam logic signed [TURN_W-1:0] LINE_FREQ_STEP = TURN_W'(410);
+
   // ===========================================================================
   // Helpers
   // ===========================================================================
@@ -132,6 +146,10 @@ module ftr_carrier_track
   block_count_t [LANE_CHANNELS-1:0]                                    pick_count;
   block_count_t [LANE_CHANNELS-1:0]                                    derot_count;
   logic signed  [LANE_CHANNELS-1:0][             1:0][BLOCK_SUM_W-1:0] block_sum;
+  logic         [LANE_CHANNELS-1:0]                                    line_on;
+  logic         [LANE_CHANNELS-1:0][PICK_INDEX_W-1:0]                  pick_index;
+  logic signed  [LANE_CHANNELS-1:0][      TURN_W-1:0]                  line_phase;
+  logic signed  [LANE_CHANNELS-1:0][      TURN_W-1:0]                  line_freq;
 
   // ===========================================================================
   // Held gains of a new job
@@ -190,13 +208,18 @@ module ftr_carrier_track
   // Im(y * conj(d)), with d the hard decision on each axis, or on a held
   // symbol its known preamble symbol. Held symbols below 2h give no error,
   // because the start pass already spans them.
-  qpsk_t reference;
-  logic  held_tracked;
+  qpsk_t                     reference;
+  logic                      held_tracked;
+  logic                      held_line;
+  logic signed [ERROR_W-1:0] symbol_error;
 
   assign reference = symbol_held ? symbol_pre_symbol
       : {symbol_on_time.q[SAMPLE_W-1], symbol_on_time.i[SAMPLE_W-1]};
   assign held_tracked = symbol_held
       && (held_index[symbol_lc] >= PASS_INDEX_W'({half[symbol_lc], 1'b0}));
+  assign held_line = symbol_held && (held_index[symbol_lc] < PASS_INDEX_W'(2 * LINE_HALF));
+  assign symbol_error = (reference[0] ? -ERROR_W'(symbol_on_time.q) : ERROR_W'(symbol_on_time.q))
+      - (reference[1] ? -ERROR_W'(symbol_on_time.i) : ERROR_W'(symbol_on_time.i));
 
   always_ff @(posedge clk) begin
     update_lc <= symbol_lc;
@@ -209,8 +232,7 @@ module ftr_carrier_track
     u1_kc_phase <= symbol_kc_phase;
     u1_kc_freq <= symbol_kc_freq;
     if ((held_tracked || (symbol_track && !symbol_preamble && !symbol_held)) && !symbol_zero) begin
-      u1_error <= (reference[0] ? -ERROR_W'(symbol_on_time.q) : ERROR_W'(symbol_on_time.q))
-          - (reference[1] ? -ERROR_W'(symbol_on_time.i) : ERROR_W'(symbol_on_time.i));
+      u1_error <= symbol_error;
     end else begin
       u1_error <= '0;
     end
@@ -229,10 +251,52 @@ module ftr_carrier_track
   assign update_theta = update_held ? u1_issue : u1_theta + u1_freq + phase_step;
 
   // ===========================================================================
+  // Line sums (stage L1 weight, sum in the next cycle)
+  // ===========================================================================
+
+  logic                      u1_line;
+  logic                      u1_line_second;
+  logic signed [ERROR_W-1:0] u1_line_error;
+  logic                      line_valid;
+  logic        [   LC_W-1:0] line_lc;
+  logic signed [ TURN_W-1:0] line_phase_term;
+  logic signed [ TURN_W-1:0] line_freq_term;
+  logic signed [ TURN_W-1:0] line_phase_first;
+  logic signed [ TURN_W-1:0] line_phase_second;
+  logic signed [ TURN_W-1:0] line_freq_product;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      u1_line    <= 1'b0;
+      line_valid <= 1'b0;
+    end else begin
+      u1_line    <= symbol_valid && held_line;
+      line_valid <= u1_line;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    u1_line_second <= (held_index[symbol_lc] >= PASS_INDEX_W'(LINE_HALF));
+    u1_line_error  <= (line_on[symbol_lc] && !symbol_zero) ? symbol_error : '0;
+  end
+
+  assign line_phase_first  = TURN_W'(u1_line_error) * LINE_PHASE_FIRST;
+  assign line_phase_second = TURN_W'(u1_line_error) * LINE_PHASE_SECOND;
+  assign line_freq_product = TURN_W'(u1_line_error) * LINE_FREQ_STEP;
+
+  always_ff @(posedge clk) begin
+    line_lc         <= update_lc;
+    line_phase_term <= u1_line_second ? line_phase_second : line_phase_first;
+    line_freq_term  <= u1_line_second ? line_freq_product : -line_freq_product;
+  end
+
+  // ===========================================================================
   // Held block correction (stages A1 read and shift, A2 add)
   // ===========================================================================
 
+  // The line is read at a pick that never reads a block, so both share the add.
   logic                     apply_valid;
+  logic                     apply_line;
   logic        [  LC_W-1:0] apply_lc;
   logic                     apply_parity;
   logic signed [TURN_W-1:0] apply_error;
@@ -240,10 +304,13 @@ module ftr_carrier_track
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       apply_valid <= 1'b0;
+      apply_line  <= 1'b0;
       add_valid   <= 1'b0;
     end else begin
       apply_valid <= pick_valid && (pick_count[pick_lc].slot == BLOCK_SLOT_W'(BLOCK - 1));
-      add_valid   <= apply_valid;
+      apply_line  <= pick_valid && line_on[pick_lc]
+          && (pick_index[pick_lc] == PICK_INDEX_W'(LINE_PICK));
+      add_valid <= apply_valid || apply_line;
     end
   end
 
@@ -253,8 +320,13 @@ module ftr_carrier_track
     apply_lc     <= pick_lc;
     apply_parity <= !pick_count[pick_lc].parity;
     add_lc       <= apply_lc;
-    add_phase    <= gain_shift(apply_error, held_kc_phase[apply_lc]);
-    add_freq     <= gain_shift(apply_error, held_kc_freq[apply_lc]);
+    if (apply_line) begin
+      add_phase <= line_phase[apply_lc];
+      add_freq  <= line_freq[apply_lc];
+    end else begin
+      add_phase <= gain_shift(apply_error, held_kc_phase[apply_lc]);
+      add_freq  <= gain_shift(apply_error, held_kc_freq[apply_lc]);
+    end
   end
 
   // ===========================================================================
@@ -323,6 +395,19 @@ module ftr_carrier_track
   always_ff @(posedge clk) begin
     if (pick_valid) begin
       pick_count[pick_lc] <= block_step(pick_count[pick_lc]);
+      if (pick_index[pick_lc] != '1) begin
+        pick_index[pick_lc] <= pick_index[pick_lc] + PICK_INDEX_W'(1);
+      end
+    end
+
+    // A missing symbol of the first 24 leaves the line out.
+    if (symbol_valid && held_line && symbol_zero) begin
+      line_on[symbol_lc] <= 1'b0;
+    end
+
+    if (line_valid) begin
+      line_phase[line_lc] <= line_phase[line_lc] + line_phase_term;
+      line_freq[line_lc]  <= line_freq[line_lc] + line_freq_term;
     end
 
     if (symbol_valid && symbol_held) begin
@@ -347,6 +432,10 @@ module ftr_carrier_track
       derot_count[start_lc]   <= '0;
       pick_count[start_lc]    <= '0;
       block_sum[start_lc]     <= '0;
+      pick_index[start_lc]    <= '0;
+      line_on[start_lc]       <= start_line && (start_kc_phase != GAIN_OFF);
+      line_phase[start_lc]    <= '0;
+      line_freq[start_lc]     <= '0;
     end
   end
 

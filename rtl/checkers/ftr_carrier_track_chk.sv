@@ -17,7 +17,11 @@ module ftr_carrier_track_chk #(
     input logic            sum_parity,
     input logic            apply_valid,
     input logic [LC_W-1:0] apply_lc,
-    input logic            apply_parity
+    input logic            apply_parity,
+    input logic            line_pick,
+    input logic            line_sum,
+    input logic [LC_W-1:0] line_sum_lc,
+    input logic            line_read
 );
 
   // Held picks whose error is not yet summed, per channel and block parity
@@ -43,6 +47,32 @@ module ftr_carrier_track_chk #(
       apply_valid |-> (block_pending[apply_lc][apply_parity] == '0)
       && !(sum_valid && (sum_lc == apply_lc) && (sum_parity == apply_parity)));
 
+  // Held picks of the line symbols whose term is not yet summed, per channel
+  logic [LANE_CHANNELS-1:0][3:0] line_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_pending <= '0;
+    end else begin
+      if (line_pick && !(line_sum && (line_sum_lc == pick_lc))) begin
+        line_pending[pick_lc] <= line_pending[pick_lc] + 4'd1;
+      end
+      if (line_sum && !(line_pick && (line_sum_lc == pick_lc))) begin
+        line_pending[line_sum_lc] <= line_pending[line_sum_lc] - 4'd1;
+      end
+    end
+  end
+
+  // Every term of the line is summed before the line is read, and no term
+  // lands in the cycle of the read.
+  a_line_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_read |-> (line_pending[apply_lc] == '0) && !(line_sum && (line_sum_lc == apply_lc)));
+
+  // The line and a block are never read by one pick.
+  a_line_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(line_read && apply_valid));
+
 endmodule
 
 bind ftr_carrier_track ftr_carrier_track_chk #(
@@ -59,5 +89,9 @@ bind ftr_carrier_track ftr_carrier_track_chk #(
     .sum_parity  (u1_parity),
     .apply_valid (apply_valid),
     .apply_lc    (apply_lc),
-    .apply_parity(apply_parity)
+    .apply_parity(apply_parity),
+    .line_pick   (pick_valid && (pick_index[pick_lc] < PICK_INDEX_W'(2 * LINE_HALF))),
+    .line_sum    (line_valid),
+    .line_sum_lc (line_lc),
+    .line_read   (apply_line)
 );
