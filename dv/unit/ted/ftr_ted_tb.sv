@@ -52,6 +52,7 @@ module ftr_ted_tb;
   real    estimate_tolerance;
   real    lock_tolerance;
   real    soft_bound;
+  bit     rms_always;
   real    data_bound;
   int     kc_phase;
   int     kc_freq;
@@ -437,6 +438,7 @@ module ftr_ted_tb;
   // +held=<channel>: 16-QAM profile, the loop holds after the preamble
   // +bpsk=<channel>: BPSK profile, the data loop runs on the I axis
   // +soft_bound=<distance>: soft symbols of normal bursts within that distance of their point
+  // +rms_bound: each burst's soft RMS error within the bound of case.txt at any Es/N0
   // +kc_phase=<shift>, +kc_freq=<shift>: carrier loop gains of every job, 6 and 12 by default
   // +rolloff=<25|50|100>: detector and ranging gains of that roll-off, 25 by default
   // +serial: a job is sent only after the summary of the one before, so each burst runs alone
@@ -1239,7 +1241,7 @@ module ftr_ted_tb;
         $display("channel %0d soft magnitude worst %0.4f angle worst %0.4f rad, data worst %0.4f",
                  channel, soft_size[channel], soft_angle[channel], data_worst.exists(channel
                  ) ? data_worst[channel] : 0.0);
-        if (esn0_db < POINT_ESN0_DB) check_burst_rms(channel, count);
+        if (esn0_db < POINT_ESN0_DB || rms_always) check_burst_rms(channel, count);
       end else if (soft_bound > 0.0 && bursts[channel].mode == BURST_NORMAL) begin
         $error("channel %0d has no checked soft symbols", channel);
         errors++;
@@ -1367,6 +1369,7 @@ module ftr_ted_tb;
     if (!$value$plusargs("estimate_tolerance=%f", estimate_tolerance)) estimate_tolerance = 0.01;
     if (!$value$plusargs("lock_tolerance=%f", lock_tolerance)) lock_tolerance = 0.2;
     if (!$value$plusargs("soft_bound=%f", soft_bound)) soft_bound = 0.0;
+    rms_always = $test$plusargs("rms_bound");
     if (!$value$plusargs("data_bound=%f", data_bound)) data_bound = 0.1;
     if (!$value$plusargs("kc_phase=%d", kc_phase)) kc_phase = 6;
     if (!$value$plusargs("kc_freq=%d", kc_freq)) kc_freq = 12;

@@ -246,6 +246,10 @@ def main():
     parser.add_argument("--data", type=int, default=64)
     parser.add_argument("--preamble", type=int, default=PDET_SYMBOLS,
                         help="preamble length, symbols past 32 drawn from a fixed seed")
+    parser.add_argument("--store-offset", type=int, default=None,
+                        help="take the preamble from the reset preamble store from this symbol")
+    parser.add_argument("--data-list", default=None,
+                        help="comma-separated data lengths, one per burst in turn, in place of --data")
     parser.add_argument("--detectors", default="zcd,mzcd,eld,meld,mmd")
     parser.add_argument("--pdet-shift", type=int, default=7)
     parser.add_argument("--cfo", type=float, default=2e-4,
@@ -270,7 +274,10 @@ def main():
 
     rng = np.random.default_rng(options.seed)
     codes_pre = burst.default_preamble(PDET_SYMBOLS)
-    if options.preamble > PDET_SYMBOLS:
+    if options.store_offset is not None:
+        codes_pre = burst.reset_preamble_store()[options.store_offset:
+                                                 options.store_offset + options.preamble]
+    elif options.preamble > PDET_SYMBOLS:
         codes_pre = np.concatenate(
             [codes_pre, burst.random_preamble(options.preamble - PDET_SYMBOLS)])
     reference = burst.qpsk(codes_pre)
@@ -280,13 +287,15 @@ def main():
     if options.fractions:
         fractions = [float(f) for f in options.fractions.split(",")]
         detectors = [detectors[k % len(detectors)] for k in range(len(fractions))]
-    length = options.preamble + options.data
-    span = 2 * length + 120
+    data_lengths = [options.data]
+    if options.data_list:
+        data_lengths = [int(d) for d in options.data_list.split(",")]
+    span = 2 * (options.preamble + max(data_lengths)) + 120
 
     os.makedirs(options.out, exist_ok=True)
     origin = f"--seed {options.seed} --esn0 {options.esn0} --rolloff {options.rolloff}"
-    for option in ("data", "preamble", "detectors", "pdet_shift", "fractions", "noise_free", "cfo",
-                   "kp_data", "carrier_gains"):
+    for option in ("data", "preamble", "store_offset", "data_list", "detectors", "pdet_shift",
+                   "fractions", "noise_free", "cfo", "kp_data", "carrier_gains"):
         value = getattr(options, option)
         if value is True:
             origin += f" --{option.replace('_', '-')}"
@@ -307,14 +316,16 @@ def main():
     for out in soft_out.values():
         out.write("# channel n i q tolerance held (float soft symbols, Q2.13)\n")
 
-    # Es/N0 and the noise-free error of the burst RMS bound, which applies below 60 dB
+    # Es/N0 and the noise-free error of the burst RMS bound, which applies below 60 dB and,
+    # with +rms_bound, on every case
     esn0_db = "inf" if options.noise_free else options.esn0
     with open(os.path.join(options.out, "case.txt"), "w") as out:
         out.write(origin)
         out.write(f"esn0_db {esn0_db}\n")
-        if not options.noise_free and options.esn0 < SOFT_POINT_ESN0_DB:
-            e0 = max(soft_e0(name, options.preamble, options.preamble + options.data)
-                     for name in detectors)
+        if options.store_offset is not None or (not options.noise_free
+                                                and options.esn0 < SOFT_POINT_ESN0_DB):
+            e0 = max(soft_e0(name, options.preamble, options.preamble + data)
+                     for name in detectors for data in data_lengths)
             out.write(f"soft_e0 {e0}\n")
     jobs.write("# channel tag length pre_length detector kp_pre ki_pre kp_data ki_data found "
                "peak refine corr_i corr_q first_i first_q second_i second_q pdet_shift "
@@ -333,10 +344,11 @@ def main():
 
     for index, name in enumerate(detectors):
         channel = 2 * index
+        length = options.preamble + data_lengths[index % len(data_lengths)]
         tau = 60.0 + rng.uniform(0, 2)
         if fractions is not None:
             tau = 60.0 + fractions[index]
-        codes = np.concatenate([codes_pre, rng.integers(0, 4, options.data)])
+        codes = np.concatenate([codes_pre, rng.integers(0, 4, length - options.preamble)])
         cfo = rng.uniform(-options.cfo, options.cfo)
         phase_0 = rng.uniform(-np.pi, np.pi)
         raw = burst.burst_waveform(
