@@ -179,10 +179,12 @@ Not built or not run
    * - Item
      - Reason
    * - Carrier start at the refined start
-     - The held preamble symbols are derotated by the start pass's estimate, taken at t0, up to 0.1
-       sample off the true start. Its phase error reaches 0.026 rad at roll-off 0.25 (ted_start, make
-       test). The symbols after the held ones take the second estimate, taken at t0 + e0, whose phase
-       error at the first data symbol is at most 0.0033 rad
+     - The held preamble symbols up to symbol 28, and all of them for a preamble of 33 symbols or
+       less, are derotated by the start pass's estimate, taken at t0, up to 0.1 sample off the true
+       start. Its phase error reaches 0.026 rad and its frequency error 1.4 x 10^-3 rad per symbol at
+       roll-off 0.25 (ted_start, make test). Held symbols from 29 on take a line correction from held
+       symbols 0 to 23, taken at t0 + e0, and the symbols after the held ones take the second
+       estimate, whose phase error at the first data symbol is at most 0.0033 rad
    * - Ranging of grants shorter than the preamble
      - Such a burst holds only the grant's first N symbols of the preamble, but the start offset and the
        ranging load divide its errors by S and C of the whole preamble, whose intersymbol terms include

@@ -578,8 +578,8 @@ Second carrier estimate
 The refinement error of t0 leaves an intersymbol term in every start-pass term that follows the
 preamble pattern and differs between the two halves, so the start pass's frequency carries a bias. The
 held preamble runs at t0 + e0, much closer to the true start, so the carrier takes its estimate a second
-time from the held symbols. The start pass's estimate derotates the held symbols, and the second one
-derotates every symbol after them.
+time from the held symbols. The start pass's estimate, with the corrections of section `Held preamble
+tracking`_, derotates the held symbols, and the second one derotates every symbol after them.
 
 The second estimate sums conj(c[n]) s[n] of the last 2h held symbols, F - 2h <= n < F, before
 derotation, in the read, add and write stage of the start pass. Its first h symbols form S1 and the
@@ -662,11 +662,30 @@ error grows into a phase error of the per-symbol formula. The carrier therefore 
 preamble against its known symbols. Every held symbol n >= 2h gives the phase error
 e = Im(z conj(c[n])) of its derotated on-time point z in stage U1, as a QPSK data symbol does with its
 decision. With the unit point at 8192 in Q2.13, e is 11,585 sin(phase error), so e << 15, read as a
-phase in 2^-32 turn, is 0.555 times the phase error. Symbols below 2h give no error, because the start
-pass already spans them and its line through them is the better estimate. A preamble of 33 symbols or
-less is therefore derotated as before, and so is the ranging of such bursts. A zero symbol gives no
-error. interp zeroes a symbol when any ring word of its span is missing, so no symbol with part of its
-samples feeds the loop.
+phase in 2^-32 turn, is 0.555 times the phase error. Symbols below 2h give no block error. A preamble
+of 33 symbols or less is therefore derotated as before, and so is the ranging of such bursts. A zero
+symbol gives no error. interp zeroes a symbol when any ring word of its span is missing, so no symbol
+with part of its samples feeds the loop.
+
+The start pass's frequency carries the bias that the refinement error of t0 leaves in its sums, up to
+1.4 x 10^-3 rad per symbol at roll-off 0.25 (ted_start). The blocks alone start at 2h and act ten
+symbols late, so on a 64-symbol preamble that bias would put symbols 28 to 63 up to 0.095 from their
+points. A preamble longer than 33 symbols (L' >= 34, so h = 16) therefore first takes a line
+correction from its own held symbols, which run at t0 + e0. The errors of held symbols 0 to 11 form the
+half sum H1 and those of symbols 12 to 23 the half sum H2, taken on every symbol whether or not it is
+below 2h. With e / 11,585 read as the phase error in radians, the line through the two half means gives
+the phase error of symbol 29 and the frequency error:
+
+    dtheta = (47 H2 - 23 H1) / 288 and df = (H2 - H1) / 144
+
+Both are added at full weight, dtheta to theta_i and df to f, by the adder of the block corrections
+after the pick of symbol 28, so held symbols 29 and up take them whatever the load of the lane.
+Symbols 0 to 28 keep the start pass's estimate. The carrier weights each error as it is summed, in the
+cycle after U1, by -4,712 or 9,629 for the phase and by -410 or 410 for the frequency, in 2^-32 turn per
+unit of e. The sums are read in A1 of the pick of symbol 28, at least five picks (15 cycles) after the
+pick of symbol 23, and the checker asserts that every term has landed by then. A zero symbol among
+symbols 0 to 23 leaves the line out, and KC_PHASE = GAIN_OFF turns it off with the blocks. The block
+tracking below is unchanged and starts at symbol 2h, so symbols 29 to 31 give no error.
 
 The errors are applied in blocks of five held symbols, block k being symbols 5k to 5k + 4. The carrier
 sums the errors of each channel's blocks in two banks of 20 bits, chosen by the parity of the block.
@@ -701,17 +720,20 @@ stable at twice the nominal detector gain. The rules are given below.
 
 The reset gains (3 and 8) are used unchanged. The loop symbols take theta_i and f as they stand when
 the tracked symbol leaves the carrier. Blocks that have not been applied by then are dropped, in phase
-and frequency alike, so that the two stay consistent. A loaded second estimate replaces both as
-before. Its sums take the raw Farrow output, so the tracking does not enter them. Bursts without a
+and frequency alike, so that the two stay consistent. A line correction is never dropped, because the
+tracked symbol of a preamble longer than 33 symbols is picked after symbol 28. A loaded second
+estimate replaces both as before. Its sums take the raw Farrow output, so the tracking does not enter
+them. Bursts without a
 detection and bursts with N <= L track in the same way. A held preamble of 2h symbols or fewer gives no
 error.
 
-With the block sums, counters and gains, ftr_carrier alone (with ftr_carrier_sums, ftr_carrier_track and
-ftr_carrier_start) synthesizes to 81,214 cells, 20,766 of them flip-flops, in 12,676 um^2, and meets
-the clock at the slow corner by 0.5 ps (make synth-unit-ftr_carrier). Its worst path is a stage of the
-phasor rotation in ftr_carrier_track. Synthesis gives up spare time for area on this unit, and a build
-for speed would leave about 1.1 ns. The same logic in one module gave 81,592 cells and 15.4 ps, with
-its worst path in ftr_carrier_start.
+With the block sums, the line sums, counters and gains, ftr_carrier alone (with ftr_carrier_sums,
+ftr_carrier_track and ftr_carrier_start) synthesizes to 86,599 cells, 21,965 of them flip-flops, in
+13,454 um^2, and meets the clock at the slow corner by 21.8 ps (make synth-unit-ftr_carrier). Its
+worst path runs from the ranging sum's rotation into the range product in ftr_carrier_start.
+Synthesis gives up spare time for area on this unit, and a build for speed would leave about 1.1 ns.
+The line correction adds 5,385 cells and 1,199 flip-flops, 1,024 of which hold the line sums of the
+16 channels of a lane.
 
 Back-to-back hazards
 ~~~~~~~~~~~~~~~~~~~~
@@ -737,9 +759,9 @@ cycles 14 to 19.
    * - Carrier theta
      - The phase update of a held symbol writes theta from the issue phase theta_i, read in the
        symbol's last derotation stage (cycle 13). Writes land in symbol order, so after the tracked
-       symbol theta is theta0 + F f plus the block corrections applied so far, and the context phasor
-       is its rotation, written 11 cycles after the symbol leaves the carrier and before the first loop
-       symbol reads it. With a second estimate, its load 32 cycles after the tracked symbol leaves the
+       symbol theta is theta0 + F f plus the line and block corrections applied so far, and the
+       context phasor is its rotation, written 11 cycles after the symbol leaves the carrier and before
+       the first loop symbol reads it. With a second estimate, its load 32 cycles after the tracked symbol leaves the
        carrier replaces both, and the first loop symbol waits for it. The checker asserts that no loop
        symbol of such a job reaches the carrier before the load, and that the load finds no phase
        update of the channel pending
@@ -750,9 +772,13 @@ cycles 14 to 19.
      - Read, added and written in one stage (cycle 14). The bank of block k is read and cleared only
        after every error of the block is summed, and an error of block k + 2 is summed only after the
        read. The checker asserts both
+   * - Carrier line sums
+     - Read, added and written in one stage (cycle 15). They are read after the pick of symbol 28,
+       which never reads a block, so the line and the blocks share one add. The checker asserts that
+       every term of symbols 0 to 23 has landed when they are read
    * - Carrier issue phase and frequency
-     - A held pick writes theta_i of its channel in cycle 2 and a block add writes theta_i and f in
-       cycle 4 of the pick that triggers it. Each has its own adder, so a pick and an add of two
+     - A held pick writes theta_i of its channel in cycle 2 and a block or line add writes theta_i and
+       f in cycle 4 of the pick that triggers it. Each has its own adder, so a pick and an add of two
        channels in one cycle both land, which the checker asserts. A pick and an add of one channel
        never meet, because the channel's next pick is at least three cycles later
    * - ted detector history and integral
@@ -1021,7 +1047,8 @@ The bound checkers assert the properties below.
        of a held pick of its channel, and a block add and a pick of two channels in one cycle both land
    * - ftr_carrier_track_chk
      - A block of held errors is read only when all its errors are summed, and no error lands in the
-       block in the cycle of its read
+       block in the cycle of its read. The line sums are read only when the terms of held symbols 0 to
+       23 have all landed, none lands in the cycle of the read, and no pick reads the line and a block
    * - ftr_ted_chk
      - No push into a full FIFO, symbol and summary streams hold until ready, no start or last symbol
        while the channel's summary is pending, no read of a channel's preamble sums or ranging sum
@@ -1058,7 +1085,11 @@ start.txt. Their bounds, 0.05 rad and 5 percent, are half of the 0.1 soft-symbol
 long_r25 case holds the same 16 peak positions without noise with a 64-symbol preamble. The pre256_r25
 case holds five bursts at Es/N0 = 30 dB, one per detector, with a 256-symbol preamble, 64 data symbols
 and carrier offsets up to 1.25 x 10^-3 cycle per sample. Its expected estimates are the float model's
-with the held preamble tracked. The results are given below (make test).
+with the held preamble tracked. The pre64_store_r25 case (dv/tests/cases/ted, with a 60 dB copy) holds
+three bursts, ZCD, MZCD and MMD, of 64, 68 and 72 symbols with a 64-symbol preamble taken from store
+symbol 401, each peaking 0.61 sample past the grid, without noise or carrier offset and at the reset
+gains. With +rms_bound each burst's RMS error is held to B(N) of case.txt at any Es/N0. The results are
+given below (make test).
 
 .. list-table:: Detector-loop results
    :header-rows: 1
@@ -1138,6 +1169,10 @@ with the held preamble tracked. The results are given below (make test).
        290 of the MELD burst lies 0.104 away under the wide data loop. A probe build without the
        clamp put 972 of the 1,600 soft symbols past the bound, with phase errors up to a half turn
        (make sim TEST=ted_pre256_wide)
+   * - ted_pre64_held, ted_pre64_held_60db
+     - Every soft symbol within 0.065 of its point and each burst's RMS error at most 0.0244 without
+       noise and 0.0243 at 60 dB, against B(N) of 0.030 and 0.0313. Without the line correction the
+       RMS errors were 0.044 to 0.047 (make sim TEST=ted_pre64_held on the carrier before the change)
    * - sym_merge
      - 4,000 symbols per lane with random gaps and 30 percent output backpressure arrive in lane order
        with their markers
@@ -1187,7 +1222,8 @@ Each lane unit was synthesized alone at the slow corner against the 2.604 ns clo
 pass, the held preamble, the second carrier estimate and the RAM symbol FIFO in place
 (make synth-unit-ftr_interp,
 make synth-unit-ftr_carrier, make synth-unit-ftr_ted). The ftr_interp figures include the preamble
-reference of every channel (1,024 flops per lane). The results are listed below.
+reference of every channel (1,024 flops per lane), and the ftr_carrier figures the held preamble
+tracking with its line correction. The results are listed below.
 
 .. list-table:: Lane units alone at the slow corner
    :header-rows: 1
@@ -1203,10 +1239,10 @@ reference of every channel (1,024 flops per lane). The results are listed below.
      - 0
      - 14.7
    * - ftr_carrier
-     - 76,514
-     - 19,759
+     - 86,599
+     - 21,965
      - 0
-     - 26.8
+     - 21.8
    * - ftr_ted
      - 63,425
      - 18,991
@@ -1214,7 +1250,7 @@ reference of every channel (1,024 flops per lane). The results are listed below.
      - 1.9
 
 The slack is that of the synthesis estimate of the layout. The latest paths are the start offset into
-the base in ftr_interp, the frequency product (the angle step times 2^16 / h) in ftr_carrier_start, and
+the base in ftr_interp, the range product of the start pass ranging sum in ftr_carrier_start, and
 in ftr_ted the channel select of the previous symbol's points from the input into the detector error.
 The full block has not been synthesized with these units, and layout was not run.
 
