@@ -321,9 +321,10 @@ The servo updates once per passed exchange of the active link. Its behaviour at 
   other link is up it fails over to it (ts_active_link changes).
 - A link's filtered offset is current when the link has passed an exchange in the last 16 exchange
   periods, and a link is current when it is up and its offset is current. The filtered offset restarts
-  when the link comes up and at every jump, and the link is settled once 8 exchanges have passed since
-  then.
-- The servo uses PREFERRED_LINK whenever both links are up. Before its first exchange it takes the
+  from the next passed exchange when the link comes up and at every jump, and the link is settled once
+  8 exchanges have passed since then.
+- The servo uses PREFERRED_LINK whenever both links are up and the preferred link is current and
+  settled. Before its first exchange it takes the
   preferred link as soon as that link is current. The first exchange can come from the other link
   while the preferred link is not yet current, and the return below then follows. While the active
   link is the other one and is up, the servo returns to the preferred link within 32 clk cycles of
@@ -334,7 +335,9 @@ The servo updates once per passed exchange of the active link. Its behaviour at 
   the bias, which then ramps to zero by 3 x SLEW_LIMIT / 2^18 per update, so neither phase nor
   frequency steps. Where the old link's offset is not current the bias is cleared instead, so after a
   long holdover no bias is latched and the measured offset is removed through the loop. Each change of
-  the active link after the first exchange raises the FAILOVER event.
+  the active link after the first exchange raises the FAILOVER event. A change that has started
+  completes even if the new link goes down within its three cycles, and the servo then fails back in
+  the next idle cycle with a second FAILOVER event.
 
 The targets are lock within 512 exchanges from a 20 ppm frequency error and a 1 us offset, then an RMS
 phase error of at most 0.5 ns over 1,024 exchanges, with 2 ns RMS noise on the server's timestamps and
@@ -366,7 +369,9 @@ presented when the timestamp is T, the boundary B is the multiple of 2^S nearest
 channel's channelizer latency, 16.8 ticks). If the channel has a valid anchor and idx(B) equals n, nothing
 changes. Otherwise the anchor becomes (n, B, k) and, if it was valid, a sync slip is counted. An anchor
 is valid from the first sync beat after a clk reset until the next clk reset. A jump of J adds J to every
-anchor's B in the same cycle. Before a channel has a rate, a sync beat sets its anchor and counts no slip.
+anchor's B in the same cycle. A jump that is not a multiple of 2^S ticks therefore moves every valid
+anchor off the channelizer's sync grid, so the next sync beat of each anchored channel counts a slip,
+also at the first jump after a clk reset. Before a channel has a rate, a sync beat sets its anchor and counts no slip.
 
 A sync beat whose index is the first new-rate sample n_R of a pending rate boundary, or of the last
 installed one, changes nothing and counts no slip. That sample lies on the boundary, which need not be
