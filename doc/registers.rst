@@ -19,7 +19,7 @@ pstrb: a byte whose strobe is low is left as it was, also in write-1-to-clear an
 PSLVERR is returned in the following cases, and the transfer then has no effect:
 
 - the address is not in the map (this includes link 1 when LINKS is 1, channels from CHANNELS upwards,
-  the reserved words of each block and coefficients 9 to 15 of a set);
+  the reserved words of each block and offsets 0x34 to 0x3C of a coefficient set);
 - a clk reset meets the transfer after it has been passed to the clk domain;
 - the clk domain is in reset when the transfer starts and stays in reset for 16 more pclk cycles;
 - a clk reset came too late to be answered on the previous transfer.
@@ -648,6 +648,16 @@ the sum of the same N errors. For L of 33 or less N is L - 1, so S0 and C0 equal
 then takes them from RANGE_SLOPE and RANGE_OFFSET and ignores PROF_START, which is used from
 L = 34 upwards. PROF_START resets to the value of PROF_RANGING.
 
+A grant shorter than PRE_LENGTH sends only its own preamble symbols, so the block does not use
+RANGE_SLOPE, RANGE_OFFSET or PROF_START for it. It sums the slope of the symbols sent from the lag
+table of the profile's coefficient set, LAG_1 to LAG_8 (section Coefficients), with
+
+    LAG_k = round(16384 x p''(2k) / p''(0)), signed 16-bit
+
+and takes the offset sums of those symbols as 0. doc/design/demod.rst gives the arithmetic under
+Grants shorter than the preamble. The lags of a coefficient set depend on the pulse alone, not on the
+preamble, so a set and its lags are written together.
+
 Coefficients
 ============
 
@@ -672,6 +682,32 @@ it. The reset values are root-raised-cosine filters of unit energy, listed below
    * - 2
      - 1.0
      - 14751, 4917, -983, 421, -234, 149, -103, 76, -58
+   * - 3
+     - 0.25
+     - Same as set 0
+
+Lag word j (0 to 3) of set s is at 0x0C24 + 0x40 x s + 4 x j. It holds LAG_(2j + 1) in bits 15:0 and
+LAG_(2j + 2) in bits 31:16, the ranging lags of the set's combined pulse (section Ranging constants).
+The demodulator reads them while it ranges a grant of the set, so they are rewritten with the
+coefficients, while no channel uses the set. Their reset values, for the roll-off of each set, are
+listed below.
+
+.. list-table:: Lag reset values
+   :header-rows: 1
+   :widths: 10 10 80
+
+   * - Set
+     - Roll-off
+     - LAG_1 to LAG_8 (decimal)
+   * - 0
+     - 0.25
+     - -10140, 2830, -1374, 760, -391, 171, -52, -8
+   * - 1
+     - 0.5
+     - -10281, 2681, -575, -141, 158, -18, -23, -1
+   * - 2
+     - 1.0
+     - -7773, -342, -82, -30, 50, 13, 3, 0
    * - 3
      - 0.25
      - Same as set 0

@@ -254,6 +254,10 @@
 #define FTR_COEF_PER_SET              9u
 #define FTR_COEF(s, n)                (0x0C00u + 0x40u * (s) + 4u * (n))
 #define FTR_COEF_MASK                 0x0000FFFFu
+#define FTR_LAG_WORDS                 4u
+#define FTR_LAG_WORD(s, j)            (0x0C24u + 0x40u * (s) + 4u * (j))
+#define FTR_LAG_LOW_MASK              0x0000FFFFu
+#define FTR_LAG_HIGH_SHIFT            16
 
 #define FTR_PREAMBLE_SYMBOLS          1024u
 #define FTR_PREAMBLE_WORDS            64u

@@ -553,7 +553,9 @@ The carrier loads theta0, f, q, the shift and P0 into its context and passes the
 which forms the start offset e0 = (C0 - E0) / S0 from it with the arithmetic of the ranging load
 (E0 = -(sum) x range gain / 16). S0 and C0 are the sums S and C taken over the start pass's ranging
 set n < min(L - 1, 32) alone. Up to L = 33 that set is the whole ranging set, and ted takes
-RANGE_SLOPE and RANGE_OFFSET. From L = 34 on it takes START_SLOPE and START_OFFSET (PROF_START). One
+RANGE_SLOPE and RANGE_OFFSET. From L = 34 on it takes START_SLOPE and START_OFFSET (PROF_START). A
+grant shorter than its preamble (N < L) takes S0 and C0 of its own symbols instead (section `Grants
+shorter than the preamble`_). One
 pipelined divider serves both inverses. It takes S in the job's start cycle and S0 in the cycle after,
 which is free because jobs start two cycles apart or more. Up to L = 33 the quotient of S is written as
 both inverses. Both are written within 20 cycles of the start, long before the start pass ends, and
@@ -912,7 +914,8 @@ and pulse, and the divider computes 1 / S when the job starts. Their reset value
 preamble at PRE_OFFSET 0 with PRE_LENGTH 32, not the nominal S = L - 1 and C = 0. The first step sums
 at most 32 symbols, so from L = 34 on it takes its own S0 and C0 (PROF_START), the same sums over
 n < min(L - 1, 32). Below that they would equal S and C, and the block reads PROF_START only from
-L = 34 on, so a profile of a short preamble needs no PROF_START of its own.
+L = 34 on, so a profile of a short preamble needs no PROF_START of its own. These constants serve
+grants of L symbols or more. A shorter grant takes constants of its own symbols, as described next.
 
 The summary correction is the estimate less t0 in 1/8192 sample, saturated to +-32,767. The burst's
 ranged position in the ring is peak_index + (refine + correction) / 8192 samples, and the arrival is
@@ -922,6 +925,48 @@ ranged position in the ring is peak_index + (refine + correction) / 8192 samples
 The pipeline constant is therefore exactly 65,536, the MF group delay of 8 samples. The interpolator
 adds no delay of its own, because it evaluates y(base + mu) on the ring's index. Without a detection the
 summary carries peak_index = round(x) + 8 and refine = x - round(x), so the same formula holds.
+
+Grants shorter than the preamble
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A grant of N < L symbols holds only the preamble symbols c[0] to c[N - 1], and nothing follows its last
+symbol. S and C of the profile count the intersymbol terms of symbols that such a burst does not send,
+so ted forms the constants of both steps from the grant's own symbols and from the lag table LAG_1 to
+LAG_8 of the profile's coefficient set (doc/registers.rst, Coefficients). With
+r(n, m) = Re(conj(c[n]) c[m]), which is -1, 0 or 1 for the unit QPSK points, the slope sum of the first
+c symbols is
+
+    T(c) = 16384 c + 2 x sum over k = 1 to 8 of LAG_k x sum over n = k to c - 1 of r(n, n - k)
+
+in 2^-14. It is 16,384 times the sum of the slope weights over n, m < c, with the pulse's terms past a
+lag of 8 symbols left out. The pattern offset over such a square set is exactly 0, because the terms
+of p' cancel in pairs. The two steps use the rules below.
+
+.. list-table:: Ranging of a grant shorter than the preamble (N < L)
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Step
+     - Rule
+   * - Start offset
+     - The start pass sums E0 over its own M symbols as before (M = 2h, or 1 for N = 1, always 32
+       or less, so c[n] comes from pre_reference). S0 = floor((T(M) + 128) / 256) in 1/64, the unit
+       of START_SLOPE, and C0 = 0. ted computes S0 when the job starts, and e0 = (C0 - E0) / S0
+       follows with the arithmetic of the start offset. PROF_START and PROF_RANGING are not read
+   * - Ranging load
+     - Every held symbol n < N whose samples are present adds late[n] to E, the last one included,
+       because no data follows it. The same symbols add v[n] to the slope sum V, with
+       v[n] = 16384 + 2 x sum over k = 1 to min(8, n) of LAG_k r(n, n - k), so V = T(N) when every
+       symbol is present. ftr_ted_summary divides, and the load in 1/8192 sample is
+       -sgn(E) min(floor(floor(abs(E) / 32) / D), 8191) with E in 2^-24 sample and
+       D = min(floor((V + 128) / 256), 65535). It is 0 when D is 0 or less
+   * - Correction
+     - D0 + load, with D0 = e0 from the held loop as for a full preamble. The tracked symbol N - 1
+       carries no load in the loop, because no symbol follows it
+
+The estimate is thus the same two steps as for a full preamble, the start pass at t0 and the held
+symbols at t0 + e0, and each divides the errors of the symbols sent by the slope of those symbols. A
+grant of N >= L symbols is ranged as before.
 
 Measured ranging bias over mu
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
