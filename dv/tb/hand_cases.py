@@ -1614,6 +1614,45 @@ def carrier_store_wrap():
     return built.build()
 
 
+# Shortest data grant of short_ranging, and its largest carrier offset in cycles per symbol
+SHORT_RANGING_FIRST = 16
+SHORT_RANGING_CFO = 1.5e-2
+
+
+def short_ranging():
+    """Data grants of 16 to 31 symbols with the profile 0 reset values, at 40 dB.
+
+    Each burst holds the grant's first symbols of the 32-symbol reset preamble
+    and nothing after them. PEAK_THR is lowered to 96, because a 16-symbol burst
+    correlates at 128, the reset threshold. Every length is sent 16 times,
+    with the peak 0 to 15/16 sample past the grid in steps of 1/16, over
+    channels 0 to 15 (both lanes). Each burst has its own carrier phase and a
+    frequency offset within plus or minus SHORT_RANGING_CFO, which takes the
+    correlator's refined start up to about 0.2 sample off, so that the start
+    offset and the ranging load have a large error to correct. Only the flags
+    and the offset within 0.05 symbol of the offset sent are compared, so
+    symbols.txt and fields.txt list nothing.
+    """
+    built = model_built("short_ranging", seed=23, esn0_db=40.0)
+    built.profile(0, k=1, peak_thr=96)
+    rng = np.random.default_rng(23)
+    sample = {}
+    number = 0
+    for step in range(16):
+        for length in range(SHORT_RANGING_FIRST, PREAMBLE_SYMBOLS):
+            channel = number % 16
+            fraction = ((step + length) % 16) / 16
+            offset = rng.integers(-3, 3) * 2 + fraction
+            arrivals = [model_case.Arrival(offset, phase=rng.uniform(-3, 3),
+                                           cfo=rng.uniform(-SHORT_RANGING_CFO, SHORT_RANGING_CFO))]
+            first = sample.get(channel, SHAPE_FIRST_SAMPLE)
+            built.grant(channel, 0xD00 + number, first, length, model_expect.CLASS_DATA, 0,
+                        arrivals=arrivals)
+            sample[channel] = first + 2 * length + SHAPE_GAP_SAMPLES
+            number += 1
+    return without_values(built.build())
+
+
 def without_values(built):
     """Drop a model-built case's soft symbols and report fields, keeping its reports."""
 
@@ -1736,6 +1775,7 @@ MODEL_CASES = {
     "carrier_start_unused": carrier_start_unused,
     "pre_over256": pre_over256,
     "carrier_store_wrap": carrier_store_wrap,
+    "short_ranging": short_ranging,
 }
 
 # The same stimulus with the noise 30 dB down, for the per-symbol soft bound
