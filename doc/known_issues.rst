@@ -165,6 +165,12 @@ flag the specification leaves free is held to being right or flagged (flagged.tx
        rate changes. A channelizer cannot see which outcome the block took, and both can place the
        boundary differently. Deciding these from the grant fields, t_acc and t_J alone would need
        exact ordering in the rate stage and the timebase
+   * - Slope of a grant shorter than its preamble
+     - The slope sums of such a grant keep the pulse's terms up to a lag of 8 symbols and drop the
+       later ones, which are small for the root-raised-cosine sets of the reset. Its pattern offset
+       is taken as 0, which holds exactly only when every held symbol is present. A symbol without
+       samples leaves its row out of both sums, so a truncated grant keeps part of the offset
+       terms of its neighbours
    * - Later grant lost to a cut still takes part
      - A grant whose window is cut whole at its boundary is reported late but keeps its boundary, and
        the grant after it is planned from it. At k = 6 to 1 with 4-symbol grants the third grant's
@@ -183,14 +189,6 @@ Not built or not run
        sample off the true start. Its phase error reaches 0.026 rad at roll-off 0.25 (ted_start, make
        test). The symbols after the held ones take the second estimate, taken at t0 + e0, whose phase
        error at the first data symbol is at most 0.0033 rad
-   * - Ranging of grants shorter than the preamble
-     - Such a burst holds only the grant's first N symbols of the preamble, but the start offset and the
-       ranging load divide its errors by S and C of the whole preamble, whose intersymbol terms include
-       symbols that were not sent. Noise-free over mu at roll-off 0.25 the float model, which follows
-       the block here, ranges such a burst within 0.040 symbol at N = 8, 0.012 at N = 16 and 0.004 at
-       N = 31, against 0.0014 for a full preamble (make model-test,
-       test_grant_shorter_than_the_preamble_ranges_within_bound). This is inside the report's 0.05
-       symbol bound, and shorter grants were not measured
    * - Coverage of the long top-level runs
      - top_link_stress, top_link_stress_18, top_failover and model_ranging are not run under
        Verilator, to keep .ci/run within half an hour. Their lines are not counted, and their cover

@@ -654,6 +654,10 @@ and one burst carries BPSK data. SYNC_SHIFT is 5 in every case.
      - PRE_LENGTH 32, grants of 32 symbols (preamble only), four per channel
    * - carrier_short
      - PRE_LENGTH 32, grants of 24 and 21 symbols, shorter than the preamble, three per channel
+   * - short_ranging
+     - The reset values of profile 0 with PEAK_THR 96, Es/N0 = 40 dB, grants of 16 to 31 symbols on
+       16 channels, each length 16 times with the peak at every 1/16 sample and carrier offsets drawn
+       from plus or minus 0.015 cycle per symbol. Flags and offsets only
    * - carrier_miss
      - PRE_LENGTH 32, ENERGY_THR 32. Grants without a burst, each followed by a found burst on the same
        channel: channel 0 has 64 (empty), 64, 40 (empty) and 48 symbols, channel 1 has 64, 64 (empty)
@@ -874,6 +878,9 @@ and top_prof_start_reduced is ftr_tb_apb_regs.
    * - top_carrier_short
      - +case=dv/tests/cases/carrier_short
      - Grants shorter than the preamble, with half sums of 12 and 10 symbols
+   * - top_short_ranging
+     - +case=dv/tests/cases/short_ranging
+     - Every grant shorter than the preamble ranged within 0.05 symbol of the offset sent
    * - top_carrier_miss
      - +case=dv/tests/cases/carrier_miss
      - Bursts without a detection followed by found bursts on the same channel, so that no carrier

@@ -15,6 +15,7 @@ interface ftr_cfg_if #(
   chan_cfg_t  [      CHANNELS-1:0]                            chan;
   profile_t   [      PROFILES-1:0]                            profile;
   logic       [     COEF_SETS-1:0][MF_UNIQUE-1:0][COEF_W-1:0] coef;
+  lag_set_t   [     COEF_SETS-1:0]                            lag;
   logic       [PRE_STORE_SYMS-1:0][          1:0]             preamble;
 
   // software jump command
@@ -28,6 +29,7 @@ interface ftr_cfg_if #(
       output chan,
       output profile,
       output coef,
+      output lag,
       output preamble,
       output jump_valid,
       output jump_amount
@@ -39,6 +41,7 @@ interface ftr_cfg_if #(
       input chan,
       input profile,
       input coef,
+      input lag,
       input preamble,
       input jump_valid,
       input jump_amount

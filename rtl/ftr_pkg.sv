@@ -203,6 +203,13 @@ package ftr_pkg;
   localparam int RANGE_OFFSET_W = 16;
   localparam int RANGE_OFFSET_FRAC_W = 10;
 
+  // Curvature lags of a coefficient set's pulse, p''(2k) / p''(0) in Q1.14 for k = 1 to 8
+  localparam int RANGE_LAGS = 8;
+  localparam int RANGE_LAG_W = 16;
+  localparam int RANGE_LAG_FRAC_W = 14;
+
+  typedef logic [RANGE_LAGS-1:0][RANGE_LAG_W-1:0] lag_set_t;
+
   // Reset values for roll-off 0.25 (coefficient set 0), ZCD and the reset preamble
   localparam logic [DETECTOR_GAIN_W-1:0] DETECTOR_GAIN_RESET = 16'd19036;
   localparam logic [RANGE_GAIN_W-1:0] RANGE_GAIN_RESET = 16'd21791;

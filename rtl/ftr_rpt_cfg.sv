@@ -133,6 +133,22 @@ module ftr_rpt_cfg
     COEF_ROLLOFF_25, COEF_ROLLOFF_100, COEF_ROLLOFF_50, COEF_ROLLOFF_25
   };
 
+  // Ranging lags of the same sets, LAG_1 in the low half of word 0
+  localparam int LAG_WORDS = RANGE_LAGS / 2;
+  localparam logic [3:0] LAG_FIRST = 4'(MF_UNIQUE);
+  localparam logic [LAG_WORDS-1:0][WORD_W-1:0] LAG_ROLLOFF_25 = {
+    {-16'sd8, -16'sd52}, {16'sd171, -16'sd391}, {16'sd760, -16'sd1374}, {16'sd2830, -16'sd10140}
+  };
+  localparam logic [LAG_WORDS-1:0][WORD_W-1:0] LAG_ROLLOFF_50 = {
+    {-16'sd1, -16'sd23}, {-16'sd18, 16'sd158}, {-16'sd141, -16'sd575}, {16'sd2681, -16'sd10281}
+  };
+  localparam logic [LAG_WORDS-1:0][WORD_W-1:0] LAG_ROLLOFF_100 = {
+    {16'sd0, 16'sd3}, {16'sd13, 16'sd50}, {-16'sd30, -16'sd82}, {-16'sd342, -16'sd7773}
+  };
+  localparam logic [COEF_SETS-1:0][LAG_WORDS-1:0][WORD_W-1:0] LAG_RESET = {
+    LAG_ROLLOFF_25, LAG_ROLLOFF_100, LAG_ROLLOFF_50, LAG_ROLLOFF_25
+  };
+
   // preamble reset, maximum-length sequence of 1 + D^6 + D^7
   localparam int PRBS_SEED_BITS = 7;
   localparam int PRBS_TAP_NEAR = 6;
@@ -212,6 +228,7 @@ module ftr_rpt_cfg
   logic                   in_chan;
   logic                   in_prof;
   logic                   in_coef;
+  logic                   in_lag;
   logic                   in_pre;
   logic [            2:0] servo_sel;
   logic [            1:0] burst_sel;
@@ -223,6 +240,7 @@ module ftr_rpt_cfg
   logic [            3:0] prof_sel;
   logic [ COEF_SET_W-1:0] coef_set;
   logic [            3:0] coef_index;
+  logic [            3:0] lag_index;
   logic [PRE_INDEX_W-1:0] pre_index;
 
   assign page = addr[15:8];
@@ -237,6 +255,7 @@ module ftr_rpt_cfg
   assign prof_sel = addr[5:2];
   assign coef_set = addr[7:6];
   assign coef_index = addr[5:2];
+  assign lag_index = coef_index - LAG_FIRST;
   assign pre_index = addr[PRE_INDEX_W+1:2];
 
   assign in_block = (page == PAGE_BLOCK)
@@ -251,10 +270,11 @@ module ftr_rpt_cfg
       && (chan_sel < 2'(CHAN_WORDS));
   assign in_prof = (addr[15:10] == AREA_PROF) && ({1'b0, prof_sel} < 5'(PROF_WORDS));
   assign in_coef = (page == PAGE_COEF) && (coef_index < 4'(MF_UNIQUE));
+  assign in_lag = (page == PAGE_COEF) && (coef_index >= LAG_FIRST) && (lag_index < 4'(LAG_WORDS));
   assign in_pre = (page == PAGE_PRE);
 
   assign hit = in_block || in_servo || in_burst || in_link || in_chan || in_prof || in_coef
-      || in_pre;
+      || in_lag || in_pre;
 
   // ===========================================================================
   // Storage
@@ -269,6 +289,7 @@ module ftr_rpt_cfg
   logic [   CHANNELS-1:0][CHAN_WORDS-1:0][WORD_W-1:0] chan_word;
   logic [   PROFILES-1:0][PROF_WORDS-1:0][WORD_W-1:0] prof_word;
   logic [  COEF_SETS-1:0][ MF_UNIQUE-1:0][COEF_W-1:0] coef_word;
+  logic [  COEF_SETS-1:0][ LAG_WORDS-1:0][WORD_W-1:0] lag_word;
   logic [  PRE_WORDS-1:0][    WORD_W-1:0]             pre_word;
 
   // block control
@@ -372,6 +393,21 @@ module ftr_rpt_cfg
     end
   end
 
+  // ranging lags
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lag_word <= LAG_RESET;
+    end else begin
+      for (int s = 0; s < COEF_SETS; s++) begin
+        for (int w = 0; w < LAG_WORDS; w++) begin
+          if (write_valid && in_lag && coef_set == COEF_SET_W'(s) && lag_index == 4'(w)) begin
+            lag_word[s][w] <= merge(lag_word[s][w], wdata, strb, '1);
+          end
+        end
+      end
+    end
+  end
+
   // preamble store
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -466,6 +502,8 @@ module ftr_rpt_cfg
       rdata = prof_view[prof_index][prof_sel];
     end else if (in_coef) begin
       rdata = WORD_W'(coef_view[coef_set][coef_index]);
+    end else if (in_lag) begin
+      rdata = lag_word[coef_set][lag_index[1:0]];
     end else if (in_pre) begin
       rdata = pre_word[pre_index];
     end
@@ -513,6 +551,7 @@ module ftr_rpt_cfg
   end
 
   assign cfg.coef     = coef_word;
+  assign cfg.lag      = lag_word;
   assign cfg.preamble = pre_word;
 
 endmodule

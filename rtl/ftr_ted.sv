@@ -30,6 +30,7 @@ module ftr_ted
   localparam int LOOP_W = 32;
   localparam int LOOP_FRAC_W = 24;
   localparam int SUM_W = 40;
+  localparam int SLOPE_SUM_W = 30;
   localparam int HISTORY_W = 2;
   localparam int SYMBOL_FIFO_DEPTH = 512;
   localparam int SUMMARY_FIFO_DEPTH = 4;
@@ -73,6 +74,8 @@ module ftr_ted
     logic                             found;
     logic                             hold;
     logic                             ranged;
+    logic                             cut;
+    logic [COEF_SET_W-1:0]            coef_set;
     ted_e                             detector;
     modulation_e                      modulation;
     logic [GAIN_SHIFT_W-1:0]          kp_pre;
@@ -139,6 +142,10 @@ module ftr_ted
     // kp_pre says, so that its preamble symbols issue without the round trip.
     start_burst.ranged = start_burst.found && (start_job.profile.pre_length > PRE_LEN_W'(1));
     start_burst.hold = start_burst.ranged;
+
+    // A grant shorter than its preamble is ranged from its own symbols.
+    start_burst.cut = start_job.length < LENGTH_W'(start_job.profile.pre_length);
+    start_burst.coef_set = start_job.profile.coef_set;
     start_burst.detector = start_job.profile.detector;
     start_burst.modulation = start_job.profile.modulation;
     start_burst.kp_pre = start_job.profile.kp_pre;
@@ -148,8 +155,13 @@ module ftr_ted
     start_burst.detector_gain = start_job.profile.detector_gain;
     start_burst.range_gain = start_job.profile.range_gain;
     start_burst.range_offset = start_job.profile.range_offset;
-    start_burst.start_offset = start_short ? start_job.profile.range_offset
-        : start_job.profile.start_offset;
+    if (start_burst.cut) begin
+      start_burst.start_offset = '0;
+    end else if (start_short) begin
+      start_burst.start_offset = start_job.profile.range_offset;
+    end else begin
+      start_burst.start_offset = start_job.profile.start_offset;
+    end
 
     // Without a peak the burst runs at the expected index plus the MF delay,
     // given here as a peak index and refine like a detection.
@@ -382,23 +394,28 @@ module ftr_ted
   // Summary launch
   // ===========================================================================
 
-  logic     [       LC_W:0] launch_pick;
-  logic     [     LC_W-1:0] launch_last_q;
-  logic                     launch_valid_q;
-  summary_t                 launch_summary_q;
-  logic     [    SUM_W-1:0] launch_range_q;
-  logic     [    SUM_W-1:0] launch_power_q;
-  logic     [    SUM_W-1:0] launch_error_q;
-  logic     [PRE_LEN_W-1:0] launch_count_q;
-  logic     [   LOOP_W-1:0] launch_load_q;
-  logic     [PRE_LEN_W-1:0] launch_drift_count_q;
-  logic     [     LC_W-1:0] launch_lc;
-  logic     [    SUM_W-1:0] launch_range;
-  logic     [   LOOP_W-1:0] launch_load;
-  logic     [PRE_LEN_W-1:0] launch_drift_count;
-  logic     [    SUM_W-1:0] launch_power;
-  logic     [    SUM_W-1:0] launch_error;
-  logic     [PRE_LEN_W-1:0] launch_count;
+  logic     [         LC_W:0] launch_pick;
+  logic     [       LC_W-1:0] launch_last_q;
+  logic                       launch_valid_q;
+  summary_t                   launch_summary_q;
+  logic     [      SUM_W-1:0] launch_range_q;
+  logic     [      SUM_W-1:0] launch_late_q;
+  logic     [SLOPE_SUM_W-1:0] launch_slope_q;
+  logic                       launch_cut_q;
+  logic     [      SUM_W-1:0] launch_power_q;
+  logic     [      SUM_W-1:0] launch_error_q;
+  logic     [  PRE_LEN_W-1:0] launch_count_q;
+  logic     [     LOOP_W-1:0] launch_load_q;
+  logic     [  PRE_LEN_W-1:0] launch_drift_count_q;
+  logic     [       LC_W-1:0] launch_lc;
+  logic     [      SUM_W-1:0] launch_range;
+  logic     [      SUM_W-1:0] launch_late;
+  logic     [SLOPE_SUM_W-1:0] launch_slope;
+  logic     [     LOOP_W-1:0] launch_load;
+  logic     [  PRE_LEN_W-1:0] launch_drift_count;
+  logic     [      SUM_W-1:0] launch_power;
+  logic     [      SUM_W-1:0] launch_error;
+  logic     [  PRE_LEN_W-1:0] launch_count;
 
   always_comb begin
     launch_pick = '0;
@@ -424,6 +441,7 @@ module ftr_ted
   end
 
   always_ff @(posedge clk) begin
+    // A grant shorter than its preamble passes e0 in place of the load.
     launch_summary_q.channel    <= CHANNEL_W'({launch_lc, LANE[0]});
     launch_summary_q.tag        <= burst[launch_lc].tag;
     launch_summary_q.k          <= burst[launch_lc].k;
@@ -436,7 +454,10 @@ module ftr_ted
     launch_summary_q.power      <= '0;
     launch_summary_q.mer        <= '0;
     launch_range_q              <= launch_range;
-    launch_load_q               <= launch_load;
+    launch_late_q               <= launch_late;
+    launch_slope_q              <= launch_slope;
+    launch_cut_q                <= burst[launch_lc].cut && !empty[launch_lc];
+    launch_load_q               <= burst[launch_lc].cut ? drift[launch_lc] : launch_load;
     launch_drift_count_q        <= empty[launch_lc] ? '0 : launch_drift_count;
     launch_power_q              <= launch_power;
     launch_error_q              <= launch_error;
@@ -447,13 +468,17 @@ module ftr_ted
   summary_t summary_data;
 
   ftr_ted_summary #(
-      .SUM_W(SUM_W)
+      .SUM_W      (SUM_W),
+      .SLOPE_SUM_W(SLOPE_SUM_W)
   ) u_summary (
       .clk           (clk),
       .rst_n         (rst_n),
       .in_valid      (launch_valid_q),
       .in_summary    (launch_summary_q),
       .in_range_sum  (launch_range_q),
+      .in_late_sum   (launch_late_q),
+      .in_slope_sum  (launch_slope_q),
+      .in_cut        (launch_cut_q),
       .in_load       (launch_load_q),
       .in_drift_count(launch_drift_count_q),
       .in_power_sum  (launch_power_q),
@@ -504,12 +529,17 @@ module ftr_ted
       .LANE_CHANNELS(LANE_CHANNELS),
       .LOOP_W       (LOOP_W),
       .LOOP_FRAC_W  (LOOP_FRAC_W),
-      .SUM_W        (SUM_W)
+      .SUM_W        (SUM_W),
+      .SLOPE_SUM_W  (SLOPE_SUM_W)
   ) u_range (
       .clk               (clk),
       .rst_n             (rst_n),
       .derot             (derot),
       .start_short       (start_short),
+      .start_cut         (start_burst.cut),
+      .lags              (cfg.lag),
+      .start_set         (start_job.profile.coef_set),
+      .symbol_set        (derot_burst.coef_set),
       .range_gain        (derot_burst.range_gain),
       .range_offset      (derot_burst.range_offset),
       .started_ranged    (burst[started_lc].ranged),
@@ -529,6 +559,8 @@ module ftr_ted
       .offset            (offset),
       .launch_lc         (launch_lc),
       .launch_range      (launch_range),
+      .launch_late       (launch_late),
+      .launch_slope      (launch_slope),
       .launch_load       (launch_load),
       .launch_drift_count(launch_drift_count),
       .launch_power      (launch_power),

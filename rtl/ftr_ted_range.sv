@@ -9,12 +9,17 @@ module ftr_ted_range
     parameter int LANE_CHANNELS = 16,
     parameter int LOOP_W        = 32,
     parameter int LOOP_FRAC_W   = 24,
-    parameter int SUM_W         = 40
+    parameter int SUM_W         = 40,
+    parameter int SLOPE_SUM_W   = 30
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
            ftr_derot_if.ted                             derot,
     input  logic                                        start_short,
+    input  logic                                        start_cut,
+    input  lag_set_t        [            COEF_SETS-1:0] lags,
+    input  logic            [           COEF_SET_W-1:0] start_set,
+    input  logic            [           COEF_SET_W-1:0] symbol_set,
     input  logic            [         RANGE_GAIN_W-1:0] range_gain,
     input  logic signed     [       RANGE_OFFSET_W-1:0] range_offset,
     input  logic                                        started_ranged,
@@ -34,6 +39,8 @@ module ftr_ted_range
     output logic signed     [               LOOP_W-1:0] offset,
     input  logic            [$clog2(LANE_CHANNELS)-1:0] launch_lc,
     output logic            [                SUM_W-1:0] launch_range,
+    output logic            [                SUM_W-1:0] launch_late,
+    output logic            [          SLOPE_SUM_W-1:0] launch_slope,
     output logic            [               LOOP_W-1:0] launch_load,
     output logic            [            PRE_LEN_W-1:0] launch_drift_count,
     output logic            [                SUM_W-1:0] launch_power,
@@ -82,28 +89,207 @@ module ftr_ted_range
   // Context
   // ===========================================================================
 
-  logic [LANE_CHANNELS-1:0][    SUM_W-1:0] drift_sum;
-  logic [LANE_CHANNELS-1:0][    SUM_W-1:0] late_sum;
-  logic [LANE_CHANNELS-1:0][PRE_LEN_W-1:0] drift_count;
-  logic [LANE_CHANNELS-1:0][   LOOP_W-1:0] load;
-  logic [LANE_CHANNELS-1:0][INVERSE_W-1:0] inverse;
-  logic [LANE_CHANNELS-1:0][INVERSE_W-1:0] start_inverse;
-  logic [LANE_CHANNELS-1:0][    SUM_W-1:0] power_sum;
-  logic [LANE_CHANNELS-1:0][    SUM_W-1:0] error_sum;
-  logic [LANE_CHANNELS-1:0][PRE_LEN_W-1:0] pre_count;
+  logic  [LANE_CHANNELS-1:0][      SUM_W-1:0] drift_sum;
+  logic  [LANE_CHANNELS-1:0][      SUM_W-1:0] late_sum;
+  logic  [LANE_CHANNELS-1:0][  PRE_LEN_W-1:0] drift_count;
+  logic  [LANE_CHANNELS-1:0][     LOOP_W-1:0] load;
+  logic  [LANE_CHANNELS-1:0][  INVERSE_W-1:0] inverse;
+  logic  [LANE_CHANNELS-1:0][  INVERSE_W-1:0] start_inverse;
+  logic  [LANE_CHANNELS-1:0][      SUM_W-1:0] power_sum;
+  logic  [LANE_CHANNELS-1:0][      SUM_W-1:0] error_sum;
+  logic  [LANE_CHANNELS-1:0][  PRE_LEN_W-1:0] pre_count;
+  logic  [LANE_CHANNELS-1:0][SLOPE_SUM_W-1:0] slope_sum;
+  qpsk_t [LANE_CHANNELS-1:0][ RANGE_LAGS-1:0] known_history;
+  logic  [LANE_CHANNELS-1:0][ RANGE_LAGS-1:0] known_valid;
 
-  logic                                    start_take;
-  logic [         LC_W-1:0]                start_lc;
+  logic                                       start_take;
+  logic  [         LC_W-1:0]                  start_lc;
+  logic  [         LC_W-1:0]                  derot_lc;
 
   assign start_take = derot.start_valid;
   assign start_lc   = derot.start_job.channel[LC_W:1];
+  assign derot_lc   = derot.channel[LC_W:1];
+
+  // ===========================================================================
+  // Slope of a grant shorter than its preamble (J1 .. J6)
+  // ===========================================================================
+
+  // S0 of such a grant is T(M) over its M start-pass symbols, all within the
+  // job's 32-symbol copy: 16384 M plus twice the lag-weighted sums of
+  // Re(conj(c[n]) c[n - k]), each 1 less one per axis on which the two
+  // symbols differ.
+  localparam int GROUPS = 4;
+  localparam int GROUP_SYMS = PDET_SYMS / GROUPS;
+  localparam int COUNT_W = $clog2(PDET_SYMS + 1);
+  localparam int GROUP_W = $clog2(2 * GROUP_SYMS + 1);
+  localparam int RHO_SUM_W = COUNT_W + 2;
+  localparam int PRODUCT_W = RANGE_LAG_W + RHO_SUM_W;
+  localparam int PAIR_W = PRODUCT_W + 1;
+  localparam int TOTAL_W = PAIR_W + 4;
+  localparam int SLOPE_DROP = RANGE_LAG_FRAC_W - RANGE_SLOPE_FRAC_W;
+  localparam int SLOPE_MAX = 2 ** RANGE_SLOPE_W - 1;
+
+  typedef struct packed {
+    logic [LC_W-1:0]          lc;
+    logic                     cut;
+    logic                     start_short;
+    logic [RANGE_SLOPE_W-1:0] range_slope;
+    logic [RANGE_SLOPE_W-1:0] start_slope;
+  } job_slope_t;
+
+  logic                                                        first_valid;
+  logic        [      COUNT_W-1:0]                             start_count;
+  logic        [    PRE_LEN_W-1:0]                             start_held;
+  logic        [              6:1]                             job_valid;
+  job_slope_t  [              6:1]                             job_q;
+  logic        [      COUNT_W-1:0]                             j1_count;
+  qpsk_t       [    PDET_SYMS-1:0]                             j1_symbols;
+  logic        [   COEF_SET_W-1:0]                             j1_set;
+  logic        [   RANGE_LAGS-1:0][   GROUPS-1:0][GROUP_W-1:0] j2_groups;
+  logic        [   RANGE_LAGS-1:0][  COUNT_W-1:0]              j2_base;
+  logic        [   COEF_SET_W-1:0]                             j2_set;
+  logic        [      COUNT_W-1:0]                             j2_count;
+  logic signed [   RANGE_LAGS-1:0][RHO_SUM_W-1:0]              j3_rho;
+  logic        [   COEF_SET_W-1:0]                             j3_set;
+  logic        [      COUNT_W-1:0]                             j3_count;
+  logic signed [   RANGE_LAGS-1:0][PRODUCT_W-1:0]              j4_product;
+  logic        [      COUNT_W-1:0]                             j4_count;
+  logic signed [ RANGE_LAGS/2-1:0][   PAIR_W-1:0]              j5_pair;
+  logic        [      COUNT_W-1:0]                             j5_count;
+  logic        [RANGE_SLOPE_W-1:0]                             j6_slope;
+
+  assign first_valid = derot.start_valid && !derot.start_job.skip;
+
+  // Start-pass length M = 2 min(floor(L' / 2), 16), or 1 for L' = 1
+  always_comb begin
+    start_held = (derot.start_job.length < LENGTH_W'(derot.start_job.profile.pre_length))
+        ? PRE_LEN_W'(derot.start_job.length) : derot.start_job.profile.pre_length;
+    if (start_held <= PRE_LEN_W'(1)) begin
+      start_count = COUNT_W'(start_held);
+    end else if (start_held >= PRE_LEN_W'(PDET_SYMS)) begin
+      start_count = COUNT_W'(PDET_SYMS);
+    end else begin
+      start_count = COUNT_W'({start_held[PRE_LEN_W-1:1], 1'b0});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_valid <= '0;
+    end else begin
+      job_valid <= {job_valid[5:1], first_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    job_q[1].lc          <= start_lc;
+    job_q[1].cut         <= start_cut;
+    job_q[1].start_short <= start_short;
+    job_q[1].range_slope <= derot.start_job.profile.range_slope;
+    job_q[1].start_slope <= derot.start_job.profile.start_slope;
+    for (int stage = 2; stage <= 6; stage++) begin
+      job_q[stage] <= job_q[stage-1];
+    end
+  end
+
+  // J1: the job's copy, M and its coefficient set
+  always_ff @(posedge clk) begin
+    j1_count   <= start_count;
+    j1_symbols <= derot.start_job.pre_reference;
+    j1_set     <= start_set;
+  end
+
+  // J2: axis differences at lag k among symbols k to M - 1, counted in four groups
+  logic [RANGE_LAGS-1:0][GROUPS-1:0][GROUP_W-1:0] group_count;
+
+  always_comb begin
+    group_count = '0;
+    for (int k = 1; k <= RANGE_LAGS; k++) begin
+      for (int n = k; n < PDET_SYMS; n++) begin
+        if (COUNT_W'(n) < j1_count) begin
+          group_count[k-1][n/GROUP_SYMS] = group_count[k-1][n/GROUP_SYMS]
+              + GROUP_W'(j1_symbols[n][0] ^ j1_symbols[n-k][0])
+              + GROUP_W'(j1_symbols[n][1] ^ j1_symbols[n-k][1]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    j2_groups <= group_count;
+    for (int k = 1; k <= RANGE_LAGS; k++) begin
+      j2_base[k-1] <= (j1_count > COUNT_W'(k)) ? j1_count - COUNT_W'(k) : '0;
+    end
+    j2_set   <= j1_set;
+    j2_count <= j1_count;
+  end
+
+  // J3: r_k = (M - k) - differences
+  logic [RANGE_LAGS-1:0][RHO_SUM_W-1:0] differences;
+
+  always_comb begin
+    differences = '0;
+    for (int k = 0; k < RANGE_LAGS; k++) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        differences[k] = differences[k] + RHO_SUM_W'(j2_groups[k][group]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < RANGE_LAGS; k++) begin
+      j3_rho[k] <= $signed(RHO_SUM_W'(j2_base[k])) - $signed(differences[k]);
+    end
+    j3_set   <= j2_set;
+    j3_count <= j2_count;
+  end
+
+  // J4: LAG_k r_k
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < RANGE_LAGS; k++) begin
+      j4_product[k] <= PRODUCT_W'($signed(lags[j3_set][k]) * $signed(j3_rho[k]));
+    end
+    j4_count <= j3_count;
+  end
+
+  // J5: pairs
+  always_ff @(posedge clk) begin
+    for (int pair = 0; pair < RANGE_LAGS / 2; pair++) begin
+      j5_pair[pair] <= PAIR_W'($signed(j4_product[2*pair])) +
+          PAIR_W'($signed(j4_product[2*pair+1]));
+    end
+    j5_count <= j4_count;
+  end
+
+  // J6: T(M) rounded to 1/64, the unit of START_SLOPE
+  logic signed [TOTAL_W-1:0] total;
+  logic signed [TOTAL_W-1:0] total_rounded;
+
+  always_comb begin
+    total = $signed(TOTAL_W'(j5_count) <<< RANGE_LAG_FRAC_W);
+    for (int pair = 0; pair < RANGE_LAGS / 2; pair++) begin
+      total = total + (TOTAL_W'($signed(j5_pair[pair])) <<< 1);
+    end
+    total_rounded = (total + TOTAL_W'(2 ** (SLOPE_DROP - 1))) >>> SLOPE_DROP;
+  end
+
+  always_ff @(posedge clk) begin
+    if (total_rounded <= 0) begin
+      j6_slope <= '0;
+    end else if (total_rounded > TOTAL_W'(SLOPE_MAX)) begin
+      j6_slope <= RANGE_SLOPE_W'(SLOPE_MAX);
+    end else begin
+      j6_slope <= RANGE_SLOPE_W'(total_rounded);
+    end
+  end
 
   // ===========================================================================
   // 1 / S for the load and 1 / S0 for the start offset
   // ===========================================================================
 
-  // A job asks for 1 / S in its start cycle and, from L = 34 on, for 1 / S0 in
-  // the next. Up to L = 33 S0 is S, so the first quotient serves both. Jobs
+  // A job asks for 1 / S six cycles after its start and, from L = 34 on, for
+  // 1 / S0 in the next. Up to L = 33 S0 is S, so the first quotient serves
+  // both, and a grant shorter than its preamble asks for 1 / T(M) alone. Jobs
   // start two cycles apart or more, so the second request never meets a job.
   typedef struct packed {
     logic [LC_W-1:0] lc;
@@ -111,7 +297,8 @@ module ftr_ted_range
     logic            start;
   } inverse_user_t;
 
-  logic                              first_valid;
+  logic                              request_valid;
+  logic          [         LC_W-1:0] first_lc;
   logic                              second_valid;
   logic          [RANGE_SLOPE_W-1:0] second_slope;
   logic          [         LC_W-1:0] second_lc;
@@ -122,22 +309,23 @@ module ftr_ted_range
   logic          [    INVERSE_W-1:0] inverse_value;
   inverse_user_t                     inverse_user;
 
-  assign first_valid = derot.start_valid && !derot.start_job.skip;
+  assign request_valid = job_valid[6];
+  assign first_lc = job_q[6].lc;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       second_valid <= 1'b0;
     end else begin
-      second_valid <= first_valid && !start_short;
+      second_valid <= request_valid && !job_q[6].start_short && !job_q[6].cut;
     end
   end
 
   always_ff @(posedge clk) begin
-    second_slope <= derot.start_job.profile.start_slope;
-    second_lc    <= start_lc;
+    second_slope <= job_q[6].start_slope;
+    second_lc    <= job_q[6].lc;
   end
 
-  assign divide_valid = first_valid || second_valid;
+  assign divide_valid = request_valid || second_valid;
 
   always_comb begin
     if (second_valid) begin
@@ -146,10 +334,10 @@ module ftr_ted_range
       divide_user.range = 1'b0;
       divide_user.start = 1'b1;
     end else begin
-      divide_slope      = derot.start_job.profile.range_slope;
-      divide_user.lc    = start_lc;
+      divide_slope      = job_q[6].cut ? j6_slope : job_q[6].range_slope;
+      divide_user.lc    = first_lc;
       divide_user.range = 1'b1;
-      divide_user.start = start_short;
+      divide_user.start = job_q[6].start_short || job_q[6].cut;
     end
   end
 
@@ -234,6 +422,63 @@ module ftr_ted_range
     miss_q_q <= narrow(miss_q_wide);
   end
 
+  // Slope weight v[n] of a held symbol, from the known symbols before it
+  localparam int TERM_W = RANGE_LAG_W + 1;
+  localparam int WEIGHT_W = TERM_W + 4;
+
+  logic        [ RANGE_LAGS-1:0]             rho_nonzero;
+  logic        [ RANGE_LAGS-1:0]             rho_negative;
+  logic        [ RANGE_LAGS-1:0]             rho_nonzero_q;
+  logic        [ RANGE_LAGS-1:0]             rho_negative_q;
+  logic        [ COEF_SET_W-1:0]             symbol_set_q;
+  logic signed [ RANGE_LAGS-1:0][TERM_W-1:0] term_q;
+  logic signed [   WEIGHT_W-1:0]             weight;
+  logic signed [   WEIGHT_W-1:0]             weight_q;
+  logic signed [   WEIGHT_W-1:0]             weight_d;
+  logic        [SLOPE_SUM_W-1:0]             slope_read_q;
+
+  // Re(conj(c[n]) c[n - k]) is 1 when both axes agree, -1 when both differ
+  always_comb begin
+    for (int k = 0; k < RANGE_LAGS; k++) begin
+      logic [1:0] differ;
+      differ = known ^ known_history[derot_lc][k];
+      rho_nonzero[k] = known_valid[derot_lc][k] && (differ[0] == differ[1]);
+      rho_negative[k] = differ[0];
+    end
+  end
+
+  // T1: signs of the lag terms
+  always_ff @(posedge clk) begin
+    rho_nonzero_q  <= rho_nonzero;
+    rho_negative_q <= rho_negative;
+    symbol_set_q   <= symbol_set;
+  end
+
+  // T2: +-LAG_k or 0
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < RANGE_LAGS; k++) begin
+      if (!rho_nonzero_q[k]) begin
+        term_q[k] <= '0;
+      end else if (rho_negative_q[k]) begin
+        term_q[k] <= -TERM_W'($signed(lags[symbol_set_q][k]));
+      end else begin
+        term_q[k] <= TERM_W'($signed(lags[symbol_set_q][k]));
+      end
+    end
+  end
+
+  // T3: v[n] = 16384 + 2 sum of the terms
+  always_comb begin
+    weight = WEIGHT_W'(2 ** RANGE_LAG_FRAC_W);
+    for (int k = 0; k < RANGE_LAGS; k++) begin
+      weight = weight + (WEIGHT_W'($signed(term_q[k])) <<< 1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    weight_q <= weight;
+  end
+
   // T2: products, C - E for the load
   always_ff @(posedge clk) begin
     late_q    <= late_sum_q * $signed({1'b0, range_gain_q});
@@ -274,6 +519,8 @@ module ftr_ted_range
 
   always_ff @(posedge clk) begin
     drift_t3           <= drift_q;
+    slope_read_q       <= slope_sum[t3_lc];
+    weight_d           <= weight_q;
     sums_q.late        <= late_sum[t3_lc];
     sums_q.drift       <= drift_sum[t3_lc];
     sums_q.power       <= power_sum[t3_lc];
@@ -452,6 +699,8 @@ module ftr_ted_range
   // ===========================================================================
 
   assign launch_range       = drift_sum[launch_lc];
+  assign launch_late        = late_sum[launch_lc];
+  assign launch_slope       = slope_sum[launch_lc];
   assign launch_load        = load[launch_lc];
   assign launch_drift_count = drift_count[launch_lc];
   assign launch_power       = power_sum[launch_lc];
@@ -471,6 +720,14 @@ module ftr_ted_range
       power_sum[start_lc]   <= '0;
       error_sum[start_lc]   <= '0;
       pre_count[start_lc]   <= '0;
+      slope_sum[start_lc]   <= '0;
+      known_valid[start_lc] <= '0;
+    end
+
+    // T0: known symbols of the held preamble, newest first
+    if (derot.valid && derot.preamble) begin
+      known_history[derot_lc] <= {known_history[derot_lc][RANGE_LAGS-2:0], known};
+      known_valid[derot_lc]   <= {known_valid[derot_lc][RANGE_LAGS-2:0], 1'b1};
     end
 
     if (inverse_valid && inverse_user.range) begin
@@ -488,6 +745,7 @@ module ftr_ted_range
         late_sum[t4_lc][SUM_LOW_W-1:0]  <= late_low[SUM_LOW_W-1:0];
         drift_sum[t4_lc][SUM_LOW_W-1:0] <= drift_low[SUM_LOW_W-1:0];
         drift_count[t4_lc]              <= sums_q.drift_count + 1'b1;
+        slope_sum[t4_lc]                <= slope_read_q + SLOPE_SUM_W'(weight_d);
       end
       power_sum[t4_lc][SUM_LOW_W-1:0] <= power_low[SUM_LOW_W-1:0];
       error_sum[t4_lc][SUM_LOW_W-1:0] <= error_low[SUM_LOW_W-1:0];

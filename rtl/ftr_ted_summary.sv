@@ -6,24 +6,28 @@
 module ftr_ted_summary
   import ftr_pkg::*;
 #(
-    parameter int SUM_W = 40
+    parameter int SUM_W       = 40,
+    parameter int SLOPE_SUM_W = 30
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        in_valid,
-    input  summary_t                    in_summary,
-    input  logic signed [    SUM_W-1:0] in_range_sum,
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          in_valid,
+    input  summary_t                      in_summary,
+    input  logic signed [      SUM_W-1:0] in_range_sum,
+    input  logic signed [      SUM_W-1:0] in_late_sum,
+    input  logic signed [SLOPE_SUM_W-1:0] in_slope_sum,
+    input  logic                          in_cut,
     // verilator lint_off UNUSEDSIGNAL
-    input  logic signed [         31:0] in_load,
+    input  logic signed [           31:0] in_load,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic        [PRE_LEN_W-1:0] in_drift_count,
+    input  logic        [  PRE_LEN_W-1:0] in_drift_count,
     // verilator lint_off UNUSEDSIGNAL
-    input  logic        [    SUM_W-1:0] in_power_sum,
+    input  logic        [      SUM_W-1:0] in_power_sum,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic        [    SUM_W-1:0] in_error_sum,
-    input  logic        [PRE_LEN_W-1:0] in_count,
-    output logic                        out_valid,
-    output summary_t                    out_summary
+    input  logic        [      SUM_W-1:0] in_error_sum,
+    input  logic        [  PRE_LEN_W-1:0] in_count,
+    output logic                          out_valid,
+    output summary_t                      out_summary
 );
 
   // ===========================================================================
@@ -95,40 +99,89 @@ module ftr_ted_summary
   };
 
   // ===========================================================================
-  // Correction: mean of the per-symbol estimates
+  // Correction: mean of the per-symbol estimates plus the load
   // ===========================================================================
+
+  // A grant of at least its preamble divides its drift sum by its count and
+  // adds the load it took in the loop. A grant shorter than its preamble takes
+  // -E / V, with E in 2^-24 sample and V in 2^-14, from the same divider as
+  // (abs(E) >> 5) / (V >> 8) in 2^-13 sample, and adds e0, which comes in
+  // place of the load.
+  localparam int LATE_SHIFT = 5;
+  localparam int SLOPE_SHIFT = 8;
+  localparam int CORR_NUM_W = SUM_W - LATE_SHIFT;
+  localparam int CORR_DEN_W = 16;
+  localparam int CORR_DEN_MAX = 2 ** CORR_DEN_W - 1;
+  localparam int CUT_LOAD_MAX = 2 ** 13 - 1;
+  localparam int SLOPE_ROUND_W = SLOPE_SUM_W - SLOPE_SHIFT + 1;
 
   // Low bits and the divider valid are not needed.
   // verilator lint_off UNUSEDSIGNAL
-  logic        [     SUM_W-1:0] range_magnitude;
-  logic                         corr_valid;
+  logic        [        SUM_W-1:0] range_magnitude;
+  logic        [        SUM_W-1:0] late_magnitude;
+  logic signed [    SLOPE_SUM_W:0] slope_rounded_wide;
+  logic                            corr_valid;
   // verilator lint_on UNUSEDSIGNAL
-  logic        [CORR_QUO_W-1:0] corr_quotient;
-  logic                         corr_saturated;
-  logic                         corr_negative;
-  logic                         corr_none;
-  logic signed [    LOAD_W-1:0] corr_load;
+  logic signed [SLOPE_ROUND_W-1:0] slope_rounded;
+  logic        [   CORR_DEN_W-1:0] slope_denominator;
+  logic        [   CORR_NUM_W-1:0] corr_numerator;
+  logic        [   CORR_DEN_W-1:0] corr_denominator;
+  logic                            corr_sign;
+  logic        [   CORR_QUO_W-1:0] corr_quotient;
+  logic                            corr_saturated;
+  logic                            corr_negative;
+  logic                            corr_none;
+  logic                            corr_cut;
+  logic signed [       LOAD_W-1:0] corr_load;
 
   assign range_magnitude = in_range_sum[SUM_W-1] ? SUM_W'(-in_range_sum) : SUM_W'(in_range_sum);
+  assign late_magnitude = in_late_sum[SUM_W-1] ? SUM_W'(-in_late_sum) : SUM_W'(in_late_sum);
+
+  // V rounded to 1/64 and limited to the divider
+  assign slope_rounded_wide = (SLOPE_SUM_W + 1)'(in_slope_sum)
+      + (SLOPE_SUM_W + 1)'(2 ** (SLOPE_SHIFT - 1));
+  assign slope_rounded = SLOPE_ROUND_W'(slope_rounded_wide >>> SLOPE_SHIFT);
+
+  always_comb begin
+    if (slope_rounded <= 0) begin
+      slope_denominator = '0;
+    end else if (slope_rounded > SLOPE_ROUND_W'(CORR_DEN_MAX)) begin
+      slope_denominator = CORR_DEN_W'(CORR_DEN_MAX);
+    end else begin
+      slope_denominator = CORR_DEN_W'(slope_rounded);
+    end
+  end
+
+  always_comb begin
+    if (in_cut) begin
+      corr_numerator   = late_magnitude[SUM_W-1:LATE_SHIFT];
+      corr_denominator = slope_denominator;
+      corr_sign        = !in_late_sum[SUM_W-1];
+    end else begin
+      corr_numerator   = CORR_NUM_W'(range_magnitude[SUM_W-1:RANGE_SHIFT]);
+      corr_denominator = CORR_DEN_W'(in_drift_count);
+      corr_sign        = in_range_sum[SUM_W-1];
+    end
+  end
 
   // verilator lint_off PINCONNECTEMPTY
   ftr_div #(
-      .NUM_W (SUM_W - RANGE_SHIFT),
-      .DEN_W (PRE_LEN_W),
+      .NUM_W (CORR_NUM_W),
+      .DEN_W (CORR_DEN_W),
       .QUO_W (CORR_QUO_W),
-      .USER_W(LOAD_W + 2)
+      .USER_W(LOAD_W + 3)
   ) u_correction (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (in_valid),
-      .numerator  (range_magnitude[SUM_W-1:RANGE_SHIFT]),
-      .denominator(in_drift_count),
-      .in_user    ({in_range_sum[SUM_W-1], in_drift_count == '0, in_load[31:RANGE_SHIFT]}),
+      .numerator  (corr_numerator),
+      .denominator(corr_denominator),
+      .in_user    ({corr_sign, corr_denominator == '0, in_cut, in_load[31:RANGE_SHIFT]}),
       .out_valid  (corr_valid),
       .quotient   (corr_quotient),
       .remainder  (),
       .saturated  (corr_saturated),
-      .out_user   ({corr_negative, corr_none, corr_load})
+      .out_user   ({corr_negative, corr_none, corr_cut, corr_load})
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -252,6 +305,7 @@ module ftr_ted_summary
 
   logic        [POWER_LATENCY-CORR_LATENCY-1:0][CORRECTION_W-1:0] corr_delay;
   logic signed [              CORRECTION_W-1:0]                   corr_mean;
+  logic        [                CORR_QUO_W-1:0]                   corr_limit;
   logic        [                CORR_QUO_W-1:0]                   corr_clip;
   logic        [ POWER_LATENCY-MER_LATENCY-1:0][       MER_W-1:0] mer_delay;
 
@@ -273,9 +327,9 @@ module ftr_ted_summary
   logic signed [CORRECTION_W-1:0] corr_final;
   logic [POWER_QUO_W+NINTH_SHIFT-1:0] power_product;
 
-  // Mean drift over the counted symbols plus the load
-  assign corr_clip = (corr_saturated || corr_quotient > CORR_QUO_W'(CORRECTION_MAX))
-      ? CORR_QUO_W'(CORRECTION_MAX) : corr_quotient;
+  // Mean drift or -E / V with its sign, plus the load
+  assign corr_limit = corr_cut ? CORR_QUO_W'(CUT_LOAD_MAX) : CORR_QUO_W'(CORRECTION_MAX);
+  assign corr_clip = (corr_saturated || corr_quotient > corr_limit) ? corr_limit : corr_quotient;
   assign corr_mean = corr_none ? '0 : (corr_negative ? -CORRECTION_W'(corr_clip) : CORRECTION_W'(corr_clip));
   assign corr_final = corr_delay[POWER_LATENCY-CORR_LATENCY-1];
   assign power_product = power_quotient * (POWER_QUO_W + NINTH_SHIFT)'(NINTH);

@@ -35,9 +35,11 @@ The lane modules are listed below.
    * - ftr_ted_error
      - ZCD, MZCD, ELD, MELD and MMD errors
    * - ftr_ted_range
-     - Preamble sums, ranging load, start offset and the inverses 1 / S and 1 / S0
+     - Preamble sums, ranging load, start offset, the slopes of a grant shorter than its preamble
+       and the inverses 1 / S and 1 / S0
    * - ftr_ted_summary
-     - Ranging correction, power and MER of a burst
+     - Ranging correction with the load of a grant shorter than its preamble, power and MER of a
+       burst
    * - ftr_sym_merge
      - One FIFO per lane and a round-robin merge to the symbol port
 
@@ -556,10 +558,11 @@ set n < min(L - 1, 32) alone. Up to L = 33 that set is the whole ranging set, an
 RANGE_SLOPE and RANGE_OFFSET. From L = 34 on it takes START_SLOPE and START_OFFSET (PROF_START). A
 grant shorter than its preamble (N < L) takes S0 and C0 of its own symbols instead (section `Grants
 shorter than the preamble`_). One
-pipelined divider serves both inverses. It takes S in the job's start cycle and S0 in the cycle after,
-which is free because jobs start two cycles apart or more. Up to L = 33 the quotient of S is written as
-both inverses. Both are written within 20 cycles of the start, long before the start pass ends, and
-the checker asserts the order. ted returns e0 on ftr_loop_if, and interp moves the channel to t0 + e0
+pipelined divider serves both inverses. It takes S six cycles after the job's start, which leaves
+room to form the slope of a short grant, and S0 in the cycle after, which is free because jobs start
+two cycles apart or more. Up to L = 33, and for a grant shorter than its preamble, the first quotient
+is written as both inverses. Both are written within 26 cycles of the start, long before the start
+pass ends, and the checker asserts the order. ted returns e0 on ftr_loop_if, and interp moves the channel to t0 + e0
 and lets its output symbols issue. e0 is 0 for a burst without a detection or with L < 2, and is
 limited to plus or minus one sample. ted starts drift at e0, so D0, and with it the ranging estimate,
 carries the offset. By the stage count, the first output pick can follow the last start pick by about
@@ -759,11 +762,15 @@ cycles 14 to 19.
        never meet, because the channel's next pick is at least three cycles later
    * - ted detector history and integral
      - Read and written in one stage, so any spacing is safe
-   * - ted preamble sums (ranging, drift, power, miss and the counts)
+   * - ted preamble sums (ranging, drift, slope, power, miss and the counts)
      - Read in cycle 17. The 40-bit sums add their low 24 bits and write them in cycle 18, and add
        their high 16 bits with the carry and write them in cycle 19, so no stage adds more than 24
-       bits. A symbol three cycles later reads in the cycle after the high write, which is safe. The
-       checker asserts that no read meets a pending write of its channel
+       bits. The 30-bit slope sum adds and writes whole in cycle 18. A symbol three cycles later
+       reads in the cycle after the high write, which is safe. The checker asserts that no read meets
+       a pending write of its channel
+   * - ted known-symbol history
+     - Shifted in cycle 13 by every held symbol and read by the next symbol of the channel in its
+       cycle 13, at least three cycles later
    * - ted ranging load
      - The tracked symbol reads the ranging sum in cycle 15. The high part of the symbol before it is
        written in that symbol's cycle 19, so the tracked symbol must follow by five cycles or more. It
@@ -951,22 +958,30 @@ of p' cancel in pairs. The two steps use the rules below.
    * - Start offset
      - The start pass sums E0 over its own M symbols as before (M = 2h, or 1 for N = 1, always 32
        or less, so c[n] comes from pre_reference). S0 = floor((T(M) + 128) / 256) in 1/64, the unit
-       of START_SLOPE, and C0 = 0. ted computes S0 when the job starts, and e0 = (C0 - E0) / S0
-       follows with the arithmetic of the start offset. PROF_START and PROF_RANGING are not read
+       of START_SLOPE, and C0 = 0. ted computes S0 in six stages after the job starts (the axis
+       differences at each lag in four groups of eight symbols, r_k, the products, their pairs and
+       the sum), and e0 = (C0 - E0) / S0 follows with the arithmetic of the start offset.
+       PROF_START and PROF_RANGING are not read
    * - Ranging load
      - Every held symbol n < N whose samples are present adds late[n] to E, the last one included,
        because no data follows it. The same symbols add v[n] to the slope sum V, with
        v[n] = 16384 + 2 x sum over k = 1 to min(8, n) of LAG_k r(n, n - k), so V = T(N) when every
-       symbol is present. ftr_ted_summary divides, and the load in 1/8192 sample is
+       symbol is present. ted keeps the last eight known symbols of each channel for v[n] and
+       forms it beside the ranging sums (cycles 14 to 16). ftr_ted_summary divides E by V in the
+       divider of the correction, in place of the drift sum by its count, and the load in 1/8192
+       sample is
        -sgn(E) min(floor(floor(abs(E) / 32) / D), 8191) with E in 2^-24 sample and
        D = min(floor((V + 128) / 256), 65535). It is 0 when D is 0 or less
    * - Correction
-     - D0 + load, with D0 = e0 from the held loop as for a full preamble. The tracked symbol N - 1
-       carries no load in the loop, because no symbol follows it
+     - e0 + load. D0 is e0, because the loop holds over every held symbol, so ted passes e0 to the
+       summary in place of the loop's load. The tracked symbol N - 1 carries no load in the loop,
+       because no symbol follows it
 
 The estimate is thus the same two steps as for a full preamble, the start pass at t0 and the held
 symbols at t0 + e0, and each divides the errors of the symbols sent by the slope of those symbols. A
-grant of N >= L symbols is ranged as before.
+grant of N >= L symbols is ranged as before. top_short_ranging (make test) sends 256 grants of 16 to
+31 symbols with the reset preamble at Es/N0 = 40 dB and carrier offsets up to 0.015 cycle per
+symbol, and every report lies within 0.006 symbol of the offset sent (RMS 0.0022 symbol).
 
 Measured ranging bias over mu
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -99,7 +99,8 @@ module ftr_ted_chk
   // One divider for both inverses of a job
   // ===========================================================================
 
-  // The second request of a job goes in the cycle after its start.
+  // Requests follow the job start by a fixed delay, and the second request of a
+  // job goes in the cycle after its first.
   a_start_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) start_valid |=> !start_valid);
 
@@ -163,8 +164,8 @@ bind ftr_ted ftr_ted_chk #(
     .low_write_lc     (stage_token[4].lc),
     .high_write_valid (u_range.high_q.enable),
     .high_write_lc    (u_range.high_q.lc),
-    .divide_valid     (u_range.first_valid),
-    .divide_lc        (start_lc),
+    .divide_valid     (u_range.request_valid),
+    .divide_lc        (u_range.first_lc),
     .inverse_valid    (u_range.inverse_valid),
     .inverse_lc       (u_range.inverse_user.lc),
     .inverse_range    (u_range.inverse_user.range),

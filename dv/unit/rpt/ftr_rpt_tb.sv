@@ -272,6 +272,7 @@ module ftr_rpt_tb #(
   localparam int PROF_WORDS = 9;
 
   logic [31:0] coef_table[4][9];
+  logic [31:0] lag_table[4][4];
   logic [31:0] preamble_table[PRE_WORDS];
 
   initial begin
@@ -282,12 +283,25 @@ module ftr_rpt_tb #(
         '{13169, 6704, -1229, -869, 492, -174, 35, 124, -117},
         '{14751, 4917, -983, 421, -234, 149, -103, 76, -58}
     };
+    static
+    int
+    lags[3][8] = '{
+        '{-10140, 2830, -1374, 760, -391, 171, -52, -8},
+        '{-10281, 2681, -575, -141, 158, -18, -23, -1},
+        '{-7773, -342, -82, -30, 50, 13, 3, 0}
+    };
     bit prbs_bits[PRE_WORDS*32];
     for (int n = 0; n < 9; n++) begin
       coef_table[0][n] = values[0][n] & 32'hFFFF;
       coef_table[1][n] = values[1][n] & 32'hFFFF;
       coef_table[2][n] = values[2][n] & 32'hFFFF;
       coef_table[3][n] = values[0][n] & 32'hFFFF;
+    end
+    for (int w = 0; w < 4; w++) begin
+      for (int s = 0; s < 3; s++) begin
+        lag_table[s][w] = {16'(lags[s][2*w+1]), 16'(lags[s][2*w])};
+      end
+      lag_table[3][w] = lag_table[0][w];
     end
     for (int n = 0; n < PRE_WORDS * 32; n++) begin
       prbs_bits[n] = (n < 7) ? 1'b1 : prbs_bits[n-6] ^ prbs_bits[n-7];
@@ -378,6 +392,8 @@ module ftr_rpt_tb #(
     end else if (addr >= 'hC00 && addr < 'hD00) begin
       if (((addr & 'h3F) >> 2) < 9) begin
         r = '{KIND_RW, coef_table[(addr-'hC00)>>6][(addr&'h3F)>>2], 32'hFFFF};
+      end else if (((addr & 'h3F) >> 2) < 13) begin
+        r = '{KIND_RW, lag_table[(addr-'hC00)>>6][((addr&'h3F)>>2)-9], 32'hFFFF_FFFF};
       end
     end else if (addr >= 'h1000 && addr < 'h1100) begin
       r = '{KIND_RW, preamble_table[(addr-'h1000)>>2], 32'hFFFF_FFFF};
@@ -490,6 +506,10 @@ module ftr_rpt_tb #(
         check(cfg.coef[s][n] == shadow['hC00+64*s+4*n][15:0], $sformatf("cfg.coef[%0d][%0d]", s, n
               ));
       end
+      for (int k = 0; k < 8; k++) begin
+        logic [31:0] word = shadow['hC24+64*s+4*(k/2)];
+        check(cfg.lag[s][k] == word[16*(k%2)+:16], $sformatf("cfg.lag[%0d][%0d]", s, k));
+      end
     end
     for (int m = 0; m < PRE_STORE_SYMS; m++) begin
       logic [31:0] word = shadow['h1000+4*(m/16)];
@@ -544,8 +564,8 @@ module ftr_rpt_tb #(
     check(error, "0xFFFC must give PSLVERR");
     apb_write(16'h3000, 32'h1, 4'hF, error);
     check(error, "write 0x3000 must give PSLVERR");
-    apb_write(16'h0C24, 32'h1, 4'hF, error);
-    check(error, "write to coefficient 9 must give PSLVERR");
+    apb_write(16'h0C34, 32'h1, 4'hF, error);
+    check(error, "write to offset 0x34 of a coefficient set must give PSLVERR");
     check_cfg_outputs();
 
     // status sources

@@ -232,6 +232,7 @@ module ftr_ted_ndv_tb;
       cfg.chan               = '0;
       cfg.profile            = '0;
       cfg.coef               = '0;
+      cfg.lag                = '0;
       cfg.preamble           = '0;
       cfg.jump_valid         = 1'b0;
       cfg.jump_amount        = '0;
