@@ -557,13 +557,13 @@ which forms the start offset e0 = (C0 - E0) / S0 from it with the arithmetic of 
 set n < min(L - 1, 32) alone. Up to L = 33 that set is the whole ranging set, and ted takes
 RANGE_SLOPE and RANGE_OFFSET. From L = 34 on it takes START_SLOPE and START_OFFSET (PROF_START). A
 grant shorter than its preamble (N < L) takes S0 and C0 of its own symbols instead (section `Grants
-shorter than the preamble`_). One
-pipelined divider serves both inverses. It takes S six cycles after the job's start, which leaves
-room to form the slope of a short grant, and S0 in the cycle after, which is free because jobs start
-two cycles apart or more. Up to L = 33, and for a grant shorter than its preamble, the first quotient
-is written as both inverses. Both are written within 26 cycles of the start, long before the start
-pass ends, and the checker asserts the order. ted returns e0 on ftr_loop_if, and interp moves the channel to t0 + e0
-and lets its output symbols issue. e0 is 0 for a burst without a detection or with L < 2, and is
+shorter than the preamble`_). One pipelined divider serves both inverses. It takes S six cycles
+after the job's start, which leaves room to form the slope of a short grant, and S0 in the cycle
+after, which is free because jobs start two cycles apart or more. Up to L = 33, and for a grant
+shorter than its preamble, the first quotient is written as both inverses. Both are written within
+26 cycles of the start, long before the start pass ends, and the checker asserts the order. ted
+returns e0 on ftr_loop_if, and interp moves the channel to t0 + e0 and lets its output symbols
+issue. e0 is 0 for a burst without a detection or with L < 2, and is
 limited to plus or minus one sample. ted starts drift at e0, so D0, and with it the ranging estimate,
 carries the offset. By the stage count, the first output pick can follow the last start pick by about
 75 cycles.
@@ -956,7 +956,7 @@ of p' cancel in pairs. The two steps use the rules below.
    * - Step
      - Rule
    * - Start offset
-     - The start pass sums E0 over its own M symbols as before (M = 2h, or 1 for N = 1, always 32
+     - The start pass sums E0 over its own M symbols as for any grant (M = 2h, or 1 for N = 1, always 32
        or less, so c[n] comes from pre_reference). S0 = floor((T(M) + 128) / 256) in 1/64, the unit
        of START_SLOPE, and C0 = 0. ted computes S0 in six stages after the job starts (the axis
        differences at each lag in four groups of eight symbols, r_k, the products, their pairs and
@@ -968,10 +968,9 @@ of p' cancel in pairs. The two steps use the rules below.
        v[n] = 16384 + 2 x sum over k = 1 to min(8, n) of LAG_k r(n, n - k), so V = T(N) when every
        symbol is present. ted keeps the last eight known symbols of each channel for v[n] and
        forms it beside the ranging sums (cycles 14 to 16). ftr_ted_summary divides E by V in the
-       divider of the correction, in place of the drift sum by its count, and the load in 1/8192
-       sample is
-       -sgn(E) min(floor(floor(abs(E) / 32) / D), 8191) with E in 2^-24 sample and
-       D = min(floor((V + 128) / 256), 65535). It is 0 when D is 0 or less
+       divider of the correction, in place of the drift sum by its count. With E in 2^-24 sample
+       and D = min(floor((V + 128) / 256), 65535) the load in 1/8192 sample is
+       -sgn(E) min(floor(floor(abs(E) / 32) / D), 8191), or 0 when D is 0 or less
    * - Correction
      - e0 + load. D0 is e0, because the loop holds over every held symbol, so ted passes e0 to the
        summary in place of the loop's load. The tracked symbol N - 1 carries no load in the loop,
@@ -979,9 +978,9 @@ of p' cancel in pairs. The two steps use the rules below.
 
 The estimate is thus the same two steps as for a full preamble, the start pass at t0 and the held
 symbols at t0 + e0, and each divides the errors of the symbols sent by the slope of those symbols. A
-grant of N >= L symbols is ranged as before. top_short_ranging (make test) sends 256 grants of 16 to
-31 symbols with the reset preamble at Es/N0 = 40 dB and carrier offsets up to 0.015 cycle per
-symbol, and every report lies within 0.006 symbol of the offset sent (RMS 0.0022 symbol).
+grant of N >= L symbols is ranged as described above. top_short_ranging (make test) sends 256
+grants of 16 to 31 symbols with the reset preamble at Es/N0 = 40 dB and carrier offsets up to 0.015
+cycle per symbol, and every report lies within 0.006 symbol of the offset sent (RMS 0.0022 symbol).
 
 Measured ranging bias over mu
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
