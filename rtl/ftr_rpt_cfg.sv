@@ -226,7 +226,7 @@ module ftr_rpt_cfg
   logic [PRE_INDEX_W-1:0] pre_index;
 
   assign page = addr[15:8];
-  assign offset = addr[7:0];
+  assign offset = {addr[7:2], 2'b00};
   assign servo_sel = offset[4:2];
   assign burst_sel = offset[3:2];
   assign link_index = addr[5];

@@ -125,7 +125,7 @@ module ftr_rpt_regs
   logic                 read_op;
 
   assign page          = op_addr[15:8];
-  assign offset        = op_addr[7:0];
+  assign offset        = {op_addr[7:2], 2'b00};
   assign link_index    = op_addr[5];
   assign link_sel      = op_addr[4:2];
   assign stats_channel = op_addr[10:6];

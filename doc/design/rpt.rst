@@ -111,7 +111,7 @@ Register file
 -------------
 
 The register file takes one operation at a time from the bridge. Decode is a compare on the registered
-address. A write lands in the cycle after op_valid and completes one cycle later. A read registers the
+address, with bits 1:0 ignored in every block. A write lands in the cycle after op_valid and completes one cycle later. A read registers the
 configuration word, the status word and the link status word at the address, selects one of them in the
 next cycle and completes two cycles after op_valid. A low-word read of a
 statistics counter goes to ftr_rpt_stats and completes when the bank answers. Configuration is held as
@@ -297,6 +297,10 @@ state of ftr_rpt.
        first cycle after, no write executed twice and none half written
    * - rpt_clk_reset_fast, rpt_clk_reset_late_fast, rpt_pclk_reset_fast
      - The reset tests with pclk at 555 MHz, faster than clk
+   * - rpt_regs_unaligned
+     - ID, TS_LO and IRQ_ENABLE read at their addresses plus 1 to 3, and IRQ_ENABLE, CTRL, JUMP_LO,
+       JUMP_HI and JUMP_CMD written there, each checked at the aligned address, at the configuration
+       interface or by the jump pulse
    * - rpt_regs_reduced, rpt_range_reduced, rpt_stats_reduced
      - The same tests at CHANNELS = 4 and LINKS = 1 (testbench top ftr_rpt_tb_reduced)
 

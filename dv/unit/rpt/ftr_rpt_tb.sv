@@ -720,6 +720,68 @@ module ftr_rpt_tb #(
   endtask
 
   // ===========================================================================
+  // Unaligned addresses
+  // ===========================================================================
+
+  // paddr[1:0] is ignored, so every page-0 register answers at its word address plus 1 to 3.
+  task automatic test_regs_unaligned();
+    logic [31:0] data;
+    logic [31:0] high;
+    logic [63:0] ts_first;
+    logic [63:0] ts_last;
+    logic [31:0] value;
+    int pulses;
+
+    for (int low = 1; low < 4; low++) begin
+      read_ok(16'(low), data);
+      check(data == 32'h4654_5231, $sformatf("ID at 0x%04h: 0x%08h", low, data));
+
+      // the low word read at an unaligned address loads the snapshot for TS_HI
+      read_pair(16'h0044, ts_first);
+      read_ok(16'(16'h0044 + low), data);
+      read_ok(16'h0048, high);
+      read_pair(16'h0044, ts_last);
+      check({high, data} - ts_first <= ts_last - ts_first, $sformatf(
+            "TS at 0x%04h: 0x%016h outside 0x%016h..0x%016h", 16'h0044 + low, {high, data},
+            ts_first, ts_last));
+
+      value = 32'(8'h5A ^ 8'(low));
+      write_ok(16'h0084, value);
+      read_ok(16'(16'h0084 + low), data);
+      check(data == value, $sformatf("IRQ_ENABLE at 0x%04h: 0x%08h", 16'h0084 + low, data));
+      write_ok(16'(16'h0084 + low), ~value);
+      read_ok(16'h0084, data);
+      check(data == (~value & 32'hFF), $sformatf(
+            "IRQ_ENABLE written at 0x%04h: 0x%08h", 16'h0084 + low, data));
+
+      // CTRL keeps its register bits, the clear command bit is left low
+      value = (low % 2 == 1) ? 32'h10 : 32'h11;
+      write_ok(16'(16'h0010 + low), value);
+      read_ok(16'h0010, data);
+      check(data == value, $sformatf("CTRL written at 0x%04h: 0x%08h", 16'h0010 + low, data));
+      check(cfg.servo.preferred_link == value[4] && cfg.servo.servo_enable == value[0], $sformatf(
+            "CTRL fields ts_last a write at 0x%04h", 16'h0010 + low));
+
+      value = $urandom;
+      write_ok(16'(16'h0014 + low), value);
+      read_ok(16'(16'h0014 + low), data);
+      check(data == value, $sformatf("JUMP_LO at 0x%04h: 0x%08h", 16'h0014 + low, data));
+      write_ok(16'(16'h0018 + low), value);
+      read_ok(16'h0018, data);
+      check(data == (value & 32'hFFFF), $sformatf(
+            "JUMP_HI written at 0x%04h: 0x%08h", 16'h0018 + low, data));
+
+      pulses = jump_pulses;
+      write_ok(16'(16'h001C + low), 32'h1);
+      repeat (10) @(posedge clk);
+      check(jump_pulses - pulses == 1, $sformatf("JUMP_CMD at 0x%04h gave %0d jumps",
+                                                  16'h001C + low, jump_pulses - pulses));
+    end
+    write_ok(16'h0010, 32'h1);
+    write_ok(16'h0084, 32'h0);
+  endtask
+
+  // ===========================================================================
   // Report scoreboard and ranging model
   // ===========================================================================
 
@@ -1561,6 +1623,7 @@ module ftr_rpt_tb #(
       "rpt_clk_reset":      test_clk_reset();
       "rpt_clk_reset_late": test_clk_reset_late();
       "rpt_pclk_reset":     test_pclk_reset();
+      "rpt_regs_unaligned": test_regs_unaligned();
       default:              check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
 
