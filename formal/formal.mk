@@ -16,6 +16,7 @@ FORMAL_PROOFS := \
   ftr_grant:order \
   ftr_grant:reach \
   ftr_rpt_apb:progress \
+  ftr_rpt_apb:progress_8 \
   ftr_grant:control \
   ftr_rpt_apb:safety \
   ftr_rpt_apb:reset_error \

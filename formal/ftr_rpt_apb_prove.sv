@@ -73,14 +73,22 @@ module ftr_rpt_apb_prove
   );
 
 `ifdef FORMAL
+  // pclk half period in clk half periods under a fixed ratio
 `ifdef FTR_PROGRESS
   localparam int FIXED_RATIO = 1;
+`ifdef FTR_RATIO_8
+  localparam int SLOW_HALF = 8;
+`else
+  localparam int SLOW_HALF = 4;
+`endif
 `else
   localparam int FIXED_RATIO = 0;
+  localparam int SLOW_HALF = 4;
 `endif
 
   ftr_formal_clocks u_clocks (
       .fixed_ratio(1'(FIXED_RATIO)),
+      .slow_half  (4'(SLOW_HALF)),
       .fast_clk   (clk),
       .slow_clk   (pclk)
   );

@@ -55,20 +55,16 @@ module ftr_rpt_apb
     H_DONE  = 2'd3
   } handshake_e;
 
-  // After a pclk reset, new requests wait until the clk side has been idle with req low for this many
-  // cycles counted after the reset.
-  localparam int IDLE_TICKS = 3;
-  localparam int IDLE_W = 3;
-  localparam int TICKS_W = $clog2(IDLE_TICKS + 1);
-
-  // The first count is taken only after the synchronizer has been refilled since the reset, so its
-  // reset value never counts as a step.
-  localparam int SETTLE_CYCLES = 3;
+  // The clk side answers quiet_flag after this many cycles in a row idle with req low. The last of
+  // them sees req sampled after the flag, whichever of the two synchronizers resolves late.
+  localparam int QUIET_CYCLES = 3;
+  localparam int QUIET_W = $clog2(QUIET_CYCLES + 1);
 
   typedef enum logic [1:0] {
-    Q_SETTLE = 2'd0,
-    Q_COUNT  = 2'd1,
-    Q_DONE   = 2'd2
+    Q_FIRST = 2'd0,
+    Q_DROP  = 2'd1,
+    Q_FRESH = 2'd2,
+    Q_DONE  = 2'd3
   } quiet_state_e;
 
   // ===========================================================================
@@ -78,6 +74,7 @@ module ftr_rpt_apb
   // pclk to clk
   logic                  req;
   logic                  seen;
+  logic                  quiet_flag;
   logic                  xfer_write;
   logic [APB_ADDR_W-1:0] xfer_addr;
   logic [APB_DATA_W-1:0] xfer_wdata;
@@ -87,7 +84,7 @@ module ftr_rpt_apb
   logic                  reset_flag;
   logic                  busy;
   logic                  ack;
-  logic [    IDLE_W-1:0] idle_gray;
+  logic                  quiet_seen;
   logic [APB_DATA_W-1:0] resp_rdata;
   logic                  resp_error;
 
@@ -95,9 +92,10 @@ module ftr_rpt_apb
   logic                  flag_p;
   logic                  busy_p;
   logic                  ack_p;
-  logic [    IDLE_W-1:0] idle_p;
+  logic                  quiet_seen_p;
   logic                  req_c;
   logic                  seen_c;
+  logic                  quiet_flag_c;
 
   // ===========================================================================
   // pclk side
@@ -131,51 +129,48 @@ module ftr_rpt_apb
   );
 
   ftr_sync #(
-      .WIDTH      (IDLE_W),
-      .RESET_VALUE('0)
-  ) u_idle_sync (
+      .RESET_VALUE(1'b0)
+  ) u_quiet_seen_sync (
       .clk  (pclk),
       .rst_n(presetn),
-      .d    (idle_gray),
-      .q    (idle_p)
+      .d    (quiet_seen),
+      .q    (quiet_seen_p)
   );
 
   // A request cut by a pclk reset can still sit in the clk synchronizer and start later, however long
-  // that takes at the clock ratio. The clk side counts its idle cycles with req low in Gray code, and
-  // after a pclk reset no request is raised until that count has visibly moved three times, because
-  // by then the clk side has looked at req samples taken after the reset.
-  quiet_state_e               quiet_state;
-  logic         [TICKS_W-1:0] quiet_ticks;
-  logic         [ IDLE_W-1:0] idle_last;
+  // that takes at the clock ratio. After a pclk reset no request is raised until the clk side has
+  // answered a second rise of quiet_flag, because the first answer may still belong to an earlier
+  // reset. The clk side answers only after it has seen req low behind the flag, so by then it can no
+  // longer start the cut transfer.
+  quiet_state_e quiet_state;
 
   always_ff @(posedge pclk) begin
     if (!presetn) begin
-      quiet_state <= Q_SETTLE;
-      quiet_ticks <= '0;
+      quiet_state <= Q_FIRST;
+      quiet_flag  <= 1'b1;
     end else begin
       case (quiet_state)
-        Q_SETTLE: begin
-          quiet_ticks <= quiet_ticks + 1'b1;
-          if (quiet_ticks == TICKS_W'(SETTLE_CYCLES - 1)) begin
-            quiet_ticks <= '0;
-            quiet_state <= Q_COUNT;
+        Q_FIRST: begin
+          if (quiet_seen_p) begin
+            quiet_flag  <= 1'b0;
+            quiet_state <= Q_DROP;
           end
         end
-        Q_COUNT: begin
-          if (idle_p != idle_last) begin
-            quiet_ticks <= quiet_ticks + 1'b1;
-            if (quiet_ticks == TICKS_W'(IDLE_TICKS - 1)) begin
-              quiet_state <= Q_DONE;
-            end
+        Q_DROP: begin
+          if (!quiet_seen_p) begin
+            quiet_flag  <= 1'b1;
+            quiet_state <= Q_FRESH;
           end
         end
-        default: quiet_state <= Q_DONE;
+        Q_FRESH: begin
+          if (quiet_seen_p) begin
+            quiet_flag  <= 1'b0;
+            quiet_state <= Q_DONE;
+          end
+        end
+        default: ;
       endcase
     end
-  end
-
-  always_ff @(posedge pclk) begin
-    idle_last <= idle_p;
   end
 
   pclk_state_e               pclk_state;
@@ -305,18 +300,28 @@ module ftr_rpt_apb
       .q    (seen_c)
   );
 
+  ftr_sync #(
+      .RESET_VALUE(1'b0)
+  ) u_quiet_flag_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (quiet_flag),
+      .q    (quiet_flag_c)
+  );
+
   // After a clk reset the flag is raised, dropped and raised again, each time until pclk answers. The
   // first answer may still belong to an earlier reset, so only the answer to the second rise counts,
   // and busy stays high until then to keep pclk from starting a transfer in between.
-  handshake_e              handshake;
-  logic                    armed;
-  logic                    start;
-  logic       [IDLE_W-1:0] idle_count;
-  logic       [IDLE_W-1:0] idle_next;
-
-  assign idle_next = idle_count + 1'b1;
+  handshake_e               handshake;
+  logic                     armed;
+  logic                     start;
+  logic                     quiet;
+  logic       [QUIET_W-1:0] quiet_count;
 
   assign start = armed && !busy && req_c;
+
+  // No transfer is in flight during the clk reset handshake, although busy is high then.
+  assign quiet = !req_c && !ack && (!busy || handshake != H_DONE);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -325,16 +330,9 @@ module ftr_rpt_apb
       armed      <= 1'b0;
       busy       <= 1'b1;
       ack        <= 1'b0;
-      idle_count <= '0;
-      idle_gray  <= '0;
       op_valid   <= 1'b0;
     end else begin
       op_valid <= start;
-
-      if (!busy && !ack && !req_c) begin
-        idle_count <= idle_next;
-        idle_gray  <= idle_next ^ (idle_next >> 1);
-      end
 
       case (handshake)
         H_FIRST: begin
@@ -373,6 +371,23 @@ module ftr_rpt_apb
         ack  <= 1'b0;
         busy <= 1'b0;
       end
+    end
+  end
+
+  // pclk reset answer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_seen  <= 1'b0;
+      quiet_count <= '0;
+    end else if (!quiet_flag_c) begin
+      quiet_seen  <= 1'b0;
+      quiet_count <= '0;
+    end else if (!quiet) begin
+      quiet_count <= '0;
+    end else if (quiet_count == QUIET_W'(QUIET_CYCLES - 1)) begin
+      quiet_seen <= 1'b1;
+    end else begin
+      quiet_count <= quiet_count + 1'b1;
     end
   end
 

@@ -62,9 +62,13 @@ change them under the other side.
    * - ack
      - clk to pclk
      - The answer is ready. Synchronizer resets high in pclk
-   * - idle_gray
+   * - quiet_flag
+     - pclk to clk
+     - pclk reset handshake in progress
+   * - quiet_seen
      - clk to pclk
-     - Three-bit Gray count of clk cycles spent idle with req low
+     - The clk side has seen quiet_flag and has been idle with req low since. Synchronizer resets low
+       in pclk
    * - xfer_addr, xfer_wdata, xfer_strb, xfer_write
      - pclk to clk
      - Transfer registers
@@ -95,17 +99,31 @@ specification (section Resets of one domain).
 
 A pclk reset drops req and the pclk state. The clk side may still hold the cut request in its
 synchronizer, for as long as the clock ratio makes it take, and then completes it from the unchanged
-transfer registers. After the reset the pclk side therefore raises no request until idle_gray has
-visibly moved three times. Each step is a clk cycle spent idle with req low, so by then the clk side
-has looked at req samples taken after the reset and can no longer start the cut transfer or answer a
-new one with its result. Between transfers the pclk side also waits for busy and ack low.
+transfer registers. A pclk reset therefore also sets quiet_flag, and the pclk side raises no request
+until a handshake on that flag is over. The clk side raises quiet_seen once it has seen the flag high
+and has then been idle with req low for three clk cycles in a row, and drops it when it sees the flag
+low. The last of the three cycles looks at req sampled after the flag rose, even with one synchronizer
+resolving a cycle late, so from then on the clk side can no longer start the cut transfer. As after a
+clk reset, the pclk side drops the flag at the first answer, raises it again once quiet_seen has
+fallen and counts only the answer to the second rise, because the first may still belong to an
+earlier reset. The flag is low again after the handshake. Every step waits for a level, never for a
+count to change, so the time does not depend on the clock ratio. Between transfers the pclk side also
+waits for busy and ack low.
+
+During the clk reset handshake the clk side counts as idle although busy is high, because no transfer
+is in flight then. The two handshakes therefore overlap after a reset of both domains. Counted with a
+late synchronizer on every crossing, the pclk side can raise req 10 pclk plus 16 clk cycles after a pclk
+reset ends and 15 pclk plus 9 clk cycles after a clk reset ends, plus the rest of a cut transfer that
+the clk side is still executing. Both fit the 24 pclk plus 24 clk cycles that the interface
+specification (Register access time) allows for the recovery.
 
 None of these rules depends on the ratio of the two clocks. A bounded formal check in
 dv/unit/rpt/formal drives both clocks and both resets freely and shows that no transfer is executed
 twice, that every OKAY answer comes from executing its own transfer, and that PREADY only rises in an
 access phase. It runs as `sby -f -d <build folder> ftr_rpt_apb.sby bmc` in that folder, and its depth
 and result are given in the verification section below. The unit tests also run the reset sweeps with
-pclk faster than clk.
+pclk faster than clk, and the first transfer after a reset with pclk at exactly 8, 16, 24 and 32 clk
+periods and just off them.
 
 Register file
 -------------
@@ -297,6 +315,17 @@ state of ftr_rpt.
        first cycle after, no write executed twice and none half written
    * - rpt_clk_reset_fast, rpt_clk_reset_late_fast, rpt_pclk_reset_fast
      - The reset tests with pclk at 555 MHz, faster than clk
+   * - rpt_apb_first
+     - 32 resets, of both domains (clk released before or after pclk) and of pclk alone, with presetn
+       low for 1 to 4 pclk cycles. Two pclk cycles after presetn rises a read of ID or a write of a
+       random channel's CHAN_CALIBRATION is set up, and its answer must come within 7 + 24 pclk plus
+       15 + 24 clk cycles of the end of the setup phase, without PSLVERR and with the value in effect
+   * - rpt_apb_first_fast
+     - rpt_apb_first with pclk at 555 MHz
+   * - rpt_apb_first_8, _16, _24, _32
+     - rpt_apb_first with pclk at exactly 8, 16, 24 and 32 clk periods (20,832 to 83,328 ps)
+   * - rpt_apb_first_8_near, _16_near, _24_near, _32_near
+     - rpt_apb_first with the pclk period 8 ps longer than those
    * - rpt_regs_unaligned
      - ID, TS_LO and IRQ_ENABLE read at their addresses plus 1 to 3, and IRQ_ENABLE, CTRL, JUMP_LO,
        JUMP_HI and JUMP_CMD written there, each checked at the aligned address, at the configuration
@@ -304,10 +333,13 @@ state of ftr_rpt.
    * - rpt_regs_reduced, rpt_range_reduced, rpt_stats_reduced
      - The same tests at CHANNELS = 4 and LINKS = 1 (testbench top ftr_rpt_tb_reduced)
 
-Every test above passes in the simulator from random initial state, and the same testbench also passes
-under Verilator with assertions on. The bounded formal check of the bridge in dv/unit/rpt/formal gives
-the results below. The unbounded proofs of the bridge, including the late-reset outcome, are run by
-``make formal`` (ftr_rpt_apb safety, progress and reset_error).
+Every test above passes in the simulator from random initial state. The testbench also passes under
+Verilator with assertions on, except that rpt_apb_first and rpt_regs_unaligned have not been run there.
+The bounded formal check of the bridge in dv/unit/rpt/formal has not been run since the pclk reset
+handshake was added, so the results below are those of the bridge's earlier pclk reset wait. The
+unbounded proofs of the bridge, including the late-reset outcome, and the bounded progress proofs at
+pclk = clk / 4 and clk / 8 are run by ``make formal`` (ftr_rpt_apb safety, progress, progress_8 and
+reset_error).
 
 .. list-table:: Formal check of the APB bridge
    :header-rows: 1

@@ -1524,6 +1524,117 @@ module ftr_rpt_tb #(
           "sweep must hit every outcome");
   endtask
 
+  // ===========================================================================
+  // First transfer after a reset
+  // ===========================================================================
+
+  localparam int FIRST_PCLK = 7 + 24;
+  localparam int FIRST_CLK = 15 + 24;
+  localparam int FIRST_GIVE_UP = 2000;
+
+  // Like timed_read, for either direction, and it gives up after FIRST_GIVE_UP pclk cycles so that a
+  // bridge that never answers fails the test instead of the watchdog.
+  task automatic first_transfer(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                                output logic [31:0] rdata, output bit error,
+                                output realtime wait_time);
+    realtime setup_end;
+    int waited = 0;
+    @(negedge pclk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = wdata;
+    pstrb   = write ? 4'hF : 4'h0;
+    @(posedge pclk);
+    setup_end = $realtime;
+    @(negedge pclk);
+    penable = 1'b1;
+    do begin
+      @(posedge pclk);
+      waited++;
+    end while (!pready && waited < FIRST_GIVE_UP);
+    rdata = prdata;
+    error = pslverr || !pready;
+    wait_time = $realtime - setup_end;
+    @(negedge pclk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // Resets of both domains and of pclk alone, each followed by a read of ID or a write of
+  // CHAN_CALIBRATION set up two pclk cycles after presetn rises. Run at whole and near-whole clock
+  // ratios, where a wait that sampled a clk-side count every pclk cycle could see it standing still.
+  task automatic test_apb_first();
+    realtime bound = 2.0 * (FIRST_PCLK * pclk_half_ps + FIRST_CLK * CLK_HALF_PS);
+    realtime longest = 0;
+    logic [31:0] data;
+    logic [31:0] value;
+    realtime wait_time;
+    bit error;
+    int channel;
+    logic [15:0] addr;
+
+    for (int round = 0; round < 32; round++) begin
+      int length = 1 + round % 4;
+      bit both = (round / 4) % 2 == 0;
+      bit write = (round / 8) % 2 == 1;
+      bit clk_last = (round / 16) == 1;
+
+      repeat (30) @(posedge pclk);
+      if (both) begin
+        fork
+          begin
+            rst_n <= 1'b0;
+            if (clk_last) begin
+              @(posedge presetn);
+              repeat (2) @(posedge clk);
+            end else begin
+              repeat (4) @(posedge clk);
+            end
+            rst_n <= 1'b1;
+          end
+          begin
+            @(posedge pclk);
+            presetn <= 1'b0;
+            repeat (length) @(posedge pclk);
+            presetn <= 1'b1;
+          end
+        join
+      end else begin
+        @(posedge pclk);
+        presetn <= 1'b0;
+        repeat (length) @(posedge pclk);
+        presetn <= 1'b1;
+      end
+      while (!presetn) @(posedge pclk);
+      repeat (2) @(posedge pclk);
+
+      channel = $urandom % CHANNELS;
+      addr = write ? 16'('h408 + 'h10 * channel) : 16'h0000;
+      value = $urandom & 32'hFFFF;
+      first_transfer(write, addr, value, data, error, wait_time);
+      check(!error, $sformatf("%s of 0x%04h after the %s reset of %0d pclk cycles: %s",
+                              write ? "write" : "read", addr, both ? "clk and pclk" : "pclk",
+                              length, pready ? "PSLVERR" : "no answer"));
+      check(wait_time <= bound, $sformatf(
+            "%s of 0x%04h after the %s reset of %0d pclk cycles took %0t, bound %0t",
+            write ? "write" : "read", addr, both ? "clk and pclk" : "pclk", length, wait_time,
+            bound));
+      if (write) begin
+        read_ok(addr, data);
+        check(data == value, $sformatf("CHAN_CALIBRATION of channel %0d: 0x%08h, wrote 0x%08h",
+                                       channel, data, value));
+      end else begin
+        check(data == 32'h4654_5231, $sformatf("ID after reset: 0x%08h", data));
+      end
+      if (wait_time > longest) begin
+        longest = wait_time;
+      end
+    end
+    $display("first transfer after reset: longest %0t, bound %0t", longest, bound);
+  endtask
+
   task automatic test_pclk_reset();
     logic [31:0] data;
     logic [31:0] old_value;
@@ -1623,6 +1734,7 @@ module ftr_rpt_tb #(
       "rpt_clk_reset":      test_clk_reset();
       "rpt_clk_reset_late": test_clk_reset_late();
       "rpt_pclk_reset":     test_pclk_reset();
+      "rpt_apb_first":      test_apb_first();
       "rpt_regs_unaligned": test_regs_unaligned();
       default:              check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
