@@ -14,7 +14,10 @@ module ftr_rpt_cfg
 
     // register access
     input  logic                  write_valid,
+    // Every register is a whole word, so addr[1:0] is not decoded.
+    // verilator lint_off UNUSEDSIGNAL
     input  logic [APB_ADDR_W-1:0] addr,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic [APB_DATA_W-1:0] wdata,
     input  logic [           3:0] strb,
     output logic                  hit,
