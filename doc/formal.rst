@@ -26,7 +26,9 @@ limit is now 1,800 s. An unbounded proof holds for every reachable
 state. A bounded proof holds for every trace of the stated number of steps from reset, and one step is
 one clk cycle unless the table says otherwise. The times are wall-clock seconds with two proofs running
 at once. The three
-ftr_grant runs were measured again at depth 44, three at a time beside a layout.
+ftr_grant runs were measured again at depth 44, three at a time beside a layout. The four ftr_rpt_apb
+rows were measured again after the bridge gained its pclk reset handshake, each proof run alone by its
+own make target (for example ``make build/formal/ftr_rpt_apb-progress_8.result``), two at a time.
 
 .. list-table:: Proof results
    :header-rows: 1
@@ -67,19 +69,25 @@ ftr_grant runs were measured again at depth 44, three at a time beside a layout.
      - unbounded, PDR
      - all
      - pass
-     - 85 s
+     - 44 s
    * - ftr_rpt_apb-progress
      - ftr_rpt_apb, pclk = clk / 4
      - bounded, BMC
      - 420 half clk cycles
      - pass
-     - 183 s
+     - 118 s
+   * - ftr_rpt_apb-progress_8
+     - ftr_rpt_apb, pclk = clk / 8
+     - bounded, BMC
+     - 840 half clk cycles
+     - pass
+     - 722 s
    * - ftr_rpt_apb-reset_error
      - ftr_rpt_apb, free clocks
      - unbounded, PDR
      - all
      - pass
-     - 62 s
+     - 22 s
    * - ftr_grant-control
      - ftr_grant, 4 channels, RAM cut
      - bounded, BMC
@@ -221,12 +229,21 @@ The properties are listed below.
      - after an OKAY answer whose write a later clk reset undid, the next transfer completes with
        pslverr and is never executed
 
-a_done_in_time is a bounded check at a fixed clock ratio. clk toggles at every step and pclk at every
-fourth, from any phase, which is close to the 384 MHz and 100 MHz of the block. The 420 steps cover
-every transfer that starts in the first four pclk cycles after reset, with clk and pclk resets free
-throughout. Repeated clk resets stretch a transfer well past the 16-cycle wait of the bridge, because
-that wait counts only cycles in which the reset is visible on the pclk side. A bound of 40 cycles was
-exceeded, and 48 held.
+a_done_in_time is a bounded check at a fixed clock ratio, run at two ratios. clk toggles at every step,
+and pclk at every fourth step in ftr_rpt_apb-progress and at every eighth in ftr_rpt_apb-progress_8,
+from any phase. The first is close to the 384 MHz and 100 MHz of the block. The second is a whole ratio
+(48 MHz from 384 MHz), at which every pclk edge meets clk at the same phase, so a wait that sampled a
+clk-side count once per pclk cycle could see it stand still. The 420 and 840 steps cover every transfer
+that starts in the first four pclk cycles after reset, with clk and pclk resets free throughout.
+Repeated clk resets stretch a transfer well past the 16-cycle wait of the bridge, because that wait
+counts only cycles in which the reset is visible on the pclk side. A bound of 40 cycles was exceeded at
+pclk = clk / 4, and 48 held at both ratios.
+
+Whole ratios of 16, 24 and 32 would need 1,680 steps and more. They are not run, because the 840 steps
+at pclk = clk / 8 already take 722 s and the time grows faster than the depth. The bridge waits only for levels after either reset, never for a count to change, so no
+ratio is special to it, and the unit tests rpt_apb_first_16, rpt_apb_first_24 and rpt_apb_first_32 and
+their near variants check the first transfer after a reset at those ratios against the bound of the
+interface specification (Register access time).
 
 The last four properties form the reset_error run, which checks the outcomes of doc/interface.rst,
 section Resets of one domain. A clk reset reaches pclk through two synchronizer stages, so a reset

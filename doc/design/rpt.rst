@@ -129,10 +129,10 @@ Register file
 -------------
 
 The register file takes one operation at a time from the bridge. Decode is a compare on the registered
-address, with bits 1:0 ignored in every block. A write lands in the cycle after op_valid and completes one cycle later. A read registers the
-configuration word, the status word and the link status word at the address, selects one of them in the
-next cycle and completes two cycles after op_valid. A low-word read of a
-statistics counter goes to ftr_rpt_stats and completes when the bank answers. Configuration is held as
+address, with bits 1:0 ignored in every block. A write lands in the cycle after op_valid and completes
+one cycle later. A read registers the configuration word, the status word and the link status word at
+the address, selects one of them in the next cycle and completes two cycles after op_valid. A low-word
+read of a statistics counter goes to ftr_rpt_stats and completes when the bank answers. Configuration is held as
 32-bit words with a writable mask per word, and the configuration interface is wired straight from the
 words. The coefficient sets and the preamble store reset to the values given in the register map, so a
 test needs few writes before it starts.
