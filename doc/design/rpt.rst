@@ -333,11 +333,9 @@ state of ftr_rpt.
    * - rpt_regs_reduced, rpt_range_reduced, rpt_stats_reduced
      - The same tests at CHANNELS = 4 and LINKS = 1 (testbench top ftr_rpt_tb_reduced)
 
-Every test above passes in the simulator from random initial state. The testbench also passes under
-Verilator with assertions on, except that rpt_apb_first and rpt_regs_unaligned have not been run there.
-The bounded formal check of the bridge in dv/unit/rpt/formal has not been run since the pclk reset
-handshake was added, so the results below are those of the bridge's earlier pclk reset wait. The
-unbounded proofs of the bridge, including the late-reset outcome, and the bounded progress proofs at
+Every test above passes in the simulator from random initial state. The testbench has not been run
+under Verilator on this revision of the bridge. The bounded formal check of the bridge in
+dv/unit/rpt/formal gives the results below. The unbounded proofs of the bridge, including the late-reset outcome, and the bounded progress proofs at
 pclk = clk / 4 and clk / 8 are run by ``make formal`` (ftr_rpt_apb safety, progress, progress_8 and
 reset_error).
 
@@ -348,7 +346,6 @@ reset_error).
    * - Task
      - Result
    * - bmc, 52 steps
-     - No counterexample (about 40 minutes on one core, run with the late-reset report)
+     - No counterexample (about 14 minutes on one core)
    * - cover, 48 steps
-     - A refused transfer is reached at step 31 and an OKAY transfer at step 43 (about 80 seconds,
-       run with the late-reset report)
+     - A refused transfer is reached at step 33 and an OKAY transfer at step 45 (about 40 seconds)
