@@ -335,9 +335,9 @@ state of ftr_rpt.
 
 Every test above passes in the simulator from random initial state. The testbench has not been run
 under Verilator on this revision of the bridge. The bounded formal check of the bridge in
-dv/unit/rpt/formal gives the results below. The unbounded proofs of the bridge, including the late-reset outcome, and the bounded progress proofs at
-pclk = clk / 4 and clk / 8 are run by ``make formal`` (ftr_rpt_apb safety, progress, progress_8 and
-reset_error).
+dv/unit/rpt/formal gives the results below. The unbounded proofs of the bridge, including the
+late-reset outcome, and the bounded progress proofs at pclk = clk / 4 and clk / 8 are run by
+``make formal`` (ftr_rpt_apb safety, progress, progress_8 and reset_error).
 
 .. list-table:: Formal check of the APB bridge
    :header-rows: 1
