@@ -14,7 +14,10 @@ module ftr_rpt_cfg
 
     // register access
     input  logic                  write_valid,
+    // Every register is a whole word, so addr[1:0] is not decoded.
+    // verilator lint_off UNUSEDSIGNAL
     input  logic [APB_ADDR_W-1:0] addr,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic [APB_DATA_W-1:0] wdata,
     input  logic [           3:0] strb,
     output logic                  hit,
@@ -244,7 +247,7 @@ module ftr_rpt_cfg
   logic [PRE_INDEX_W-1:0] pre_index;
 
   assign page = addr[15:8];
-  assign offset = addr[7:0];
+  assign offset = {addr[7:2], 2'b00};
   assign servo_sel = offset[4:2];
   assign burst_sel = offset[3:2];
   assign link_index = addr[5];

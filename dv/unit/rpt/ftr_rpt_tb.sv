@@ -740,6 +740,68 @@ module ftr_rpt_tb #(
   endtask
 
   // ===========================================================================
+  // Unaligned addresses
+  // ===========================================================================
+
+  // paddr[1:0] is ignored, so every page-0 register answers at its word address plus 1 to 3.
+  task automatic test_regs_unaligned();
+    logic [31:0] data;
+    logic [31:0] high;
+    logic [63:0] ts_first;
+    logic [63:0] ts_last;
+    logic [31:0] value;
+    int pulses;
+
+    for (int low = 1; low < 4; low++) begin
+      read_ok(16'(low), data);
+      check(data == 32'h4654_5231, $sformatf("ID at 0x%04h: 0x%08h", low, data));
+
+      // the low word read at an unaligned address loads the snapshot for TS_HI
+      read_pair(16'h0044, ts_first);
+      read_ok(16'(16'h0044 + low), data);
+      read_ok(16'h0048, high);
+      read_pair(16'h0044, ts_last);
+      check({high, data} - ts_first <= ts_last - ts_first, $sformatf(
+            "TS at 0x%04h: 0x%016h outside 0x%016h..0x%016h", 16'h0044 + low, {high, data},
+            ts_first, ts_last));
+
+      value = 32'(8'h5A ^ 8'(low));
+      write_ok(16'h0084, value);
+      read_ok(16'(16'h0084 + low), data);
+      check(data == value, $sformatf("IRQ_ENABLE at 0x%04h: 0x%08h", 16'h0084 + low, data));
+      write_ok(16'(16'h0084 + low), ~value);
+      read_ok(16'h0084, data);
+      check(data == (~value & 32'hFF), $sformatf(
+            "IRQ_ENABLE written at 0x%04h: 0x%08h", 16'h0084 + low, data));
+
+      // CTRL keeps its register bits, the clear command bit is left low
+      value = (low % 2 == 1) ? 32'h10 : 32'h11;
+      write_ok(16'(16'h0010 + low), value);
+      read_ok(16'h0010, data);
+      check(data == value, $sformatf("CTRL written at 0x%04h: 0x%08h", 16'h0010 + low, data));
+      check(cfg.servo.preferred_link == value[4] && cfg.servo.servo_enable == value[0], $sformatf(
+            "CTRL fields ts_last a write at 0x%04h", 16'h0010 + low));
+
+      value = $urandom;
+      write_ok(16'(16'h0014 + low), value);
+      read_ok(16'(16'h0014 + low), data);
+      check(data == value, $sformatf("JUMP_LO at 0x%04h: 0x%08h", 16'h0014 + low, data));
+      write_ok(16'(16'h0018 + low), value);
+      read_ok(16'h0018, data);
+      check(data == (value & 32'hFFFF), $sformatf(
+            "JUMP_HI written at 0x%04h: 0x%08h", 16'h0018 + low, data));
+
+      pulses = jump_pulses;
+      write_ok(16'(16'h001C + low), 32'h1);
+      repeat (10) @(posedge clk);
+      check(jump_pulses - pulses == 1, $sformatf("JUMP_CMD at 0x%04h gave %0d jumps",
+                                                  16'h001C + low, jump_pulses - pulses));
+    end
+    write_ok(16'h0010, 32'h1);
+    write_ok(16'h0084, 32'h0);
+  endtask
+
+  // ===========================================================================
   // Report scoreboard and ranging model
   // ===========================================================================
 
@@ -1482,6 +1544,117 @@ module ftr_rpt_tb #(
           "sweep must hit every outcome");
   endtask
 
+  // ===========================================================================
+  // First transfer after a reset
+  // ===========================================================================
+
+  localparam int FIRST_PCLK = 7 + 24;
+  localparam int FIRST_CLK = 15 + 24;
+  localparam int FIRST_GIVE_UP = 2000;
+
+  // Like timed_read, for either direction, and it gives up after FIRST_GIVE_UP pclk cycles so that a
+  // bridge that never answers fails the test instead of the watchdog.
+  task automatic first_transfer(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                                output logic [31:0] rdata, output bit error,
+                                output realtime wait_time);
+    realtime setup_end;
+    int waited = 0;
+    @(negedge pclk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = wdata;
+    pstrb   = write ? 4'hF : 4'h0;
+    @(posedge pclk);
+    setup_end = $realtime;
+    @(negedge pclk);
+    penable = 1'b1;
+    do begin
+      @(posedge pclk);
+      waited++;
+    end while (!pready && waited < FIRST_GIVE_UP);
+    rdata = prdata;
+    error = pslverr || !pready;
+    wait_time = $realtime - setup_end;
+    @(negedge pclk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // Resets of both domains and of pclk alone, each followed by a read of ID or a write of
+  // CHAN_CALIBRATION set up two pclk cycles after presetn rises. Run at whole and near-whole clock
+  // ratios, where a wait that sampled a clk-side count every pclk cycle could see it standing still.
+  task automatic test_apb_first();
+    realtime bound = 2.0 * (FIRST_PCLK * pclk_half_ps + FIRST_CLK * CLK_HALF_PS);
+    realtime longest = 0;
+    logic [31:0] data;
+    logic [31:0] value;
+    realtime wait_time;
+    bit error;
+    int channel;
+    logic [15:0] addr;
+
+    for (int round = 0; round < 32; round++) begin
+      int length = 1 + round % 4;
+      bit both = (round / 4) % 2 == 0;
+      bit write = (round / 8) % 2 == 1;
+      bit clk_last = (round / 16) == 1;
+
+      repeat (30) @(posedge pclk);
+      if (both) begin
+        fork
+          begin
+            rst_n <= 1'b0;
+            if (clk_last) begin
+              @(posedge presetn);
+              repeat (2) @(posedge clk);
+            end else begin
+              repeat (4) @(posedge clk);
+            end
+            rst_n <= 1'b1;
+          end
+          begin
+            @(posedge pclk);
+            presetn <= 1'b0;
+            repeat (length) @(posedge pclk);
+            presetn <= 1'b1;
+          end
+        join
+      end else begin
+        @(posedge pclk);
+        presetn <= 1'b0;
+        repeat (length) @(posedge pclk);
+        presetn <= 1'b1;
+      end
+      while (!presetn) @(posedge pclk);
+      repeat (2) @(posedge pclk);
+
+      channel = $urandom % CHANNELS;
+      addr = write ? 16'('h408 + 'h10 * channel) : 16'h0000;
+      value = $urandom & 32'hFFFF;
+      first_transfer(write, addr, value, data, error, wait_time);
+      check(!error, $sformatf("%s of 0x%04h after the %s reset of %0d pclk cycles: %s",
+                              write ? "write" : "read", addr, both ? "clk and pclk" : "pclk",
+                              length, pready ? "PSLVERR" : "no answer"));
+      check(wait_time <= bound, $sformatf(
+            "%s of 0x%04h after the %s reset of %0d pclk cycles took %0t, bound %0t",
+            write ? "write" : "read", addr, both ? "clk and pclk" : "pclk", length, wait_time,
+            bound));
+      if (write) begin
+        read_ok(addr, data);
+        check(data == value, $sformatf("CHAN_CALIBRATION of channel %0d: 0x%08h, wrote 0x%08h",
+                                       channel, data, value));
+      end else begin
+        check(data == 32'h4654_5231, $sformatf("ID after reset: 0x%08h", data));
+      end
+      if (wait_time > longest) begin
+        longest = wait_time;
+      end
+    end
+    $display("first transfer after reset: longest %0t, bound %0t", longest, bound);
+  endtask
+
   task automatic test_pclk_reset();
     logic [31:0] data;
     logic [31:0] old_value;
@@ -1581,6 +1754,8 @@ module ftr_rpt_tb #(
       "rpt_clk_reset":      test_clk_reset();
       "rpt_clk_reset_late": test_clk_reset_late();
       "rpt_pclk_reset":     test_pclk_reset();
+      "rpt_apb_first":      test_apb_first();
+      "rpt_regs_unaligned": test_regs_unaligned();
       default:              check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
 
