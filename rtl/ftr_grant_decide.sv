@@ -375,11 +375,18 @@ module ftr_grant_decide
     end
   end
 
-  entry_t decided;
+  // The margin is a register field, so it is taken a cycle late to keep its input port off the
+  // deadline adder.
+  logic   [15:0] margin_q;
+  entry_t        decided;
+
+  always_ff @(posedge clk) begin
+    margin_q <= deadline_margin;
+  end
 
   always_comb begin
     decided                           = s5_entry;
-    decided.deadline                  = s5_deadline + TICK_W'(deadline_margin);
+    decided.deadline                  = s5_deadline + TICK_W'(margin_q);
     decided.skip                      = |flags;
     decided.flags                     = flags;
     decided.flags[FLAG_OUT_OF_WINDOW] = s5_cut && !(|flags);
