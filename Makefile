@@ -23,7 +23,7 @@ PARAMS_reduced     := -GCHANNELS=4 -GLINKS=2
 RTL_FLIST := rtl/ftr_top.f
 SIM_MODELS := rtl/common/sim/fakeram_256x64.sv
 
-.PHONY: all lint lint-format elab test test-sims sim sim-one build-one lint-one model-test model-budget model-cases ranging-bias \
+.PHONY: all lint lint-format elab test test-sims sim sim-one build-one lint-one model-test model-budget model-cases ranging-bias ranging-sweep \
         ted-ndv ted-ndv-gen mutants mutants-prove load-cases clean
 
 all: lint elab test
@@ -78,7 +78,7 @@ test: model-test ted-ndv test-sims
 test-sims: model-cases load-cases
 	$(PYTHON) dv/run_tests.py --list dv/tests.list --build $(BUILD_DIR)/tests --run-id $(RUN_ID)
 
-sim: load-cases $(if $(filter model_ranging,$(TEST)),model-cases)
+sim: load-cases $(if $(filter model_ranging%,$(TEST)),model-cases)
 	$(PYTHON) dv/run_tests.py --list dv/tests.list --build $(BUILD_DIR)/tests --only $(TEST)
 
 sim-one:
@@ -122,9 +122,20 @@ ranging-bias:
 	$(PYTHON) dv/model/ranging_bias.py dv/tests/cases/model_rolloff_bias \
 	  $(BUILD_DIR)/tests/model_rolloff_bias/sim.log
 
-# ranging case of 2,000 bursts, written at test time and never committed
+# ranging cases of 2,000 bursts each, written at test time and never committed
+RANGING_CASES := ranging ranging_reset ranging_random
+
+# pooled ranging RMS of the RTL and the float model over seeds 1 to SEEDS of one ranging case
+RANGING_CASE ?= ranging_reset
+SEEDS ?= 10
+
+ranging-sweep:
+	$(PYTHON) dv/model/ranging_sweep.py $(RANGING_CASE) --seeds $(SEEDS) --build $(BUILD_DIR)
+
 model-cases:
-	$(PYTHON) dv/model/make_case.py ranging --out build/model/cases/ranging
+	@set -e; for c in $(RANGING_CASES); do \
+	  $(PYTHON) dv/model/make_case.py $$c --out build/model/cases/$$c; \
+	done
 
 # detector delay variance of the RTL loop against the float model, same noise draws
 # The stimulus does not depend on the RTL, so it is written again only when the model changes.

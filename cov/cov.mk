@@ -13,7 +13,8 @@ COV_ONLY    ?=
 # Tests not rebuilt under Verilator, with the reason in doc/coverage.rst. The target runs them in
 # the simulator instead, and their cover points count from those runs, which must pass. Beside the
 # test target in one make call, the run is made once in its folder and counts for both.
-COV_SKIP        ?= top_link_stress top_link_stress_18 top_failover model_ranging
+COV_SKIP        ?= top_link_stress top_link_stress_18 top_failover model_ranging \
+                   model_ranging_reset model_ranging_random
 
 # Tests with the status known fail, so their runs are never merged and are left out.
 COV_KNOWN       ?= skip

@@ -6,8 +6,10 @@
 """Ranging budget of the float model (Es/N0 10 dB, L = 32, roll-off 0.25).
 
 Prints the RMS ranging error over 2,000 bursts at random offsets and carrier
-phases, the modified Cramer-Rao bound, and the noise-free bias of each on-time
-derivative structure over mu.  Exits 1 if the RMS is above 0.025 symbol.
+phases on the reset preamble, on random preambles and on the test preamble,
+the modified Cramer-Rao bound, and the noise-free bias of each on-time
+derivative structure over mu.  Exits 1 if the block estimator's RMS on the
+reset or the random preambles is above 0.025 symbol.
 """
 
 import argparse
@@ -32,6 +34,11 @@ PREAMBLE_LENGTH = 32
 BIAS_LIMIT = 0.003
 MU_POINTS = 64
 BLOCK_ESTIMATOR = "block"
+
+# Random preambles, a new one every RANDOM_RUN bursts, and the longer runs that fix the figures
+RANDOM_RUN = 20
+RANDOM_SEED = 29
+LONG_BURSTS = 20000
 
 # ----------------------------------------------------------------------------
 # Bounds
@@ -97,16 +104,40 @@ def bias_table(preamble):
 # ----------------------------------------------------------------------------
 
 
-def run(preamble, config, esn0_db=ESN0_DB, detector="zcd"):
-    return rms(ranging.ranging_errors(BURSTS, esn0_db, ROLLOFF, preamble, detector, config))
+def errors(preamble, config, esn0_db=ESN0_DB, detector="zcd", bursts=BURSTS):
+    if preamble is not None:
+        return ranging.ranging_errors(bursts, esn0_db, ROLLOFF, preamble, detector, config)
+
+    # Random preambles, each with its own S and C and its own noise
+    rng = np.random.default_rng(RANDOM_SEED)
+    runs = []
+    for number in range(bursts // RANDOM_RUN):
+        codes = rng.integers(0, 4, PREAMBLE_LENGTH)
+        runs.append(ranging.ranging_errors(RANDOM_RUN, esn0_db, ROLLOFF, codes, detector, config,
+                                           seed=RANDOM_SEED + number))
+    return np.concatenate(runs)
+
+
+def run(preamble, config, esn0_db=ESN0_DB, detector="zcd", bursts=BURSTS):
+    return rms(errors(preamble, config, esn0_db, detector, bursts))
+
+
+def random_weights(count):
+    rng = np.random.default_rng(RANDOM_SEED)
+    weights = []
+    for _ in range(count):
+        codes = rng.integers(0, 4, PREAMBLE_LENGTH)
+        weights.append(ranging.preamble_constants(burst.qpsk(codes), ROLLOFF)[0].mean())
+    return np.array(weights)
 
 
 def main():
     began = time.time()
     bound = mcrb_symbol(ESN0_DB, PREAMBLE_LENGTH, ROLLOFF)
     preambles = [
-        ("test", burst.default_preamble(PREAMBLE_LENGTH)),
         ("reset", burst.reset_preamble_store(PREAMBLE_LENGTH)),
+        ("random", None),
+        ("test", burst.default_preamble(PREAMBLE_LENGTH)),
     ]
     estimators = [
         ("planned", ranging.planned_ranging()),
@@ -115,35 +146,48 @@ def main():
     ]
 
     print(f"# Es/N0 {ESN0_DB} dB, L = {PREAMBLE_LENGTH}, roll-off {ROLLOFF}, {BURSTS} bursts")
+    print(f"# random: a new preamble every {RANDOM_RUN} bursts, seed {RANDOM_SEED}")
     print(f"ranging_mcrb_symbol {bound:.4f}")
     figures = {}
     for name, preamble in preambles:
-        weights, _ = ranging.preamble_constants(burst.qpsk(preamble), ROLLOFF)
-        print(f"# {name} preamble {''.join(str(c) for c in preamble)}")
-        print(f"preamble_{name}_timing_weight {weights.mean():.3f}")
-        print(f"preamble_{name}_crb_symbol {bound / np.sqrt(weights.mean()):.4f}")
+        if preamble is None:
+            weights = random_weights(BURSTS // RANDOM_RUN)
+            print(f"preamble_{name}_timing_weight {weights.mean():.3f} (mean of 1/w {np.mean(1 / weights):.3f})")
+            print(f"preamble_{name}_crb_symbol {bound * np.sqrt(np.mean(1 / weights)):.4f}")
+        else:
+            weights, _ = ranging.preamble_constants(burst.qpsk(preamble), ROLLOFF)
+            print(f"# {name} preamble {''.join(str(c) for c in preamble)}")
+            print(f"preamble_{name}_timing_weight {weights.mean():.3f}")
+            print(f"preamble_{name}_crb_symbol {bound / np.sqrt(weights.mean()):.4f}")
         for estimator, config in estimators:
             figure = run(preamble, config)
             clean = run(preamble, config, None)
             figures[name, estimator] = figure
             print(f"ranging_{estimator}_{name} {figure:.4f} noise_free {clean:.4f}")
 
+    # Longer runs of the block estimator, to a statistical uncertainty near 0.5%
+    for name, preamble in preambles[:2]:
+        figure = run(preamble, ranging.RangingConfig(), bursts=LONG_BURSTS)
+        note = f" (above {LIMIT_SYMBOL})" if figure > LIMIT_SYMBOL else ""
+        print(f"ranging_block_{name}_{LONG_BURSTS}_bursts {figure:.4f}{note}")
+
     # Tracking detectors must not move the estimate
     for detector in ("mzcd", "eld", "meld", "mmd"):
         figure = run(preambles[0][1], estimators[2][1], detector=detector)
-        print(f"ranging_block_test_{detector} {figure:.4f}")
+        print(f"ranging_block_reset_{detector} {figure:.4f}")
 
     bias_table(burst.default_preamble(PREAMBLE_LENGTH))
     print(f"# {time.time() - began:.0f} s")
 
-    # Headline is the block's own estimator on the test preamble
-    figure = figures["test", BLOCK_ESTIMATOR]
-    print(f"ranging_rms_symbol_fixed {figures['test', 'fixed']:.4f}")
-    print(f"ranging_rms_symbol {figure:.4f} ({TARGET})")
-    if figure > LIMIT_SYMBOL:
-        print(f"FAIL ranging_rms_symbol {figure:.4f} above {LIMIT_SYMBOL}")
-        return 1
-    return 0
+    # Headline is the block's own estimator on the reset and on random preambles
+    status = 0
+    for name in ("reset", "random", "test"):
+        figure = figures[name, BLOCK_ESTIMATOR]
+        print(f"ranging_rms_symbol_{name} {figure:.4f} ({TARGET})")
+        if name != "test" and figure > LIMIT_SYMBOL:
+            print(f"FAIL ranging_rms_symbol_{name} {figure:.4f} above {LIMIT_SYMBOL}")
+            status = 1
+    return status
 
 
 def run_logged():

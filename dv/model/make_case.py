@@ -8,10 +8,10 @@
   make_case.py NAME [--out DIR] [--seed N] [--esn0 DB]
 
 Names: one_k1, one_k6, zero_offset, four_channels, ir_empty_double, ir_wide,
-ir_edges_k6, short_grants, long_grant, backpressure, backpressure_60db, immediate, ranging, wrap,
-rolloffs, rolloffs_60db, rolloff_bias.  The ranging case (2,000 bursts at 10 dB on
-32 channels) also stores the float model's RMS error on its own streams and the
-resulting limit.  The folder defaults to build/model/cases/NAME.
+ir_edges_k6, short_grants, long_grant, backpressure, backpressure_60db, immediate, ranging,
+ranging_reset, ranging_random, wrap, rolloffs, rolloffs_60db, rolloff_bias.  The ranging cases
+(2,000 bursts at 10 dB on 32 channels) also store the float model's RMS error on their own
+streams and the resulting limit.  The folder defaults to build/model/cases/NAME.
 """
 
 import argparse
@@ -154,11 +154,33 @@ def immediate(case):
 
 
 def ranging_case(case):
-    case.esn0_db = 10.0
-    case.bound_symbol = RANGING_OUTLIER_SYMBOL
-    # One profile per tracking detector, so ranging is shown not to depend on it
+    # One profile per tracking detector on the test preamble, so ranging is shown not to depend on it
     for number, detector in enumerate(DETECTORS):
         case.profile(number, k=1, detector=detector, kp_pre=GAIN_OFF, ki_pre=GAIN_OFF)
+    ranging_grants(case, lambda number: number % len(DETECTORS))
+
+
+def ranging_reset(case):
+    # Profile 0, its coefficient set and the preamble store as they are after reset
+    case.regs.preamble = None
+    case.regs.reset_coefficients = True
+    case.regs.reset_profiles.add(0)
+    case.profile(0)
+    ranging_grants(case, lambda number: 0)
+
+
+def ranging_random(case):
+    # A random 32-symbol preamble per profile, with the constants computed for it
+    case.regs.preamble = case.rng.integers(0, 4, RANDOM_PREAMBLES * 32)
+    for number in range(RANDOM_PREAMBLES):
+        case.profile(number, k=1, pre_offset=32 * number)
+    ranging_grants(case, lambda number: (number + number // 32) % RANDOM_PREAMBLES)
+
+
+def ranging_grants(case, profile_of):
+    """2,000 grants of 64 symbols at 10 dB on 32 channels, offsets over plus or minus 3 symbols."""
+    case.esn0_db = 10.0
+    case.bound_symbol = RANGING_OUTLIER_SYMBOL
     case.keys["symbol_ticks"] = 2
     spacing = 200
     for number in range(RANGING_BURSTS):
@@ -170,7 +192,7 @@ def ranging_case(case):
             start,
             64,
             DATA,
-            number % len(DETECTORS),
+            profile_of(number),
             arrivals=[Arrival(case.rng.uniform(-6, 6), phase=case.rng.uniform(-3.2, 3.2))],
             offer=max(GRANT_LEAD, start - 8 * spacing),
         )
@@ -255,6 +277,8 @@ CASES = {
     "backpressure": backpressure,
     "immediate": immediate,
     "ranging": ranging_case,
+    "ranging_reset": ranging_reset,
+    "ranging_random": ranging_random,
     "wrap": wrap,
     "rolloffs": rolloffs,
     "rolloffs_60db": rolloffs_60db,
@@ -266,6 +290,8 @@ BIAS_K = 4
 BIAS_STEPS = 16
 
 RANGING_BURSTS = 2000
+RANGING_CASES = ("ranging", "ranging_reset", "ranging_random")
+RANDOM_PREAMBLES = 16
 RANGING_OUTLIER_SYMBOL = 0.25
 GRANT_LEAD = 2
 
@@ -279,7 +305,7 @@ def make(name, seed=1, esn0=30.0):
         case.ts_start = WRAP_TS_START
     CASES[name](case)
     case.build()
-    if name == "ranging":
+    if name in RANGING_CASES:
         add_ranging_keys(case)
     return case
 
@@ -318,7 +344,7 @@ def add_ranging_keys(case):
     rms = float(np.sqrt(np.mean(np.square(errors))))
     case.keys["model_rms_symbol"] = f"{rms:.5f}"
     case.keys["rms_limit_symbol"] = f"{min(0.025, 1.25 * rms):.5f}"
-    print(f"ranging case: float RMS {rms:.4f} symbol over {len(errors)} bursts")
+    print(f"{case.name} case: float RMS {rms:.4f} symbol over {len(errors)} bursts")
 
 
 def main():

@@ -52,6 +52,10 @@ PDET_SHIFT_RESET = 6
 HORIZON_RESET = 0x2000
 DEADLINE_MARGIN_RESET = 0x100
 
+# Profile constants after reset, for roll-off 0.25, ZCD and the reset store from symbol 0
+PROF_GAINS_RESET = 0x551F4A5C
+PROF_RANGING_RESET = 0xFDDE067A
+
 # ----------------------------------------------------------------------------
 # Configuration records
 # ----------------------------------------------------------------------------
@@ -99,6 +103,13 @@ class Profile:
         ]
 
 
+def profile_reset_words(number):
+    """Every profile word as the block holds it after reset, in the order of Profile.words."""
+    words = Profile(k=number % 6 + 1).words()
+    return words + [(PROF_GAINS, PROF_GAINS_RESET), (PROF_RANGING, PROF_RANGING_RESET),
+                    (PROF_START, PROF_RANGING_RESET)]
+
+
 @dataclass
 class Channel:
     enable: bool = True
@@ -128,6 +139,8 @@ class RegisterImage:
     deadline_margin: int = DEADLINE_MARGIN_RESET
     servo_enable: bool = False
     jump: int = 0  # signed 32.16 ticks
+    reset_profiles: set = field(default_factory=set)  # profiles never written, left at reset
+    reset_coefficients: bool = False  # coefficient sets never written, left at reset
 
     def store(self):
         """Preamble store contents as seen by the block after the writes."""
@@ -143,6 +156,10 @@ class RegisterImage:
         out.append((DEADLINE_MARGIN, self.deadline_margin))
 
         for number, rolloff in sorted(self.coefficient_sets.items()):
+            if self.reset_coefficients:
+                if rolloff != COEF_RESET_ROLLOFFS[number]:
+                    raise ValueError(f"coefficient set {number} is left at reset but set to roll-off {rolloff}")
+                continue
             for index, value in enumerate(mf_coefficients(rolloff)):
                 out.append((COEF_BASE + COEF_STRIDE * number + 4 * index, int(value) & 0xFFFF))
 
@@ -155,7 +172,12 @@ class RegisterImage:
                 out.append((PREAMBLE_BASE + 4 * word, value))
 
         for number, profile in sorted(self.profiles.items()):
-            for offset, value in profile.words() + self.constant_words(profile):
+            words = profile.words() + self.constant_words(profile)
+            if number in self.reset_profiles:
+                if words != profile_reset_words(number):
+                    raise ValueError(f"profile {number} is left at reset but differs from its reset words")
+                continue
+            for offset, value in words:
                 out.append((PROFILE_BASE + PROFILE_STRIDE * number + offset, value))
 
         for number, channel in sorted(self.channels.items()):

@@ -19,7 +19,7 @@ make_case = importlib.util.module_from_spec(spec)
 spec.loader.exec_module(make_case)
 
 
-SMALL_CASES = sorted(set(make_case.CASES) - {"ranging"})
+SMALL_CASES = sorted(set(make_case.CASES) - set(make_case.RANGING_CASES))
 
 
 @pytest.mark.parametrize("name", SMALL_CASES)
@@ -52,8 +52,9 @@ def test_stream_rules(name):
         assert slot.grant.cycle > first[slot.grant.channel][0]
 
 
-def test_ranging_case_meets_budget():
-    case = make_case.make("ranging")
+@pytest.mark.parametrize("name", ["ranging", "ranging_random"])
+def test_ranging_case_meets_budget(name):
+    case = make_case.make(name)
     assert len(case.slots) == 2000
     assert all(r.flags == expect.FOUND for r in case.reports())
     assert float(case.keys["model_rms_symbol"]) <= 0.025
@@ -70,6 +71,43 @@ def test_ranging_case_meets_budget():
             and cycles[min(int(s.span[1]) + 2 * s.grant.length, len(cycles) - 1)] > g.cycle
         ]
         assert len(ahead) <= 12
+
+
+def test_reset_ranging_case_leaves_the_profile_and_store_at_reset():
+    case = Case("ranging_reset")
+    make_case.ranging_reset(case)
+    assert {slot.grant.profile for slot in case.slots} == {0}
+    addresses = [address for address, _ in case.regs.writes()]
+    assert not [a for a in addresses if regs.PROFILE_BASE <= a < regs.PREAMBLE_BASE + 0x100]
+    assert list(case.regs.preamble_codes(case.regs.profiles[0])) == list(burst.reset_preamble_store(32))
+
+
+def test_profile_left_at_reset_must_hold_its_reset_values():
+    image = regs.RegisterImage(profiles={0: Profile(detector="mmd")}, reset_profiles={0})
+    with pytest.raises(ValueError):
+        image.writes()
+    image = regs.RegisterImage(coefficient_sets={0: 0.5}, reset_coefficients=True)
+    with pytest.raises(ValueError):
+        image.writes()
+
+
+def test_random_ranging_case_gives_each_profile_its_own_preamble():
+    case = Case("ranging_random")
+    make_case.ranging_random(case)
+    profiles = case.regs.profiles
+    preambles = {tuple(case.regs.preamble_codes(profile)) for profile in profiles.values()}
+    assert len(profiles) == len(preambles) == 16
+    counts = np.bincount([slot.grant.profile for slot in case.slots])
+    assert list(counts) == [125] * 16
+
+    # Each profile carries the constants of its own preamble
+    written = dict(case.regs.writes())
+    for number, profile in profiles.items():
+        reference = burst.qpsk(case.regs.preamble_codes(profile))
+        constants = ranging.profile_constants("zcd", 0.25, reference)
+        base = regs.PROFILE_BASE + regs.PROFILE_STRIDE * number
+        assert written[base + regs.PROF_RANGING] == constants.words()[1]
+        assert written[base + regs.PROF_PREAMBLE] == 32 * number | 32 << 16
 
 
 def test_case_files(tmp_path):
