@@ -103,8 +103,8 @@ A run passes when it exits with 0, prints ``PASS <test>``, and prints no line co
    * - top_failover
      - 5 million cycles, 12 minutes under Verilator on the shared machine, the longest run of the
        target. Link 1 and failover are covered by the servo unit tests
-   * - model_ranging
-     - 2,000 bursts from a 9 MB case written at test time, which would far outlast the other runs
+   * - model_ranging, model_ranging_reset, model_ranging_random
+     - 2,000 bursts each from a 9 MB case written at test time, which would far outlast the other runs
 
 Counting
 --------

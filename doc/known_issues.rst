@@ -55,6 +55,16 @@ Missed targets
        e0, and the second reading also gives the second carrier estimate. At k >= 3 the last symbol needs ring samples up
        to four samples past the burst's last sample, 600 cycles at k = 3, so the bound can't be met
        there at any issue rate
+   * - Ranging RMS error at most 0.025 symbol, on the reset preamble
+     - Missed by 0.0003 symbol. With profile 0 at its reset values, which range on the first 32 symbols
+       of the reset store (timing weight 0.82), the RTL gives 0.0253 symbol over 20,000 bursts at Es/N0
+       = 10 dB, 1.004 times the float model's 0.0252 on the same samples (make ranging-sweep, seeds 1 to
+       10 of the case of model_ranging_reset). The float model alone gives 0.0253 (make model-budget),
+       so the preamble, not the RTL, sets the figure. Runs of 2,000 bursts lie between 0.0245 and
+       0.0264, and model_ranging_reset (seed 1, 0.0246) is listed as known. The target is met on random
+       32-symbol preambles (0.0231 over 20,000 bursts and 160 preambles, make ranging-sweep
+       RANGING_CASE=ranging_random, and 0.0235 in model_ranging_random) and on the test preamble of
+       model_ranging (0.0210, make test)
 
 Surviving mutants
 =================
@@ -192,8 +202,8 @@ Not built or not run
        test_grant_shorter_than_the_preamble_ranges_within_bound). This is inside the report's 0.05
        symbol bound, and shorter grants were not measured
    * - Coverage of the long top-level runs
-     - top_link_stress, top_link_stress_18, top_failover and model_ranging are not run under
-       Verilator, to keep .ci/run within half an hour. Their lines are not counted, and their cover
+     - top_link_stress, top_link_stress_18, top_failover and the three model_ranging runs are not run
+       under Verilator, to keep .ci/run within half an hour. Their lines are not counted, and their cover
        points count from their simulator runs
    * - Data-phase profile fields in top_profile_snapshot
      - The rewrite during demodulation changes the detector, DETECTOR_GAIN and the data loop gains,

@@ -1118,14 +1118,18 @@ window. model_rolloffs_60db and model_backpressure_60db run the cases of model_r
 model_backpressure at Es/N0 = 60 dB, with the same seed and otherwise the same stimulus, under the
 per-symbol bound. model_rolloff_bias runs 48 noise-free bursts at k = 4 over the same profiles with the loop
 held, 16 per roll-off at n/16 sample past the grid, and ``make ranging-bias`` prints the RTL's
-noise-free ranging bias from its reports. model_ranging runs the model's ranging case, which
-``make model-cases`` writes into build/model/cases/ranging before ``make test`` (9 MB of samples, so
-it is not committed). It has 2,000 bursts at Es/N0 = 10 dB, roll-off 0.25 and k = 1 on all 32
-channels, with the 32-symbol ranging preamble, the loop held over the preamble and offsets uniform over
-plus or minus 3 symbols. Grant n uses profile n mod 5, whose tracking detector is ZCD, MZCD, ELD, MELD
-or MMD. Each offset must lie within 0.25 symbol, and the RMS offset error within the
-smaller of 0.025 symbol and 1.25 times the float model's RMS on the same samples. The run prints both
-RMS figures.
+noise-free ranging bias from its reports. model_ranging_reset, model_ranging_random and
+model_ranging run the model's ranging cases, which ``make model-cases`` writes into build/model/cases
+before ``make test`` (9 MB of samples each, so they are not committed). Each has 2,000 bursts at Es/N0
+= 10 dB, roll-off 0.25 and k = 1 on all 32 channels, with 32-symbol preambles and offsets uniform over
+plus or minus 3 symbols. model_ranging_reset leaves profile 0, coefficient set 0 and the preamble store
+at their reset values, so it measures what the block gives without any profile write.
+model_ranging_random gives each of 16 profiles its own random preamble and the constants computed for
+it. model_ranging runs the test preamble, picked for its timing weight, and grant n uses profile n mod
+5, whose tracking detector is ZCD, MZCD, ELD, MELD or MMD. Each offset must lie within 0.25 symbol,
+and the RMS offset error within the smaller of 0.025 symbol and 1.25 times the float model's RMS on
+the same samples. The run prints both RMS figures. ``make ranging-sweep`` runs seeds 1 to 10 of one
+of these cases and pools the figures (dv/model/README.rst, Results).
 
 ``make model-test`` also runs the float receiver, with both carrier estimates and the tracking of the
 held preamble, over every model case and checks its soft symbols against symbols.txt under the same
