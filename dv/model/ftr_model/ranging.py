@@ -116,7 +116,9 @@ def start_offset(y, start, reference, car, rolloff, length=None, derivative=None
     The late errors E0 of the start-pass symbols in the ranging set (n below
     both L - 1 and the pass length M), each half turned back by its own angle,
     give e0 = (C - E0) / S with the start-pass sums of the preamble's S and C,
-    limited to one sample.  reference is the whole preamble of L symbols.
+    limited to one sample.  reference is the whole preamble of L symbols.  A
+    grant shorter than the preamble takes S over the pass's own symbols from
+    sent_weights and C = 0 instead.
     """
     y = np.atleast_2d(y)
     if len(reference) <= RANGING_SKIP:
@@ -133,7 +135,10 @@ def start_offset(y, start, reference, car, rolloff, length=None, derivative=None
         turn = np.exp(-1j * np.angle(car.first if n < half else car.second)) / car.gain
         der = derivative.at(prepared, start + SAMPLES_PER_SYMBOL * n) * turn
         late += np.real(np.conj(reference[n]) * der) / (abs(reference[n]) ** 2 * curvature)
-    slope, offset = start_constants(reference, rolloff)
+    if usable < len(reference):
+        slope, offset = sent_weights(reference[:passed], rolloff).sum(), 0.0
+    else:
+        slope, offset = start_constants(reference, rolloff)
     return np.clip((offset - late) / slope, -1.0, 1.0)
 
 
@@ -308,6 +313,34 @@ def start_constants(reference, rolloff):
     return weights[: 2 * START_HALF_MAX].sum(), offsets[: 2 * START_HALF_MAX].sum()
 
 
+# Slope weight lags of a coefficient set, in 2^-14
+LAG_SYMBOLS = 8
+LAG_ONE = 2**14
+
+
+def lag_words(rolloff, coefficients=None, step=1e-3):
+    """LAG_1 to LAG_8, round(2^14 p''(2k) / p''(0)) of the combined pulse."""
+    t = SAMPLES_PER_SYMBOL * np.arange(LAG_SYMBOLS + 1, dtype=float)
+    p = combined_pulse(np.concatenate([t - step, t, t + step]), rolloff, coefficients).reshape(3, -1)
+    second = (p[0] - 2 * p[1] + p[2]) / step**2
+    return np.round(LAG_ONE * second[1:] / second[0]).astype(int)
+
+
+def sent_weights(reference, rolloff):
+    """Slope weights v[n] of the symbols sent, from the lags of up to 8 earlier symbols.
+
+    v[n] = 1 + 2 sum over k = 1 to min(8, n) of LAG_k r(n, n - k) / 2^14, with
+    r(n, m) = Re(conj(c[n]) c[m]).  Their sum over n < c is T(c) / 2^14, the
+    slope of a square set of c symbols, whose pattern offset is 0.
+    """
+    lags = lag_words(rolloff)
+    weights = np.full(len(reference), float(LAG_ONE))
+    for k in range(1, min(LAG_SYMBOLS, len(reference) - 1) + 1):
+        pairs = np.round(np.real(np.conj(reference[k:]) * reference[:-k]))
+        weights[k:] += 2 * lags[k - 1] * pairs
+    return weights / LAG_ONE
+
+
 def profile_constants(detector, rolloff, reference):
     """Detector gain, ranging gain and the preamble's S and C sums of one profile."""
     slope = detector_slope(detector, rolloff, default_derivative())
@@ -409,8 +442,9 @@ def demodulate(
     carrier phase and frequency are taken again from the last held preamble
     symbols and derotate every symbol after them, in place of the tracked
     ones.  preamble is the whole preamble when reference holds only the
-    grant's first symbols of it, and its S and C then divide the errors of
-    those symbols, as in the block.
+    grant's first N symbols of it.  The errors of all N symbols are then
+    divided by their own slope, the sum of sent_weights, with no pattern
+    offset, and the load is limited to one sample.
     """
     y = np.atleast_2d(y)
     bursts = y.shape[0]
@@ -428,7 +462,13 @@ def demodulate(
         weights, offsets = (weights != 0).astype(float), np.zeros(len(whole))
     range_slope, range_offset = weights.sum(), offsets.sum()
     weights = weights[:length]
-    used = weights != 0
+
+    # A grant shorter than the preamble ranges over every symbol sent, the last one included
+    sent = length < len(whole) and not ranging.nominal
+    if sent:
+        weights = sent_weights(reference, rolloff)
+        range_slope, range_offset = weights.sum(), 0.0
+    used = np.full(length, True) if sent else weights != 0
 
     t = np.asarray(start, dtype=float).copy()
     integral = np.zeros(bursts)
@@ -503,6 +543,9 @@ def demodulate(
                 estimate = (position - late).mean(axis=1)
             elif not used.any():
                 estimate = position[:, 0]
+            elif sent:
+                load = -(late @ used) / range_slope if range_slope > 0 else np.zeros(bursts)
+                estimate = position @ weights / weights.sum() + np.clip(load, -1.0, 1.0)
             else:
                 estimate = position @ weights / weights.sum() + (range_offset - late @ used) / range_slope
             if ranging.hold:

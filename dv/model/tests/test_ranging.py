@@ -349,22 +349,114 @@ def test_start_offset_of_a_64_symbol_preamble(tau):
     assert 0.4 < slope / weights.sum() < 0.6
 
 
-@pytest.mark.parametrize("length", [8, 16, 31, 32])
-def test_grant_shorter_than_the_preamble_ranges_within_bound(length):
-    # The burst holds only the grant's symbols, while S and C are summed over the whole preamble
-    reference = burst.qpsk(burst.default_preamble())
+def short_grant_errors(preamble, length, rolloff=ROLLOFF):
+    """Noise-free ranging error in symbols of bursts of a preamble's first symbols, over 16 mu."""
+    reference = burst.qpsk(preamble)
     tau = 40 + np.arange(SWEEP_STEPS) / SWEEP_STEPS
-    x = burst.burst_waveform(np.tile(reference[:length], (SWEEP_STEPS, 1)), tau, 300, ROLLOFF)
+    x = burst.burst_waveform(np.tile(reference[:length], (SWEEP_STEPS, 1)), tau, 300, rolloff)
+    y = rrc.mf_apply_float(x, rrc.mf_coefficients(rolloff))
+    det = ranging.detect(y, reference[:32], 40, 24)
+    start = det.peak + det.refine
+    car = ranging.carrier_start(y, start, reference, length)
+    start = start + ranging.start_offset(y, start, reference, car, rolloff, length)
+    result = ranging.demodulate(
+        y, start, reference[:length], length, rolloff, car.phase, car.freq, car.gain, preamble=reference
+    )
+    return (result.estimate - tau - rrc.MF_HALF) / SAMPLES_PER_SYMBOL
+
+
+# Largest noise-free error over mu with the reset preamble, grants of N symbols
+SHORT_GRANT_LIMITS = {8: 0.010, 12: 0.007, 16: 0.008, 21: 0.010, 31: 0.002, 32: 0.002}
+
+
+@pytest.mark.parametrize("length", sorted(SHORT_GRANT_LIMITS))
+def test_grant_shorter_than_the_preamble_ranges_within_bound(length):
+    # The burst holds only the grant's symbols, which are ranged over their own slope
+    reset = np.abs(short_grant_errors(burst.reset_preamble_store(32), length)).max()
+    test = np.abs(short_grant_errors(burst.default_preamble(), length)).max()
+    assert reset < SHORT_GRANT_LIMITS[length]
+    assert max(reset, test) < expect.BOUND_SYMBOL
+
+
+def test_five_symbol_grant_error_comes_from_the_start_carrier():
+    # Halves of two symbols put the start pass's frequency off by the intersymbol terms
+    reference = burst.qpsk(burst.reset_preamble_store(32))
+    tau = 40 + np.arange(SWEEP_STEPS) / SWEEP_STEPS
+    x = burst.burst_waveform(np.tile(reference[:5], (SWEEP_STEPS, 1)), tau, 300, ROLLOFF)
     y = rrc.mf_apply_float(x, rrc.mf_coefficients(ROLLOFF))
     det = ranging.detect(y, reference, 40, 24)
     start = det.peak + det.refine
-    car = ranging.carrier_start(y, start, reference, length)
-    start = start + ranging.start_offset(y, start, reference, car, ROLLOFF, length)
-    result = ranging.demodulate(
-        y, start, reference[:length], length, ROLLOFF, car.phase, car.freq, car.gain, preamble=reference
-    )
-    errors = (result.estimate - tau - rrc.MF_HALF) / SAMPLES_PER_SYMBOL
-    assert np.abs(errors).max() < expect.BOUND_SYMBOL
+    car = ranging.carrier_start(y, start, reference, 5)
+    start = start + ranging.start_offset(y, start, reference, car, ROLLOFF, 5)
+    errors = {}
+    for name, phase, freq in (("start", car.phase, car.freq), ("true", 0.0 * car.phase, 0.0 * car.freq)):
+        result = ranging.demodulate(y, start, reference[:5], 5, ROLLOFF, phase, freq, car.gain, preamble=reference)
+        errors[name] = np.abs(result.estimate - tau - rrc.MF_HALF).max() / SAMPLES_PER_SYMBOL
+    assert np.abs(car.freq).max() > 0.08
+    assert 0.08 < errors["start"] < 0.09
+    assert errors["true"] < 0.003
+
+
+@pytest.mark.parametrize("length", [4, 8, 16, 31])
+def test_grant_shorter_than_the_preamble_ignores_the_symbols_not_sent(length):
+    # From the same refined start, changing the preamble past the grant moves neither pass
+    preamble = burst.qpsk(burst.reset_preamble_store(32))
+    changed = preamble.copy()
+    changed[length:] = changed[length:] * 1j
+    tau = 40 + np.arange(SWEEP_STEPS) / SWEEP_STEPS
+    x = burst.burst_waveform(np.tile(preamble[:length], (SWEEP_STEPS, 1)), tau, 300, ROLLOFF)
+    y = rrc.mf_apply_float(x, rrc.mf_coefficients(ROLLOFF))
+    det = ranging.detect(y, preamble, 40, 24)
+    start = det.peak + det.refine
+    car = ranging.carrier_start(y, start, preamble, length)
+    estimates = []
+    for whole in (preamble, changed):
+        begin = start + ranging.start_offset(y, start, whole, car, ROLLOFF, length)
+        result = ranging.demodulate(
+            y, begin, whole[:length], length, ROLLOFF, car.phase, car.freq, car.gain, preamble=whole
+        )
+        estimates.append(result.estimate)
+    assert np.array_equal(estimates[0], estimates[1])
+
+
+@pytest.mark.parametrize(
+    "rolloff, lags",
+    [
+        (0.25, (-10140, 2830, -1374, 760, -391, 171, -52, -8)),
+        (0.5, (-10281, 2681, -575, -141, 158, -18, -23, -1)),
+        (1.0, (-7773, -342, -82, -30, 50, 13, 3, 0)),
+    ],
+)
+def test_lag_words_of_the_coefficient_sets(rolloff, lags):
+    assert tuple(ranging.lag_words(rolloff)) == lags
+
+
+@pytest.mark.parametrize("count", [1, 2, 9, 20, 31])
+def test_sent_weights_sum_to_the_slope_of_the_symbols_sent(count):
+    # T(c) = 2^14 c + 2 sum over k of LAG_k sum over n = k to c - 1 of r(n, n - k), lags past 8 dropped
+    reference = burst.qpsk(burst.reset_preamble_store(count))
+    lags = ranging.lag_words(ROLLOFF)
+    total = 2**14 * count
+    for k in range(1, min(8, count - 1) + 1):
+        total += 2 * lags[k - 1] * sum(
+            round(np.real(np.conj(reference[n]) * reference[n - k])) for n in range(k, count)
+        )
+    assert ranging.sent_weights(reference, ROLLOFF).sum() * 2**14 == pytest.approx(total, abs=1e-6)
+
+
+def test_start_offset_of_a_short_grant():
+    # 21 symbols sent, so the start pass sums h = 10 per half and divides by T(20) with C0 = 0
+    reference = burst.qpsk(burst.reset_preamble_store(32))
+    tau = 40 + np.arange(SWEEP_STEPS) / SWEEP_STEPS
+    x = burst.burst_waveform(np.tile(reference[:21], (SWEEP_STEPS, 1)), tau, 300, ROLLOFF, phase=0.2)
+    y = rrc.mf_apply_float(x, rrc.mf_coefficients(ROLLOFF))
+    det = ranging.detect(y, reference, 40, 24)
+    start = det.peak + det.refine
+    car = ranging.carrier_start(y, start, reference, 21)
+    offset = ranging.start_offset(y, start, reference, car, ROLLOFF, 21)
+    before = np.abs(start - tau - rrc.MF_HALF)
+    after = np.abs(start + offset - tau - rrc.MF_HALF)
+    assert after.max() < 0.05 and after.max() < before.max() / 2
 
 
 def test_data_soft_symbols_at_30db():
