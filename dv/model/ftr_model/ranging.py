@@ -334,6 +334,11 @@ STEP_LIMIT = 1 - 2.0**-24
 TRACK_BLOCK = 5
 TRACK_LAG_BLOCKS = 2
 
+# Held preamble line correction, from the errors of symbols 0 to 23, landing at symbol 29
+LINE_MIN_HELD = 34
+LINE_HALF = 12
+LINE_SYMBOL = 29
+
 # Held preamble shift limits, stable for every pick spacing of a lane
 HELD_PHASE_SHIFTS = (3, 4)
 HELD_FREQ_SPAN = (1, 3)
@@ -368,6 +373,16 @@ def held_pick(theta, drift, errors, n, phase_gain, freq_gain):
     return theta, drift
 
 
+def held_line(sums):
+    """Phase error at symbol 29 and frequency error from the half sums of symbols 0 to 23.
+
+    The sums hold sin of the phase error of each symbol, and the line runs
+    through the two half means at symbols 5.5 and 17.5.
+    """
+    first, second = sums[:, 0], sums[:, 1]
+    return (47 * second - 23 * first) / 288, (second - first) / 144
+
+
 @dataclass
 class DemodResult:
     estimate: np.ndarray  # ranging estimate of symbol 0 position (samples)
@@ -400,7 +415,9 @@ def demodulate(
     tracking after the preamble, a shift of GAIN_OFF turning its term off.
     They also track the held preamble from symbol 2h on, the first symbol
     the start pass did not span, against its known symbols and with the
-    limits of held_gains.  The errors are summed in blocks of TRACK_BLOCK
+    limits of held_gains.  A preamble of LINE_MIN_HELD symbols or more first
+    takes the line of held_line through the errors of its symbols 0 to 23,
+    at full weight from symbol 29 on.  The errors are summed in blocks of TRACK_BLOCK
     symbols, and block k corrects the picks from symbol 5k + 10 on.  The
     symbols after the preamble start from the tracked phase and frequency
     after the last held symbol's pick, with the block that lands right
@@ -455,12 +472,18 @@ def demodulate(
         held_phase, held_freq = held_gains(*phase_gains)
         track = track and held_phase > 0
     held_error = np.zeros((bursts, held))
+    line = track and held >= LINE_MIN_HELD
+    line_sums = np.zeros((bursts, 2))
 
     theta = np.zeros(bursts)
     drift = np.zeros(bursts)
     for n in range(n_symbols):
         if track and 1 <= n <= held:
             theta, drift = held_pick(theta, drift, held_error, n, held_phase, held_freq)
+        if line and n == LINE_SYMBOL:
+            line_phase, line_freq = held_line(line_sums)
+            theta = theta + line_phase
+            drift = drift + line_freq
 
         rotation = np.exp(-1j * (phase + freq * n + theta)) / gain
         on = farrow.interpolate(y, t) * rotation
@@ -481,6 +504,8 @@ def demodulate(
             position[:, n] = t - SAMPLES_PER_SYMBOL * n
             kp, ki = (0.0, 0.0) if ranging.hold else (gains.kp_preamble, gains.ki_preamble)
             # The sign decision gives sqrt(2) sin of the phase error, as in the block
+            if line and n < 2 * LINE_HALF:
+                line_sums[:, int(n >= LINE_HALF)] += np.imag(on * np.conj(dec)) / np.sqrt(2)
             if track and 2 * half <= n < held:
                 held_error[:, n] = np.imag(on * np.conj(dec))
         else:

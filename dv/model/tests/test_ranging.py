@@ -266,12 +266,54 @@ def test_held_tracking_settles_at_the_limits_of_the_held_gains(shifts):
 
 
 def test_first_block_lands_two_blocks_after_symbol_2h():
+    # The line takes no gain, so only the blocks tell the two phase shifts apart
     _, tracked = long_held_soft(RESET_CARRIER_GAINS)
-    _, extrapolated = long_held_soft(None)
+    _, other = long_held_soft((4, 9))
     first = ranging.TRACK_BLOCK * (32 // ranging.TRACK_BLOCK + ranging.TRACK_LAG_BLOCKS)
     assert first == 40
-    assert np.array_equal(tracked[:first], extrapolated[:first])
-    assert tracked[first] != extrapolated[first]
+    assert np.array_equal(tracked[:first], other[:first])
+    assert tracked[first] != other[first]
+
+
+def test_line_corrects_the_held_preamble_from_symbol_29():
+    tracked, soft = long_held_soft(RESET_CARRIER_GAINS)
+    _, extrapolated = long_held_soft(None)
+    assert np.array_equal(soft[: ranging.LINE_SYMBOL], extrapolated[: ranging.LINE_SYMBOL])
+    assert soft[ranging.LINE_SYMBOL] != extrapolated[ranging.LINE_SYMBOL]
+    assert tracked[ranging.LINE_SYMBOL :].max() < SOFT_BOUND
+
+
+def test_line_through_the_half_sums():
+    # Errors on a line give its value at symbol 29 and its slope
+    phase, slope = 0.02, -1.5e-3
+    n = np.arange(2 * ranging.LINE_HALF)
+    errors = phase + slope * n
+    sums = np.array([[errors[: ranging.LINE_HALF].sum(), errors[ranging.LINE_HALF :].sum()]])
+    line_phase, line_freq = ranging.held_line(sums)
+    assert line_phase[0] == pytest.approx(phase + slope * ranging.LINE_SYMBOL)
+    assert line_freq[0] == pytest.approx(slope)
+
+
+@pytest.mark.parametrize("length, line", [(33, False), (34, True)])
+def test_line_only_for_a_preamble_of_34_symbols_or_more(length, line):
+    y, start, reference, symbols, car = long_held_burst(length)
+    tracked, extrapolated = (
+        ranging.demodulate(
+            y,
+            start,
+            reference,
+            symbols.shape[1],
+            ROLLOFF,
+            car.phase,
+            car.freq + HELD_RESIDUAL,
+            car.gain,
+            phase_gains=gains,
+            second_step=False,
+        ).soft[0]
+        for gains in (RESET_CARRIER_GAINS, None)
+    )
+    assert np.array_equal(tracked[: ranging.LINE_SYMBOL], extrapolated[: ranging.LINE_SYMBOL])
+    assert np.array_equal(tracked[:length], extrapolated[:length]) != line
 
 
 @pytest.mark.parametrize("held, landed", [(44, False), (45, True), (60, True)])
