@@ -495,7 +495,8 @@ once, in order, with no symbols, in these cases:
    * - Class 3, length zero, channel out of range, profile rate outside 1 to 6, profile preamble length
        zero, or an initial-ranging window of zero or over 1,024 symbols
      - invalid
-   * - Channel without a valid anchor when the grant reaches the head of the window queue
+   * - Channel without a valid anchor when the grant reaches the head of the window queue, or, for a
+       grant whose decision waits for its window to open, when it opens
      - unanchored
    * - Earliest window start, t_start - pre x 2^(k-1) ticks at the grant's own rate, more than
        62 x 2^(k-1) ticks behind ts_tick when the grant is taken for rate planning
@@ -1006,8 +1007,9 @@ The register map is in the register document (doc/registers.rst), which is part 
 Registers that configure profiles, coefficients and preambles may be written at any time. A grant takes
 the rate, coefficient set, WINDOW_PRE and WINDOW_POST of its profile when it is accepted, because its
 rate boundary is planned while it is queued. It takes every other profile field and the first 32
-symbols of its preamble when it reaches the head of the window queue. A write therefore affects only
-grants accepted, or reaching the head, afterwards. A grant accepted while the APB transfer that writes
+symbols of its preamble when its window is decided, at the head of the window queue or, for a grant
+that waits there for its window to open, when it opens. A write therefore affects only grants
+accepted, or decided, afterwards. A grant accepted while the APB transfer that writes
 its profile or its channel's MINISLOT_SHIFT is in progress may take the old or the new value.
 
 Preamble symbols 32 and up of a longer preamble are read from the store when they are demodulated. The
@@ -1023,7 +1025,10 @@ edge at which PREADY is sampled high. It holds for any ratio of the two clocks a
 transfers, and covers a synchronizer that resolves one cycle late on each crossing. A transfer that
 meets a reset of either domain is excluded (section `Resets of one domain`_). A transfer whose setup
 phase ends within 24 pclk cycles plus 24 clk cycles after a reset of either domain ends also waits for
-the bridge to recover, and is answered within the sum of the two bounds.
+the bridge to recover, and is answered within the sum of the two bounds. The recovery allowance
+holds while pclk runs at most twice as fast as clk. With pclk faster than that, a transfer set up in
+the first pclk cycles after a clk reset can see the reset for 16 pclk cycles and completes with
+PSLVERR and no effect.
 
 The bound is set by a read of a statistics low word, which can wait for up to 31 clk cycles while
 events of other channels that were held back for earlier reads are added to the same counter. Every

@@ -673,8 +673,8 @@ Coefficients
 
 Coefficient n (0 to 8) of set s is at 0x0C00 + 0x40 x s + 4 x n, a signed Q1.14 value in bits 15:0.
 Coefficient 0 is the centre tap and coefficient n multiplies the taps n samples either side of it. The
-matched filter uses the registers as they are written, so a set is rewritten only while no channel uses
-it. The reset values are root-raised-cosine filters of unit energy, listed below.
+matched filter uses the registers as they are written, so a set and its lag words are rewritten only
+while no channel uses them. The reset values are root-raised-cosine filters of unit energy, listed below.
 
 .. list-table:: Coefficient reset values
    :header-rows: 1

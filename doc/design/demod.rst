@@ -689,7 +689,9 @@ Symbols 0 to 28 keep the start pass's estimate. The carrier weights each error a
 cycle after U1, by -4,712 or 9,629 for the phase and by -410 or 410 for the frequency, in 2^-32 turn per
 unit of e. The sums are read in A1 of the pick of symbol 28, at least five picks (15 cycles) after the
 pick of symbol 23, and the checker asserts that every term has landed by then. A zero symbol among
-symbols 0 to 23 leaves the line out, and KC_PHASE = GAIN_OFF turns it off with the blocks. The block
+symbols 0 to 23 leaves the line out, and KC_PHASE = GAIN_OFF turns it off with the blocks. The line
+sums and the line flag of a channel are cleared when the carrier takes its next job, so sums built by a
+job that does not read them never reach a later one. The block
 tracking below is unchanged and starts at symbol 2h, so symbols 29 to 31 give no error.
 
 The errors are applied in blocks of five held symbols, block k being symbols 5k to 5k + 4. The carrier
