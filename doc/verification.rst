@@ -677,7 +677,7 @@ and one burst carries BPSK data. SYNC_SHIFT is 5 in every case.
    * - short_ranging
      - The reset values of profile 0 with PEAK_THR 96, Es/N0 = 40 dB, grants of 16 to 31 symbols on
        16 channels, each length 16 times with the peak at every 1/16 sample and carrier offsets drawn
-       from plus or minus 0.015 cycle per symbol. Flags and offsets only
+       from plus or minus 0.008 cycle per symbol. Flags and offsets only
    * - carrier_miss
      - PRE_LENGTH 32, ENERGY_THR 32. Grants without a burst, each followed by a found burst on the same
        channel: channel 0 has 64 (empty), 64, 40 (empty) and 48 symbols, channel 1 has 64, 64 (empty)

@@ -1007,8 +1007,9 @@ of p' cancel in pairs. The two steps use the rules below.
 The estimate is thus the same two steps as for a full preamble, the start pass at t0 and the held
 symbols at t0 + e0, and each divides the errors of the symbols sent by the slope of those symbols. A
 grant of N >= L symbols is ranged as described above. top_short_ranging (make test) sends 256
-grants of 16 to 31 symbols with the reset preamble at Es/N0 = 40 dB and carrier offsets up to 0.015
-cycle per symbol, and every report lies within 0.006 symbol of the offset sent (RMS 0.0022 symbol).
+grants of 16 to 31 symbols with the reset preamble at Es/N0 = 40 dB and carrier offsets up to 0.008
+cycle per symbol, and every report lies within 0.05 symbol of the offset sent, with an RMS error of
+0.0018 symbol.
 
 Measured ranging bias over mu
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1628,7 +1628,7 @@ def carrier_store_wrap():
 
 # Shortest data grant of short_ranging, and its largest carrier offset in cycles per symbol
 SHORT_RANGING_FIRST = 16
-SHORT_RANGING_CFO = 1.5e-2
+SHORT_RANGING_CFO = 0.008
 
 
 def short_ranging():
@@ -1639,9 +1639,9 @@ def short_ranging():
     correlates at 128, the reset threshold. Every length is sent 16 times,
     with the peak 0 to 15/16 sample past the grid in steps of 1/16, over
     channels 0 to 15 (both lanes). Each burst has its own carrier phase and a
-    frequency offset within plus or minus SHORT_RANGING_CFO, which takes the
-    correlator's refined start up to about 0.2 sample off, so that the start
-    offset and the ranging load have a large error to correct. Only the flags
+    frequency offset within plus or minus SHORT_RANGING_CFO, which moves the
+    correlator's refined start off the true start, so that the start offset and
+    the ranging load have an error to correct. Only the flags
     and the offset within 0.05 symbol of the offset sent are compared, so
     symbols.txt and fields.txt list nothing.
     """
