@@ -491,19 +491,37 @@ module ftr_grant
   // Decision
   // ===========================================================================
 
-  logic                     writeback_ready_unused;
-  logic                     decided;
-  logic   [       CH_W-1:0] decided_channel;
-  logic   [     SLOT_W-1:0] decided_slot;
-  entry_t                   decided_entry;
-  logic   [      IDX_W-1:0] decided_start;
-  logic   [      IDX_W-1:0] decided_stop;
-  logic   [2*PDET_SYMS-1:0] decided_reference;
-  logic                     decided_due;
-  logic                     decided_settled;
-  logic   [     TICK_W-1:0] decided_open_tick;
-  logic                     commit;
-  logic                     commit_open;
+  logic                                writeback_ready_unused;
+  logic                                decided;
+  logic   [       CH_W-1:0]            decided_channel;
+  logic   [     SLOT_W-1:0]            decided_slot;
+  entry_t                              decided_entry;
+  logic   [      IDX_W-1:0]            decided_start;
+  logic   [      IDX_W-1:0]            decided_stop;
+  logic   [2*PDET_SYMS-1:0]            decided_reference;
+  logic                                decided_due;
+  logic                                decided_settled;
+  logic   [     TICK_W-1:0]            decided_open_tick;
+  logic                                commit;
+  logic                                commit_open;
+
+  // Installed rate boundaries, a cycle late. A window's opening instant is only bounded to 64 ticks,
+  // so a boundary installed in the cycle before a decision may bound it or not either way, and the
+  // register keeps the port off the decision's cut compare.
+  logic   [   CHANNELS-1:0][IDX_W-1:0] boundary_index_q;
+  logic   [   CHANNELS-1:0]            boundary_recent_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      boundary_recent_q <= '0;
+    end else begin
+      boundary_recent_q <= rate.boundary_recent;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    boundary_index_q <= rate.boundary_index;
+  end
 
   ftr_grant_decide #(
       .CHANNELS(CHANNELS)
@@ -523,8 +541,8 @@ module ftr_grant
       .write_index    (level.write_index),
       .last_valid     (last_valid),
       .last_stop      (last_stop),
-      .boundary_index (rate.boundary_index),
-      .boundary_recent(rate.boundary_recent),
+      .boundary_index (boundary_index_q),
+      .boundary_recent(boundary_recent_q),
       .horizon        (cfg.burst.horizon),
       .deadline_margin(cfg.burst.deadline_margin),
       .now            (now_tick),
