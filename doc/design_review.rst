@@ -17,7 +17,11 @@ in the same way as the plan, by a reader of the requirements and the changed rul
 findings are RV-1 to RV-13. A floor of the rate boundary at the earlier burst's last read, proposed
 for RV-2, was reviewed in the same way, and its findings are RV-14 to RV-24. Top-level probes of the
 listed weaknesses and the reading of their failures gave RL-18 to RL-20, and the last layouts RL-21.
-The zeroing of symbols at a boundary gave RL-22, and a reading of its RTL RL-23 to RL-25.
+The zeroing of symbols at a boundary gave RL-22, and a reading of its RTL RL-23 to RL-25. Tests at
+the top-level ports of the release candidate found RC-1 to RC-8, and its layouts RC-9. The changed
+servo link rule and the anchors before the first jump were reviewed in the same way as the plan, and
+the findings are RT-1 to RT-9. The changes of the demodulator, the bridge and the window decision
+were reviewed in the same way, and the findings are RB-1 to RB-10.
 Each fault,
 its fix and the test or run that covers it are listed below. Severity is high where a report, a symbol
 count or a target would be wrong in normal operation, medium where it would be wrong after an error or a
@@ -781,3 +785,180 @@ reconfiguration, and low where it needs a rare edge case.
      - medium
      - The interpolator issues no symbol for 12 cycles after a jump
      - ted_bound_jump
+   * - RC-1
+     - CTRL = 0, or the servo on with no step yet. Sync beats were ignored until the first jump, so
+       every grant was reported unanchored
+     - high
+     - Sync beats are taken from the first one after a clk reset
+     - top_anchor_free, top_anchor_free_servo, tbase_sync_free
+   * - RC-2
+     - pclk at exactly 8, 16, 24 or 32 clk periods. After a pclk reset the bridge waited for an idle
+       count that wraps every 8 clk cycles to move, and the first transfer was never answered
+     - high
+     - After a pclk reset the bridge raises, drops and raises a flag that the clk side answers after
+       three idle cycles, and counts only the second answer
+     - rpt_apb_first_8 to rpt_apb_first_32 with their _near copies, top_reset_access_8 to
+       top_reset_access_32, proof ftr_rpt_apb progress_8
+   * - RC-3
+     - A grant accepted 100 to 160 ticks inside HORIZON on a channel with a latency of 150 to 300
+       ticks. The early test was made at the head of the window queue before the window's opening
+       time, and the grant was reported early
+     - high
+     - A decision made before the opening time stands only when it is invalid, unanchored, or
+       marked late or early by rate planning. Any other decision is made again at the opening
+     - grant_horizon_latency, top_early_head
+   * - RC-4
+     - PREFERRED_LINK written while the servo runs, or the preferred link back after a failover. The
+       servo stayed on the other link
+     - medium
+     - The servo returns to the preferred link once it is current and settled, through the bias of a
+       failover
+     - servo_preferred_start, servo_preferred_return, top_preferred_start, top_preferred_return
+   * - RC-5
+     - Reads of ID, TS_LO or IRQ_ENABLE at their address plus 1 to 3. Page 0 decoded address bits 1:0
+       and answered PSLVERR
+     - low
+     - Page 0 ignores bits 1:0 like every other page
+     - rpt_regs_unaligned, top_unaligned
+   * - RC-6
+     - A clk reset of one cycle in traffic. Checker properties that started at the reset edge compared
+       the state from before the reset with the reset state, and a_end_at_length, a_sym_hold and
+       a_valid_held fired
+     - low
+     - Properties that span a cycle leave out the reset edge, in the grant, interp, ted, rpt and
+       anchor checkers
+     - top_reset_one_cycle, grant_reset_one
+   * - RC-7
+     - Data grants of 16 to 31 symbols of the reset preamble at 40 dB, ranged up to 0.06 symbol off.
+       The start offset divided by the slope of the whole preamble, and the second step was never
+       taken because the ranging load is written at symbol L - 1
+     - high
+     - The slope of the symbols sent is summed from a table of 8 lags per coefficient set, in the
+       start pass and over the held symbols
+     - top_short_grant_offsets, top_short_ranging
+   * - RC-8
+     - A 64-symbol preamble from store symbol 401, noise-free. The held symbols drifted to 0.095 from
+       their points (RMS 0.047 against B(N) of 0.030), because the start pass's frequency error built
+       up before the first block correction
+     - medium
+     - A line through the errors of held symbols 0 to 23 corrects phase and frequency from symbol 29
+     - ted_pre64_held, ted_pre64_held_60db, top_held_pre64, top_held_pre64_58db
+   * - RC-9
+     - Layout of ftr_grant after RC-3. The deadline adder behind the deadline margin port missed WC
+       setup, and hold buffers on the rate boundary port lengthened the cut compare
+     - low
+     - The deadline margin and the installed rate boundaries are registered at the unit's input
+     - make pnr (ftr_grant, doc/layout.rst)
+   * - RT-1
+     - Active link up, but none of its exchanges passes. The servo keeps running on it without
+       holdover
+     - medium
+     - None. The behaviour is unchanged by the return rule. A link whose frames stop is taken down
+       by its missing-frame count, which starts the failover
+     - none
+   * - RT-2
+     - A link back after an outage, with exchanges from before it still in the minimum filter
+     - low
+     - None needed. The minimum filter keeps delays only, and the average of offsets restarts when
+       the link comes up
+     - servo_preferred_return
+   * - RT-3
+     - Failover to a link that came up two exchanges ago, whose average has restarted
+     - low
+     - The restarted average starts from the next passed exchange, so the bias carries the noise of
+       one exchange. The specification says so
+     - servo_preferred_start
+   * - RT-4
+     - Links 300 ns apart after asymmetry, STEP_THRESHOLD 200 ns. The exchange after a failover is
+       judged against the threshold without the bias
+     - medium
+     - None. The step rule is unchanged by the return rule and applies to failover as before
+     - none
+   * - RT-5
+     - The new link goes down within the three cycles of a change
+     - low
+     - The change completes and the servo fails back in the next idle cycle, with a second FAILOVER
+       event. The specification says so
+     - none
+   * - RT-6
+     - A return while the bias of a failover is still ramping. The loop must follow twice the slope
+     - low
+     - None. The ramp rate is set by SLEW_LIMIT, and servo_preferred_return holds the failover bounds
+       through a failover and two returns
+     - servo_preferred_return
+   * - RT-7
+     - Budgets of the return that cannot be recomputed from the plan
+     - low
+     - None. The return is taken in the sequencer's next idle cycle, and the specification bounds it
+       by 32 clk cycles
+     - servo_preferred_return
+   * - RT-8
+     - A sync beat before the first jump, then a jump that is not a multiple of 2^SYNC_SHIFT ticks.
+       The next beat of each anchored channel counts a slip
+     - medium
+     - The specification states the slip. A rate switch planned before that jump is moved by it, as
+       listed in the known issues (boundary after a jump that is not a whole number of samples)
+     - top_anchor_free, tbase_sync_free
+   * - RT-9
+     - "Uses PREFERRED_LINK whenever both links are up" against the rule that the preferred link must
+       be current and settled
+     - low
+     - The specification states the condition once
+     - none
+   * - RB-1
+     - pclk more than twice as fast as clk, a transfer set up just after a clk reset. The reset
+       stays visible for more than 16 pclk cycles, and the transfer completes with PSLVERR
+     - low
+     - The specification bounds the recovery allowance to pclk at most twice as fast as clk and
+       states the outcome above it
+     - rpt_clk_reset_fast (pclk 1.45 times clk)
+   * - RB-2
+     - A one-cycle pclk reset while a request sits in the clk synchronizer, a new transfer then set
+       up at once
+     - low
+     - No fault. The transfer registers load only in the cycle in which the request rises, which
+       waits for the second answer of the clk side
+     - rpt_apb_first_fast, rpt_pclk_reset_fast
+   * - RB-3
+     - Recovery of the bridge with pclk much faster than clk, recounted with late synchronizers
+     - low
+     - As RB-1
+     - rpt_apb_first_fast
+   * - RB-4
+     - A grant decided before its opening, then a backward jump of 10^9 ticks. The grant waits for
+       its opening in the new time scale and holds its channel's queue
+     - medium
+     - None. The grant's opening lies that far ahead after the jump. The grant port is held off
+       once 16 grants of the channel are queued, as for any full queue
+     - none
+   * - RB-5
+     - The anchor lost between the head of the queue and the opening of a deferred decision
+     - low
+     - The specification judges unanchored when the decision is made, at the head or at the opening
+     - none
+   * - RB-6
+     - A grant shorter than its preamble with symbol 0 overwritten in the ring. The slope counts
+       pairs with that symbol, and the offset moves by about 0.018 symbol
+     - low
+     - None. The report has truncated set, and the offset stays within 0.05 symbol
+     - none
+   * - RB-7
+     - A coefficient set and its lag words rewritten while a channel uses them
+     - low
+     - The register document applies the rule of the coefficients to the lag words
+     - none
+   * - RB-8
+     - Start step of an odd N, or of N above 32, whose start pass covers fewer symbols than were sent
+     - low
+     - None. The second step over the held symbols removes the error, as for a full preamble
+     - top_short_grant_offsets, top_short_ranging
+   * - RB-9
+     - Lag words written so that the start slope is zero or negative
+     - low
+     - None. The reset lags keep the slope near N, and software writes the lags of its pulse
+     - none
+   * - RB-10
+     - Line sums built by a job that never reads them
+     - low
+     - No fault. The line sums and flag are cleared when the carrier takes the channel's next job
+     - ted_pre64_held
