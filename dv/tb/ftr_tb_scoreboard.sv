@@ -452,6 +452,7 @@ module ftr_tb_scoreboard
     int          cfo;
     longint      report_cycle;
     expect_rec_t due;
+    string       latency_text;
 
     channel = int'(report.channel);
     reports_seen++;
@@ -534,8 +535,13 @@ module ftr_tb_scoreboard
     if (verbose) begin
       offset = signed_24(report.offset);
       cfo    = signed_16(report.cfo);
-      $display("report: channel %0d tag %0d flags%s offset %0d cfo %0d power %0d mer %0d", channel,
-               report.tag, flag_names(report.flags), offset, cfo, report.power, report.mer);
+      latency_text = "";
+      if (due.last_sample >= 0)
+        latency_text = $sformatf(" latency %0d allowed %0d", report_cycle - due.last_sample,
+                                 due.report_by - due.last_sample);
+      $display("report: channel %0d tag %0d flags%s offset %0d cfo %0d power %0d mer %0d%s", channel,
+               report.tag, flag_names(report.flags), offset, cfo, report.power, report.mer,
+               latency_text);
     end
   endtask
 
