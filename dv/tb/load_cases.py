@@ -81,6 +81,12 @@ ROUND_TRIP_CYCLES = 22
 SECOND_ESTIMATE_CYCLES = 30
 LANE_CHANNELS_MAX = 16
 
+# At k >= 3 the last symbol reads ring samples up to four sample periods past
+# the burst's last sample, and up to five in a grant shorter than PRE_LENGTH.
+SLOW_READ_CYCLES = 150
+SHORT_READ_CYCLES = 187.5
+SLOW_FIXED_CYCLES = 170
+
 
 def last_sample_cycle(case, slot):
     """Case cycle of the burst's last sample, 8 samples after its last symbol."""
@@ -110,22 +116,27 @@ def close_allowance(length, pre_length, lane_load, found):
                      + ROUND_TRIP_CYCLES * (length - held) + second_estimate)
 
 
-def shape_report_by(case, slot, lane_load, found):
-    """Report-by cycle of a data burst at k = 1 or 2.
+def after_last_sample(k, length, pre_length):
+    """Cycles after the burst's last sample that the report latency table allows."""
+    if k <= 2:
+        return REPORT_LIMIT
+    period = 1 << (k - 1)
+    if length >= pre_length:
+        return math.ceil(SLOW_READ_CYCLES * period + SLOW_FIXED_CYCLES)
+    return math.ceil(SHORT_READ_CYCLES * period + SLOW_FIXED_CYCLES)
 
-    Only the table's row for grants of at least PRE_LENGTH symbols at k = 1
-    or 2 is written here, so any other shape is refused.
-    """
+
+def shape_report_by(case, slot, lane_load, found):
+    """Report-by cycle of a data burst, from the specification's report latency table."""
     profile = case.regs.profiles[slot.grant.profile]
-    if profile.k > 2 or slot.grant.length < profile.pre_length:
-        raise ValueError(f"grant {slot.grant.tag} has no report latency row here")
     allowance = close_allowance(slot.grant.length, profile.pre_length, lane_load, found)
-    return max(close_cycle(case, slot) + allowance, last_sample_cycle(case, slot) + REPORT_LIMIT)
+    after = after_last_sample(profile.k, slot.grant.length, profile.pre_length)
+    return max(close_cycle(case, slot) + allowance, last_sample_cycle(case, slot) + after)
 
 
 def write_expect(case, folder):
     """expect.txt with the report-by and last-sample cycles of every demodulated grant."""
-    header = f"# {GENERATOR} {case.name}"
+    header = f"# {case.generator} {case.name}"
     lines = [header, "# channel tag flags mask offset offset_tol symbols report_by last_sample"]
     for slot, report in zip(case.port_order(), case.reports()):
         line = report.line()
