@@ -106,6 +106,13 @@ $(LOAD_CASES_STAMP): dv/tb/load_cases.py $(wildcard dv/model/ftr_model/*.py)
 	$(PYTHON) dv/tb/load_cases.py --out build/cases
 	@touch $@
 
+# report latency per grant shape over arrival positions, outside make test
+.PHONY: latency-sweep
+latency-sweep:
+	$(PYTHON) dv/tb/latency_sweep.py write --out $(BUILD_DIR)/sweep
+	$(PYTHON) dv/run_tests.py --list $(BUILD_DIR)/sweep/sweep.list --build $(BUILD_DIR)/sweep/runs
+	$(PYTHON) dv/tb/latency_sweep.py table --out $(BUILD_DIR)/sweep
+
 # =============================================================================
 # Reference model
 # =============================================================================
