@@ -46,36 +46,41 @@ Missed targets
      - Met at full load: load_aligned (make test) reports every burst within 378 cycles of its last
        sample (134 cycles to spare, 160 before the second carrier estimate). Counted as 512 cycles
        after the last sample it is missed at k = 1 by the shapes below, given with their worst
-       latency after the burst's last sample over arrivals swept across the window in quarter-sample
-       steps. On one channel these are 33-symbol grants at plus or minus 4 and 8 symbols (954 and
-       1,554 cycles), 40-symbol grants (583 and 1,183 cycles) and 48-symbol grants at plus or minus 8
-       (759 cycles). On a lane of 16 channels with equal arrivals they are 33-symbol grants (1,869
-       and 2,469 cycles), 40-symbol grants (1,507 and 2,107 cycles), 48-symbol grants (1,083 and
-       1,683 cycles) and 64-symbol grants at plus or minus 8 (835 cycles). 48-symbol grants at plus
-       or minus 4 on one channel, 64-symbol grants at plus or minus 4 and 256-symbol grants stay
-       within it (183 cycles on one channel, 306 on a lane). The worst case is a burst in the first
-       two samples of its window, which waits longest for the window's close. Every shape meets the
-       report latency table of the specification, which allows for that close, by 12 cycles at the
-       least. The sweeps were run with the shapes of the latency cases of dv/tb/load_cases.py and
-       are not part of make test, whose latency_one_* and latency_lane_* cases place arrivals at
-       random within plus or minus W - 1.5 symbols. Every burst reads
-       its preamble from the ring twice, in its start pass at t0 and for its held preamble at t0 +
-       e0, and the second reading also gives the second carrier estimate. At k >= 3 the last symbol needs ring samples up
-       to four samples past the burst's last sample, 600 cycles at k = 3, and up to five (750 cycles)
-       in a grant shorter than PRE_LENGTH, whose last symbol is a preamble symbol, so the bound can't
-       be met there at any issue rate
+       latency after the burst's last sample over arrivals swept across the window (make
+       latency-sweep). On one channel these are 33-symbol grants at plus or minus 4 and 8 symbols
+       (973 and 1,573 cycles), 40-symbol grants (620 and 1,202 cycles) and 48-symbol grants at plus
+       or minus 8 (778 cycles). On a lane of 16 channels with equal arrivals they are 33-symbol
+       grants (1,906 and 2,506 cycles), 40-symbol grants (1,542 and 2,139 cycles), 48-symbol grants
+       (1,116 and 1,716 cycles) and 64-symbol grants at plus or minus 8 (871 cycles). 48-symbol
+       grants at plus or minus 4 on one channel, 64-symbol grants at plus or minus 4 and 256-symbol
+       grants stay within it (220 cycles on one channel, 306 on a lane). The worst case of each
+       shape that misses it is a burst on a sample instant in the first two samples of its window,
+       which waits longest for the window's close. Arrivals between sample instants take 19 to 37
+       cycles less. Every shape at k = 1 meets the report latency table of the specification, which
+       allows for that close, by 12 cycles at the least. make test places arrivals at random within
+       plus or minus W - 1.5 symbols (latency_one_* and latency_lane_*). Every burst reads its
+       preamble from the ring twice, in its start pass at t0 and for its held preamble at t0 + e0,
+       and the second reading also gives the second carrier estimate. At k >= 3 the last symbol
+       needs ring samples up to four samples past the burst's last sample, 600 cycles at k = 3, and
+       up to six in a grant shorter than PRE_LENGTH, whose last symbol is a preamble symbol (next
+       row), so the bound can't be met there at any issue rate
    * - Report latency of grants shorter than PRE_LENGTH at k >= 3
-     - On one channel, with windows of plus or minus 4 symbols, grants of 36 to 60 symbols and
-       PRE_LENGTH 48 and 64, the report left four or five sample periods plus 70 cycles after the
-       burst's last sample (670 or 820 cycles at k = 3, 1,270 or 1,570 at k = 4, 2,470 at k = 5 and
-       4,870 at k = 6 at the positions run), within the specification's 187.5 x 2^(k-1) + 170
-       cycles. A burst at the window's last position, reported with out of window set, took six
-       sample periods plus 70 cycles (970 cycles at k = 3, 1,870 at k = 4, 3,670 at k = 5 and 7,270
-       at k = 6), one sample period past that bound. 36-symbol grants with PRE_LENGTH 64 that
-       arrived early in their window missed the window's close plus T_close by 1 cycle at k = 3
-       and 4. Grants of 40 and 64 symbols with PRE_LENGTH 32 stayed within their four-sample bound
-       at every position run, with up to four sample periods plus 70 cycles at the window's last
-       position. These runs were made outside make test, which has no latency case at k >= 3
+     - Swept on one channel with windows of plus or minus 4 symbols (make latency-sweep) at k = 3
+       with grants of 36 and 60 symbols and PRE_LENGTH 64 and of 40 symbols and PRE_LENGTH 48, and
+       at k = 4, 5 and 6 with 36-symbol grants and PRE_LENGTH 64. Where the window's close did not
+       set the report time, a burst between sample instants was reported four or five sample periods
+       plus 70 cycles after its last sample (670 or 820 cycles at k = 3). A burst on a sample
+       instant took up to six sample periods plus 70 cycles (970 cycles at k = 3, 1,870 at k = 4,
+       3,670 at k = 5 and 7,270 at k = 6), which is 50, 200, 500 and 1,100 cycles past the
+       specification's 187.5 x 2^(k-1) + 170 cycles. Its report leaves as late, relative to the
+       burst, as that of a burst just past the instant, whose last sample is one sample later. In
+       every shape this was seen at some instants an odd number of samples from the expected
+       position, and at none an even number. 36-symbol grants with PRE_LENGTH 64 that arrived early
+       in their window, most of them in its second sample, missed the window's close plus T_close by
+       1 cycle at every k from 3 to 6. Grants of 40 and 64 symbols with PRE_LENGTH 32 at k = 3, and
+       of 40 symbols at k = 4, 5 and 6, stayed within their bound of 150 x 2^(k-1) + 170 cycles by
+       100 cycles, the worst four sample periods plus 70 cycles (670, 1,270, 2,470 and 4,870 cycles)
+       on a sample instant. make test has no latency case at k >= 3
 
 Surviving mutants
 =================

@@ -109,7 +109,8 @@ The plusargs are listed below.
    * - +unaligned
      - Runs the unaligned address test in place of the smoke test
    * - +verbose
-     - Prints every report
+     - Prints every report, with its latency after the burst's last sample and the latency that its
+       report-by cycle allows where expect.txt gives both
 
 The last line of every run is ``PASS <test>`` or ``FAIL <test> <n> errors``. Each mismatch is reported
 with $error as it is found. The watchdog fails the test and lists what is still missing.
@@ -1631,6 +1632,34 @@ latency_one_33_w4_empty and latency_lane_33_w4_empty repeat the tightest shape w
 other grant (grant n of channel c when n + c/2 is odd). These grants are reported without a detection
 and still emit their symbols, so their report time is checked as well. Their last sample is counted
 from the expected position, and their T_close has F = L' and no wait for a second carrier estimate.
+
+``make latency-sweep`` sweeps the arrival of each shape across its window, outside the test command.
+dv/tb/latency_sweep.py writes one case per shape into build/sweep/ with the builders of
+dv/tb/load_cases.py, dv/run_tests.py runs the cases with +verbose, and the script then prints one
+row per shape from the printed latencies. A case holds one grant per arrival position on each of its
+channels, and its first grant arrives at the window's centre. Every sample of the window is tried on
+its instant, because an arrival there is counted from the sample 8 after it, one sample earlier than
+an arrival just past it. Between instants, phases of 1/8, 3/8, 5/8 and 7/8 sample are tried on the
+first and last two samples of the window, where the window's close sets the longest latencies, and
+3/8 sample on the others. The four phases gave the same latency on every edge sample except the one
+that holds the limit at which out of window is set late in the window, so one phase stands for them
+in the middle. Half-sample phases are left out, because the refined arrival can then lie exactly on
+one of the two limits, where out of window is a tie.
+
+The sweep covers the 20 shapes of the latency tests at k = 1 and 11 shapes on channel 0 at k >= 3,
+with windows of plus or minus 4 symbols. At k = 3 these are grants of 36 and 60 symbols with
+PRE_LENGTH 64, of 40 symbols with PRE_LENGTH 48, and of 40 and 64 symbols with PRE_LENGTH 32. At k =
+4, 5 and 6 they are 36-symbol grants with PRE_LENGTH 64 and 40-symbol grants with PRE_LENGTH 32,
+whose middle samples are tried on their instants only. Grants at k >= 3 are spaced by their length
+plus 16 symbols and both windows. Each report is held against the row of the specification's report
+latency table for its k, length and PRE_LENGTH, with n = 1 on one channel and 16 on the lane. A row
+of the printout gives the worst latency after the burst's last sample, the arrival that took it, the
+worst latency of the arrivals between instants, whether the worst is within 512 cycles, and the
+reports that missed the table with the least margin. The target fails on a shape that misses the
+table, and on a run with any other error, a missing report or no end line. ``make -j2
+latency-sweep`` takes about five minutes and about 900 CPU seconds. The latency of every report
+stays in its run's log under build/sweep/runs/, and the results are given in doc/known_issues.rst
+(Missed targets).
 
 Cover points
 ------------
