@@ -52,4 +52,5 @@ export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 
 # Reset inputs get their port delays only once placement has buffered them.
 export PRE_CTS_TCL           = $(abspath $(LAYOUT_DIR)reset_delays.tcl)
+export POST_CTS_TCL          = $(abspath $(LAYOUT_DIR)hold_repair.tcl)
 export POST_FINAL_REPORT_TCL = $(abspath $(LAYOUT_DIR)unit_report.tcl)
