@@ -32,7 +32,12 @@ MELD loop's self-noise takes its timing up to 0.109 sample off the true instants
 holds at the reset data-loop gains, and a burst whose data loop runs above them is held within 0.03
 of the float receiver at 60 dB as well. ted_soft_60db passes under that rule, with every soft symbol
 within 11 (in Q2.13) of the float receiver's, and ted_soft_60db_reset runs the same burst at the
-reset gains within 0.1 of the points (largest 0.097, make test). No test is known to fail.
+reset gains within 0.1 of the points (largest 0.097, make test).
+
+One test has the status known. model_ranging_reset measures the ranging target on the reset
+preamble, which is missed (section Missed targets). Its own 2,000 bursts give 0.0246 symbol and pass,
+but runs of 2,000 bursts on other seeds lie between 0.0245 and 0.0264, so its pass is a property of
+its draw and not of the block. No other test is known to fail.
 
 Missed targets
 ==============
@@ -95,7 +100,7 @@ Missed targets
 Surviving mutants
 =================
 
-Two of the 45 rows of dv/mutants/mutants.tsv survive their tests without an equivalence proof
+Two of the 54 rows of dv/mutants/mutants.tsv survive their tests without an equivalence proof
 (``make mutants``). Both are waived in dv/mutants/survivors.txt, which is the most the requirements
 allow, and are argued equivalent, not proved.
 
