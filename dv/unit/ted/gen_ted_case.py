@@ -14,7 +14,9 @@ START_SLOPE and START_OFFSET, which the block uses from L = 34 on. The
 expected estimate is the float model's, run from t0 plus that offset with
 the loop held over the preamble. The testbench writes S = L - 1 and C = 0 as
 RANGE_SLOPE and RANGE_OFFSET, so the model's estimate is rebuilt with those
-values.
+values. A grant shorter than the preamble (--grant-list) holds only its own
+symbols, and its start pass and load divide by the slope of those symbols,
+which is M and N with the lags that the testbench leaves at 0.
 """
 
 import argparse
@@ -189,6 +191,23 @@ def start_and_carrier(filtered, peak, refine_q, reference, rolloff):
     return start, (phase, freq, gain), constants
 
 
+def short_start_and_carrier(filtered, peak, refine_q, reference, rolloff, length):
+    """Loop start and carrier of a grant of length N < L, whose start pass spans its own M symbols.
+
+    The block forms S0 from the lags of the profile's coefficient set, which the
+    testbench leaves at 0, so S0 is M and C0 is 0.
+    """
+    start = peak + refine_q / REFINE_ONE
+    car = ranging.carrier_start(filtered[None, :].astype(complex), start, reference, length)
+    half = max(min(length // 2, PDET_SYMBOLS // 2), 1)
+    passed = 1 if length == 1 else 2 * half
+    count = min(len(reference) - 1, passed)
+    start += start_offset(filtered, start, reference, half,
+                          (np.angle(car.first[0]), np.angle(car.second[0])), car.gain[0], rolloff,
+                          count, (passed * ranging.RANGE_SLOPE_ONE, 0))
+    return start, (car.phase, car.freq, car.gain)
+
+
 def model_symbols_of_case(folder, rolloff, carrier_gains):
     """model_symbols_P_F.txt for a case folder, from its own jobs, samples and preamble."""
     def rows(name):
@@ -250,6 +269,9 @@ def main():
                         help="take the preamble from the reset preamble store from this symbol")
     parser.add_argument("--data-list", default=None,
                         help="comma-separated data lengths, one per burst in turn, in place of --data")
+    parser.add_argument("--grant-list", default=None,
+                        help="comma-separated grant lengths below the preamble's, one per burst in "
+                             "turn, in place of --data")
     parser.add_argument("--detectors", default="zcd,mzcd,eld,meld,mmd")
     parser.add_argument("--pdet-shift", type=int, default=7)
     parser.add_argument("--cfo", type=float, default=2e-4,
@@ -290,11 +312,17 @@ def main():
     data_lengths = [options.data]
     if options.data_list:
         data_lengths = [int(d) for d in options.data_list.split(",")]
+    grant_lengths = None
+    if options.grant_list:
+        grant_lengths = [int(n) for n in options.grant_list.split(",")]
+        if max(grant_lengths) >= options.preamble or min(grant_lengths) < 1:
+            parser.error("--grant-list lengths must lie from 1 to the preamble length less 1")
     span = 2 * (options.preamble + max(data_lengths)) + 120
 
     os.makedirs(options.out, exist_ok=True)
     origin = f"--seed {options.seed} --esn0 {options.esn0} --rolloff {options.rolloff}"
-    for option in ("data", "preamble", "store_offset", "data_list", "detectors", "pdet_shift",
+    for option in ("data", "preamble", "store_offset", "data_list", "grant_list", "detectors",
+                   "pdet_shift",
                    "fractions", "noise_free", "cfo", "kp_data", "carrier_gains"):
         value = getattr(options, option)
         if value is True:
@@ -345,10 +373,13 @@ def main():
     for index, name in enumerate(detectors):
         channel = 2 * index
         length = options.preamble + data_lengths[index % len(data_lengths)]
+        if grant_lengths is not None:
+            length = grant_lengths[index % len(grant_lengths)]
         tau = 60.0 + rng.uniform(0, 2)
         if fractions is not None:
             tau = 60.0 + fractions[index]
-        codes = np.concatenate([codes_pre, rng.integers(0, 4, length - options.preamble)])
+        codes = np.concatenate([codes_pre, rng.integers(0, 4, max(length - options.preamble, 0))])
+        codes = codes[:length]
         cfo = rng.uniform(-options.cfo, options.cfo)
         phase_0 = rng.uniform(-np.pi, np.pi)
         raw = burst.burst_waveform(
@@ -365,17 +396,32 @@ def main():
         # Float model from the same start, after a start pass
         start, (phase, freq, gain), constants = start_and_carrier(
             filtered, peak, refine_q, reference, options.rolloff)
-        result = ranging.demodulate(
-            filtered[None, :].astype(complex),
-            np.array([start]), reference, length, options.rolloff,
-            phase, freq, gain, detector=name, phase_gains=CARRIER_SHIFTS)
-        weights, offsets = ranging.preamble_constants(reference, options.rolloff, skip=1)
-        late_sum = (start - result.estimate[0]) * weights.sum() + offsets.sum()
-        block_estimate = start - late_sum / (options.preamble - 1)
+        counted = PDET_SYMBOLS
+        if length < options.preamble:
+            # The slope of the symbols sent is N with the testbench's zero lags
+            start, (phase, freq, gain) = short_start_and_carrier(
+                filtered, peak, refine_q, reference, options.rolloff, length)
+            result = ranging.demodulate(
+                filtered[None, :].astype(complex),
+                np.array([start]), reference[:length], length, options.rolloff,
+                phase, freq, gain, detector=name, phase_gains=CARRIER_SHIFTS,
+                preamble=reference)
+            sent = ranging.sent_weights(reference[:length], options.rolloff).sum()
+            late_sum = (start - result.estimate[0]) * sent
+            block_estimate = start + float(np.clip(-late_sum / length, -1.0, 1.0))
+            counted = length
+        else:
+            result = ranging.demodulate(
+                filtered[None, :].astype(complex),
+                np.array([start]), reference, length, options.rolloff,
+                phase, freq, gain, detector=name, phase_gains=CARRIER_SHIFTS)
+            weights, offsets = ranging.preamble_constants(reference, options.rolloff, skip=1)
+            late_sum = (start - result.estimate[0]) * weights.sum() + offsets.sum()
+            block_estimate = start - late_sum / (options.preamble - 1)
 
         # Preamble power of the on-time points, held at t0 + 2n, over 2^16
-        held = start + 2.0 * np.arange(PDET_SYMBOLS)
-        on_time = farrow.interpolate(np.repeat(filtered[None, :], PDET_SYMBOLS, axis=0).astype(complex), held)
+        held = start + 2.0 * np.arange(counted)
+        on_time = farrow.interpolate(np.repeat(filtered[None, :], counted, axis=0).astype(complex), held)
         power = np.mean(np.abs(on_time) ** 2) / 2**16
 
         jobs.write(f"{channel} {0x100 + index} {length} {options.preamble} {DETECTORS[name]} "
