@@ -2058,6 +2058,12 @@ them, and each names the rows it kills.
      - PROF_START holds 0x7FFF0001 on profiles with 32- and 33-symbol preambles, which the block must
        ignore, so the start offset comes from PROF_RANGING. Added as a top-level case
      - M42
+   * - ted_short_grant
+     - Detector loop on four one-symbol and four two-symbol grants with the 32-symbol reset preamble
+       at Es/N0 = 60 dB, each burst its grant's first preamble symbols. The ranging estimate must be
+       within 0.01 sample of the model's and the power within 2 percent. Listed as known, because the
+       testbench's 15 dB MER floor does not hold for a one-symbol burst (doc/known_issues.rst)
+     - none, M53 needs it to pass
 
 Results
 -------
