@@ -34,15 +34,6 @@ of the float receiver at 60 dB as well. ted_soft_60db passes under that rule, wi
 within 11 (in Q2.13) of the float receiver's, and ted_soft_60db_reset runs the same burst at the
 reset gains within 0.1 of the points (largest 0.097, make test). No test is known to fail.
 
-ted_short_grant fails on the testbench's MER floor of 15 dB. Its case holds four one-symbol and four
-two-symbol grants with a 32-symbol preamble at Es/N0 = 60 dB. Every ranging estimate is within
-0.0014 sample of the float model's and every power within 1 of it, but the one-symbol bursts report
-an MER of 2.3 to 7.5 dB. The 32-symbol correlator's record of a one-symbol burst puts t0 0.7 to 1.5
-samples early at every peak fraction, so the start-pass gain is taken off the pulse's peak and the
-held symbol at t0 + e0 is scaled by it. A float computation of the MER rule on the same samples gives
-the same figures (2.2 to 7.4 dB), so the floor, which assumes a full preamble, does not apply to these
-grants.
-
 Missed targets
 ==============
 

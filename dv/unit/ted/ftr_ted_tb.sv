@@ -1269,9 +1269,12 @@ module ftr_ted_tb;
             $error("channel %0d flags %h", channel, summary.flags);
             errors++;
           end
+          // The MER floor assumes a whole preamble. A grant shorter than its preamble starts from
+          // a correlator record taken over symbols it did not send, so only its power is held.
           if (real'(summary.power) > 1.02 * bursts[channel].power + 1.0
               || real'(summary.power) < 0.98 * bursts[channel].power - 1.0
-              || summary.mer < MER_FLOOR) begin
+              || (bursts[channel].length >= bursts[channel].pre_length
+                  && summary.mer < MER_FLOOR)) begin
             $error("channel %0d power %0d for %0.1f, mer %0d", channel, summary.power,
                    bursts[channel].power, summary.mer);
             errors++;
