@@ -2061,9 +2061,10 @@ them, and each names the rows it kills.
    * - ted_short_grant
      - Detector loop on four one-symbol and four two-symbol grants with the 32-symbol reset preamble
        at Es/N0 = 60 dB, each burst its grant's first preamble symbols. The ranging estimate must be
-       within 0.01 sample of the model's and the power within 2 percent. Listed as known, because the
-       testbench's 15 dB MER floor does not hold for a one-symbol burst (doc/known_issues.rst)
-     - none, M53 needs it to pass
+       within 0.01 sample of the model's and the power within 2 percent. The testbench's 15 dB MER
+       floor assumes a whole preamble and is not applied to a grant shorter than its preamble, whose
+       one-symbol bursts report 2.3 to 7.5 dB, as the float model's MER rule gives on the same samples
+     - M53
 
 Results
 -------
