@@ -2058,6 +2058,13 @@ them, and each names the rows it kills.
      - PROF_START holds 0x7FFF0001 on profiles with 32- and 33-symbol preambles, which the block must
        ignore, so the start offset comes from PROF_RANGING. Added as a top-level case
      - M42
+   * - ted_short_grant
+     - Detector loop on four one-symbol and four two-symbol grants with the 32-symbol reset preamble
+       at Es/N0 = 60 dB, each burst its grant's first preamble symbols. The ranging estimate must be
+       within 0.01 sample of the model's and the power within 2 percent. The testbench's 15 dB MER
+       floor assumes a whole preamble and is not applied to a grant shorter than its preamble, whose
+       one-symbol bursts report 2.3 to 7.5 dB, as the float model's MER rule gives on the same samples
+     - M53
 
 Results
 -------
