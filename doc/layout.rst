@@ -63,6 +63,11 @@ that is not listed.
      - rst_n on clk and presetn on pclk get 30% of their clock's period as maximum delay and 0 as
        minimum delay from clock tree synthesis on (syn/layout/reset_delays.tcl), because before
        placement a reset drives every register of the unit unbuffered
+   * - Hold repair
+     - after clock tree synthesis, where hold still fails, a second hold repair with a limit of 60% of
+       the instances in buffers (syn/layout/hold_repair.tcl). Each input port has a minimum delay of
+       0 while the clock reaches the unit's registers 300 to 500 ps later, so every input bit needs a
+       chain of hold buffers, and the flow's own limit of 20% stopped that repair in ftr_grant
    * - Corners
      - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), RVT cells, NLDM libraries
    * - RAM macros
