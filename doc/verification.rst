@@ -2021,6 +2021,14 @@ proof is the longest job, so it sets the length of the target.
      - ftr_carrier
      - 2
      - 234 s
+   * - M52
+     - ftr_tbase_sync
+     - 1
+     - same netlist
+   * - M54
+     - ftr_ted_summary
+     - 1
+     - same netlist
 
 Tests written for mutants
 -------------------------
@@ -2084,8 +2092,11 @@ batches without a proof took from 28 s to about 3 min, and the batch with the M3
 because every detector case writes PROF_START equal to PROF_RANGING up to a 33-symbol preamble. It is
 killed by top_carrier_start_unused, run alone against it afterwards. The carrier rows M25, M31, M32 and
 M40 were run again on the carrier with the held preamble tracking and are still killed. M47 survives
-the detector tests and is proved equivalent (section `Equivalence proofs`_). Of the 45 rows, 37 are
-killed, 6 are proved equivalent and 2 are waived, and no row is open.
+the detector tests and is proved equivalent (section `Equivalence proofs`_). M48 to M54 were drawn
+from the lines that the fixes of this revision added to carrier, grant, rpt, servo, tbase and ted
+(``mutate.py gain fd4dc6b``), and run with ``mutate.py run``. M53 survived its first test, and
+ted_short_grant was written for it. Of the 54 rows, 42 are killed, 8 are proved equivalent and 2 are
+waived, and no row is open.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -2321,6 +2332,41 @@ killed, 6 are proved equivalent and 2 are waived, and no row is open.
      - control
      - EQUIV
      - equivalence proof for LANE=0,CHANNELS=4 LANE=1,CHANNELS=4
+   * - M48
+     - carrier
+     - control
+     - KILLED
+     - ted_pre64_held
+   * - M49
+     - grant
+     - control
+     - KILLED
+     - grant_rate_floor
+   * - M50
+     - rpt
+     - control
+     - KILLED
+     - rpt_regs
+   * - M51
+     - servo
+     - control
+     - KILLED
+     - servo_preferred_return
+   * - M52
+     - tbase
+     - data
+     - EQUIV
+     - same netlist as the original (the widened select is cut back to the register's width)
+   * - M53
+     - ted
+     - control
+     - KILLED
+     - ted_short_grant
+   * - M54
+     - ted
+     - data
+     - EQUIV
+     - same netlist as the original (the narrower cast keeps the rounding constant's value)
 
 Running
 =======
