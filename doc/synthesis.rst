@@ -302,14 +302,16 @@ ftr_servo. Commit 2d24752 adds the carrier and ted splits, the grant rate marks 
 the timebase's pending boundaries and the deadlines kept across a jump, and the W-sample
 initial-ranging window. Commit 441fd8a builds the one-read one-write arrays from two banks of
 single-port macros. Commit 75cff0b adds the restated rate rules and the
-split timebase and grant units. Commit ec615e4, the release revision, adds the zeroing of symbols
-across a rate boundary with the interpolator's limits per job, the registered grant beat and write
-index, and the timebase's handling of sync slips at a rate switch. The figures of the five are listed
-below.
+split timebase and grant units. Commit ec615e4 adds the zeroing of symbols across a rate boundary
+with the interpolator's limits per job, the registered grant beat and write index, and the
+timebase's handling of sync slips at a rate switch. Commit ab61f16, this revision, adds the ranging
+of grants shorter than the preamble with its lag table, the line correction of held preambles, the
+servo's return to the preferred link, the bridge's handshake after a pclk reset, and the registered
+deadline margin and rate boundaries of the grant unit. The figures of the six are listed below.
 
 .. list-table:: Full block (make synth)
    :header-rows: 1
-   :widths: 20 16 16 16 16 16
+   :widths: 16 14 14 14 14 14 14
 
    * - Item
      - ed3b443
@@ -317,21 +319,25 @@ below.
      - 441fd8a
      - 75cff0b
      - ec615e4
+     - ab61f16
    * - Cells
      - 829,159
      - 851,439
      - 857,297
      - 908,255
      - 935,253
+     - 973,322
    * - Flip-flops
      - 205,540
      - 205,927
      - 207,114
      - 217,851
      - not given
+     - 235,520
    * - RAM macros
      - 211
      - 211
+     - 238
      - 238
      - 238
      - 238
@@ -341,18 +347,21 @@ below.
      - 292,116
      - 299,565
      - not given
+     - 310,142
    * - Slack before layout (ps)
      - +5.8
      - -2.4
      - +5.2
      - +8.2
      - +4.9
+     - +9.1
    * - Slack in a build for speed (ps)
      - 710
      - not given
      - 711
      - not given
      - not given
+     - 665
    * - Worst path
      - g_lane[0].u_carrier.u_start.u_first_slope.angle_q[77] to
        g_lane[0].u_carrier.u_start.u_first_slope.x_q[119]
@@ -361,6 +370,8 @@ below.
      - g_lane[1].u_interp.issue_lc_q[3] to
        g_lane[1].u_interp.farrow_in_token[22]
      - not given
+     - g_lane[1].u_interp.issue_lc_q[3] to
+       g_lane[1].u_interp.farrow_in_bound
 
 The slack is that of the estimate before layout. The block has not been placed and routed, so no
 figure after layout is given. Commit 2d24752 missed the clock by 2.4 ps, and pend_index[575] by
