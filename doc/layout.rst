@@ -4,7 +4,7 @@ Fafe-TR Layout
 
 .. sectnum::
 
-Fafe-TR is laid out unit by unit on ASAP7, because the full block (935,253 cells in ``make synth`` on ec615e4)
+Fafe-TR is laid out unit by unit on ASAP7, because the full block (973,322 cells in ``make synth`` on ab61f16)
 is far past the 40,000 cells that one layout takes. Each of the 12 units is synthesized alone, and
 its netlist is placed, given a clock tree and routed by the router under the stock OpenROAD flow,
 all from one configuration (syn/layout/config.mk) and the unit constraints (syn/ftr_unit.sdc). Each
@@ -209,16 +209,12 @@ Results
 =======
 
 The figures below were measured by ``make pnr-layout-<unit>`` and ``make pnr-equiv-<unit>``, run one
-after the other for each unit by ``make pnr-unit-<unit>``, and collected by ``make pnr-table``. The
-Commit column gives the commit each row was laid out on. The six units whose RTL changed for the
-release were laid out again on this revision's RTL: ftr_rpt and ftr_pdet on commit 03f3c49, ftr_servo
-on c64bace, ftr_tbase on 4ec653b, ftr_grant on 2d7e7e0 and ftr_interp on 188eb3f. ftr_tlink and
-ftr_tdelay (a80033f), ftr_ingest
-(8f4833b), and ftr_mf, ftr_carrier and ftr_ted (90eb64e) hold the same RTL as this revision and were
-not laid out again. Units were laid out on two or three cores each (PNR_CORES), beside other jobs.
-Cells are the instances of the routed netlist without fill, tap and decap cells, so they include the
-buffers, clock tree and hold cells that the layout adds. Slacks are in ps. The wall time is that of
-the layout and the proof together, on a build machine shared with other jobs.
+after the other for each unit by ``make pnr`` or ``make pnr-unit-<unit>``, and collected by ``make
+pnr-table``. Every unit was laid out with the settings above on a commit whose RTL is that of this
+revision, given in the Commit column. Units were laid out on three cores each, two or three at a
+time. Cells are the instances of the routed netlist without fill, tap and decap cells, so they
+include the buffers, clock tree and hold cells that the layout adds. Slacks are in ps. The wall time
+is that of the layout and the proof together.
 
 .. list-table:: Units after layout (make pnr)
    :header-rows: 1
@@ -237,217 +233,176 @@ the layout and the proof together, on a build machine shared with other jobs.
      - Wall (min)
      - Commit
    * - ftr_tlink
-     - 2,873
+     - 2,881
      - 0
      - all
      - 0
-     - 732.6
+     - 726.1
      - 0.0
-     - 892.5
+     - 887.0
      - 0.0
      - proved
-     - 2.8
-     - a80033f
+     - 1.1
+     - 1f80860
    * - ftr_tdelay
-     - 11,352
+     - 11,349
      - 0
      - all
      - 0
-     - 86.3
+     - 105.2
      - 0.0
-     - 976.5
+     - 983.7
      - 0.0
      - proved
-     - 2.1
-     - a80033f
+     - 1.2
+     - 1f80860
    * - ftr_servo
-     - 11,850
+     - 12,193
      - 0
      - all
      - 0
-     - 25.4
-     - 57.8
-     - 909.1
-     - 15.7
+     - 20.9
+     - 46.1
+     - 859.9
+     - 18.6
      - proved
-     - 3.0
-     - c64bace
+     - 1.4
+     - 1f80860
    * - ftr_tbase
-     - 148,046
+     - 150,241
      - 0
      - all
      - 0
-     - 121.2
-     - 34.0
-     - 1024.3
-     - 17.3
+     - 54.4
+     - 28.5
+     - 972.9
+     - 10.7
      - proved (8 proofs)
-     - 15.8
-     - 4ec653b
+     - 6.4
+     - 1f80860
    * - ftr_ingest
-     - 49,714
+     - 49,208
      - 144
      - all
      - 0
-     - 16.9
-     - 47.6
-     - 652.8
-     - 18.1
+     - -2.2
+     - 52.9
+     - 596.5
+     - 13.0
      - proved
-     - 16.9
-     - 8f4833b
+     - 3.7
+     - 1f80860
    * - ftr_mf
-     - 23,479
+     - 23,846
      - 16
      - all
      - 0
-     - 126.9
-     - 51.7
-     - 1045.0
-     - 21.9
+     - 108.6
+     - 42.8
+     - 1025.8
+     - 21.5
      - proved
-     - 6.7
-     - 90eb64e
+     - 1.8
+     - 1f80860
    * - ftr_pdet
-     - 62,561
+     - 62,597
      - 30
      - all
      - 0
-     - 428.1
-     - 30.2
-     - 1188.9
-     - 5.7
+     - 238.1
+     - 39.7
+     - 1103.2
+     - 13.5
      - proved
-     - 9.0
-     - 03f3c49
+     - 3.1
+     - 1f80860
    * - ftr_grant
-     - 142,181
+     - 170,249
      - 40
      - all
      - 0
-     - 1.0
-     - 21.4
-     - 581.3
-     - 9.3
-     - proved
-     - 17.4
-     - 2d7e7e0
-   * - ftr_interp
-     - 152,529
-     - 0
-     - all
-     - 0
-     - 98.3
-     - 46.7
-     - 704.7
-     - 17.1
-     - proved
-     - 31.2
-     - 188eb3f
-   * - ftr_carrier
-     - 97,769
-     - 0
-     - all
-     - 0
-     - 126.3
+     - 6.4
      - 43.2
-     - 1027.3
-     - 16.4
+     - 587.3
+     - 15.0
      - proved
-     - 14.3
-     - 90eb64e
+     - 5.7
+     - 544c9c5
+   * - ftr_interp
+     - 154,272
+     - 0
+     - all
+     - 0
+     - 82.9
+     - 34.4
+     - 625.8
+     - 10.1
+     - proved
+     - 13.1
+     - 1f80860
+   * - ftr_carrier
+     - 103,493
+     - 0
+     - all
+     - 0
+     - 144.0
+     - 40.0
+     - 1035.6
+     - 15.4
+     - proved
+     - 3.7
+     - 1f80860
    * - ftr_ted
-     - 76,769
+     - 94,380
      - 4
      - all
      - 0
-     - 100.6
-     - 41.6
-     - 1018.5
-     - 7.9
+     - 126.5
+     - 47.2
+     - 1033.1
+     - 12.9
      - proved
-     - 14.3
-     - 90eb64e
+     - 3.5
+     - 180b5ea
    * - ftr_rpt
-     - 123,211
+     - 127,904
      - 0
      - all
      - 0
-     - 441.2
-     - 55.5
-     - 853.8
-     - 19.5
+     - 311.8
+     - 56.4
+     - 850.3
+     - 16.0
      - proved (clock crossings unchecked)
-     - 12.7
-     - 03f3c49
+     - 4.2
+     - 180b5ea
 
-Every unit meets every criterion.
+Eleven of the twelve units meet every criterion, and all twelve routed netlists are proved equal to
+their RTL. ftr_ingest misses setup at WC by 2.2 ps, on a path from the input port ring0.req_channel
+to the age register of lane 0. Its hold repair inserted 6,200 buffers, and making room for them took
+the worst setup slack from +135.5 ps to -8.7 ps before the later repair won most of it back. The
+unit's logic is unchanged from its last layout that met, which had +16.9 ps. Its register bundle
+gained the lag words of the coefficient sets, 512 input bits that the unit does not read, which
+enlarge its pin-bound die. The path is listed in the known issues.
 
-ftr_grant meets every criterion on 2d7e7e0, with +1.0 ps of setup slack at WC. Its worst path runs
-from the input port cfg.burst (the deadline margin) through the deadline adder of the decision to
-its output register. The layouts before it missed setup at WC, each on a path from an input port.
-On 90eb64e the miss was -66.5 ps from ts.now through the subtraction of the rate stage, and on
-5476cc5 it was -44.5 ps from ts.now to the jump total of the deadline time. Commit 072489d registers
-the whole timestamp port at the unit's input and missed by -38.2 ps from s_tdata through the profile
-lookup to the enqueue register. About 1,000 ps of that path were hold buffers, 517 ps of them at the
-port, because the capture clock arrives some 500 ps after the edge at which the port's minimum delay
-of 0 is counted. A try that registered the whole grant ahead of the lookup missed by -81.6 ps of
-setup at WC on win.det_channel and -55.8 ps of hold at BC on rate.boundary_index. Commit 2d7e7e0
-takes the grant beat, its channel and its slot into registers that load in every cycle, so the port
-drives no enable, and does the profile and minislot shift lookup and the validity checks in the next
-cycle from those registers. The grant is written to the entry RAM one cycle later than before.
+ftr_grant meets with +6.4 ps of setup at WC. Its input ports drive about 11,700 hold endpoints, and
+the flow's own hold repair stopped at its buffer limit of 20% of the instances with hold still failing
+by -279 ps at WC. The second hold repair (syn/layout/hold_repair.tcl) completed it, and the unit grew
+to 170,249 cells. The deadline margin and the installed rate boundaries are registered at the unit's
+input, so that no hold chain of those ports lies on a setup path through the deadline adder or the
+cut compare of the window decision.
 
-The margin of ftr_grant is small, and the next paths lie on other input ports. A timing run on the
-routed netlist of 2d7e7e0 puts job0.ready to the entry states at +58 ps, anchor.change_channel to
-the write-back queue at +60 ps, s_tdata to s_tready at +69 ps and rate.switch_pending to the address
-of the entry RAM at +78 ps. Commit 94b962f also registered the horizon and the deadline margin at the
-input, which took the worst path of 2d7e7e0 away. Its layout missed by -50.4 ps of setup at WC from
-rate.switch_pending to the address of the entry RAM, by -48.5 ps of hold at BC from
-rate.boundary_index to the cut check of the decision (s4_start_behind_cut) and by -0.2 ps of hold at
-WC, with 149,665 cells, although its routed netlist was proved equal. The change was reverted, and
-the RTL at the head of this revision is that of 2d7e7e0.
-
-ftr_tbase meets every criterion on 4ec653b, which holds the ordering of sync beats and switch
-installs and the pending boundary that follows a slip, with +121.2 ps of setup at WC. The later
-commits change only names and comments in its RTL. On be98546 it met with +23.6 ps. Its eight proofs
-took 1.5 minutes together, and the proof of
-ftr_tbase_anchor alone took 37 seconds. That proof had ended without an answer while the jump
-shift tables of the part were read past their end for a channel without a valid rate, which left
-the value open in the RTL. Commit 2d5e873 gives every rate code an entry, and the reach table of
-the drop check after a jump has one for every rate code as well. Among the units that meet, the
-tightest slacks are +1.0 ps of setup at WC (ftr_grant) and 0.0 ps of hold. A hold slack of 0.0 ps is
-a path from an input port straight to an output port of the same unit, both of which have a minimum
-delay of 0. All twelve routed netlists are proved equal to their RTL.
-
-ftr_interp met with +14.3 ps on 90eb64e. On c64bace, after its split, it missed setup at WC by 19.3
-ps on a path from the input port ts.jump_amount to the jump total of its deadline time. Commit
-76b0892 takes the deadline time from the shared module that registers the timestamp at the unit's
-input, and the layout on 36102d5 missed by 19.0 ps on a path from the input port level.write_index
-through the compare of written words to the expiry register expire_q. Commit 01910fd makes that
-compare from a register of the write index. A job expires only in a cycle in which the port still
-equals the register, so a word written in the cycle before never lets a job expire. Its layout met
-with +6.2 ps of setup at WC (49.8 minutes), on a path from the input port loop.channel through the
-selected mu and the 32-bit step add to back_sum_q. Commit c2702e5 adds only the 24-bit fraction of
-the loop step and of the start offset after their ports, and its carry joins the whole samples when
-the base is written. Its layout, shown in the table, meets with +91.7 ps of setup at WC on a path
-from the input port loop.start_channel to offset_mu_q. Synthesis of c2702e5 alone meets the clock by
-+30.0 ps, on a path inside the Farrow. Commit 188eb3f adds the check of symbols against the rate
-boundaries of their burst, with registered limits per job and the compare a stage after the read.
-Its layout, shown in the table, meets with +98.3 ps of setup at WC, and synthesis of the unit alone
-meets by +17.0 ps on a path from the issued channel to the registered boundary compare.
-
-The six units laid out and proved on 90eb64e took 128.0 minutes of wall time between them,
-ftr_interp 47.8 of it (20.2 for the layout and 27.7 for the proof, within the 30 minutes that a proof is given). The worst
-setup slack at the address and enable pins of the RAM tiles is +112.6 ps at WC, in ftr_grant. In the
-layout of ftr_grant on 2d7e7e0 it is +77.9 ps.
+A hold slack of 0.0 ps is a path from an input port straight to an output port of the same unit,
+both of which have a minimum delay of 0. ftr_tbase is proved in eight proofs, as described above.
 
 The full block is not laid out. Its timing after synthesis is given in the synthesis document.
 
 Gate-level results
 ------------------
 
-The reduced build was synthesized by ``make pnr-gate`` from the RTL of commit 75cff0b to 466,767
-cells with 52 RAM macros, and both tests passed on its netlist. The results are listed below.
+The reduced build was synthesized by ``make pnr-gate`` from the RTL of commit 1f80860, this
+revision's, to 496,736 cells with 52 RAM macros, and both tests passed on its netlist. The results are
+listed below.
 
 .. list-table:: Gate-level results (make pnr-gate)
    :header-rows: 1
@@ -461,10 +416,10 @@ cells with 52 RAM macros, and both tests passed on its netlist. The results are 
    * - gate_smoke
      - PASS
      - 63
-     - 2,319, 603
+     - 2,312, 601
      - 0
    * - gate_k1
      - PASS
      - 63
-     - 32,989, 8,581
+     - 32,982, 8,579
      - 0
