@@ -90,9 +90,8 @@ Missed targets
      - ftr_ingest misses setup at WC by 2.2 ps in its layout on 1f80860 (make pnr), on a path from the
        input port ring0.req_channel to the age register of lane 0. Its logic is that of its last layout
        that met (+16.9 ps). Its register bundle gained 512 unread input bits, which enlarge its
-       pin-bound die, and the hold buffers of its input ports took the setup slack of that path.
-       Registering the request channel at the unit's input would remove the path, at one cycle more
-       in the ring read of the demodulator's loop
+       pin-bound die, and the hold buffers of its input ports took the setup slack of that path. No
+       RTL change has been made for it
    * - Ranging RMS error at most 0.025 symbol, on the reset preamble
      - Missed by 0.0003 symbol. With profile 0 at its reset values, which range on the first 32 symbols
        of the reset store (timing weight 0.82), the RTL gives 0.0253 symbol over 20,000 bursts at Es/N0
