@@ -181,13 +181,14 @@ listed below.
    * - stages/
      - the design after each inner step of synthesis, with hints for the equivalence check
 
-The unit figures below were measured by ``make synth-units`` on commit 75cff0b. On ec615e4, the
-release revision, every unit meets the clock, the tightest by +0.3 ps (ftr_tbase) and +0.5 ps
-(ftr_carrier). Areas are in um^2 and times in ps.
+The unit figures below were measured by ``make synth-unit-<unit>``, which ``make pnr`` runs ahead of
+each layout, on the commits given in the layout document, whose RTL is that of this revision
+(ab61f16). Every unit meets the clock alone, the tightest by +0.1 ps (ftr_tbase) and +6.3 ps
+(ftr_ted). The build for speed was not run on this revision. Areas are in um^2 and times in ps.
 
-.. list-table:: Units alone (make synth-units)
+.. list-table:: Units alone (make synth-unit-<unit>)
    :header-rows: 1
-   :widths: 14 11 10 9 12 10 10
+   :widths: 16 12 12 10 14 12
 
    * - Unit
      - Cells
@@ -195,94 +196,78 @@ release revision, every unit meets the clock, the tightest by +0.3 ps (ftr_tbase
      - Macros
      - Area
      - Slack
-     - Speed
    * - ftr_tlink
-     - 2,456
+     - 2,457
      - 718
      - 0
      - 359
-     - 798.9
-     - 873
+     - 786.9
    * - ftr_tdelay
-     - 9,190
+     - 9,198
      - 2,646
      - 0
-     - 1,399
-     - 158.9
-     - 975
+     - 1,400
+     - 162.3
    * - ftr_servo
-     - 8,263
-     - 1,885
+     - 8,381
+     - 1,896
      - 0
-     - 1,203
-     - 64.6
-     - 888
+     - 1,216
+     - 52.5
    * - ftr_tbase
-     - 105,159
-     - 17,404
+     - 118,095
+     - 18,565
      - 0
-     - 15,407
-     - 0.7
-     - -
+     - 17,215
+     - 0.1
    * - ftr_ingest
-     - 23,074
+     - 23,043
      - 4,163
      - 144
-     - 102,377
-     - 4.6
-     - 827
+     - 102,374
+     - 34.4
    * - ftr_mf
-     - 15,203
+     - 15,585
      - 2,695
      - 16
-     - 13,332
-     - 10.8
-     - 1161
+     - 13,352
+     - 83.8
    * - ftr_pdet
-     - 49,928
+     - 49,790
      - 14,581
      - 30
-     - 28,197
-     - 10.8
-     - 1419
+     - 28,173
+     - 10.1
    * - ftr_grant
-     - 86,772
-     - 20,047
+     - 87,565
+     - 21,241
      - 40
-     - 39,912
-     - 7.6
-     - 713
+     - 40,262
+     - 7.7
    * - ftr_interp
-     - 102,351
-     - 21,491
+     - 114,808
+     - 24,908
      - 0
-     - 15,247
-     - 12.9
-     - 770
+     - 17,168
+     - 94.7
    * - ftr_carrier
-     - 81,214
-     - 20,766
+     - 86,468
+     - 21,965
      - 0
-     - 12,676
-     - 0.5
-     - 1095
+     - 13,457
+     - 20.8
    * - ftr_ted
-     - 65,815
-     - 19,503
+     - 78,964
+     - 22,109
      - 4
-     - 12,783
-     - 9.5
-     - 1085
+     - 14,648
+     - 6.3
    * - ftr_rpt
-     - 103,950
-     - 28,755
+     - 106,441
+     - 29,254
      - 0
-     - 15,266
-     - 124.8
-     - 927
-
-Every unit meets the clock alone. Only ftr_rpt differs from a build with the earlier asynchronous
-clock groups (102,501 cells, 271.5 ps), because its crossing is now timed.
+     - 15,597
+     - 32.4
 
 No stage holds more than one add of about 32 bits. The timebase keeps one 32-bit carry chain per
 stage. ftr_tdelay and ftr_servo split their 48-bit sums, and the servo's 52-bit multiplier
