@@ -394,8 +394,9 @@ module ftr_tb_top
     for (int n = 0; n < 2; n++) begin
       rst_n   = 1'b0;
       presetn = 1'b0;
+      // presetn spans two pclk edges, which 16 clk cycles need not hold at pclk = clk / 32
       repeat (RESET_CYCLES) @(posedge clk);
-      @(posedge pclk);
+      repeat (2) @(posedge pclk);
       presetn <= 1'b1;
       @(posedge clk);
       rst_n <= 1'b1;
