@@ -154,10 +154,10 @@ Results
 =======
 
 The figures below were measured by ``make coverage`` within the test command of .ci/run, on a clean
-clone of commit 75cff0b, the release revision. 211 runs passed and were merged, no test has the status
-``known``, and the 4 tests of ``COV_SKIP`` passed in the simulator. No required test failed.
+clone of commit 6f172ab. 265 runs passed and were merged, and the 6 tests of ``COV_SKIP`` passed in
+the simulator. No required test failed.
 
-.. list-table:: Line and branch coverage per file
+".. list-table:: Line and branch coverage per file
    :header-rows: 1
    :widths: 34 22 22 22
 
@@ -198,8 +198,8 @@ clone of commit 75cff0b, the release revision. 211 runs passed and were merged, 
      - 11/11 (100%)
      - pass
    * - rtl/ftr_carrier_track.sv
-     - 93/93 (100%)
-     - 34/34 (100%)
+     - 124/124 (100%)
+     - 50/50 (100%)
      - pass
    * - rtl/ftr_cordic.sv
      - 48/48 (100%)
@@ -210,15 +210,15 @@ clone of commit 75cff0b, the release revision. 211 runs passed and were merged, 
      - 8/8 (100%)
      - pass
    * - rtl/ftr_grant.sv
-     - 150/150 (100%)
-     - 60/60 (100%)
+     - 166/166 (100%)
+     - 64/64 (100%)
      - pass
    * - rtl/ftr_grant_convert.sv
      - 59/59 (100%)
      - 33/33 (100%)
      - pass
    * - rtl/ftr_grant_decide.sv
-     - 146/146 (100%)
+     - 150/150 (100%)
      - 27/27 (100%)
      - pass
    * - rtl/ftr_grant_lane.sv
@@ -254,8 +254,8 @@ clone of commit 75cff0b, the release revision. 211 runs passed and were merged, 
      - 25/25 (100%)
      - pass
    * - rtl/ftr_interp.sv
-     - 221/221 (100%)
-     - 89/90 (98.9%)
+     - 322/322 (100%)
+     - 134/135 (99.3%)
      - pass
    * - rtl/ftr_interp_farrow.sv
      - 99/99 (100%)
@@ -294,12 +294,12 @@ clone of commit 75cff0b, the release revision. 211 runs passed and were merged, 
      - 19/19 (100%)
      - pass
    * - rtl/ftr_rpt_apb.sv
-     - 132/132 (100%)
-     - 61/61 (100%)
+     - 140/140 (100%)
+     - 65/65 (100%)
      - pass
    * - rtl/ftr_rpt_cfg.sv
-     - 130/130 (100%)
-     - 48/48 (100%)
+     - 140/140 (100%)
+     - 53/53 (100%)
      - pass
    * - rtl/ftr_rpt_irq.sv
      - 32/32 (100%)
@@ -322,12 +322,12 @@ clone of commit 75cff0b, the release revision. 211 runs passed and were merged, 
      - 26/26 (100%)
      - pass
    * - rtl/ftr_servo.sv
-     - 264/267 (98.9%)
-     - 115/123 (93.5%)
+     - 275/280 (98.2%)
+     - 122/128 (95.3%)
      - pass
    * - rtl/ftr_servo_link.sv
-     - 49/49 (100%)
-     - 21/21 (100%)
+     - 57/57 (100%)
+     - 25/25 (100%)
      - pass
    * - rtl/ftr_sym_merge.sv
      - 19/19 (100%)
@@ -338,8 +338,8 @@ clone of commit 75cff0b, the release revision. 211 runs passed and were merged, 
      - none
      - pass
    * - rtl/ftr_tbase_anchor.sv
-     - 216/219 (98.6%)
-     - 54/55 (98.2%)
+     - 253/253 (100%)
+     - 67/68 (98.5%)
      - pass
    * - rtl/ftr_tbase_core.sv
      - 37/37 (100%)
@@ -350,7 +350,7 @@ clone of commit 75cff0b, the release revision. 211 runs passed and were merged, 
      - 7/7 (100%)
      - pass
    * - rtl/ftr_tbase_nco.sv
-     - 69/69 (100%)
+     - 67/67 (100%)
      - 23/23 (100%)
      - pass
    * - rtl/ftr_tbase_strobe.sv
@@ -358,16 +358,16 @@ clone of commit 75cff0b, the release revision. 211 runs passed and were merged, 
      - 4/4 (100%)
      - pass
    * - rtl/ftr_tbase_sync.sv
-     - 39/39 (100%)
-     - 6/6 (100%)
+     - 50/50 (100%)
+     - 8/8 (100%)
      - pass
    * - rtl/ftr_tdelay.sv
      - 147/147 (100%)
      - 62/63 (98.4%)
      - pass
    * - rtl/ftr_ted.sv
-     - 173/173 (100%)
-     - 62/62 (100%)
+     - 182/182 (100%)
+     - 65/65 (100%)
      - pass
    * - rtl/ftr_ted_error.sv
      - 43/43 (100%)
@@ -378,12 +378,12 @@ clone of commit 75cff0b, the release revision. 211 runs passed and were merged, 
      - 6/6 (100%)
      - pass
    * - rtl/ftr_ted_range.sv
-     - 142/142 (100%)
-     - 28/28 (100%)
+     - 245/245 (100%)
+     - 49/49 (100%)
      - pass
    * - rtl/ftr_ted_summary.sv
-     - 64/64 (100%)
-     - 22/22 (100%)
+     - 82/82 (100%)
+     - 31/31 (100%)
      - pass
    * - rtl/ftr_tlink.sv
      - 141/141 (100%)
@@ -394,13 +394,13 @@ clone of commit 75cff0b, the release revision. 211 runs passed and were merged, 
      - none
      - pass
    * - Total
-     - 4,309/4,315 (99.9%)
-     - 1,466/1,480 (99.1%)
+     - 4,674/4,679 (99.9%)
+     - 1,599/1,611 (99.3%)
      - pass
 
 The package, the interfaces, rtl/ftr_grant_pkg.sv and rtl/ftr_rpt.sv hold no procedural code and have
 no points. Every file meets 90% of its lines and branches, the lowest being the branches of ftr_servo
-(93.5%). All 33 cover points of the test plan are reached by passing tests.
+(95.3%). All 33 cover points of the test plan are reached by passing tests.
 
 The unreached points after exclusions are listed below by unit.
 
@@ -411,9 +411,9 @@ The unreached points after exclusions are listed below by unit.
    * - Unit
      - Not reached
    * - ftr_servo
-     - A zero BIAS_MAX, a jump while in frequency acquisition, an abort of the update sequence, failover
-       without a fresh bias candidate, the frequency term switched off, and the arms of the split
-       multiply for a negative ERROR_SCALE, which is a constant
+     - A zero BIAS_MAX, a jump while in frequency acquisition, an abort of the update sequence, the
+       preferred link taken before the first exchange (the tests bring the preferred link up after the
+       other), and the arms of the split multiply for a negative ERROR_SCALE, which is a constant
    * - ftr_carrier, ftr_interp
      - A preamble of fewer than two symbols, and a start request held while the start pass is busy
    * - ftr_tbase_anchor

@@ -270,11 +270,6 @@ Not built or not run
        budget (full size, and at CHANNELS = 4 for ftr_grant), so the splits are not proved. Both
        split netlists were proved equal to their own RTL, synthesis gives the same cell and flop
        counts for the split and unsplit RTL, and every unit and top-level test passes on them
-   * - Test command within 25 minutes on 8 cores
-     - Not met. .ci/run took 1,733 s (29 minutes) on a clean clone of a282f8c on 8 otherwise idle
-       cores, against an estimate of about 19 minutes from the CPU time of its jobs (README, Building
-       and testing). The top-level runs under Verilator cost about 150 us of CPU a cycle whatever the
-       traffic, so the long, mostly idle cases dominate coverage
    * - Input level at the ends of the specified range
      - The value bounds hold for bursts of 500 to 7,000 RMS per axis (doc/interface.rst, Verification
        bounds), but the top-level cases send their bursts at or near 4,096 RMS per axis. The
