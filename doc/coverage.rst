@@ -462,7 +462,7 @@ The cover points of the test plan are read from the cover point table of doc/ver
 point is reached when every test named in its row is in dv/tests.list and passes, under Verilator or,
 for a test of ``COV_SKIP``, in the simulator. A point whose missing tests all have the status
 ``known`` is printed as known and does not fail the target, as those tests do not fail
-``make test``. All 25 points were reached in the last run of ``make coverage``, three of them
+``make test``. All 33 points were reached in the last run of ``make coverage``, three of them
 (link stress, failover and holdover, strobes) through the simulator runs of top_link_stress and
 top_failover.
 
