@@ -947,6 +947,11 @@ module ftr_tb_top
     return value < 0.0 ? -value : value;
   endfunction
 
+  // Timestamp against the server's reference, in ps
+  function automatic real phase_error_ps();
+    return real'(ts_difference(observed_ts(), reference_ts())) / 65536.0 / 10.24e6 * 1.0e12;
+  endfunction
+
   // Phase error against the server once per exchange period for a number of
   // periods, less the reference. A limit of zero is not checked.
   task automatic watch_phase(input longint periods, input longint max_ps, input longint rms_ps);
@@ -965,7 +970,7 @@ module ftr_tb_top
     square_sum     = 0.0;
     for (longint n = 0; n < periods; n++) begin
       @(negedge clk);
-      error_ps = real'(ts_difference(observed_ts(), reference_ts())) / 65536.0 / 10.24e6 * 1.0e12;
+      error_ps = phase_error_ps();
       if (n > 0 && magnitude(error_ps - last_ps) > largest_change)
         largest_change = magnitude(error_ps - last_ps);
       last_ps = error_ps;
@@ -997,7 +1002,7 @@ module ftr_tb_top
     largest_change = 0.0;
     for (longint n = 0; n < periods; n++) begin
       @(negedge clk);
-      error_ps = real'(ts_difference(observed_ts(), reference_ts())) / 65536.0 / 10.24e6 * 1.0e12;
+      error_ps = phase_error_ps();
       if (n > 0 && magnitude(error_ps - last_ps) > largest_change)
         largest_change = magnitude(error_ps - last_ps);
       last_ps = error_ps;

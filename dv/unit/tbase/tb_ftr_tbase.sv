@@ -588,6 +588,16 @@ module tb_ftr_tbase;
     wait_cycles(20);
   endtask
 
+  // one slip on every third channel, none on the others
+  task automatic check_slips_every_third();
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (slips_seen[c] != ((c % 3 == 0) ? 1 : 0)) begin
+        $error("channel %0d: %0d slips", c, slips_seen[c]);
+        errors++;
+      end
+    end
+  endtask
+
   task automatic convert_random(int count, int span_ticks);
     for (int i = 0; i < count; i++) begin
       int channel;
@@ -637,12 +647,7 @@ module tb_ftr_tbase;
       sync_beat(c, 777_000 + c, 1'b1);
     end
     wait_cycles(20);
-    for (int c = 0; c < CHANNELS; c++) begin
-      if (slips_seen[c] != ((c % 3 == 0) ? 1 : 0)) begin
-        $error("channel %0d: %0d slips", c, slips_seen[c]);
-        errors++;
-      end
-    end
+    check_slips_every_third();
     convert_random(500, 1 << 17);
 
     // sync beats around a jump
@@ -1519,12 +1524,7 @@ module tb_ftr_tbase;
       slip_beat(c, (c % 3 == 0) ? 1 + c % 4 : 0);
     end
     wait_cycles(20);
-    for (int c = 0; c < CHANNELS; c++) begin
-      if (slips_seen[c] != ((c % 3 == 0) ? 1 : 0)) begin
-        $error("channel %0d: %0d slips", c, slips_seen[c]);
-        errors++;
-      end
-    end
+    check_slips_every_third();
     convert_random(500, 1 << 16);
 
     // switches confirmed and installed without a jump
