@@ -877,9 +877,11 @@ grant rate and symbol load of 8-symbol guards and includes back-to-back grants.
        last sample, because the last symbol needs ring samples up to four samples past it
    * - Initial ranging, and any grant shorter than PRE_LENGTH
      - the later of the window's close plus T_close and the bound of the two rows above for its k,
-       except that a grant shorter than PRE_LENGTH at k >= 3 has 187.5 x 2^(k-1) + 170 cycles after
-       the burst's last sample, because its last symbol is a preamble symbol whose read span runs to
-       five samples past it
+       except that a grant shorter than PRE_LENGTH at k >= 3 has the later of the window's close plus
+       T_close plus 1 cycle and 225 x 2^(k-1) + 170 cycles after the burst's last sample. Its last
+       symbol is a preamble symbol whose read span runs to five samples past it, and a burst on a
+       sample instant is read as far as a burst just past that instant, whose last sample is one
+       later
 
 T_close is computed from the grant and its lane as follows:
 

@@ -46,6 +46,8 @@ SLOW_SHAPES = (  # k, PRE_LENGTH, length, between instants in the middle
     (4, 32, 40, False),
     (5, 32, 40, False),
     (6, 32, 40, False),
+    (3, 64, 41, True),
+    (3, 64, 48, True),
 )
 
 

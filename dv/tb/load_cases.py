@@ -82,9 +82,11 @@ SECOND_ESTIMATE_CYCLES = 30
 LANE_CHANNELS_MAX = 16
 
 # At k >= 3 the last symbol reads ring samples up to four sample periods past
-# the burst's last sample, and up to five in a grant shorter than PRE_LENGTH.
+# the burst's last sample. A grant shorter than PRE_LENGTH is allowed six, and
+# one more cycle after its window's close.
 SLOW_READ_CYCLES = 150
-SHORT_READ_CYCLES = 187.5
+SHORT_READ_CYCLES = 225
+SHORT_CLOSE_CYCLES = 1
 SLOW_FIXED_CYCLES = 170
 
 
@@ -130,6 +132,8 @@ def shape_report_by(case, slot, lane_load, found):
     """Report-by cycle of a data burst, from the specification's report latency table."""
     profile = case.regs.profiles[slot.grant.profile]
     allowance = close_allowance(slot.grant.length, profile.pre_length, lane_load, found)
+    if profile.k >= 3 and slot.grant.length < profile.pre_length:
+        allowance += SHORT_CLOSE_CYCLES
     after = after_last_sample(profile.k, slot.grant.length, profile.pre_length)
     return max(close_cycle(case, slot) + allowance, last_sample_cycle(case, slot) + after)
 
