@@ -474,8 +474,8 @@ x. The correlator searches the positions [ceil(x - pre) + 8, ceil(x + post) + 8)
 indices, because the matched filter delays the preamble by 8 samples.
 
 Windows of one channel must not overlap. A window that would overlap its predecessor's is started at
-the predecessor's window end. A window that this leaves without a position is opened empty, and its
-burst is demodulated at x with found clear and no energy set.
+the predecessor's window end. Such a window opens at its predecessor's close, when its first position
+has passed, so it is reported late.
 A window must also not reach back across the last rate boundary
 installed on its channel before it opens, whose first new-rate sample has the index n_R (section `Rate
 changes`_). A boundary still pending when a window opens does not bound it. Positions below

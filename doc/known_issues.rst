@@ -167,10 +167,6 @@ flag the specification leaves free is held to being right or flagged (flagged.tx
        by the channels, and has no tighter bound in the design. At k = 1 and 2 a grant whose first
        position lies close to the late limit at its predecessor's close may therefore be found late
        or not
-   * - Window without a position in the reference model
-     - A data window with WINDOW_PRE and WINDOW_POST zero, or one that the overlap rule leaves without
-       a position, searches no position, so the block sets no energy in its report. The reference
-       model expects no energy clear for it. No test has such a window
    * - Jump between a grant's opening tick and its late window opening
      - e_A and the floor keep their tick values only until A's opening tick. When A's window opens
        later, because its predecessor's window is still open, a jump in between reads A in the new

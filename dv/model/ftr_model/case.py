@@ -74,6 +74,7 @@ class Slot:
     reset_mode: tuple = None  # rate and coefficient set of a grant taken with the registers at reset
     after: float = None  # window stop of the channel's previous searched grant
     head_early: bool = False  # early at its window opening but not at rate planning
+    head_late: bool = False  # late at its window opening but not at rate planning
     lower: int = None  # first sample of the burst's rate segment
     upper: int = None  # first sample past it
 
@@ -169,7 +170,7 @@ class Case:
             lo = max(lo, last_stop.get(g.channel, lo))
             slot.span = (lo, max(hi, lo))
             slot.cut, slot.boundary = False, None
-            slot.after, slot.head_early = last_stop.get(g.channel), False
+            slot.after, slot.head_early, slot.head_late = last_stop.get(g.channel), False, False
             slot.immediate = self.immediate(slot, profile)
             if slot.immediate:
                 continue
@@ -211,8 +212,9 @@ class Case:
                 state.pop(g.channel, None)
             channel = state.setdefault(g.channel, dict(mode=None, last=None, installed=None, ready=-math.inf,
                                                         noticed=False))
-            # A grant found unanchored or early at the head of the queue was planned like any other
-            if slot.immediate & ~expect.UNANCHORED and not slot.head_early or not slot.planned:
+            # A grant found unanchored, late or early at the head of the queue was planned like any other
+            head = slot.head_early or slot.head_late
+            if slot.immediate & ~expect.UNANCHORED and not head or not slot.planned:
                 if channel["mode"] is None:
                     channel["mode"] = mode
                 continue
@@ -332,12 +334,19 @@ class Case:
         written = slot.offer + 1
         start = slot.span[0]
         behind = 62 * period
-        if most + behind < -PLAN_MARGIN_TICKS or start + 62 + RULE_MARGIN < written:
+        overlaps = slot.after is not None and expect.window(g, profile, slot.x)[0] < slot.after
+        if most + behind < -PLAN_MARGIN_TICKS or not overlaps and start + 62 + RULE_MARGIN < written:
             return expect.LATE
         if least > reach + PLAN_MARGIN_TICKS:
-            return expect.EARLY
+            return expect.LATE if overlaps else expect.EARLY
         if least + behind <= PLAN_MARGIN_TICKS or most >= reach - PLAN_MARGIN_TICKS:
             raise ValueError(f"grant {g.tag} is too close to the late or early limit at rate planning")
+
+        # A window started at its predecessor's end opens at that window's close, when its first
+        # position lies at least 7 samples past the late limit, so no margin is needed.
+        if overlaps:
+            slot.head_late = True
+            return expect.LATE
         if start + 62 - RULE_MARGIN < written:
             raise ValueError(f"grant {g.tag} is too close to the late limit")
 

@@ -122,7 +122,10 @@ def report(grant, profile, channels, span=None, arrivals=(), k=1):
     if invalid(grant, profile, channels):
         return Report(grant.channel % channels, grant.tag, INVALID, ALL_FLAGS)
 
+    # A window without a position measures no energy
     start, stop = span
+    if stop <= start:
+        return Report(grant.channel, grant.tag, NO_ENERGY, ALL_FLAGS, symbols=grant.length)
     inside = [a for a in arrivals if start <= round(a[0]) < stop]
     if not inside:
         return Report(grant.channel, grant.tag, 0, ALL_FLAGS, symbols=grant.length)

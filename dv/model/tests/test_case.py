@@ -179,6 +179,46 @@ def test_first_position_beyond_the_horizon_at_the_window_opening_is_early():
     assert slot.immediate == expect.EARLY and slot.head_early
 
 
+def test_window_inside_its_predecessors_window_is_late():
+    # B's window lies inside A's initial-ranging window and opens at A's close
+    case = Case("overlap", seed=1, esn0_db=30.0)
+    case.profile(0, k=1)
+    case.profile(1, k=1, coef_set=1)
+    first = case.grant(0, 0x911, 2400, 64, expect.CLASS_INITIAL, 0, ir_window=1024,
+                       arrivals=[Arrival(-300.4, phase=0.2)])
+    inside = case.grant(0, 0x912, 3000, 64, expect.CLASS_DATA, 1)
+    after = case.grant(0, 0x913, 5000, 64, expect.CLASS_DATA, 0, arrivals=[Arrival(-1.3)])
+    case.build()
+    assert inside.span[0] == first.span[1]
+    assert inside.head_late and not inside.head_early
+    reports = {r.tag: r for r in case.reports()}
+    assert reports[0x911].flags == expect.FOUND
+    assert reports[0x912].flags == expect.LATE and reports[0x912].symbols == 0
+    assert reports[0x913].flags == expect.FOUND
+
+    # Late only at the head, so the grant keeps its boundary
+    assert inside.boundary is not None and after.boundary is not None
+
+
+def test_window_wholly_before_its_predecessors_end_is_late():
+    case = Case("overlap", seed=1, esn0_db=30.0)
+    case.profile(0, k=1)
+    case.grant(0, 0x921, 1000, 64, expect.CLASS_DATA, 0)
+    case.grant(0, 0x922, 900, 64, expect.CLASS_DATA, 0)
+    case.place()
+    assert [slot.immediate for slot in case.slots] == [0, expect.LATE]
+
+
+def test_data_window_without_a_position_has_no_energy():
+    case = Case("no_position", seed=1, esn0_db=30.0)
+    case.profile(0, k=1, window_pre=0, window_post=0)
+    slot = case.grant(0, 0x931, 400, 64, expect.CLASS_DATA, 0, arrivals=[Arrival(0.0)])
+    case.build()
+    assert slot.span[0] == slot.span[1] and slot.immediate == 0
+    (report,) = case.reports()
+    assert report.flags == expect.NO_ENERGY and report.symbols == 64
+
+
 def test_invalid_and_empty_reports():
     profile = Profile()
     bad = expect.Grant(0, 0, 7, 0, 64, expect.CLASS_RESERVED, 0)
