@@ -474,8 +474,8 @@ x. The correlator searches the positions [ceil(x - pre) + 8, ceil(x + post) + 8)
 indices, because the matched filter delays the preamble by 8 samples.
 
 Windows of one channel must not overlap. A window that would overlap its predecessor's is started at
-the predecessor's window end. A window that this leaves without a position is opened empty, and its
-burst is demodulated at x with found clear and no energy set.
+the predecessor's window end. Such a window opens at its predecessor's close, when its first position
+has passed, so it is reported late.
 A window must also not reach back across the last rate boundary
 installed on its channel before it opens, whose first new-rate sample has the index n_R (section `Rate
 changes`_). A boundary still pending when a window opens does not bound it. Positions below
@@ -877,9 +877,11 @@ grant rate and symbol load of 8-symbol guards and includes back-to-back grants.
        last sample, because the last symbol needs ring samples up to four samples past it
    * - Initial ranging, and any grant shorter than PRE_LENGTH
      - the later of the window's close plus T_close and the bound of the two rows above for its k,
-       except that a grant shorter than PRE_LENGTH at k >= 3 has 187.5 x 2^(k-1) + 170 cycles after
-       the burst's last sample, because its last symbol is a preamble symbol whose read span runs to
-       five samples past it
+       except that a grant shorter than PRE_LENGTH at k >= 3 has the later of the window's close plus
+       T_close plus 1 cycle and 225 x 2^(k-1) + 170 cycles after the burst's last sample. Its last
+       symbol is a preamble symbol whose read span runs to five samples past it, and a burst on a
+       sample instant is read as far as a burst just past that instant, whose last sample is one
+       later
 
 T_close is computed from the grant and its lane as follows:
 
