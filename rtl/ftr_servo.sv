@@ -366,7 +366,7 @@ module ftr_servo
               state_q       <= SERVO_PHASE;
               holdover_q    <= 1'b0;
               lock_count_q  <= '0;
-              switch_keep_q <= fresh[active_q];
+              switch_keep_q <= 1'b0;
               seq_q         <= SEQ_SWITCH;
             end else if (consume[active_q]) begin
               seq_q <= SEQ_ERROR;

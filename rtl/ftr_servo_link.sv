@@ -136,9 +136,11 @@ module ftr_servo_link
       end
     end
 
+    // In the cycle the link comes up, the average from before the outage can still count as fresh
+    // until the restart clears it, so that cycle is masked.
     assign ready[l]   = ready_q[l];
     assign fresh[l]   = ema_valid_q[l] && (age_q[l] != AGE_W'(FRESH_CYCLES));
-    assign current[l] = x_up[l] && fresh[l];
+    assign current[l] = x_up[l] && up_q[l] && fresh[l];
     assign settled[l] = settle_q[l] == SETTLE_W'(SETTLE_EXCHANGES);
   end
 

@@ -20,7 +20,8 @@ module ftr_servo_chk
     input logic                          accepted,
     input logic                          exchange0,
     input logic                          exchange1,
-    input logic signed  [NCO_CORR_W-1:0] correction
+    input logic signed  [NCO_CORR_W-1:0] correction,
+    input logic signed  [      TS_W-1:0] bias
 );
 
   localparam int CLEAN_HOLD = 16;
@@ -96,6 +97,12 @@ module ftr_servo_chk
   assert property (@(posedge clk) disable iff (!rst_n) running_q && enable &&
       state != SERVO_FREE && active_link != active_link_q |-> failover);
 
+  // Leaving holdover latches no bias, on either link. A change to the other link writes the bias
+  // three cycles after holdover falls, and a return that follows an exit on the same link writes it
+  // four cycles after at the earliest.
+  a_holdover_exit_unbiased :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(holdover) |-> ##3 bias == '0);
+
   a_step_hold_off :
   assert property (@(posedge clk) disable iff (!rst_n) jumped |-> clean_q == 5'(CLEAN_HOLD));
 
@@ -116,5 +123,6 @@ bind ftr_servo ftr_servo_chk u_servo_chk (
     .accepted   (consume[active_q]),
     .exchange0  (x_valid[0]),
     .exchange1  (x_valid[1]),
-    .correction (nco.correction)
+    .correction (nco.correction),
+    .bias       (bias_q)
 );

@@ -183,14 +183,23 @@ module tb_servo;
     end
   end
 
+  // cycle of the last clean exchange and of the last rise of link_up, per link
+  longint last_exchange_cycle[LINKS];
+  longint up_cycle           [LINKS];
+
   // A clean exchange that pairs stamps across a jump J reads the old offset plus J/2. Each scenario
   // sets that value, which lies 500 ns from every true offset it sees.
   for (genvar link = 0; link < LINKS; link++) begin : g_watch
+    logic up_q = 1'b0;
+
     always @(posedge clk) begin
+      up_q <= xchg[link].link_up;
+      if (rst_n && xchg[link].link_up && !up_q) up_cycle[link] = cycle;
       if (rst_n && xchg[link].valid && xchg[link].clean) begin
         real offset_ns;
         offset_ns = real'(xchg[link].offset) * UNIT_NS;
         clean_after_jump[link]++;
+        last_exchange_cycle[link] = cycle;
         if (check_phantom && offset_ns > phantom_ns - PHANTOM_BAND_NS &&
             offset_ns < phantom_ns + PHANTOM_BAND_NS) begin
           fail($sformatf("link %0d: phantom offset %0.1f ns after a jump", link, offset_ns));
@@ -277,6 +286,10 @@ module tb_servo;
     if (link == 0) g_link[0].u_server.line_up = up;
     else g_link[1].u_server.line_up = up;
   endtask
+
+  function automatic bit link_up(int link);
+    return (link == 0) ? link_status[0].up : link_status[1].up;
+  endfunction
 
   task automatic set_errors(real rate);
     g_link[0].u_server.error_rate = rate;
@@ -623,6 +636,166 @@ module tb_servo;
     end
   endtask
 
+  // Both links up on noise-free stamps, link p preferred. Link 1-p stops, and link p stops
+  // +stop_delay exchange periods after link 1-p is down. Link 1-p alone resumes four exchange periods
+  // into the holdover, while the average of link p is still fresh. The local clock moves by 12.5 ppm
+  // when link p stops, which stands for the frequency error that a lock after four exchanges leaves
+  // in the integrator, so the timestamp is about 2 ns off when the servo leaves holdover. Without
+  // the delay link 1-p comes up within 16 exchange periods of its own last exchange.
+  localparam int EXIT_RESUME_EXCHANGES = 4;
+  localparam int EXIT_WAIT_EXCHANGES = 32;
+  localparam int EXIT_SETTLE_EXCHANGES = 10;
+  localparam int EXIT_WATCH_EXCHANGES = 96;
+  localparam int FRESH_EXCHANGES = 16;
+  localparam real EXIT_DRIFT_PPM = 12.5;
+  localparam real EXIT_PHASE_NS = 2.0;
+
+  // margin on LOCK_THRESHOLD for the lag of the filtered offset behind the phase
+  localparam real EXIT_LOCK_MARGIN_NS = 0.5;
+
+  task automatic run_holdover_exit();
+    int     preferred;
+    int     other;
+    int     steps_before;
+    int     failovers_before;
+    int     lock_at;
+    int     stop_delay;
+    real    ppm;
+    real    bias_ns;
+    real    exit_phase;
+    real    bound_ns;
+    real    settle_phase;
+    real    lock_phase;
+    real    worst;
+    longint begin_at;
+    longint periods;
+    longint outage_start;
+
+    configure();
+    if (!$value$plusargs("preferred=%d", preferred)) preferred = 0;
+    if (!$value$plusargs("ppm=%f", ppm)) ppm = 0.3;
+    if (!$value$plusargs("stop_delay=%d", stop_delay)) stop_delay = 0;
+    other = 1 - preferred;
+    servo_cfg.preferred_link = LINK_W'(preferred);
+    servo_cfg.freq_exchanges = 8'd4;
+    servo_cfg.lock_exchanges = 8'd4;
+    set_link(0, 500.0, 500.0, 0.0);
+    set_link(1, 1500.0, 1500.0, 0.0);
+    set_errors(0.0);
+    g_link[0].u_server.noise_ns = 0.0;
+    g_link[1].u_server.noise_ns = 0.0;
+    set_frequency(0, ppm);
+    set_line(0, 1'b1);
+    set_line(1, 1'b1);
+    start(1000.0);
+
+    // locked on link p
+    begin_at = exchange_count;
+    while (!(status.locked && status.active_link == LINK_W'(preferred)) &&
+           exchange_count - begin_at < LOCK_LIMIT) begin
+      @(posedge clk);
+    end
+    if (!status.locked || status.active_link != LINK_W'(preferred)) begin
+      fail($sformatf("no lock on link %0d within %0d exchanges", preferred, LOCK_LIMIT));
+      return;
+    end
+
+    // link 1-p down, then link p
+    steps_before = servo_steps;
+    set_line(other, 1'b0);
+    begin_at = exchange_count;
+    while (link_up(other) && exchange_count - begin_at < EXIT_WAIT_EXCHANGES) @(posedge clk);
+    if (link_up(other)) fail($sformatf("link %0d still up after its frames stopped", other));
+    wait_exchanges(stop_delay);
+    set_line(preferred, 1'b0);
+    set_frequency(cycle, ppm + EXIT_DRIFT_PPM);
+    begin_at = exchange_count;
+    while (!status.holdover && exchange_count - begin_at < EXIT_WAIT_EXCHANGES) @(posedge clk);
+    if (!status.holdover) begin
+      fail("no holdover with both links down");
+      return;
+    end
+
+    // link 1-p alone resumes
+    failovers_before = failovers;
+    wait_exchanges(EXIT_RESUME_EXCHANGES);
+    outage_start = last_exchange_cycle[other];
+    set_line(other, 1'b1);
+    begin_at = exchange_count;
+    while (status.holdover && exchange_count - begin_at < EXIT_WAIT_EXCHANGES) @(posedge clk);
+    if (status.holdover) begin
+      fail($sformatf("still in holdover %0d exchanges after link %0d resumed", EXIT_WAIT_EXCHANGES,
+                     other));
+      return;
+    end
+    repeat (8) begin
+      if (status.failover) break;
+      @(posedge clk);
+    end
+    if (!status.failover) begin
+      fail("no link change at the holdover exit");
+      return;
+    end
+
+    // bias and link 1-p exchange at the exit
+    periods    = (cycle - last_exchange_cycle[preferred]) / EXCHANGE_CYCLES;
+    bias_ns    = real'($signed(u_servo.bias_q)) * UNIT_NS;
+    exit_phase = error_ns(ts.now, server_units(true_time(real'(cycle))));
+    $display("servo_holdover_exit link %0d up %0d exchange periods after its last exchange", other,
+             (up_cycle[other] - outage_start) / EXCHANGE_CYCLES);
+    $display("servo_holdover_exit on link %0d, %0d exchange periods after the last of link %0d",
+             other, periods, preferred);
+    $display("servo_holdover_exit phase %0.3f ns and bias %0.3f ns at the exit", exit_phase,
+             bias_ns);
+    if (periods >= FRESH_EXCHANGES) begin
+      fail($sformatf("average of link %0d no longer fresh at the exit", preferred));
+    end
+    if (last_exchange_cycle[other] < up_cycle[other]) begin
+      fail($sformatf("holdover left before link %0d passed an exchange", other));
+    end
+    if (u_servo.bias_q != '0) begin
+      fail($sformatf("bias of %0.3f ns latched at the holdover exit", bias_ns));
+    end
+
+    // phase on every exchange after the exit, and while locked
+    bound_ns   = real'(servo_cfg.lock_threshold) * UNIT_NS + EXIT_LOCK_MARGIN_NS;
+    lock_at    = -1;
+    lock_phase = 0.0;
+    worst      = 0.0;
+    @(posedge clk);
+    while ((cycle % EXCHANGE_CYCLES) != 1) @(posedge clk);
+    for (int k = 1; k <= EXIT_WATCH_EXCHANGES; k++) begin
+      wait_exchanges(1);
+      if (k == EXIT_SETTLE_EXCHANGES) settle_phase = phase_error;
+      if (status.locked) begin
+        if (lock_at < 0) begin
+          lock_at    = k;
+          lock_phase = phase_error;
+        end
+        if ((phase_error < 0 ? -phase_error : phase_error) > worst) begin
+          worst = phase_error < 0 ? -phase_error : phase_error;
+        end
+      end
+    end
+    $display("servo_holdover_exit phase %0.3f ns after %0d exchanges, lock after %0d at %0.3f ns",
+             settle_phase, EXIT_SETTLE_EXCHANGES, lock_at, lock_phase);
+    $display("servo_holdover_exit largest phase error while locked %0.3f ns, bound %0.3f ns", worst,
+             bound_ns);
+    if (lock_at < 0) begin
+      fail($sformatf("no lock within %0d exchanges of the exit", EXIT_WATCH_EXCHANGES));
+    end
+    if (worst > bound_ns) fail($sformatf("locked with the phase %0.3f ns off", worst));
+    if ((settle_phase < 0 ? -settle_phase : settle_phase) > EXIT_PHASE_NS) begin
+      fail($sformatf("phase %0.3f ns off %0d exchanges after the exit", settle_phase,
+                     EXIT_SETTLE_EXCHANGES));
+    end
+    if (status.active_link != LINK_W'(other)) fail($sformatf("active link left link %0d", other));
+    if (failovers != failovers_before + 1) begin
+      fail($sformatf("%0d link changes at the exit, expected one", failovers - failovers_before));
+    end
+    if (servo_steps != steps_before) fail("servo stepped after holdover");
+  endtask
+
   // software jumps of +-200 ns, each placed a growing number of cycles after a server frame ends,
   // so that one meets every step of link 0's exchange sequence
   localparam int SWEEP_CYCLES = 24;
@@ -855,6 +1028,7 @@ module tb_servo;
       "jump_sweep":     run_jump_sweep();
       "preferred_start": run_preferred_start();
       "preferred_return": run_preferred_return();
+      "holdover_exit":    run_holdover_exit();
       default:          fail($sformatf("unknown scenario %s", scenario));
     endcase
     if (errors == 0) $display("PASS %s", test_name);
