@@ -333,11 +333,11 @@ The servo updates once per passed exchange of the active link. Its behaviour at 
   and settled.
 - A failover or a return adds the difference of the two filtered offsets (new link minus old link) to
   the bias, which then ramps to zero by 3 x SLEW_LIMIT / 2^18 per update, so neither phase nor
-  frequency steps. Where the old link's offset is not current the bias is cleared instead, so after a
-  long holdover no bias is latched and the measured offset is removed through the loop. Each change of
-  the active link after the first exchange raises the FAILOVER event. A change that has started
-  completes even if the new link goes down within its three cycles, and the servo then fails back in
-  the next idle cycle with a second FAILOVER event.
+  frequency steps. Where the old link's offset is not current the bias is cleared instead. After
+  holdover no bias is latched, whichever link ends it, and the measured offset is removed through the
+  loop. Each change of the active link after the first exchange raises the FAILOVER event. A change
+  that has started completes even if the new link goes down within its three cycles, and the servo
+  then fails back in the next idle cycle with a second FAILOVER event.
 
 The targets are lock within 512 exchanges from a 20 ppm frequency error and a 1 us offset, then an RMS
 phase error of at most 0.5 ns over 1,024 exchanges, with 2 ns RMS noise on the server's timestamps and

@@ -240,20 +240,20 @@ is taken as soon as it is current, with no bias and no event.
 A failover and a return take the same three steps of the sequencer. The first loads the lead of the
 active link's average over the other's and forms the low half of the bias minus that lead, the second
 forms the high half, and the third writes the bias, changes the active link and pulses the failover
-event. The exchange that arrives on the active link while a change is due is not taken. If the
-filtered offset of the old link is not current (no exchange passed in the last 16 exchange periods)
-the bias is cleared instead. The error seen by the loop therefore does not move. The bias then ramps
-to zero by 3 x SLEW_LIMIT / 2^18 units per update (at least one unit), the phase rate of a correction
-of SLEW_LIMIT / 32. The track loop follows that ramp without unlocking, so the timestamp moves over to
+event. The error seen by the loop therefore does not move. The bias then ramps to zero by 3 x
+SLEW_LIMIT / 2^18 units per update (at least one unit), the phase rate of a correction of
+SLEW_LIMIT / 32. The track loop follows that ramp without unlocking, so the timestamp moves over to
 the new link without a step in phase or frequency. A difference of 2 ns takes about 60 exchanges with
 SLEW_LIMIT at 2^21. Because a change adds to the bias that is still ramping, a return soon after a
-failover is as hitless as the failover.
+failover is as hitless as the failover. If the filtered offset of the old link is not current (no
+exchange passed in the last 16 exchange periods) the bias is cleared instead. The exchange that
+arrives on the active link while a change is due is not taken.
 
 If the other link is not current the servo enters holdover. It leaves holdover when the active link
-returns and has passed a new exchange, with no bias, or when the other link becomes current. In the
-second case the bias rule above applies, so after a holdover of more than 16 exchange periods no bias
-is latched. The measured offset is then removed by the loop with the acquire gains. A bias latched
-after a long holdover would keep the drift of the holdover as a permanent phase error.
+returns and has passed a new exchange, or when the other link becomes current. In either case no bias
+is latched, however recent the last exchange of the old link, and the measured offset is removed by
+the loop with the acquire gains. A bias latched at the exit would hide the drift of the holdover from
+the loop and from lock, and keep it as a phase error until the bias had ramped out.
 
 Settings and results
 --------------------
@@ -345,6 +345,15 @@ The tests are listed below.
    * - servo_holdover
      - Link 1 down. Link 0 drops, holdover holds the correction while the clock moves by 2 ppm.
        Link 1 comes up, failover without bias, lock again and no residual offset
+   * - servo_holdover_exit_link0, servo_holdover_exit_link1
+     - Noise-free stamps, PREFERRED_LINK p (0, 1) and SERVO_COUNTS 0x0404. Locked on link p, link 1-p
+       drops, then link p, and the clock moves by 12.5 ppm. Link 1-p resumes four exchange periods into
+       the holdover while the average of link p is still current. No bias at the exit, no lock while
+       the phase error exceeds LOCK_THRESHOLD plus 0.5 ns, the phase within 2 ns ten exchange periods
+       after the exit, one link change and no step
+   * - servo_holdover_exit_short
+     - As servo_holdover_exit_link0, with link 1 back within 16 exchange periods of its own last
+       exchange. The servo may leave holdover only after link 1 has passed an exchange
    * - servo_preferred_start
      - Both links down at reset, link 1 preferred and 20 ns below link 0. Link 0 comes up four frames
        first and the servo steps on it. Link 1 must be active within 34 exchanges, with one link
