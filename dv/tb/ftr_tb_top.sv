@@ -862,6 +862,10 @@ module ftr_tb_top
       fork
         watch_change(record.values[0], record.values[1]);
       join_none
+      "watch_locked":
+      fork
+        watch_locked(record.values[0], record.values[1]);
+      join_none
       "pclk_jump_sweep": pclk_jump_sweep(int'(record.values[0]), record.values[1]);
       "clk_apb_sweep": clk_apb_sweep(int'(record.values[0]));
       "link_check": check_link(int'(record.values[0]));
@@ -913,7 +917,8 @@ module ftr_tb_top
     check_timeline("after the commanded jump", JUMP_TOLERANCE);
   endtask
 
-  // Status codes: 0 ts_locked, 1 ts_holdover, 2 ts_active_link, 3 STATUS.ACTIVE_LINK
+  // Status codes: 0 ts_locked, 1 ts_holdover, 2 ts_active_link, 3 STATUS.ACTIVE_LINK,
+  // 4 and 5 LINK_STATUS.UP of link 0 and link 1
   localparam int STATUS_ACTIVE_LINK_BIT = 8;
 
   task automatic expect_status(input int which, input int value);
@@ -925,6 +930,11 @@ module ftr_tb_top
         u_apb.read(REG_STATUS, status);
         seen = status[STATUS_ACTIVE_LINK_BIT];
         name = $sformatf("STATUS.ACTIVE_LINK (STATUS 0x%08h)", status);
+      end
+      4, 5: begin
+        u_apb.read(REG_LINK_BASE + APB_ADDR_W'(32'h20 * (which - 4) + 32'h08), status);
+        seen = status[0];
+        name = $sformatf("LINK_STATUS.UP of link %0d (0x%08h)", which - 4, status);
       end
       0: begin
         seen = ts_locked;
@@ -1012,6 +1022,47 @@ module ftr_tb_top
     check(largest_change <= real'(max_change_ps), $sformatf(
           "phase: change of %0.1f ps in one exchange period, limit %0d ps", largest_change,
           max_change_ps));
+  endtask
+
+  // Phase error in every cycle with ts_locked high, over a number of exchange
+  // periods, less the reference. A window in which ts_locked is never seen
+  // high fails as well.
+  task automatic watch_locked(input longint periods, input longint max_ps);
+    real    error_ps;
+    real    largest;
+    longint first;
+    longint largest_cycle;
+    longint locked_cycles;
+    logic   locked_last;
+    first         = cycle - case_origin;
+    largest       = 0.0;
+    largest_cycle = -1;
+    locked_cycles = 0;
+    locked_last   = 1'b0;
+    for (longint n = 0; n < periods * CYCLES_PER_EXCHANGE; n++) begin
+      @(negedge clk);
+      if (ts_locked === 1'b1) begin
+        error_ps = phase_error_ps() - phase_reference_ps;
+        if (!locked_last)
+          $display("phase: ts_locked high from case cycle %0d with error %0.1f ps",
+                   cycle - case_origin, error_ps);
+        if (magnitude(error_ps) > largest) begin
+          largest       = magnitude(error_ps);
+          largest_cycle = cycle - case_origin;
+        end
+        locked_cycles++;
+      end else if (locked_last) begin
+        $display("phase: ts_locked low from case cycle %0d", cycle - case_origin);
+      end
+      locked_last = ts_locked === 1'b1;
+    end
+    $display("phase: from case cycle %0d over %0d periods, ts_locked high in %0d cycles, largest error while locked %0.1f ps at case cycle %0d",
+             first, periods, locked_cycles, largest, largest_cycle);
+    check(locked_cycles > 0, $sformatf(
+          "phase: ts_locked never high in the %0d periods from case cycle %0d", periods, first));
+    check(largest <= real'(max_ps), $sformatf(
+          "phase: error %0.1f ps with ts_locked high at case cycle %0d, limit %0d ps", largest,
+          largest_cycle, max_ps));
   endtask
 
   // Reads IRQ_STATUS, compares it under a mask, clears the masked bits and
