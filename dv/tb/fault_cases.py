@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # =============================================================================
 # fault_cases.py
-# Writes the anchor, horizon, preferred link and short reset cases
+# Writes the anchor, horizon, link and short reset cases
 # =============================================================================
 
 import argparse
@@ -26,9 +26,17 @@ REG_CTRL = 0x0010
 CTRL_SERVO_ENABLE = 0x01
 CTRL_PREFERRED_LINK = 0x10
 
+REG_IRQ_STATUS = 0x0080
+REG_SERVO_COUNTS = 0x0110
+
 STATUS_LOCKED = 0
+STATUS_HOLDOVER = 1
 STATUS_ACTIVE_LINK = 2
 STATUS_REGISTER_LINK = 3
+STATUS_LINK_UP = 4
+
+IRQ_LOCK, IRQ_HOLDOVER, IRQ_FAILOVER, IRQ_LINK_DOWN, IRQ_JUMP = 0x01, 0x04, 0x08, 0x10, 0x20
+IRQ_ALL = 0x3F
 
 
 # =============================================================================
@@ -49,6 +57,12 @@ def set_register(folder, address, value):
     if not found:
         raise ValueError(f"no write of 0x{address:04x} in {path}")
     open(path, "w").write("\n".join(lines) + "\n")
+
+
+def add_register(folder, address, value):
+    """Appends a write to regs.txt, after the writes of the case writer."""
+    with open(os.path.join(folder, "regs.txt"), "a") as out:
+        out.write(f"{address:04x} {value:08x}\n")
 
 
 def add_keys(folder, keys):
@@ -236,6 +250,125 @@ def preferred_return():
 
 
 # =============================================================================
+# Holdover exit on the other link
+# =============================================================================
+
+# FREQ_EXCHANGES 4 and LOCK_EXCHANGES 4
+HOLDOVER_SERVO_COUNTS = 0x0404
+
+# LOCK_THRESHOLD at reset (0x29F, 1.0 ns) and the allowance for the lag of the
+# 1/16 average on which lock is judged
+LOCK_THRESHOLD_PS = 1000
+LOCK_LAG_PS = 500
+EXIT_MAX_PS = 2000
+
+# Exchange periods to the lock check, from there to the drop of the other
+# link, to the drop of the preferred link and to the return of the other link
+HOLDOVER_LOCK_PERIODS = 24
+OTHER_DOWN_PERIODS = 2
+PREFERRED_DOWN_PERIODS = 8
+OTHER_BACK_PERIODS = 9
+
+# Exchange periods from the return to the exit checks, to the 2 ns watch and
+# to the end of the lock watch
+EXIT_CHECK_PERIODS = 6
+EXIT_WATCH_PERIODS = 12
+RELOCK_PERIODS = 60
+
+# Server frequency in 0.001 ppm and the cables of links 0 and 1 per preferred link
+HOLDOVER_LINKS = {0: (1100, 600, 1400), 1: (700, 1300, 800)}
+
+# Path asymmetry of link 1 in holdover_other_view, left out of its register
+VIEW_ASYMMETRY_NS = 5
+
+
+def holdover_other(name, preferred, asymmetry_ns=0):
+    """Holdover exit on the other link, which must latch no bias.
+
+    Both links serve one server. SERVO_COUNTS is 0x0404 and PREFERRED_LINK
+    is the given link, on which the servo locks. The other link's frames stop
+    until LINK_STATUS shows it down, then the preferred link's frames stop, so
+    the servo enters holdover. Nine exchange periods after the preferred
+    link's last frame the other link's frames return, and the servo leaves
+    holdover on it with FAILOVER raised. The offset seen then must be removed
+    through the loop, so ts_locked may be high only while the timestamp is
+    within LOCK_THRESHOLD plus LOCK_LAG_PS of the other link's view, and from
+    about ten periods after the exit it must stay within EXIT_MAX_PS of it.
+
+    With asymmetry_ns, link 1 (the other link) has that much asymmetry left
+    out of its register, so its view lies asymmetry_ns / 2 from the server's
+    time and the exit meets an offset of that size.
+    """
+    other = 1 - preferred
+    ppm_milli, cable_ns, cable1_ns = HOLDOVER_LINKS[preferred]
+    case = link_case(name)
+    lock = HOLDOVER_LOCK_PERIODS * EXCHANGE_CYCLES
+    case.keys.update(lock_cycle=lock, ppm_milli=ppm_milli, cable_ns=cable_ns,
+                     cable1_ns=cable1_ns)
+    view_ps = 0
+    if asymmetry_ns:
+        if other != 1:
+            raise ValueError(f"{name}: the asymmetry is placed on link 1, the other link")
+        case.keys.update(cable1_reverse_ns=cable1_ns - asymmetry_ns)
+        view_ps = -asymmetry_ns * 1000 // 2
+
+    settle = hand_cases.DOWN_FRAMES + 2
+    other_down = lock + OTHER_DOWN_PERIODS * EXCHANGE_CYCLES
+    preferred_down = other_down + PREFERRED_DOWN_PERIODS * EXCHANGE_CYCLES
+    back = preferred_down + OTHER_BACK_PERIODS * EXCHANGE_CYCLES
+    exit_check = back + EXIT_CHECK_PERIODS * EXCHANGE_CYCLES
+    watch_start = back + EXIT_WATCH_PERIODS * EXCHANGE_CYCLES
+    end = back + RELOCK_PERIODS * EXCHANGE_CYCLES
+    exit_mask = IRQ_HOLDOVER | IRQ_FAILOVER | IRQ_LINK_DOWN | IRQ_JUMP
+    case.events += [
+        # Lock on the preferred link
+        (lock + 2000, "irq", IRQ_LOCK | IRQ_JUMP, IRQ_LOCK | IRQ_JUMP),
+        (lock + 2001, "write", f"{REG_IRQ_STATUS:04x}", f"{IRQ_ALL:08x}"),
+        (lock + 3000, "expect", STATUS_ACTIVE_LINK, preferred),
+        (lock + 3001, "expect", STATUS_REGISTER_LINK, preferred),
+        (lock + 3002, "expect", STATUS_LOCKED, 1),
+
+        # Other link down
+        (other_down, "link_down", other),
+        (other_down + settle * EXCHANGE_CYCLES, "expect", STATUS_LINK_UP + other, 0),
+        (other_down + settle * EXCHANGE_CYCLES + 1, "expect", STATUS_ACTIVE_LINK, preferred),
+        (other_down + settle * EXCHANGE_CYCLES + 2, "expect", STATUS_HOLDOVER, 0),
+        (other_down + settle * EXCHANGE_CYCLES + 3, "irq", exit_mask, IRQ_LINK_DOWN),
+
+        # Holdover
+        (preferred_down - EXCHANGE_CYCLES, "watch",
+         (end - preferred_down) // EXCHANGE_CYCLES + 1, 0, 0),
+        (preferred_down, "link_down", preferred),
+        (preferred_down + settle * EXCHANGE_CYCLES, "expect", STATUS_LINK_UP + preferred, 0),
+        (preferred_down + settle * EXCHANGE_CYCLES + 1, "expect", STATUS_HOLDOVER, 1),
+        (preferred_down + settle * EXCHANGE_CYCLES + 2, "irq", exit_mask,
+         IRQ_HOLDOVER | IRQ_LINK_DOWN),
+
+        # Exit on the other link
+        (back - 1, "reference", view_ps),
+        (back, "link_up", other),
+        (back + 1, "watch_locked", RELOCK_PERIODS - 1, LOCK_THRESHOLD_PS + LOCK_LAG_PS),
+        (exit_check, "expect", STATUS_HOLDOVER, 0),
+        (exit_check + 1, "expect", STATUS_ACTIVE_LINK, other),
+        (exit_check + 2, "expect", STATUS_REGISTER_LINK, other),
+        (exit_check + 3, "irq", exit_mask, IRQ_FAILOVER),
+        (watch_start, "watch", RELOCK_PERIODS - EXIT_WATCH_PERIODS - 1, EXIT_MAX_PS, 0),
+        (end, "expect", STATUS_LOCKED, 1),
+        (end + 1, "expect", STATUS_ACTIVE_LINK, other),
+    ]
+    if any(b[0] <= a[0] for a, b in zip(case.events, case.events[1:])):
+        raise ValueError(f"{name}: events out of order")
+
+    def fix(folder):
+        set_register(folder, REG_CTRL,
+                     CTRL_SERVO_ENABLE | (CTRL_PREFERRED_LINK if preferred else 0))
+        add_register(folder, REG_SERVO_COUNTS, HOLDOVER_SERVO_COUNTS)
+
+    case.fix = fix
+    return case
+
+
+# =============================================================================
 # One-cycle resets in traffic
 # =============================================================================
 
@@ -266,6 +399,10 @@ HAND_CASES = {
     "anchor_free_servo": lambda: anchor_free("anchor_free_servo", servo=True),
     "preferred_start": preferred_start,
     "preferred_return": preferred_return,
+    "holdover_other": lambda: holdover_other("holdover_other", preferred=0),
+    "holdover_other_1": lambda: holdover_other("holdover_other_1", preferred=1),
+    "holdover_other_view": lambda: holdover_other("holdover_other_view", preferred=0,
+                                                  asymmetry_ns=VIEW_ASYMMETRY_NS),
 }
 
 MODEL_CASES = {
