@@ -98,6 +98,7 @@ def register_image(path):
 def decode_profile(profile, offset, data):
     if offset == regs.PROF_MODE:
         profile.k = data & 7
+        profile.modulation = {v: k for k, v in regs.MODULATIONS.items()}[(data >> 4) & 3]
         profile.detector = {v: k for k, v in regs.DETECTORS.items()}.get((data >> 8) & 7, "zcd")
         profile.coef_set = (data >> 12) & 3
     elif offset == regs.PROF_PREAMBLE:

@@ -19,6 +19,17 @@ def qpsk(codes):
     return QPSK_POINTS[np.asarray(codes, dtype=int) & 3]
 
 
+def points(codes, pre_length, modulation="qpsk"):
+    """Unit points of a burst: QPSK over the preamble, then the data modulation.
+
+    BPSK data sends the I sign of its code alone, on the I axis.
+    """
+    out = qpsk(codes)
+    if modulation == "bpsk":
+        out[pre_length:] = 1.0 - 2.0 * (np.asarray(codes[pre_length:], dtype=int) & 1)
+    return out
+
+
 def qpsk_codes(symbols):
     symbols = np.asarray(symbols)
     return (np.imag(symbols) < 0).astype(int) * 2 + (np.real(symbols) < 0).astype(int)

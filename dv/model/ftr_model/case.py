@@ -416,7 +416,7 @@ class Case:
                 arrival.codes = codes
                 tau = slot.x + arrival.offset / period
                 shaped = burst.burst_waveform(
-                    burst.qpsk(codes)[None, :],
+                    burst.points(codes, len(pre), profile.modulation)[None, :],
                     tau,
                     n_samples,
                     self.slot_rolloff(slot),
@@ -547,7 +547,9 @@ class Case:
 
         lines = [header, "# channel tag n i q tol"]
         for g, codes in self.expected_symbols():
-            for n, point in enumerate(burst.qpsk(codes) * np.sqrt(2) * UNIT_POINT):
+            profile = self.regs.profiles[g.profile]
+            sent = burst.points(codes, profile.pre_length, profile.modulation)
+            for n, point in enumerate(sent * np.sqrt(2) * UNIT_POINT):
                 i, q = round(point.real), round(point.imag)
                 lines.append(f"{g.channel} {g.tag} {n} {i} {q} {SYMBOL_TOLERANCE}")
         (folder / "symbols.txt").write_text("\n".join(lines) + "\n")

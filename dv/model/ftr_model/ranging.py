@@ -416,6 +416,10 @@ def held_line(sums):
     return (47 * second - 23 * first) / 288, (second - first) / 144
 
 
+# Data modulations the loop tracks after the preamble
+DATA_MODULATIONS = ("qpsk", "bpsk")
+
+
 @dataclass
 class DemodResult:
     estimate: np.ndarray  # ranging estimate of symbol 0 position (samples)
@@ -441,6 +445,7 @@ def demodulate(
     phase_gains=None,
     second_step=True,
     preamble=None,
+    modulation="qpsk",
 ):
     """Symbol loop with the design's one-symbol loop delay and the DA ML ranging estimate.
 
@@ -462,7 +467,12 @@ def demodulate(
     grant's first N symbols of it.  The errors of all N symbols are then
     divided by their own slope, the sum of sent_weights, with no pattern
     offset, and the load is limited to one sample.
+    BPSK data (modulation "bpsk") is decided and timed on the I axis alone and
+    keeps the carrier frequency it starts from, with no phase tracking.
     """
+    if modulation not in DATA_MODULATIONS:
+        raise ValueError(f"no data tracking for {modulation}")
+    bpsk = modulation == "bpsk"
     y = np.atleast_2d(y)
     bursts = y.shape[0]
     length = len(reference)
@@ -548,6 +558,11 @@ def demodulate(
                 line_sums[:, int(n >= LINE_HALF)] += np.imag(on * np.conj(dec)) / np.sqrt(2)
             if track and 2 * half <= n < held:
                 held_error[:, n] = np.imag(on * np.conj(dec))
+        elif bpsk:
+            dec = np.where(np.real(on) >= 0, 1.0, -1.0) + 0j
+            kp, ki = gains.kp_data, gains.ki_data
+            if phase_gains is not None:
+                theta += drift
         else:
             dec = decide(on)
             kp, ki = gains.kp_data, gains.ki_data
@@ -556,7 +571,8 @@ def demodulate(
                 drift += PHASE_STEP * error * kc_freq
                 theta += drift + PHASE_STEP * error * kc_phase
 
-        error = ted.error(on * np.sqrt(2), mid * np.sqrt(2), der * np.sqrt(2), dec) / slope
+        q_axis = n < length or not bpsk
+        error = ted.error(on * np.sqrt(2), mid * np.sqrt(2), der * np.sqrt(2), dec, q_axis) / slope
         if not first_order:
             integral = np.clip(integral + ki * error, -INTEGRAL_LIMIT, INTEGRAL_LIMIT)
         correction = np.clip(kp * error + integral, -STEP_LIMIT, STEP_LIMIT)

@@ -93,6 +93,7 @@ def receive(case, config=None, fields=False, symbols=None, instants=None):
             phase_gains=(profile.kc_phase, profile.kc_freq),
             second_step=found,
             preamble=preamble,
+            modulation=profile.modulation,
         )
         points = result.symbols[:, : len(used)]
         power = np.mean(np.abs(points * gain[:, None]) ** 2, axis=1) / 2**16

@@ -41,27 +41,32 @@ class Detector:
         self.prev_mid = zero.copy()
         self.count = 0
 
-    def error(self, on, mid, derivative, dec):
+    def error(self, on, mid, derivative, dec, q_axis=True):
+        """Error of this symbol, from the I axis alone where q_axis is False (BPSK data)."""
         kind = self.kind
+        values = (on, mid, derivative, dec, self.prev_dec, self.prev2_dec, self.prev_on, self.prev_mid)
+        if not q_axis:
+            values = tuple(np.real(v) + 0j for v in values)
+        on_, mid_, der_, dec_, prev_dec, prev2_dec, prev_on, prev_mid = values
         if kind == "zcd":
-            e = np.real(np.conj(self.prev_dec - dec) * mid)
+            e = np.real(np.conj(prev_dec - dec_) * mid_)
         elif kind == "mzcd":
             e = 0.0
-            for y, p, c in zip(_axes(mid), _axes(self.prev_dec), _axes(dec)):
+            for y, p, c in zip(_axes(mid_), _axes(prev_dec), _axes(dec_)):
                 weight, mean = mzcd_table(p, c)
                 e = e + weight * (y - mean)
         elif kind == "eld":
-            e = np.real(np.conj(self.prev_dec) * (mid - self.prev_mid))
+            e = np.real(np.conj(prev_dec) * (mid_ - prev_mid))
         elif kind == "meld":
             e = 0.0
             for y, ym, p, c2, c in zip(
-                _axes(mid), _axes(self.prev_mid), _axes(self.prev_dec), _axes(self.prev2_dec), _axes(dec)
+                _axes(mid_), _axes(prev_mid), _axes(prev_dec), _axes(prev2_dec), _axes(dec_)
             ):
                 e = e + np.where(c2 == c, p * (y - ym), 0.0)
         elif kind == "mmd":
-            e = np.real(np.conj(self.prev_dec) * on - np.conj(dec) * self.prev_on)
+            e = np.real(np.conj(prev_dec) * on_ - np.conj(dec_) * prev_on)
         elif kind == "mld":
-            e = np.real(np.conj(dec) * derivative)
+            e = np.real(np.conj(dec_) * der_)
         else:
             raise ValueError(kind)
 

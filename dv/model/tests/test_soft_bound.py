@@ -20,10 +20,12 @@ LARGEST_CFO = 2.5e-3
 KP_DATA = 4
 
 
-def sweep_case(esn0_db, coef_set, detector, pre_length, length, bursts=BURSTS):
+def sweep_case(esn0_db, coef_set, detector, pre_length, length, bursts=BURSTS, modulation="qpsk",
+               kp_data=KP_DATA):
     """Bursts peaking n/16 sample past the grid, random phase and carrier offset."""
     case = Case("sweep", seed=5, esn0_db=esn0_db)
-    case.profile(0, k=1, pre_length=pre_length, coef_set=coef_set, detector=detector, kp_data=KP_DATA)
+    case.profile(0, k=1, pre_length=pre_length, coef_set=coef_set, detector=detector, kp_data=kp_data,
+                 modulation=modulation)
     rng = np.random.default_rng(6)
     for n in range(bursts):
         channel, row = n % 32, n // 32
@@ -34,15 +36,21 @@ def sweep_case(esn0_db, coef_set, detector, pre_length, length, bursts=BURSTS):
     return case.build()
 
 
-def burst_rms(case):
+def soft_errors(case):
+    """Distance of every soft symbol from the point sent, per tag."""
     soft = {}
     receiver.receive(case, symbols=soft)
     out = {}
     for slot in case.slots:
+        profile = case.regs.profiles[slot.grant.profile]
         codes = slot.arrivals[0].codes
-        errors = np.abs(soft[slot.grant.tag][: len(codes)] - burst.qpsk(codes))
-        out[slot.grant.tag] = math.sqrt(np.mean(errors**2))
+        sent = burst.points(codes, profile.pre_length, profile.modulation)
+        out[slot.grant.tag] = np.abs(soft[slot.grant.tag][: len(codes)] - sent)
     return out
+
+
+def burst_rms(case):
+    return {tag: math.sqrt(np.mean(errors**2)) for tag, errors in soft_errors(case).items()}
 
 
 @pytest.mark.parametrize("coef_set", [0, 1, 2])
@@ -60,6 +68,16 @@ def test_burst_rms_within_bound_at_30db(detector, pre_length, length):
     rms = burst_rms(sweep_case(30.0, 0, detector, pre_length, length, bursts=64))
     bound = expect.soft_rms_bound(30.0, length, expect.soft_e0(detector, pre_length, length))
     assert max(rms.values()) < bound
+
+
+# BPSK data sit on the I axis, and the point bound holds them at the reset gains
+@pytest.mark.parametrize("detector", ("zcd", "mzcd", "mmd"))
+def test_bpsk_data_within_the_point_bound_noise_free(detector):
+    case = sweep_case(math.inf, 0, detector, 32, 96, modulation="bpsk", kp_data=5)
+    for slot in case.slots:
+        assert not np.any(burst.points(slot.arrivals[0].codes, 32, "bpsk")[32:].imag)
+    worst = max(errors[32:].max() for errors in soft_errors(case).values())
+    assert worst < expect.SOFT_POINT_BOUND
 
 
 def test_bound_figures():
