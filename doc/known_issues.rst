@@ -34,10 +34,19 @@ of the float receiver at 60 dB as well. ted_soft_60db passes under that rule, wi
 within 11 (in Q2.13) of the float receiver's, and ted_soft_60db_reset runs the same burst at the
 reset gains within 0.1 of the points (largest 0.097, make test).
 
+make soft-sweep fails. It runs 256 bursts of 110 to 120 symbols at 60 dB for each detector with QPSK
+and with BPSK data, and two MELD bursts with BPSK data exceed B(N) with e0 = 0.05 (RMS 0.0654 over 119
+symbols and 0.0582 over 112, bound 0.0513). The float receiver gives the same RMS on the same samples,
+so the excess comes from the MELD loop and not from the RTL. The e0 figures were taken on QPSK data
+alone, and the e0 table applies them to BPSK data unchanged. The same runs also miss the MER bound on
+three or four bursts each. Their preamble MER is 29.4 to 30.0 dB in the float receiver, which at 60
+dB is set by its own held-preamble error, and 1.0 to 1.35 dB lower in the RTL. The soft symbols of
+those preambles lie within 226 (in Q2.13) of the float receiver's.
+
 One test has the status known. model_ranging_reset measures the ranging target on the reset
 preamble, which is missed (section Missed targets). Its own 2,000 bursts give 0.0246 symbol and pass,
 but runs of 2,000 bursts on other seeds lie between 0.0245 and 0.0264, so its pass is a property of
-its draw and not of the block. No other test is known to fail.
+its draw and not of the block. No other test of dv/tests.list is known to fail.
 
 Missed targets
 ==============

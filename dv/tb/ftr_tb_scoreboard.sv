@@ -129,9 +129,21 @@ module ftr_tb_scoreboard
   int                held_misses                   [longint];
   int                flagged_reports = 0;
 
+  // Every received soft symbol, written to +symbol_log for measurements beside the checks
+  int                symbol_log = 0;
+
   initial begin
+    string path;
     for (int c = 0; c < CHANNELS; c++) active[c] = 1'b0;
+    if ($value$plusargs("symbol_log=%s", path)) begin
+      symbol_log = $fopen(path, "w");
+      if (symbol_log == 0) begin
+        $error("scoreboard: cannot write %s", path);
+        errors++;
+      end else $fdisplay(symbol_log, "# channel tag n i q");
+    end
   end
+
 
   // Signed fields are widened by hand. Under Verilator a signed member of a
   // struct passed into a task printed with stray upper bits.
@@ -606,6 +618,9 @@ module ftr_tb_scoreboard
     end
 
     key = symbol_key(channel, active_tag[channel], active_count[channel]);
+    if (symbol_log != 0)
+      $fdisplay(symbol_log, "%0d %0d %0d %0d %0d", channel, active_tag[channel],
+                active_count[channel], signed_16(iq.i), signed_16(iq.q));
     if (symbol_values.exists(key)) begin
       value    = symbol_values[key];
       i_value  = signed_16(iq.i);
@@ -684,6 +699,10 @@ module ftr_tb_scoreboard
   task automatic summary();
     real mean;
     real rms;
+    if (symbol_log != 0) begin
+      $fclose(symbol_log);
+      symbol_log = 0;
+    end
     $display("scoreboard: %0d reports, %0d bursts, %0d symbols", reports_seen, bursts_seen,
              symbols_seen);
     if (offsets_checked > 0) begin

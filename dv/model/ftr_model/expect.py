@@ -31,6 +31,9 @@ SOFT_E0 = 0.03  # noise-free RMS error of a burst, ZCD, MZCD or MMD on the data
 SOFT_E0_WIDE = 0.05  # ELD or MELD on the data, or a grant shorter than its preamble
 SOFT_FALSE_Z = 4.753  # standard normal quantile of 1e-6
 
+# Detectors whose data take the wider e0
+WIDE_DETECTORS = ("eld", "meld")
+
 # Preamble symbols the correlator takes from PRE_OFFSET, and how near PEAK_THR a detection may come
 CORRELATOR_SYMBOLS = 32
 DETECTION_MARGIN = 0.25
@@ -150,7 +153,7 @@ def report(grant, profile, channels, span=None, arrivals=(), k=1):
 
 def soft_e0(detector, pre_length, length):
     """Noise-free RMS soft-symbol error allowed for a grant."""
-    if length < pre_length or detector in ("eld", "meld"):
+    if length < pre_length or detector in WIDE_DETECTORS:
         return SOFT_E0_WIDE
     return SOFT_E0
 
