@@ -921,22 +921,31 @@ at the sample port.
      - within 0.5 dB of the model
    * - mer, model MER from 10 to 30 dB
      - within 1 dB of the model
-   * - soft symbols, Es/N0 of 60 dB or more, data loop at its reset gains
+   * - soft symbols, Es/N0 of 60 dB or more, data loop at its reset gains, data not tracked by ELD
+       or MELD
      - within 0.1 of the unit constellation point
    * - soft symbols against the model's float receiver on the same samples, Es/N0 of 30 dB or more
        and below 60 dB, or of 60 dB or more with a data-loop gain above its reset value
      - within 0.03 of the model's soft value (246 in Q2.13)
    * - RMS distance of the N soft symbols of a burst from their unit constellation points, Es/N0 of
-       30 dB or more and below 60 dB
+       30 dB or more and below 60 dB, or of 30 dB or more for a burst whose data ELD or MELD track
      - at most B(N), below
 
 The data-loop gains are KP_DATA and KI_DATA of PROF_LOOP. A field value n gives 2^-n, so a gain is
-above its reset value when its field is below the reset field. A raised data-loop gain lets the
-detector's self-noise move the loop's timing further off the true instants, by an amount that
-depends on the data. At KP_DATA 4 the MELD loop's timing strays up to 0.11 sample on a 60 dB burst,
-and the float receiver itself puts two of its data symbols 0.101 and 0.110 from their points. The
-0.1 bound therefore holds only at the reset gains, and at a raised gain every soft symbol is held
-against the float receiver on the same samples, as below 60 dB.
+above its reset value when its field is below the reset field. The data of a burst are tracked by ELD
+or MELD when its profile's DETECTOR is ELD or MELD, its MODULATION is BPSK or QPSK and its grant is
+longer than PRE_LENGTH.
+
+A tracking detector's self-noise moves the loop's timing off the true instants by an amount that depends
+on the data, and a raised data-loop gain moves it further. With MELD this takes single data symbols past
+0.1 at the reset gains. On bursts of 110 to 120 symbols at 60 dB, with profile 0 at its reset values
+except for DETECTOR, MODULATION and the detector's DETECTOR_GAIN, MELD puts a data symbol past 0.1 in 5
+of 256 QPSK bursts and in 61 of 256 BPSK bursts (up to 0.145 and 0.204), and the float receiver puts the
+same symbols as far off (0.144 and 0.205, make soft-sweep). ELD comes to 0.098 there and the float
+receiver to 0.0995. The 0.1 bound therefore holds only for data that ZCD, MZCD or MMD track, and only at
+the reset gains. A burst whose data ELD or MELD track is held to B(N) at every Es/N0 from 30 dB up, and
+at a raised gain every soft symbol is also held against the float receiver on the same samples, as below
+60 dB.
 
 Below 60 dB a bound on single noisy symbols can't be met even by an ideal receiver. At 30 dB the noise
 alone puts a soft symbol more than 0.1 from its point with probability exp(-10), once in 22,026
@@ -955,7 +964,8 @@ ideal receiver fails the bound with a probability of about 10^-6. It lies at mos
 the exact quantile for N of 8 or more. e0 bounds the noise-free RMS error of the float receiver over a
 burst, at roll-offs 0.25, 0.5 and 1.0, preambles of 32 to 256 symbols, carrier offsets up to 2.5 x
 10^-3 cycle per symbol and a KP_DATA of 4 or more. It depends on the burst as listed below, and make
-model-test checks it on noise-free bursts at 16 values of mu for every detector and roll-off.
+model-test checks it on noise-free QPSK bursts at 16 values of mu for every detector and roll-off.
+MELD exceeds it on BPSK data, in the float receiver as in the block, as the known issues list gives.
 
 .. list-table:: Noise-free error e0 of the float receiver
    :header-rows: 1

@@ -25,15 +25,6 @@ tests test_data_soft_symbols_at_30db and test_model_case_soft_symbols_within_bou
 and model_backpressure (make model-test). Each of these runs again at 60 dB with the same seed,
 lengths, offsets and profiles.
 
-The 0.1 bound at 60 dB was restated once more, because ted_soft_60db missed it on data symbols 78
-and 81 of its MELD burst (0.102 and 0.111) and the float receiver missed it on the same symbols by
-the same amount. The case runs the data loop at KP_DATA 4, twice the reset proportional gain, and the
-MELD loop's self-noise takes its timing up to 0.109 sample off the true instants. The 0.1 bound now
-holds at the reset data-loop gains, and a burst whose data loop runs above them is held within 0.03
-of the float receiver at 60 dB as well. ted_soft_60db passes under that rule, with every soft symbol
-within 11 (in Q2.13) of the float receiver's, and ted_soft_60db_reset runs the same burst at the
-reset gains within 0.1 of the points (largest 0.097, make test).
-
 make soft-sweep fails. It runs 256 bursts of 110 to 120 symbols at 60 dB for each detector with QPSK
 and with BPSK data, and two MELD bursts with BPSK data exceed B(N) with e0 = 0.05 (RMS 0.0654 over 119
 symbols and 0.0582 over 112, bound 0.0513). The float receiver gives the same RMS on the same samples,

@@ -223,7 +223,7 @@ column says hex, and lines that start with # are comments.
        presented
    * - symbols.txt
      - ``<channel> <tag> <n> <i> <q> <tolerance>``, optional expected soft symbols (n from 0), the
-       tolerance a distance
+       tolerance a distance. A tolerance of -1 leaves the symbol to its burst's RMS bound at any Es/N0
    * - model_symbols.txt
      - ``<channel> <tag> <n> <i> <q> <tolerance> <held>``, optional soft symbols of the reference
        model's float receiver on the same samples, for the symbols that symbols.txt lists. held is 1
@@ -311,11 +311,12 @@ rms_limit_symbol, model_rms_symbol and symbol_ticks (ticks per symbol of its one
      - Cycles that rst_n stays low
    * - esn0_db
      - noise-free
-     - Es/N0 of the case in dB, or inf. Below 60 dB the soft symbols are checked per burst
+     - Es/N0 of the case in dB, or inf. Below 60 dB the soft symbols are checked per burst, and from
+       60 dB on those with the tolerance -1
    * - soft_e0
      - none
-     - e0 of the burst RMS bound, the largest of the case's bursts, written by the model's case
-       builder. A case below 60 dB that lists soft symbols must give it
+     - e0 of the burst RMS bound, the largest of the bursts that the bound holds, written by the
+       case builders. A case that holds a burst to the bound must give it
    * - apb_wait_limit
      - 2000
      - pclk cycles after which the APB requester gives up on PREADY, raised where a read is
@@ -480,8 +481,9 @@ Every report and every symbol taken by a sink is checked at once.
   within its tolerance of the listed point, as a distance in the I/Q plane. Below 60 dB the tolerance
   is not applied. The RMS distance of a burst's listed symbols from their points must instead be at
   most the bound B(N) of doc/interface.rst (Verification bounds), computed from esn0_db, soft_e0 and
-  the number N of listed symbols. The run prints the largest distance from a point and the burst
-  with the largest ratio of RMS to bound.
+  the number N of listed symbols. The case builders list the symbols of a burst whose data ELD or
+  MELD track with the tolerance -1 from 60 dB on, and B(N) then holds those symbols alone. The run
+  prints the largest distance from a point and the burst with the largest ratio of RMS to bound.
 - Model soft symbols. A symbol listed in model_symbols.txt must also lie within its tolerance there
   of the float receiver's soft value. The run prints the largest distance over the held preamble
   symbols and over the later ones.
@@ -509,7 +511,8 @@ given there.
 
 The hand-made cases use the bounds of the specification for a burst at Es/N0 of 20 dB or more. The
 offset tolerance is 0.05 symbol (12.8 x 2^k in 1/256 tick) and the symbol tolerance is 819, which is 0.1
-of the unit point.
+of the unit point. A burst whose data ELD or MELD track lists its symbols with the tolerance -1 and is
+held to B(N) with e0 = 0.05 instead (four_channels, profile_snapshot and store_snapshot).
 
 Test plan
 =========
@@ -1145,9 +1148,10 @@ k = 6 with a burst on the first position of one and on the last position of the 
 -2^23 and 2^23 - 8,192 in 1/256 tick, lie at the ends of the 24-bit field, and both are flagged out of
 window. model_rolloffs_60db and model_backpressure_60db run the cases of model_rolloffs and
 model_backpressure at Es/N0 = 60 dB, with the same seed and otherwise the same stimulus, under the
-per-symbol bound. model_rolloff_bias runs 48 noise-free bursts at k = 4 over the same profiles with the loop
-held, 16 per roll-off at n/16 sample past the grid, and ``make ranging-bias`` prints the RTL's
-noise-free ranging bias from its reports. model_ranging_reset, model_ranging_random and
+per-symbol bound, which B(N) replaces for the bursts whose data ELD or MELD track. model_rolloff_bias
+runs 48 noise-free bursts at k = 4 over the same profiles with the loop held, 16 per roll-off at n/16
+sample past the grid, and ``make ranging-bias`` prints the RTL's noise-free ranging bias from its
+reports. model_ranging_reset, model_ranging_random and
 model_ranging run the model's ranging cases, which ``make model-cases`` writes into build/model/cases
 before ``make test`` (9 MB of samples each, so they are not committed). Each has 2,000 bursts at Es/N0
 = 10 dB, roll-off 0.25 and k = 1 on all 32 channels, with 32-symbol preambles and offsets uniform over
@@ -1462,11 +1466,12 @@ model_ir_empty_double list no soft symbols.
 
 No test exceeds the tolerance.
 
-The detector-loop testbench (dv/unit/ted/ftr_ted_tb.sv) applies the same soft-symbol rules. Its case
-folder may hold case.txt with esn0_db and soft_e0, and below 60 dB it reads the float model's soft
-symbols from model_symbols_<KC_PHASE>_<KC_FREQ>.txt, written by gen_ted_case.py with the carrier gains
-that the test programs, and requires one for every symbol. The burst RMS is taken over all symbols of a
-burst. The 60 dB copies of its cases are in dv/tests/cases/ted/.
+The detector-loop testbench (dv/unit/ted/ftr_ted_tb.sv) applies the same soft-symbol rules, with one
+exception given below. Its case folder may hold case.txt with esn0_db and soft_e0, and below 60 dB it
+reads the float model's soft symbols from model_symbols_<KC_PHASE>_<KC_FREQ>.txt, written by
+gen_ted_case.py with the carrier gains that the test programs, and requires one for every symbol. The
+burst RMS is taken over all symbols of a burst. The 60 dB copies of its cases are in
+dv/tests/cases/ted/.
 
 From 60 dB on, and in a noise-free case, a burst whose job has KP_DATA or KI_DATA below its reset
 field is held against the float model's soft symbols as below 60 dB, and the 0.1 bound applies only
@@ -1475,7 +1480,9 @@ so the 60 dB and noise-free cases of ted_soft_60db, ted_pre256_60db, ted_pre256_
 and ted_start_r25, _r50 and _r100 carry model_symbols files. The noise-free case folders do not
 record the generator's command line, so gen_ted_case.py --from-case computes theirs from the folder's
 own jobs, samples and preamble. ted_soft_60db_reset runs the burst of ted_soft_60db at the reset
-gains (--kp-data 5) under the 0.1 bound.
+gains (--kp-data 5) under the 0.1 bound. Unlike the scoreboard, the detector-loop testbench holds
+ELD and MELD bursts at the reset gains to the 0.1 bound from 60 dB on, not to B(N), and its 60 dB
+cases carry no soft_e0.
 
 The soft-symbol results of the tests that were written for the per-symbol bound at 30 dB, and of their
 60 dB copies, are listed below (make test). The RMS column gives the burst with the largest ratio of

@@ -13,8 +13,9 @@ rule does (a minislot named after a jump is taken in the jumped scale), and
 prints the found flag, offset and preamble MER (dB) of every grant that
 expects a burst, and the soft symbols of symbols.txt that the receiver puts
 beyond their bound: per symbol at Es/N0 of 60 dB or more, and as the RMS of
-each burst below.  Exits 1 when a found flag differs or an offset misses its
-tolerance.
+each burst below 60 dB and of each burst whose symbols carry the tolerance -1
+(data tracked by ELD or MELD) from 60 dB on.  Exits 1 when a found flag
+differs or an offset misses its tolerance.
 """
 
 import math
@@ -353,24 +354,30 @@ def soft_distances(folder, soft):
 def soft_symbol_misses(folder, soft):
     """Symbols of symbols.txt that the float receiver's soft values miss by more than their tolerance.
 
-    Returns the misses as (tag, n, distance) and the number of symbols compared.
+    A symbol whose tolerance is negative is left to its burst's RMS bound. Returns
+    the misses as (tag, n, distance) and the number of symbols compared.
     """
     bursts = soft_distances(folder, soft)
-    misses = [(tag, n, d) for tag, items in bursts.items() for n, d, limit in items if d > limit]
-    return misses, sum(len(items) for items in bursts.values())
+    held = [(tag, n, d, limit) for tag, items in bursts.items() for n, d, limit in items if limit >= 0]
+    return [(tag, n, d) for tag, n, d, limit in held if d > limit], len(held)
 
 
 def soft_burst_misses(folder, soft):
     """Bursts whose RMS soft-symbol error exceeds the bound of their case's Es/N0, N and e0.
 
-    Returns the misses and every burst as (tag, N, RMS, bound).
+    Below 60 dB every listed symbol counts, from 60 dB on only those with a
+    negative tolerance. Returns the misses and every burst held as (tag, N,
+    RMS, bound).
     """
     distances = soft_distances(folder, soft)
+    if point_bound_applies(folder):
+        distances = {tag: [item for item in items if item[2] < 0] for tag, items in distances.items()}
+        distances = {tag: items for tag, items in distances.items() if items}
     if not distances:
         return [], []
     settings = keys(Path(folder) / "case.txt")
     if "soft_e0" not in settings:
-        raise ValueError(f"{folder}: soft symbols below 60 dB but no soft_e0 in case.txt")
+        raise ValueError(f"{folder}: bursts held to the RMS bound but no soft_e0 in case.txt")
     esn0_db, e0 = float(settings["esn0_db"]), float(settings["soft_e0"])
     bursts = []
     for tag, items in distances.items():
@@ -465,7 +472,11 @@ def check(folder):
         soft_misses, compared = soft_symbol_misses(folder, soft)
         for tag, n, distance in soft_misses:
             print(f"    {tag:6d} symbol {n:3d} soft distance {distance:.3f} over the bound")
-        soft_count = f"soft symbols {len(soft_misses)} of {compared} over the bound"
+        burst_misses, bursts = soft_burst_misses(folder, soft)
+        for tag, count, rms, bound in burst_misses:
+            print(f"    {tag:6d} soft RMS {rms:.4f} over {count} symbols, bound {bound:.4f}")
+        soft_count = (f"soft symbols {len(soft_misses)} of {compared} over the bound, soft bursts "
+                      f"{len(burst_misses)} of {len(bursts)} over the RMS bound")
     else:
         soft_misses, bursts = soft_burst_misses(folder, soft)
         for tag, count, rms, bound in soft_misses:

@@ -80,7 +80,9 @@ module ftr_tb_scoreboard
 
   // Soft-symbol bounds. Below 60 dB each burst's RMS distance from the points is
   // held against soft_e0 + sqrt(q(N) / Es/N0), from 60 dB on each symbol against
-  // its tolerance. A case without esn0_db is noise-free.
+  // its tolerance. A negative tolerance, which the case writers give the bursts
+  // whose data ELD or MELD track, leaves a symbol to the RMS bound at any Es/N0.
+  // A case without esn0_db is noise-free.
   localparam real POINT_ESN0_DB = 60.0;
   localparam real NOISE_FREE_DB = 1.0e9;
   localparam real FALSE_FAIL_Z = 4.753;
@@ -144,7 +146,6 @@ module ftr_tb_scoreboard
     end
   end
 
-
   // Signed fields are widened by hand. Under Verilator a signed member of a
   // struct passed into a task printed with stray upper bits.
   function automatic int signed_24(input logic [23:0] value);
@@ -159,8 +160,8 @@ module ftr_tb_scoreboard
     return (longint'(channel) << 48) | (longint'(tag) << 32) | longint'(index);
   endfunction
 
-  function automatic bit burst_rms_checked();
-    return esn0_db < POINT_ESN0_DB;
+  function automatic bit burst_rms_checked(input int tolerance);
+    return esn0_db < POINT_ESN0_DB || tolerance < 0;
   endfunction
 
   // Noise quantile in the Wilson-Hilferty form of chi-square, 2N degrees, 1e-6
@@ -173,7 +174,7 @@ module ftr_tb_scoreboard
   task automatic check_burst_rms(input int channel, input int tag);
     real rms;
     real bound;
-    if (!burst_rms_checked() || burst_listed[channel] == 0) return;
+    if (burst_listed[channel] == 0) return;
     if (soft_e0 < 0.0) begin
       $error("scoreboard: case at %0.1f dB lists soft symbols but no soft_e0", esn0_db);
       errors++;
@@ -627,7 +628,7 @@ module ftr_tb_scoreboard
       q_value  = signed_16(iq.q);
       distance = $sqrt(real'((i_value - value.i) ** 2) + real'((q_value - value.q) ** 2));
       if (distance > point_largest) point_largest = distance;
-      if (burst_rms_checked()) begin
+      if (burst_rms_checked(value.tolerance)) begin
         burst_square[channel] += (distance / UNIT_ONE) ** 2;
         burst_listed[channel]++;
       end else if (distance > real'(value.tolerance) && active_excuse[channel] != '0) begin

@@ -519,6 +519,14 @@ def profile_words(case, burst):
     }
 
 
+def rms_held(burst):
+    """True where ELD or MELD track the burst's data, which the burst RMS bound alone then holds."""
+    detector = {code: name for name, code in model_regs.DETECTORS.items()}[
+        burst.fields.get("detector", burst.detector)]
+    modulation = "bpsk" if burst.fields.get("bpsk") else "qpsk"
+    return model_expect.rms_held(detector, modulation, PREAMBLE_SYMBOLS, burst.length)
+
+
 def store_word(codes):
     """Preamble store word of 16 QPSK codes, symbol j in bits 2j + 1 and 2j."""
     return sum(int(code) << (2 * j) for j, code in enumerate(codes))
@@ -570,6 +578,8 @@ def write_case(case, root):
         out.write(f"ts_start {case.ts_start}\n")
         for key, value in case.keys.items():
             out.write(f"{key} {value}\n")
+        if case.symbol_values and any(rms_held(b) for channel in case.channels for b in channel.bursts):
+            out.write(f"soft_e0 {model_expect.SOFT_E0_WIDE}\n")
 
     with open(os.path.join(folder, "regs.txt"), "w") as out:
         out.write(header)
@@ -679,12 +689,13 @@ def write_case(case, root):
                 outcomes, bounded = [model_reach.NORMAL] * burst.length, True
                 if burst.reach:
                     outcomes, bounded = burst.reach[0], burst.reach[3] == model_reach.NORMAL
+                tolerance = model_expect.RMS_ONLY_TOLERANCE if rms_held(burst) else SYMBOL_TOLERANCE
                 for n, (symbol, outcome) in enumerate(zip(burst.symbols, outcomes)):
                     if outcome == model_reach.ZERO:
                         out.write(f"{channel.number} {burst.tag} {n} 0 0 0\n")
                     elif outcome == model_reach.NORMAL and bounded:
                         out.write(f"{channel.number} {burst.tag} {n} {round(symbol.real * 8192)} "
-                                  f"{round(symbol.imag * 8192)} {SYMBOL_TOLERANCE}\n")
+                                  f"{round(symbol.imag * 8192)} {tolerance}\n")
 
 
 # =============================================================================

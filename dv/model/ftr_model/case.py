@@ -549,9 +549,11 @@ class Case:
         for g, codes in self.expected_symbols():
             profile = self.regs.profiles[g.profile]
             sent = burst.points(codes, profile.pre_length, profile.modulation)
+            alone = self.esn0_db >= expect.SOFT_POINT_ESN0_DB and self.rms_held(g)
+            tolerance = expect.RMS_ONLY_TOLERANCE if alone else SYMBOL_TOLERANCE
             for n, point in enumerate(sent * np.sqrt(2) * UNIT_POINT):
                 i, q = round(point.real), round(point.imag)
-                lines.append(f"{g.channel} {g.tag} {n} {i} {q} {SYMBOL_TOLERANCE}")
+                lines.append(f"{g.channel} {g.tag} {n} {i} {q} {tolerance}")
         (folder / "symbols.txt").write_text("\n".join(lines) + "\n")
         self.write_fields(folder, header)
 
@@ -579,15 +581,22 @@ class Case:
         (Path(folder) / "fields.txt").write_text("\n".join(lines) + "\n")
 
     def soft_e0(self):
-        """Noise-free error for the burst RMS bound, the largest of the listed grants, None at 60 dB or more."""
-        if self.esn0_db >= expect.SOFT_POINT_ESN0_DB:
-            return None
+        """Noise-free error for the burst RMS bound, the largest of the grants it holds, or None.
+
+        From 60 dB on the bound holds only grants whose data ELD or MELD track.
+        """
         grants = [g for g, _ in self.expected_symbols()]
+        if self.esn0_db >= expect.SOFT_POINT_ESN0_DB:
+            grants = [g for g in grants if self.rms_held(g)]
         if not grants:
             return None
         profiles = self.regs.profiles
         return max(expect.soft_e0(profiles[g.profile].detector, profiles[g.profile].pre_length, g.length)
                    for g in grants)
+
+    def rms_held(self, grant):
+        profile = self.regs.profiles[grant.profile]
+        return expect.rms_held(profile.detector, profile.modulation, profile.pre_length, grant.length)
 
     def expected_symbols(self):
         """Sent symbols of each found burst with one arrival, at high Es/N0 only."""

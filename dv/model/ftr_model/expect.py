@@ -31,8 +31,11 @@ SOFT_E0 = 0.03  # noise-free RMS error of a burst, ZCD, MZCD or MMD on the data
 SOFT_E0_WIDE = 0.05  # ELD or MELD on the data, or a grant shorter than its preamble
 SOFT_FALSE_Z = 4.753  # standard normal quantile of 1e-6
 
-# Detectors whose data take the wider e0
+# Data tracked by these detectors are held to the burst RMS bound from 30 dB up, with no upper limit.
+# A symbols.txt tolerance of RMS_ONLY_TOLERANCE leaves a symbol to that bound alone.
 WIDE_DETECTORS = ("eld", "meld")
+TRACKED_MODULATIONS = ("bpsk", "qpsk")
+RMS_ONLY_TOLERANCE = -1
 
 # Preamble symbols the correlator takes from PRE_OFFSET, and how near PEAK_THR a detection may come
 CORRELATOR_SYMBOLS = 32
@@ -156,6 +159,11 @@ def soft_e0(detector, pre_length, length):
     if length < pre_length or detector in WIDE_DETECTORS:
         return SOFT_E0_WIDE
     return SOFT_E0
+
+
+def rms_held(detector, modulation, pre_length, length):
+    """True where a grant's data are tracked by ELD or MELD, so only B(N) holds it at 60 dB or more."""
+    return detector in WIDE_DETECTORS and modulation in TRACKED_MODULATIONS and length > pre_length
 
 
 def soft_rms_bound(esn0_db, count, e0):

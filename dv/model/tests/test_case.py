@@ -330,18 +330,20 @@ def test_model_case_soft_symbols_within_bound(folder):
     if check_case.point_bound_applies(CASES_DIR / folder):
         misses, compared = check_case.soft_symbol_misses(CASES_DIR / folder, soft)
         assert not misses, f"{len(misses)} of {compared}"
-    else:
-        misses, bursts = check_case.soft_burst_misses(CASES_DIR / folder, soft)
-        assert not misses, f"{len(misses)} of {len(bursts)} bursts"
+    misses, bursts = check_case.soft_burst_misses(CASES_DIR / folder, soft)
+    assert not misses, f"{len(misses)} of {len(bursts)} bursts"
 
 
 def test_sixty_db_cases_repeat_their_stimulus():
-    # Only the noise level differs from the 30 dB case
+    # Only the noise level differs from the 30 dB case, and the symbol tolerances that follow from it
+    def lines(path):
+        text = [line for line in path.read_text().splitlines() if not line.startswith("#")]
+        return [" ".join(line.split()[:5]) for line in text] if path.name == "symbols.txt" else text
+
     for folder in CASES_DIR.glob("*_60db"):
         base = CASES_DIR / folder.name[: -len("_60db")]
         for name in ("grants.txt", "expect.txt", "symbols.txt", "regs.txt"):
-            text = [line for line in (folder / name).read_text().splitlines() if not line.startswith("#")]
-            assert text == [line for line in (base / name).read_text().splitlines() if not line.startswith("#")]
+            assert lines(folder / name) == lines(base / name)
         assert check_case.keys(folder / "case.txt")["esn0_db"] == "60.0"
         assert check_case.keys(base / "case.txt")["seed"] == check_case.keys(folder / "case.txt")["seed"]
 
