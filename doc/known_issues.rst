@@ -27,7 +27,7 @@ lengths, offsets and profiles.
 
 make soft-sweep fails. It runs 256 bursts of 110 to 120 symbols at 60 dB for each detector with QPSK
 and with BPSK data, and two MELD bursts with BPSK data exceed B(N) with e0 = 0.05 (RMS 0.0654 over 119
-symbols and 0.0582 over 112, bound 0.0513). The float receiver gives the same RMS on the same samples,
+symbols and 0.0582 over 112, bound 0.0512). The float receiver gives the same RMS on the same samples,
 so the excess comes from the MELD loop and not from the RTL. The e0 figures were taken on QPSK data
 alone, and the e0 table applies them to BPSK data unchanged. The same runs also miss the MER bound on
 three or four bursts each. Their preamble MER is 29.4 to 30.0 dB in the float receiver, which at 60
