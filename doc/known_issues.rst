@@ -25,19 +25,19 @@ tests test_data_soft_symbols_at_30db and test_model_case_soft_symbols_within_bou
 and model_backpressure (make model-test). Each of these runs again at 60 dB with the same seed,
 lengths, offsets and profiles.
 
-The 0.1 bound at 60 dB was restated once more, because ted_soft_60db missed it on data symbols 78
-and 81 of its MELD burst (0.102 and 0.111) and the float receiver missed it on the same symbols by
-the same amount. The case runs the data loop at KP_DATA 4, twice the reset proportional gain, and the
-MELD loop's self-noise takes its timing up to 0.109 sample off the true instants. The 0.1 bound now
-holds at the reset data-loop gains, and a burst whose data loop runs above them is held within 0.03
-of the float receiver at 60 dB as well. ted_soft_60db passes under that rule, with every soft symbol
-within 11 (in Q2.13) of the float receiver's, and ted_soft_60db_reset runs the same burst at the
-reset gains within 0.1 of the points (largest 0.097, make test).
+make soft-sweep fails. It runs 256 bursts of 110 to 120 symbols at 60 dB for each detector with QPSK
+and with BPSK data, and two MELD bursts with BPSK data exceed B(N) with e0 = 0.05 (RMS 0.0654 over 119
+symbols and 0.0582 over 112, bound 0.0512). The float receiver gives the same RMS on the same samples,
+so the excess comes from the MELD loop and not from the RTL. The e0 figures were taken on QPSK data
+alone, and the e0 table applies them to BPSK data unchanged. The same runs also miss the MER bound on
+three or four bursts each. Their preamble MER is 29.4 to 30.0 dB in the float receiver, which at 60
+dB is set by its own held-preamble error, and 1.0 to 1.35 dB lower in the RTL. The soft symbols of
+those preambles lie within 226 (in Q2.13) of the float receiver's.
 
 One test has the status known. model_ranging_reset measures the ranging target on the reset
 preamble, which is missed (section Missed targets). Its own 2,000 bursts give 0.0246 symbol and pass,
 but runs of 2,000 bursts on other seeds lie between 0.0245 and 0.0264, so its pass is a property of
-its draw and not of the block. No other test is known to fail.
+its draw and not of the block. No other test of dv/tests.list is known to fail.
 
 Missed targets
 ==============

@@ -80,7 +80,9 @@ module ftr_tb_scoreboard
 
   // Soft-symbol bounds. Below 60 dB each burst's RMS distance from the points is
   // held against soft_e0 + sqrt(q(N) / Es/N0), from 60 dB on each symbol against
-  // its tolerance. A case without esn0_db is noise-free.
+  // its tolerance. A negative tolerance, which the case writers give the bursts
+  // whose data ELD or MELD track, leaves a symbol to the RMS bound at any Es/N0.
+  // A case without esn0_db is noise-free.
   localparam real POINT_ESN0_DB = 60.0;
   localparam real NOISE_FREE_DB = 1.0e9;
   localparam real FALSE_FAIL_Z = 4.753;
@@ -129,8 +131,19 @@ module ftr_tb_scoreboard
   int                held_misses                   [longint];
   int                flagged_reports = 0;
 
+  // Every received soft symbol, written to +symbol_log for measurements beside the checks
+  int                symbol_log = 0;
+
   initial begin
+    string path;
     for (int c = 0; c < CHANNELS; c++) active[c] = 1'b0;
+    if ($value$plusargs("symbol_log=%s", path)) begin
+      symbol_log = $fopen(path, "w");
+      if (symbol_log == 0) begin
+        $error("scoreboard: cannot write %s", path);
+        errors++;
+      end else $fdisplay(symbol_log, "# channel tag n i q");
+    end
   end
 
   // Signed fields are widened by hand. Under Verilator a signed member of a
@@ -147,8 +160,8 @@ module ftr_tb_scoreboard
     return (longint'(channel) << 48) | (longint'(tag) << 32) | longint'(index);
   endfunction
 
-  function automatic bit burst_rms_checked();
-    return esn0_db < POINT_ESN0_DB;
+  function automatic bit burst_rms_checked(input int tolerance);
+    return esn0_db < POINT_ESN0_DB || tolerance < 0;
   endfunction
 
   // Noise quantile in the Wilson-Hilferty form of chi-square, 2N degrees, 1e-6
@@ -161,7 +174,7 @@ module ftr_tb_scoreboard
   task automatic check_burst_rms(input int channel, input int tag);
     real rms;
     real bound;
-    if (!burst_rms_checked() || burst_listed[channel] == 0) return;
+    if (burst_listed[channel] == 0) return;
     if (soft_e0 < 0.0) begin
       $error("scoreboard: case at %0.1f dB lists soft symbols but no soft_e0", esn0_db);
       errors++;
@@ -606,13 +619,16 @@ module ftr_tb_scoreboard
     end
 
     key = symbol_key(channel, active_tag[channel], active_count[channel]);
+    if (symbol_log != 0)
+      $fdisplay(symbol_log, "%0d %0d %0d %0d %0d", channel, active_tag[channel],
+                active_count[channel], signed_16(iq.i), signed_16(iq.q));
     if (symbol_values.exists(key)) begin
       value    = symbol_values[key];
       i_value  = signed_16(iq.i);
       q_value  = signed_16(iq.q);
       distance = $sqrt(real'((i_value - value.i) ** 2) + real'((q_value - value.q) ** 2));
       if (distance > point_largest) point_largest = distance;
-      if (burst_rms_checked()) begin
+      if (burst_rms_checked(value.tolerance)) begin
         burst_square[channel] += (distance / UNIT_ONE) ** 2;
         burst_listed[channel]++;
       end else if (distance > real'(value.tolerance) && active_excuse[channel] != '0) begin
@@ -684,6 +700,10 @@ module ftr_tb_scoreboard
   task automatic summary();
     real mean;
     real rms;
+    if (symbol_log != 0) begin
+      $fclose(symbol_log);
+      symbol_log = 0;
+    end
     $display("scoreboard: %0d reports, %0d bursts, %0d symbols", reports_seen, bursts_seen,
              symbols_seen);
     if (offsets_checked > 0) begin
