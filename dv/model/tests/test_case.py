@@ -359,7 +359,8 @@ def test_committed_case_agrees_with_float_receiver(folder):
 
 def test_cases_left_out_of_the_float_receiver():
     left_out = sorted(p.name for p in CASES_DIR.iterdir() if (p / "case.txt").exists() and has_timed_writes(p.name))
-    assert left_out == ["profile_snapshot", "store_snapshot"]
+    assert left_out == ["holdover_other", "holdover_other_1", "holdover_other_view", "profile_snapshot",
+                        "store_snapshot"]
 
 
 @pytest.mark.parametrize("folder", sorted(p.name for p in CASES_DIR.glob("model_*")))
