@@ -408,17 +408,19 @@ package ftr_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic                        enable;
     logic [MINISLOT_SHIFT_W-1:0] minislot_shift;
-    logic [23:0]                 latency;
     logic signed [15:0]          calibration;
   } chan_cfg_t;
 
   typedef struct packed {
-    logic signed [31:0] asymmetry;
-    logic [7:0]         down_frames;
-    logic               enable;
+    logic [7:0] down_frames;
+    logic       enable;
   } link_cfg_t;
+
+  typedef struct packed {
+    logic signed [31:0] asymmetry;
+    logic [31:0]        delay_margin;
+  } delay_cfg_t;
 
   typedef struct packed {
     logic                    servo_enable;
@@ -432,14 +434,6 @@ package ftr_pkg;
     logic [GAIN_SHIFT_W-1:0] ki_track;
     logic [7:0]              freq_exchanges;
     logic [7:0]              lock_exchanges;
-    logic [31:0]             delay_margin;
   } servo_cfg_t;
-
-  typedef struct packed {
-    logic [SYNC_SHIFT_W-1:0] sync_shift;
-    logic [15:0]             horizon;
-    logic [15:0]             deadline_margin;
-    logic [2:0]              pdet_shift;
-  } burst_cfg_t;
 
 endpackage

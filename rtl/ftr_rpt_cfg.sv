@@ -529,24 +529,24 @@ module ftr_rpt_cfg
   assign cfg.servo.ki_track = servo_word[3][15:12];
   assign cfg.servo.freq_exchanges = servo_word[4][7:0];
   assign cfg.servo.lock_exchanges = servo_word[4][15:8];
-  assign cfg.servo.delay_margin = servo_word[5];
+  assign cfg.delay_margin = servo_word[5];
 
-  assign cfg.burst.sync_shift = burst_word[0][4:0];
-  assign cfg.burst.pdet_shift = burst_word[0][10:8];
-  assign cfg.burst.horizon = burst_word[1][15:0];
-  assign cfg.burst.deadline_margin = burst_word[2][15:0];
+  assign cfg.sync_shift = burst_word[0][4:0];
+  assign cfg.pdet_shift = burst_word[0][10:8];
+  assign cfg.horizon = burst_word[1][15:0];
+  assign cfg.deadline_margin = burst_word[2][15:0];
 
   for (genvar l = 0; l < LINKS; l++) begin : g_link_cfg
     assign cfg.link[l].enable      = link_word[l][0][0];
     assign cfg.link[l].down_frames = link_word[l][0][15:8];
-    assign cfg.link[l].asymmetry   = link_word[l][1];
+    assign cfg.asymmetry[l]        = link_word[l][1];
   end
 
+  // ENABLE of a channel is kept for read-back only and has no output.
   for (genvar c = 0; c < CHANNELS; c++) begin : g_chan_cfg
-    assign cfg.chan[c].enable         = chan_word[c][0][0];
     assign cfg.chan[c].minislot_shift = chan_word[c][0][6:4];
-    assign cfg.chan[c].latency        = chan_word[c][1][23:0];
     assign cfg.chan[c].calibration    = chan_word[c][2][15:0];
+    assign cfg.latency[c]             = chan_word[c][1][23:0];
   end
 
   for (genvar p = 0; p < PROFILES; p++) begin : g_prof_cfg
