@@ -11,7 +11,6 @@ module ftr_carrier
 ) (
     input logic                 clk,
     input logic                 rst_n,
-          ftr_cfg_if.unit       cfg,
           ftr_farrow_if.carrier farrow,
           ftr_derot_if.carrier  derot
 );

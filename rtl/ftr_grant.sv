@@ -9,21 +9,21 @@ module ftr_grant
 #(
     parameter int CHANNELS = 32
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   s_tvalid,
-    output logic                                   s_tready,
-    input  logic               [GRANT_TDATA_W-1:0] s_tdata,
-           ftr_cfg_if.unit                         cfg,
-           ftr_ts_if.sink                          ts,
-           ftr_anchor_if.grant                     anchor,
-           ftr_conv_if.client                      conv,
-           ftr_rate_if.grant                       rate,
-           ftr_level_if.reader                     level,
-           ftr_win_if.grant                        win,
-           ftr_job_if.grant                        job0,
-           ftr_job_if.grant                        job1,
-           ftr_done_if.grant                       done
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     s_tvalid,
+    output logic                                     s_tready,
+    input  logic                 [GRANT_TDATA_W-1:0] s_tdata,
+           ftr_cfg_if.grant_unit                     cfg,
+           ftr_ts_if.sink                            ts,
+           ftr_anchor_if.grant                       anchor,
+           ftr_conv_if.client                        conv,
+           ftr_rate_if.grant                         rate,
+           ftr_level_if.reader                       level,
+           ftr_win_if.grant                          win,
+           ftr_job_if.grant                          job0,
+           ftr_job_if.grant                          job1,
+           ftr_done_if.grant                         done
 );
 
   localparam int CH_W = $clog2(CHANNELS);
@@ -419,7 +419,7 @@ module ftr_grant
       .now            (now_tick),
       .jump           (jump_now),
       .jump_amount    (jump_amount),
-      .horizon        (cfg.burst.horizon),
+      .horizon        (cfg.horizon),
       .advance_valid  (rate_advance),
       .advance_channel(rate_advance_channel),
       .advance_early  (rate_advance_early),
@@ -543,8 +543,8 @@ module ftr_grant
       .last_stop      (last_stop),
       .boundary_index (boundary_index_q),
       .boundary_recent(boundary_recent_q),
-      .horizon        (cfg.burst.horizon),
-      .deadline_margin(cfg.burst.deadline_margin),
+      .horizon        (cfg.horizon),
+      .deadline_margin(cfg.deadline_margin),
       .now            (now_tick),
       .out_valid      (decided),
       .out_channel    (decided_channel),

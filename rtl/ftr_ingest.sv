@@ -14,7 +14,6 @@ module ftr_ingest
     output logic                                 s_tready,
     input  logic                [2*SAMPLE_W-1:0] s_tdata,
     input  logic                [   CHANNEL_W:0] s_tuser,
-           ftr_cfg_if.unit                       cfg,
            ftr_beat_if.tx                        raw,
            ftr_beat_if.rx                        filtered,
            ftr_anchor_if.ingest                  anchor,

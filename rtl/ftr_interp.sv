@@ -9,16 +9,16 @@ module ftr_interp
     parameter int LANE     = 0,
     parameter int CHANNELS = 32
 ) (
-    input logic                clk,
-    input logic                rst_n,
-          ftr_cfg_if.unit      cfg,
-          ftr_ts_if.sink       ts,
-          ftr_level_if.reader  level,
-          ftr_job_if.lane      job,
-          ftr_ring_if.reader   ring,
-          ftr_farrow_if.interp farrow,
-          ftr_loop_if.interp   loop,
-          ftr_rate_if.interp   rate
+    input logic                  clk,
+    input logic                  rst_n,
+          ftr_cfg_if.interp_unit cfg,
+          ftr_ts_if.sink         ts,
+          ftr_level_if.reader    level,
+          ftr_job_if.lane        job,
+          ftr_ring_if.reader     ring,
+          ftr_farrow_if.interp   farrow,
+          ftr_loop_if.interp     loop,
+          ftr_rate_if.interp     rate
 );
 
   // ===========================================================================

@@ -8,12 +8,12 @@ module ftr_mf
 #(
     parameter int CHANNELS = 32
 ) (
-    input logic           clk,
-    input logic           rst_n,
-          ftr_cfg_if.unit cfg,
-          ftr_rate_if.mf  rate,
-          ftr_beat_if.rx  raw,
-          ftr_beat_if.tx  filtered
+    input logic              clk,
+    input logic              rst_n,
+          ftr_cfg_if.mf_unit cfg,
+          ftr_rate_if.mf     rate,
+          ftr_beat_if.rx     raw,
+          ftr_beat_if.tx     filtered
 );
 
   // ===========================================================================

@@ -8,11 +8,11 @@ module ftr_pdet
 #(
     parameter int CHANNELS = 32
 ) (
-    input logic           clk,
-    input logic           rst_n,
-          ftr_cfg_if.unit cfg,
-          ftr_beat_if.rx  filtered,
-          ftr_win_if.pdet win
+    input logic                clk,
+    input logic                rst_n,
+          ftr_cfg_if.pdet_unit cfg,
+          ftr_beat_if.rx       filtered,
+          ftr_win_if.pdet      win
 );
 
   localparam int CH_W = $clog2(CHANNELS);
@@ -97,8 +97,7 @@ module ftr_pdet
     s1_channel <= beat_channel;
     s1_index <= filtered.beat.index;
     s1_sample <= {
-      narrow(filtered.beat.iq.q, cfg.burst.pdet_shift),
-      narrow(filtered.beat.iq.i, cfg.burst.pdet_shift)
+      narrow(filtered.beat.iq.q, cfg.pdet_shift), narrow(filtered.beat.iq.i, cfg.pdet_shift)
     };
   end
 

@@ -10,7 +10,7 @@ module ftr_servo
 ) (
     input logic                     clk,
     input logic                     rst_n,
-          ftr_cfg_if.unit           cfg,
+          ftr_cfg_if.servo_unit     cfg,
           ftr_ts_if.sink            ts,
           ftr_xchg_if.servo         xchg0,
           ftr_xchg_if.servo         xchg1,

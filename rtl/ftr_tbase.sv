@@ -8,16 +8,16 @@ module ftr_tbase
 #(
     parameter int CHANNELS = 32
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-           ftr_cfg_if.unit                    cfg,
-           ftr_nco_if.nco                     nco,
-           ftr_ts_if.source                   ts,
-           ftr_anchor_if.tbase                anchor,
-           ftr_conv_if.server                 conv,
-           ftr_rate_if.tbase                  rate,
-    output logic               [CHANNELS-1:0] sym_strobe,
-    output logic               [CHANNELS-1:0] minislot_strobe
+    input  logic                                clk,
+    input  logic                                rst_n,
+           ftr_cfg_if.tbase_unit                cfg,
+           ftr_nco_if.nco                       nco,
+           ftr_ts_if.source                     ts,
+           ftr_anchor_if.tbase                  anchor,
+           ftr_conv_if.server                   conv,
+           ftr_rate_if.tbase                    rate,
+    output logic                 [CHANNELS-1:0] sym_strobe,
+    output logic                 [CHANNELS-1:0] minislot_strobe
 );
 
   localparam int CH_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
@@ -35,7 +35,7 @@ module ftr_tbase
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
       minislot_shift[c] = cfg.chan[c].minislot_shift;
-      latency[c]        = cfg.chan[c].latency;
+      latency[c]        = cfg.latency[c];
       calibration[c]    = cfg.chan[c].calibration;
     end
   end
@@ -127,7 +127,7 @@ module ftr_tbase
       .jump_tick_c      (jump_tick_c),
       .jump_frac_neg_c  (jump_frac_neg_c),
       .latency          (latency),
-      .horizon          (cfg.burst.horizon),
+      .horizon          (cfg.horizon),
       .req_valid        (rate.req_valid),
       .req_channel      (CH_W'(rate.req_channel)),
       .req_boundary     (rate.req_boundary),
@@ -272,7 +272,7 @@ module ftr_tbase
       .now_c            (now_c),
       .jump_tick_c      (jump_tick_c),
       .jump_frac_neg_c  (jump_frac_neg_c),
-      .sync_shift       (cfg.burst.sync_shift),
+      .sync_shift       (cfg.sync_shift),
       .latency          (latency),
       .pend_valid       (pend_valid),
       .pend_index       (pend_index),

@@ -5,13 +5,10 @@
 
 module ftr_tdelay
   import ftr_pkg::*;
-#(
-    parameter int LINK  = 0,
-    parameter int LINKS = 2
-) (
+(
     input logic              clk,
     input logic              rst_n,
-          ftr_cfg_if.unit    cfg,
+    input delay_cfg_t        cfg,
           ftr_ts_if.sink     ts,
           ftr_frame_if.delay frame,
           ftr_xchg_if.tdelay xchg
@@ -35,10 +32,6 @@ module ftr_tdelay
   localparam int DELAY_W = 32;
   localparam int HALF_W = TS_W / 2;
   localparam int ASYM_W = 32;
-
-  if (LINK >= LINKS) begin : g_link_range
-    $error("ftr_tdelay: LINK must be below LINKS");
-  end
 
   typedef struct packed {
     logic [LINK_SEQ_W-1:0] seq;
@@ -254,7 +247,7 @@ module ftr_tdelay
   logic signed [       TS_W-1:0] out_offset_q;
   logic        [       TS_W-1:0] out_delay_q;
 
-  assign asymmetry = cfg.link[LINK].asymmetry;
+  assign asymmetry = cfg.asymmetry;
   assign abort     = ts.jump || xchg.restart || (ts.epoch != calc_epoch_q);
 
   assign sum_high  = forward_q[TS_W-1:HALF_W] + reverse_q[TS_W-1:HALF_W] + HALF_W'(sum_carry_q);
@@ -373,7 +366,7 @@ module ftr_tdelay
         end
       end
       CALC_LIMIT: begin
-        limit_q <= {1'b0, min_q} + {1'b0, cfg.servo.delay_margin};
+        limit_q <= {1'b0, min_q} + {1'b0, cfg.delay_margin};
       end
       CALC_OUT: begin
         out_clean_q  <= {1'b0, current_q} <= limit_q;

@@ -9,13 +9,13 @@ module ftr_ted
     parameter int LANE = 0,
     parameter int CHANNELS = 32
 ) (
-    input logic            clk,
-    input logic            rst_n,
-          ftr_cfg_if.unit  cfg,
-          ftr_derot_if.ted derot,
-          ftr_loop_if.ted  loop,
-          ftr_sym_if.tx    sym,
-          ftr_sum_if.lane  sum
+    input logic               clk,
+    input logic               rst_n,
+          ftr_cfg_if.ted_unit cfg,
+          ftr_derot_if.ted    derot,
+          ftr_loop_if.ted     loop,
+          ftr_sym_if.tx       sym,
+          ftr_sum_if.lane     sum
 );
 
   // ===========================================================================

@@ -5,10 +5,7 @@
 
 module ftr_tlink
   import ftr_pkg::*;
-#(
-    parameter int LINK  = 0,
-    parameter int LINKS = 2
-) (
+(
     input  logic                                      clk,
     input  logic                                      rst_n,
     input  logic                                      rx_strobe,
@@ -17,7 +14,7 @@ module ftr_tlink
     input  logic                                      tx_strobe,
     output logic                                      tx_bit,
     input  logic                   [LINK_PHASE_W-1:0] tx_phase,
-           ftr_cfg_if.unit                            cfg,
+    input  link_cfg_t                                 cfg,
            ftr_frame_if.link                          frame,
            ftr_link_status_if.link                    status
 );
@@ -51,12 +48,8 @@ module ftr_tlink
     return {crc[CRC_W-2:0], 1'b0} ^ (feedback ? LINK_CRC_POLY : '0);
   endfunction
 
-  if (LINK >= LINKS) begin : g_link_range
-    $error("ftr_tlink: LINK must be below LINKS");
-  end
-
   logic enable;
-  assign enable = cfg.link[LINK].enable;
+  assign enable = cfg.enable;
 
   // ===========================================================================
   // Receive deframer
@@ -209,7 +202,7 @@ module ftr_tlink
   // Server frames start on bit slots, so their spacing jitters by a bit. The first period without
   // a frame is counted SLACK_CYCLES late to avoid a false miss.
   assign period_end = (silence_q == PERIOD_W'(CYCLES_PER_EXCHANGE + SLACK_CYCLES - 1));
-  assign down_limit = (cfg.link[LINK].down_frames == '0) ? 8'd1 : cfg.link[LINK].down_frames;
+  assign down_limit = (cfg.down_frames == '0) ? 8'd1 : cfg.down_frames;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin

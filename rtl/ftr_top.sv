@@ -107,11 +107,12 @@ module ftr_top
 
   for (genvar link = 0; link < LINKS; link++) begin : g_link
     ftr_frame_if frame ();
+    delay_cfg_t delay_cfg;
 
-    ftr_tlink #(
-        .LINK (link),
-        .LINKS(LINKS)
-    ) u_tlink (
+    assign delay_cfg.asymmetry    = cfg.asymmetry[link];
+    assign delay_cfg.delay_margin = cfg.delay_margin;
+
+    ftr_tlink u_tlink (
         .clk      (clk),
         .rst_n    (rst_n),
         .rx_strobe(link_rx_strobe[link]),
@@ -120,18 +121,15 @@ module ftr_top
         .tx_strobe(link_tx_strobe[link]),
         .tx_bit   (link_tx_bit[link]),
         .tx_phase (link_tx_phase[link*LINK_PHASE_W+:LINK_PHASE_W]),
-        .cfg      (cfg),
+        .cfg      (cfg.link[link]),
         .frame    (frame),
         .status   (link_status[link])
     );
 
-    ftr_tdelay #(
-        .LINK (link),
-        .LINKS(LINKS)
-    ) u_tdelay (
+    ftr_tdelay u_tdelay (
         .clk  (clk),
         .rst_n(rst_n),
-        .cfg  (cfg),
+        .cfg  (delay_cfg),
         .ts   (ts),
         .frame(frame),
         .xchg (xchg[link])
@@ -194,7 +192,6 @@ module ftr_top
       .s_tready(s_sample_tready),
       .s_tdata (s_sample_tdata),
       .s_tuser (s_sample_tuser),
-      .cfg     (cfg),
       .raw     (raw),
       .filtered(filtered),
       .anchor  (anchor),
@@ -275,7 +272,6 @@ module ftr_top
     ) u_carrier (
         .clk   (clk),
         .rst_n (rst_n),
-        .cfg   (cfg),
         .farrow(farrow),
         .derot (derot)
     );
