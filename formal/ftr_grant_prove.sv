@@ -102,16 +102,10 @@ module ftr_grant_prove
   end
 
   always_comb begin
-    cfg.servo                 = '0;
-    cfg.link                  = '0;
-    cfg.coef                  = '0;
-    cfg.preamble              = '0;
-    cfg.jump_valid            = 1'b0;
-    cfg.jump_amount           = '0;
-    cfg.profile               = profiles;
-    cfg.burst                 = '0;
-    cfg.burst.horizon         = horizon;
-    cfg.burst.deadline_margin = deadline_margin;
+    cfg.preamble        = '0;
+    cfg.profile         = profiles;
+    cfg.horizon         = horizon;
+    cfg.deadline_margin = deadline_margin;
     for (int c = 0; c < CHANNELS; c++) begin
       cfg.chan[c]                = '0;
       cfg.chan[c].minislot_shift = shifts[c];

@@ -212,18 +212,11 @@ module ftr_grant_edge_tb;
   // ===========================================================================
 
   initial begin
-    cfg.servo                 = '0;
-    cfg.burst                 = '0;
-    cfg.burst.horizon         = 16'(HORIZON);
-    cfg.burst.deadline_margin = 16'd256;
-    cfg.link                  = '0;
-    cfg.coef                  = '0;
-    cfg.preamble              = '0;
-    cfg.jump_valid            = 1'b0;
-    cfg.jump_amount           = '0;
+    cfg.horizon         = 16'(HORIZON);
+    cfg.deadline_margin = 16'd256;
+    cfg.preamble        = '0;
     for (int c = 0; c < CHANNELS; c++) begin
-      cfg.chan[c]        = '0;
-      cfg.chan[c].enable = 1'b1;
+      cfg.chan[c] = '0;
     end
     for (int p = 0; p < PROFILES; p++) begin
       cfg.profile[p]             = '0;
@@ -382,15 +375,15 @@ module ftr_grant_edge_tb;
     int insides[4] = '{100, 130, 120, 160};
     for (int n = 0; n < 4; n++) begin
       sample_lag = lags[n];
-      cfg.burst.horizon = 16'(horizons[n]);
+      cfg.horizon = 16'(horizons[n]);
       offer_start(16'(16'h1200 + n), 2 * (n % 2), horizons[n] - insides[n]);
       expect_job($sformatf("grant %0d ticks inside a horizon of %0d at latency %0d", insides[n],
                            horizons[n], lags[n]), 16'(16'h1200 + n), '0);
     end
-    cfg.burst.horizon = 16'd400;
+    cfg.horizon = 16'd400;
     offer_start(16'h1204, 0, 300);
     expect_job("grant beyond the horizon at the opening", 16'h1204, FLAGS_W'(1 << FLAG_EARLY));
-    cfg.burst.horizon = 16'(HORIZON);
+    cfg.horizon = 16'(HORIZON);
     offer_start(16'h1205, 2, 1000);
     expect_job("grant after the early one", 16'h1205, '0);
     expect_no_switch();

@@ -246,18 +246,11 @@ module ftr_grant_rate_tb;
   // ===========================================================================
 
   initial begin
-    cfg.servo                 = '0;
-    cfg.burst                 = '0;
-    cfg.burst.horizon         = 16'(HORIZON);
-    cfg.burst.deadline_margin = 16'd256;
-    cfg.link                  = '0;
-    cfg.coef                  = '0;
-    cfg.preamble              = '0;
-    cfg.jump_valid            = 1'b0;
-    cfg.jump_amount           = '0;
+    cfg.horizon         = 16'(HORIZON);
+    cfg.deadline_margin = 16'd256;
+    cfg.preamble        = '0;
     for (int c = 0; c < CHANNELS; c++) begin
-      cfg.chan[c]        = '0;
-      cfg.chan[c].enable = 1'b1;
+      cfg.chan[c] = '0;
     end
     for (int p = 0; p < PROFILES; p++) begin
       cfg.profile[p]             = '0;

@@ -182,22 +182,13 @@ module ftr_grant_tb
   end
 
   always_comb begin
-    cfg.servo = '0;
-    cfg.link = '0;
-    cfg.coef = '0;
-    cfg.jump_valid = 1'b0;
-    cfg.jump_amount = '0;
-    cfg.burst = '0;
-    cfg.burst.sync_shift = 5'd10;
-    cfg.burst.horizon = horizon_samples;
-    cfg.burst.deadline_margin = 16'd20;
+    cfg.horizon = horizon_samples;
+    cfg.deadline_margin = 16'd20;
     for (int p = 0; p < PROFILES; p++) begin
       cfg.profile[p] = profiles[p];
     end
     cfg.preamble = preamble;
     for (int c = 0; c < CHANNELS; c++) begin
-      cfg.chan[c] = '0;
-      cfg.chan[c].enable = 1'b1;
       cfg.chan[c].minislot_shift = minislot_shift[c];
       cfg.chan[c].calibration = 16'(calibration_of[c]);
     end
@@ -528,7 +519,7 @@ module ftr_grant_tb
     int k;
     k = int'(profiles[g.profile].k);
     return g.t_start + 32'(sample_ticks(post_samples(g) + 2 * (g.length + EXTRA_SYMS), k))
-        + 32'(cfg.burst.deadline_margin);
+        + 32'(cfg.deadline_margin);
   endfunction
 
   // rate boundary from the grants alone

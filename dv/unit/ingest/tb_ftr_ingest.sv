@@ -50,7 +50,6 @@ module tb_ftr_ingest #(
       .s_tready(s_tready),
       .s_tdata (s_tdata),
       .s_tuser (s_tuser),
-      .cfg     (cfg),
       .raw     (raw),
       .filtered(filtered),
       .anchor  (anchor),

@@ -97,12 +97,7 @@ module ftr_pdet_tb;
   ftr_beat_if filtered ();
   ftr_win_if win ();
 
-  assign cfg.burst = '{
-          sync_shift: '0,
-          horizon: '0,
-          deadline_margin: '0,
-          pdet_shift: 3'(PDET_SHIFT)
-      };
+  assign cfg.pdet_shift = 3'(PDET_SHIFT);
 
   ftr_pdet #(
       .CHANNELS(CHANNELS)

@@ -469,8 +469,8 @@ module ftr_rpt_tb #(
       logic [31:0] w1 = shadow['h404+16*c];
       logic [31:0] w2 = shadow['h408+16*c];
       check(
-          cfg.chan[c].enable == w0[0] && cfg.chan[c].minislot_shift == w0[6:4]
-            && cfg.chan[c].latency == w1[23:0] && cfg.chan[c].calibration == w2[15:0],
+          cfg.chan[c].minislot_shift == w0[6:4] && cfg.latency[c] == w1[23:0]
+            && cfg.chan[c].calibration == w2[15:0],
           $sformatf("cfg.chan[%0d]", c));
     end
     for (int p = 0; p < PROFILES; p++) begin
@@ -523,19 +523,18 @@ module ftr_rpt_tb #(
           && cfg.servo.slew_limit == shadow['h108]
           && {cfg.servo.ki_track, cfg.servo.kp_track, cfg.servo.ki_acquire, cfg.servo.kp_acquire}
              == shadow['h10C][15:0]
-          && {cfg.servo.lock_exchanges, cfg.servo.freq_exchanges} == shadow['h110][15:0]
-          && cfg.servo.delay_margin == shadow['h114],
+          && {cfg.servo.lock_exchanges, cfg.servo.freq_exchanges} == shadow['h110][15:0],
         "cfg.servo");
+    check(cfg.delay_margin == shadow['h114], "cfg.delay_margin");
     check(
-        cfg.burst.sync_shift == shadow['h140][4:0] && cfg.burst.pdet_shift == shadow['h140][10:8]
-          && cfg.burst.horizon == shadow['h144][15:0]
-          && cfg.burst.deadline_margin == shadow['h148][15:0],
-        "cfg.burst");
+        cfg.sync_shift == shadow['h140][4:0] && cfg.pdet_shift == shadow['h140][10:8]
+          && cfg.horizon == shadow['h144][15:0] && cfg.deadline_margin == shadow['h148][15:0],
+        "burst fields");
     for (int l = 0; l < LINKS; l++) begin
       check(
           cfg.link[l].enable == shadow['h200+32*l][0]
             && cfg.link[l].down_frames == shadow['h200+32*l][15:8]
-            && cfg.link[l].asymmetry == shadow['h204+32*l],
+            && cfg.asymmetry[l] == shadow['h204+32*l],
           $sformatf("cfg.link[%0d]", l));
     end
   endtask

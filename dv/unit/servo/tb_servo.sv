@@ -65,16 +65,11 @@ module tb_servo;
 
   servo_cfg_t             servo_cfg;
   link_cfg_t  [LINKS-1:0] link_cfg;
+  delay_cfg_t [LINKS-1:0] delay_cfg;
   logic                   jump_valid = 1'b0;
   ts_t                    jump_amount = '0;
 
   assign cfg.servo       = servo_cfg;
-  assign cfg.link        = link_cfg;
-  assign cfg.burst       = '0;
-  assign cfg.chan        = '0;
-  assign cfg.profile     = '0;
-  assign cfg.coef        = '0;
-  assign cfg.preamble    = '0;
   assign cfg.jump_valid  = jump_valid;
   assign cfg.jump_amount = jump_amount;
 
@@ -88,10 +83,7 @@ module tb_servo;
   for (genvar link = 0; link < LINKS; link++) begin : g_link
     ftr_frame_if frame ();
 
-    ftr_tlink #(
-        .LINK (link),
-        .LINKS(LINKS)
-    ) u_tlink (
+    ftr_tlink u_tlink (
         .clk      (clk),
         .rst_n    (rst_n),
         .rx_strobe(rx_strobe[link]),
@@ -100,18 +92,15 @@ module tb_servo;
         .tx_strobe(tx_strobe[link]),
         .tx_bit   (tx_bit[link]),
         .tx_phase (tx_phase[link]),
-        .cfg      (cfg),
+        .cfg      (link_cfg[link]),
         .frame    (frame),
         .status   (link_status[link])
     );
 
-    ftr_tdelay #(
-        .LINK (link),
-        .LINKS(LINKS)
-    ) u_tdelay (
+    ftr_tdelay u_tdelay (
         .clk  (clk),
         .rst_n(rst_n),
-        .cfg  (cfg),
+        .cfg  (delay_cfg[link]),
         .ts   (ts),
         .frame(frame),
         .xchg (xchg[link])
@@ -270,7 +259,7 @@ module tb_servo;
         g_link[1].u_server.reverse_ns = reverse;
       end
     endcase
-    link_cfg[link].asymmetry = units_of(registered_asymmetry);
+    delay_cfg[link].asymmetry = units_of(registered_asymmetry);
   endtask
 
   task automatic set_line(int link, bit up);
@@ -371,6 +360,7 @@ module tb_servo;
   task automatic configure();
     real         noise;
     logic [15:0] gains;
+    logic [31:0] delay_margin;
     servo_cfg                = '0;
     servo_cfg.servo_enable   = 1'b1;
     servo_cfg.preferred_link = '0;
@@ -383,7 +373,7 @@ module tb_servo;
     servo_cfg.ki_track       = 4'd13;
     servo_cfg.freq_exchanges = 8'd64;
     servo_cfg.lock_exchanges = 8'd64;
-    servo_cfg.delay_margin   = units_of(6.0);
+    delay_margin             = units_of(6.0);
     if ($test$plusargs("reset_gains")) begin
       servo_cfg.step_threshold = 32'h0005_1EB8;
       servo_cfg.lock_threshold = 32'h0000_029F;
@@ -394,11 +384,12 @@ module tb_servo;
       servo_cfg.ki_track       = 4'd13;
       servo_cfg.freq_exchanges = 8'd64;
       servo_cfg.lock_exchanges = 8'd64;
-      servo_cfg.delay_margin   = 32'h0000_0FBB;
+      delay_margin             = 32'h0000_0FBB;
     end
     for (int l = 0; l < LINKS; l++) begin
-      link_cfg[l].enable      = 1'b1;
-      link_cfg[l].down_frames = 8'd4;
+      link_cfg[l].enable        = 1'b1;
+      link_cfg[l].down_frames   = 8'd4;
+      delay_cfg[l].delay_margin = delay_margin;
     end
     set_link(0, 51000.0, 49000.0, 2000.0);
     set_link(1, 30000.0, 30000.0, 0.0);

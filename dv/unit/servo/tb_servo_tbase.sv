@@ -25,15 +25,10 @@ module tb_servo_nco
   logic [CHANNELS-1:0] sym_strobe;
   logic [CHANNELS-1:0] minislot_strobe;
 
-  assign cfg.servo           = '0;
-  assign cfg.burst           = '0;
-  assign cfg.link            = '0;
   assign cfg.chan            = '0;
-  assign cfg.profile         = '0;
-  assign cfg.coef            = '0;
-  assign cfg.preamble        = '0;
-  assign cfg.jump_valid      = 1'b0;
-  assign cfg.jump_amount     = '0;
+  assign cfg.latency         = '0;
+  assign cfg.sync_shift      = '0;
+  assign cfg.horizon         = '0;
   assign anchor.sync_valid   = 1'b0;
   assign anchor.sync_channel = '0;
   assign anchor.sync_index   = '0;

@@ -69,7 +69,6 @@ module tb_ftr_front;
       .s_tready(s_tready),
       .s_tdata (s_tdata),
       .s_tuser (s_tuser),
-      .cfg     (cfg),
       .raw     (raw),
       .filtered(filtered),
       .anchor  (anchor),
@@ -288,9 +287,10 @@ module tb_ftr_front;
       end
     end
     for (int c = 0; c < CHANNELS; c++) begin
-      cfg.chan[c] = '0;
+      cfg.chan[c]    = '0;
+      cfg.latency[c] = '0;
     end
-    cfg.burst.sync_shift = SYNC_SHIFT_W'(SYNC_SHIFT);
+    cfg.sync_shift = SYNC_SHIFT_W'(SYNC_SHIFT);
     nco.correction = '0;
     nco.step = 1'b0;
     nco.step_amount = '0;
@@ -324,7 +324,7 @@ module tb_ftr_front;
     repeat (5) @(posedge clk);
     for (int c = 0; c < USED; c++) begin
       latency_ticks[c] = 3 + 2 * c;
-      cfg.chan[c].latency = 24'(latency_ticks[c] * 256);
+      cfg.latency[c] = 24'(latency_ticks[c] * 256);
       k_now_model[c] = plan_k[0][c];
       coef_model[c] = c % COEF_SETS;
       switch_at[c] = -1;

@@ -341,7 +341,7 @@ module tb_ftr_tbase;
       moves_expected[c]++;
     end else begin
       ahead = longint'($signed(TS_W'(pend_model[c].bound - now_jump))) >>> 16;
-      if (ahead > (longint'(cfg.burst.horizon) << (pend_model[c].k - 1))) begin
+      if (ahead > (longint'(cfg.horizon) << (pend_model[c].k - 1))) begin
         pend_model[c].valid = 1'b0;
         drops_expected[c]++;
       end
@@ -510,10 +510,9 @@ module tb_ftr_tbase;
     for (int c = 0; c < CHANNELS; c++) begin
       latency[c]                 = int'($urandom_range(0, 64 * 256));
       calibration[c]             = int'($urandom_range(0, 16'hFFFF)) - 32768;
-      cfg.chan[c].latency        = 24'(latency[c]);
+      cfg.latency[c]             = 24'(latency[c]);
       cfg.chan[c].calibration    = 16'(calibration[c]);
       cfg.chan[c].minislot_shift = MINISLOT_SHIFT_W'(c % 8);
-      cfg.chan[c].enable         = 1'b1;
     end
   endtask
 
@@ -1033,7 +1032,7 @@ module tb_ftr_tbase;
     // installs three ticks apart, so no two beats meet at the port
     for (int c = 0; c < INSTALL_CASES; c++) begin
       latency[c]          = (20 + 3 * c) * 256;
-      cfg.chan[c].latency = 24'(latency[c]);
+      cfg.latency[c] = 24'(latency[c]);
       install_stage[c]    = 2 + c % 7;
       install_slip[c]     = (c < 14) ? (c / 7 == 0) : 1'b0;
     end
@@ -1326,7 +1325,7 @@ module tb_ftr_tbase;
     int offsets[JUMP_BEAT_SLOTS];
     for (int c = 0; c < CHANNELS; c++) begin
       latency[c]          = 20 * 256;
-      cfg.chan[c].latency = 24'(latency[c]);
+      cfg.latency[c] = 24'(latency[c]);
       set_rate(c, 1, 0, '0);
     end
     step({32'hFFFF_FF00, 16'h0000});
@@ -1483,7 +1482,7 @@ module tb_ftr_tbase;
     int offsets[JUMP_BEAT_SLOTS];
     for (int c = 0; c < CHANNELS; c++) begin
       latency[c]          = 20 * 256;
-      cfg.chan[c].latency = 24'(latency[c]);
+      cfg.latency[c] = 24'(latency[c]);
       set_rate(c, 1, 0, '0);
     end
     step({32'hFFFF_FF00, 16'h0000});
@@ -1640,9 +1639,8 @@ module tb_ftr_tbase;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "tbase_nco";
     end
-    cfg.burst.sync_shift = SYNC_SHIFT_W'(SYNC_SHIFT);
-    cfg.burst.horizon    = 16'h2000;
-    cfg.jump_valid = 1'b0;
+    cfg.sync_shift = SYNC_SHIFT_W'(SYNC_SHIFT);
+    cfg.horizon    = 16'h2000;
     nco.correction = '0;
     nco.step = 1'b0;
     nco.step_amount = '0;

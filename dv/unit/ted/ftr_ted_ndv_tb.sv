@@ -207,7 +207,6 @@ module ftr_ted_ndv_tb;
     ) u_carrier (
         .clk   (clk),
         .rst_n (rst_n),
-        .cfg   (cfg),
         .farrow(farrow),
         .derot (derot)
     );
@@ -226,16 +225,8 @@ module ftr_ted_ndv_tb;
     );
 
     initial begin
-      cfg.servo              = '0;
-      cfg.burst              = '0;
-      cfg.link               = '0;
-      cfg.chan               = '0;
-      cfg.profile            = '0;
-      cfg.coef               = '0;
       cfg.lag                = '0;
       cfg.preamble           = '0;
-      cfg.jump_valid         = 1'b0;
-      cfg.jump_amount        = '0;
       ts.now                 = '0;
       ts.jump                = 1'b0;
       ts.jump_amount         = '0;

@@ -113,7 +113,6 @@ module ftr_ted_tb;
   ) u_carrier (
       .clk   (clk),
       .rst_n (rst_n),
-      .cfg   (cfg),
       .farrow(farrow),
       .derot (derot)
   );
@@ -311,7 +310,6 @@ module ftr_ted_tb;
       for (int j = 0; j < PDET_SYMS; j++) begin
         job_desc.pre_reference[j] = preamble_code[j];
       end
-      cfg.burst.pdet_shift = 3'(fields[18]);
       jobs.push_back(job_desc);
       bursts[fields[0]].channel = fields[0];
       bursts[fields[0]].length  = fields[2];
@@ -569,16 +567,8 @@ module ftr_ted_tb;
   // ===========================================================================
 
   initial begin
-    cfg.servo              = '0;
-    cfg.burst              = '0;
-    cfg.link               = '0;
-    cfg.chan               = '0;
-    cfg.profile            = '0;
-    cfg.coef               = '0;
     cfg.lag                = '0;
     cfg.preamble           = '0;
-    cfg.jump_valid         = 1'b0;
-    cfg.jump_amount        = '0;
     ts.now                 = '0;
     ts.jump                = 1'b0;
     ts.jump_amount         = '0;

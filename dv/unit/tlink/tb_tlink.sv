@@ -27,10 +27,6 @@ module tb_tlink;
   // Design under test
   // ===========================================================================
 
-  ftr_cfg_if #(
-      .CHANNELS(4),
-      .LINKS   (1)
-  ) cfg ();
   ftr_frame_if frame ();
   ftr_link_status_if status ();
 
@@ -43,21 +39,9 @@ module tb_tlink;
   logic      [5:0] tx_phase = '0;
   logic            tx_locked = 1'b0;
 
-  assign cfg.servo       = '0;
-  assign cfg.link[0]     = link_cfg;
-  assign cfg.burst       = '0;
-  assign cfg.chan        = '0;
-  assign cfg.profile     = '0;
-  assign cfg.coef        = '0;
-  assign cfg.preamble    = '0;
-  assign cfg.jump_valid  = 1'b0;
-  assign cfg.jump_amount = '0;
   assign frame.tx_locked = tx_locked;
 
-  ftr_tlink #(
-      .LINK (0),
-      .LINKS(1)
-  ) dut (
+  ftr_tlink dut (
       .clk      (clk),
       .rst_n    (rst_n),
       .rx_strobe(rx_strobe),
@@ -66,7 +50,7 @@ module tb_tlink;
       .tx_strobe(tx_strobe),
       .tx_bit   (tx_bit),
       .tx_phase (tx_phase),
-      .cfg      (cfg),
+      .cfg      (link_cfg),
       .frame    (frame),
       .status   (status)
   );
