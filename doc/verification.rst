@@ -1997,14 +1997,10 @@ proof is the longest job, so it sets the length of the target.
      - Top
      - Parameter sets
      - Time
-   * - M01
-     - ftr_tlink
-     - 3
-     - 96 s
    * - M02
      - ftr_tlink
-     - 3
-     - 85 s
+     - 1
+     - same netlist
    * - M17
      - ftr_pdet_corr
      - 1
@@ -2095,8 +2091,11 @@ M40 were run again on the carrier with the held preamble tracking and are still 
 the detector tests and is proved equivalent (section `Equivalence proofs`_). M48 to M54 were drawn
 from the lines that the fixes of this revision added to carrier, grant, rpt, servo, tbase and ted
 (``mutate.py gain fd4dc6b``), and run with ``mutate.py run``. M53 survived its first test, and
-ted_short_grant was written for it. Of the 54 rows, 42 are killed, 8 are proved equivalent and 2 are
-waived, and no row is open.
+ted_short_grant was written for it. M01 has since left the table, because the range check of the
+link index that it changed went with the LINK and LINKS parameters of ftr_tlink, which now takes its
+link's settings as a port. ftr_tlink no longer has parameters, so M02 is proved once, and its mutant
+synthesizes to the same netlist as the original. Of the 51 rows, 42 are killed, 7 are proved
+equivalent and 2 are waived, and no row is open.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -2107,16 +2106,11 @@ waived, and no row is open.
      - Kind
      - Verdict
      - Caught by
-   * - M01
-     - tlink
-     - control
-     - EQUIV
-     - equivalence proof for LINK=0,LINKS=1 LINK=0,LINKS=2 LINK=1,LINKS=2
    * - M02
      - tlink
      - data
      - EQUIV
-     - equivalence proof for LINK=0,LINKS=1 LINK=0,LINKS=2 LINK=1,LINKS=2
+     - equivalence proof
    * - M03
      - tdelay
      - control
