@@ -86,12 +86,12 @@ Missed targets
        of 40 symbols at k = 4, 5 and 6, stayed within their bound of 150 x 2^(k-1) + 170 cycles by
        100 cycles, the worst four sample periods plus 70 cycles (670, 1,270, 2,470 and 4,870 cycles)
        on a sample instant. make test has no latency case at k >= 3
-   * - No negative setup slack in the layout of every unit
-     - ftr_ingest misses setup at WC by 2.2 ps in its layout on 1f80860 (make pnr), on a path from the
-       input port ring0.req_channel to the age register of lane 0. Its logic is that of its last layout
-       that met (+16.9 ps). Its register bundle gained 512 unread input bits, which enlarge its
-       pin-bound die, and the hold buffers of its input ports took the setup slack of that path. No
-       RTL change has been made for it
+   * - No negative slack in the synthesis of each unit alone
+     - ftr_grant is estimated 16.5 ps short of the clock by make synth-unit-ftr_grant on 14f6218, on
+       the 48-bit jump total of its deadline time (u_time.jump_amount_q to u_time.jump_total), which
+       synthesis builds as a ripple chain of full adders to save area. The unit was estimated to meet
+       by +7.7 ps while it still took the whole register bundle, and its layout meets by +111.9 ps at
+       WC (make pnr). No RTL change has been made for it
    * - Ranging RMS error at most 0.025 symbol, on the reset preamble
      - Missed by 0.0003 symbol. With profile 0 at its reset values, which range on the first 32 symbols
        of the reset store (timing weight 0.82), the RTL gives 0.0253 symbol over 20,000 bursts at Es/N0
@@ -106,7 +106,7 @@ Missed targets
 Surviving mutants
 =================
 
-Two of the 54 rows of dv/mutants/mutants.tsv survive their tests without an equivalence proof
+Two of the 51 rows of dv/mutants/mutants.tsv survive their tests without an equivalence proof
 (``make mutants``). Both are waived in dv/mutants/survivors.txt, which is the most the requirements
 allow, and are argued equivalent, not proved.
 

@@ -82,10 +82,11 @@ that is not listed.
    * - Hierarchy
      - flat, except the six parts of ftr_tbase, which stay modules (OPENROAD_HIERARCHICAL = 1)
 
-A unit alone carries the whole register bundle and every interface member as ports, 7,795 to 10,673
-port bits. The pins therefore set the die size of most units, and their cells fill only a small part
-of it. The wires from the pins to the first cells are longer than those between units in the full
-block, so the port paths are timed more harshly here than they would be there.
+A unit alone carries every member of its interface ports as a port, and of the register bundle only
+the fields that it reads, from 287 port bits (ftr_tlink) to 10,212 (ftr_grant). The synthesized area
+sets the die size of every unit except ftr_tbase, whose count of port bits includes the ports of its
+six kept parts. The wires from the pins to the first cells are longer than those between units in the
+full block, so the port paths are timed more harshly here than they would be there.
 
 The RAM macro has a single Liberty view, which is used at both corners.
 
@@ -211,10 +212,10 @@ Results
 The figures below were measured by ``make pnr-layout-<unit>`` and ``make pnr-equiv-<unit>``, run one
 after the other for each unit by ``make pnr`` or ``make pnr-unit-<unit>``, and collected by ``make
 pnr-table``. Every unit was laid out with the settings above on a commit whose RTL is that of this
-revision, given in the Commit column. Units were laid out on three cores each, two or three at a
-time. Cells are the instances of the routed netlist without fill, tap and decap cells, so they
-include the buffers, clock tree and hold cells that the layout adds. Slacks are in ps. The wall time
-is that of the layout and the proof together.
+revision, given in the Commit column. Units were laid out on three cores each, two at a time. Cells
+are the instances of the routed netlist without fill, tap and decap cells, so they include the
+buffers, clock tree and hold cells that the layout adds. Slacks are in ps. The wall time is that of
+the layout and the proof together.
 
 .. list-table:: Units after layout (make pnr)
    :header-rows: 1
@@ -233,164 +234,161 @@ is that of the layout and the proof together.
      - Wall (min)
      - Commit
    * - ftr_tlink
-     - 2,881
+     - 2,828
      - 0
      - all
      - 0
-     - 726.1
+     - 779.3
      - 0.0
-     - 887.0
+     - 911.7
+     - 0.0
+     - proved
+     - 0.9
+     - 14f6218
+   * - ftr_tdelay
+     - 11,486
+     - 0
+     - all
+     - 0
+     - 95.7
+     - 0.0
+     - 986.5
      - 0.0
      - proved
      - 1.1
-     - 1f80860
-   * - ftr_tdelay
-     - 11,349
-     - 0
-     - all
-     - 0
-     - 105.2
-     - 0.0
-     - 983.7
-     - 0.0
-     - proved
-     - 1.2
-     - 1f80860
+     - 14f6218
    * - ftr_servo
-     - 12,193
+     - 11,150
      - 0
      - all
      - 0
-     - 20.9
-     - 46.1
-     - 859.9
-     - 18.6
+     - 100.2
+     - 56.0
+     - 917.5
+     - 16.3
      - proved
-     - 1.4
-     - 1f80860
+     - 1.1
+     - 14f6218
    * - ftr_tbase
-     - 150,241
+     - 146,137
      - 0
      - all
      - 0
-     - 54.4
-     - 28.5
-     - 972.9
-     - 10.7
+     - 47.6
+     - 25.8
+     - 983.5
+     - 10.5
      - proved (8 proofs)
      - 6.4
-     - 1f80860
+     - 14f6218
    * - ftr_ingest
-     - 49,208
+     - 49,107
      - 144
      - all
      - 0
-     - -2.2
-     - 52.9
-     - 596.5
-     - 13.0
+     - 85.0
+     - 43.3
+     - 644.1
+     - 17.6
      - proved
-     - 3.7
-     - 1f80860
+     - 3.2
+     - 14f6218
    * - ftr_mf
-     - 23,846
+     - 22,125
      - 16
      - all
      - 0
-     - 108.6
-     - 42.8
-     - 1025.8
-     - 21.5
+     - 199.5
+     - 45.1
+     - 1059.3
+     - 22.5
      - proved
-     - 1.8
-     - 1f80860
+     - 1.6
+     - 14f6218
    * - ftr_pdet
-     - 62,597
+     - 61,055
      - 30
      - all
      - 0
-     - 238.1
-     - 39.7
-     - 1103.2
-     - 13.5
+     - 396.8
+     - 43.2
+     - 1145.4
+     - 10.5
      - proved
-     - 3.1
-     - 1f80860
+     - 2.3
+     - 14f6218
    * - ftr_grant
-     - 170,249
+     - 157,597
      - 40
      - all
      - 0
-     - 6.4
-     - 43.2
-     - 587.3
-     - 15.0
+     - 111.9
+     - 37.6
+     - 579.8
+     - 13.9
      - proved
-     - 5.7
-     - 544c9c5
+     - 7.1
+     - 14f6218
    * - ftr_interp
-     - 154,272
+     - 150,553
      - 0
      - all
      - 0
-     - 82.9
-     - 34.4
-     - 625.8
-     - 10.1
-     - proved
+     - 68.2
+     - 44.6
+     - 709.3
      - 13.1
-     - 1f80860
+     - proved
+     - 14.6
+     - 14f6218
    * - ftr_carrier
-     - 103,493
+     - 102,109
      - 0
      - all
      - 0
-     - 144.0
-     - 40.0
-     - 1035.6
-     - 15.4
+     - 81.5
+     - 42.2
+     - 1007.9
+     - 14.8
      - proved
-     - 3.7
-     - 1f80860
+     - 3.5
+     - 14f6218
    * - ftr_ted
-     - 94,380
+     - 94,441
      - 4
      - all
      - 0
-     - 126.5
-     - 47.2
-     - 1033.1
-     - 12.9
+     - 138.9
+     - 39.1
+     - 1028.3
+     - 8.8
      - proved
-     - 3.5
-     - 180b5ea
+     - 3.1
+     - 14f6218
    * - ftr_rpt
-     - 127,904
+     - 128,371
      - 0
      - all
      - 0
-     - 311.8
-     - 56.4
-     - 850.3
-     - 16.0
+     - 462.8
+     - 47.0
+     - 890.7
+     - 17.4
      - proved (clock crossings unchecked)
-     - 4.2
-     - 180b5ea
+     - 3.4
+     - 14f6218
 
-Eleven of the twelve units meet every criterion, and all twelve routed netlists are proved equal to
-their RTL. ftr_ingest misses setup at WC by 2.2 ps, on a path from the input port ring0.req_channel
-to the age register of lane 0. Its hold repair inserted 6,200 buffers, and making room for them took
-the worst setup slack from +135.5 ps to -8.7 ps before the later repair won most of it back. The
-unit's logic is unchanged from its last layout that met, which had +16.9 ps. Its register bundle
-gained the lag words of the coefficient sets, 512 input bits that the unit does not read, which
-enlarge its pin-bound die. The path is listed in the known issues.
+All twelve units meet every criterion, and all twelve routed netlists are proved equal to their RTL.
+ftr_ingest missed setup at WC by 2.2 ps on 1f80860, when every unit still took the whole register
+bundle, on a path from the input port ring0.req_channel to the age register of lane 0. It reads no
+register and now has no register port, and it meets by +85.0 ps.
 
-ftr_grant meets with +6.4 ps of setup at WC. Its input ports drive about 11,700 hold endpoints, and
-the flow's own hold repair stopped at its buffer limit of 20% of the instances with hold still failing
-by -279 ps at WC. The second hold repair (syn/layout/hold_repair.tcl) completed it, and the unit grew
-to 170,249 cells. The deadline margin and the installed rate boundaries are registered at the unit's
-input, so that no hold chain of those ports lies on a setup path through the deadline adder or the
-cut compare of the window decision.
+ftr_grant meets with +111.9 ps of setup at WC. Its input ports drive about 10,300 hold endpoints,
+and the flow's own hold repair stopped at its buffer limit of 20% of the instances with 2,124
+endpoints still failing hold by up to -272 ps at WC. The second hold repair
+(syn/layout/hold_repair.tcl) completed it, and the unit grew to 157,597 cells. The deadline margin
+and the installed rate boundaries are registered at the unit's input, so that no hold chain of those
+ports lies on a setup path through the deadline adder or the cut compare of the window decision.
 
 A hold slack of 0.0 ps is a path from an input port straight to an output port of the same unit,
 both of which have a minimum delay of 0. ftr_tbase is proved in eight proofs, as described above.
@@ -400,8 +398,8 @@ The full block is not laid out. Its timing after synthesis is given in the synth
 Gate-level results
 ------------------
 
-The reduced build was synthesized by ``make pnr-gate`` from the RTL of commit 1f80860, this
-revision's, to 496,736 cells with 52 RAM macros, and both tests passed on its netlist. The results are
+The reduced build was synthesized by ``make pnr-gate`` from the RTL of commit 14f6218, this
+revision's, to 496,749 cells with 52 RAM macros, and both tests passed on its netlist. The results are
 listed below.
 
 .. list-table:: Gate-level results (make pnr-gate)

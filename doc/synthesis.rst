@@ -182,9 +182,12 @@ listed below.
      - the design after each inner step of synthesis, with hints for the equivalence check
 
 The unit figures below were measured by ``make synth-unit-<unit>``, which ``make pnr`` runs ahead of
-each layout, on the commits given in the layout document, whose RTL is that of this revision
-(ab61f16). Every unit meets the clock alone, the tightest by +0.1 ps (ftr_tbase) and +6.3 ps
-(ftr_ted). The build for speed was not run on this revision. Areas are in um^2 and times in ps.
+each layout, on commit 14f6218, this revision's RTL. Every unit but ftr_grant meets the clock alone,
+the tightest by +0.1 ps (ftr_tbase and ftr_mf). ftr_grant is estimated 16.5 ps short on the 48-bit
+jump total of its deadline time (u_time.jump_amount_q to u_time.jump_total), which synthesis builds
+as a ripple chain of full adders to save area. The unit was estimated to meet by +7.7 ps while it
+still took the whole register bundle, and it meets by +111.9 ps after layout. The build for speed
+was not run on this revision. Areas are in um^2 and times in ps.
 
 .. list-table:: Units alone (make synth-unit-<unit>)
    :header-rows: 1
@@ -197,23 +200,23 @@ each layout, on the commits given in the layout document, whose RTL is that of t
      - Area
      - Slack
    * - ftr_tlink
-     - 2,457
+     - 2,463
      - 718
      - 0
-     - 359
-     - 786.9
+     - 358
+     - 419.5
    * - ftr_tdelay
-     - 9,198
+     - 9,208
      - 2,646
      - 0
      - 1,400
-     - 162.3
+     - 180.6
    * - ftr_servo
-     - 8,381
+     - 8,302
      - 1,896
      - 0
      - 1,216
-     - 52.5
+     - 107.3
    * - ftr_tbase
      - 118,095
      - 18,565
@@ -221,53 +224,53 @@ each layout, on the commits given in the layout document, whose RTL is that of t
      - 17,215
      - 0.1
    * - ftr_ingest
-     - 23,043
+     - 22,990
      - 4,163
      - 144
-     - 102,374
-     - 34.4
+     - 102,372
+     - 12.8
    * - ftr_mf
-     - 15,585
+     - 15,278
      - 2,695
      - 16
-     - 13,352
-     - 83.8
+     - 13,335
+     - 0.1
    * - ftr_pdet
-     - 49,790
+     - 49,657
      - 14,581
      - 30
-     - 28,173
-     - 10.1
+     - 28,183
+     - 28.2
    * - ftr_grant
-     - 87,565
+     - 86,992
      - 21,241
      - 40
-     - 40,262
-     - 7.7
+     - 40,229
+     - -16.5
    * - ftr_interp
-     - 114,808
+     - 114,579
      - 24,908
      - 0
-     - 17,168
-     - 94.7
+     - 17,135
+     - 16.3
    * - ftr_carrier
-     - 86,468
+     - 86,600
      - 21,965
      - 0
-     - 13,457
-     - 20.8
+     - 13,447
+     - 2.5
    * - ftr_ted
-     - 78,964
+     - 78,774
      - 22,109
      - 4
-     - 14,648
-     - 6.3
+     - 14,640
+     - 23.5
    * - ftr_rpt
-     - 106,441
+     - 106,772
      - 29,254
      - 0
-     - 15,597
-     - 32.4
+     - 15,606
+     - 231.0
 
 No stage holds more than one add of about 32 bits. The timebase keeps one 32-bit carry chain per
 stage. ftr_tdelay and ftr_servo split their 48-bit sums, and the servo's 52-bit multiplier

@@ -13,8 +13,7 @@ PNR_CONFIG  = $(abspath syn/layout/config.mk)
 PNR_SDC     = $(abspath $(SYN_UNIT_SDC))
 
 # Die side in um: the synthesized area at 45% of the die, or one port bit per track on M4 and M5
-# with 25% to spare, whichever is larger. The units carry the whole register bundle as ports, so
-# the pins set the size of most of them.
+# with 25% to spare, whichever is larger.
 PNR_UTILIZATION = 0.45
 PNR_PIN_SIDE    = 0.015
 
