@@ -18,7 +18,8 @@ findings are RV-1 to RV-13. A floor of the rate boundary at the earlier burst's 
 for RV-2, was reviewed in the same way, and its findings are RV-14 to RV-24. Top-level probes of the
 listed weaknesses and the reading of their failures gave RL-18 to RL-20, and the last layouts RL-21.
 The zeroing of symbols at a boundary gave RL-22, and a reading of its RTL RL-23 to RL-25. Tests at
-the top-level ports of the release candidate found RC-1 to RC-8, and its layouts RC-9. The changed
+the top-level ports of the release candidate found RC-1 to RC-8 and RC-10, a reading of the servo's
+link rule RC-11, and its layouts RC-9 and RC-12. The changed
 servo link rule and the anchors before the first jump were reviewed in the same way as the plan, and
 the findings are RT-1 to RT-9. The changes of the demodulator, the bridge and the window decision
 were reviewed in the same way, and the findings are RB-1 to RB-10.
@@ -849,6 +850,29 @@ reconfiguration, and low where it needs a rare edge case.
      - low
      - The deadline margin and the installed rate boundaries are registered at the unit's input
      - make pnr (ftr_grant, doc/layout.rst)
+   * - RC-10
+     - Holdover entered with both links down, the other link back four exchange periods later while
+       the lost link's average is still current. The exit latched the difference of the two averages
+       as a bias, so ts_locked rose 2.5 ns off the new link's view and the error left only at the
+       bias ramp
+     - medium
+     - The change out of holdover clears the bias on either link, and the loop removes the offset
+     - servo_holdover_exit_link0, servo_holdover_exit_link1, top_holdover_other_view
+   * - RC-11
+     - A link counted as current in the cycle in which it came up, from its average before the
+       outage, so a holdover exit or a return could act on that average before the restart cleared
+       it
+     - low
+     - A link is current only from the cycle after it is up
+     - servo_holdover_exit_short
+   * - RC-12
+     - Each unit took the whole register bundle as ports. Laid out alone, ftr_ingest, which reads no
+       register, missed WC setup by 2.2 ps after the lag table joined the bundle, through hold
+       buffers on its input ports
+     - low
+     - Each unit takes only the register fields that it reads, through a modport of its own or, per
+       link, a struct port
+     - make pnr (doc/layout.rst)
    * - RT-1
      - Active link up, but none of its exchanges passes. The servo keeps running on it without
        holdover

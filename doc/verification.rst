@@ -360,8 +360,8 @@ The events of events.txt run in their case cycle, one after another. The events 
      - Software jump by a/65536 tick. The case timeline moves by the same amount, and the timestamp
        must be on it 1,500 cycles later
    * - expect s v
-     - ts_locked (s = 0), ts_holdover (1), ts_active_link (2) or ACTIVE_LINK of STATUS read over APB
-       (3) must equal v
+     - ts_locked (s = 0), ts_holdover (1), ts_active_link (2), ACTIVE_LINK of STATUS read over APB
+       (3) or UP of LINK_STATUS of link 0 or 1 read over APB (4, 5) must equal v
    * - reference p
      - Phase error in ps that later watches expect, for a link whose asymmetry is left out of its
        register
@@ -391,6 +391,9 @@ The events of events.txt run in their case cycle, one after another. The events 
    * - watch_change n c
      - The phase error against the server must not change by more than c ps from one exchange period
        to the next over n periods
+   * - watch_locked n m
+     - In every cycle of the next n exchange periods in which ts_locked is high, the phase error less
+       the reference must not exceed m ps. ts_locked must be high in at least one of them
    * - pclk_reset n
      - presetn low for n pclk cycles between transfers, then an ID read in the first pclk cycle
        after it rises, which must be served
@@ -1222,7 +1225,7 @@ Anchor, horizon, link, access and short reset cases
 ---------------------------------------------------
 
 dv/tb/fault_cases.py writes the cases below with the hand-made case writer (anchor_free,
-anchor_free_servo, preferred_start and preferred_return) or the reference model's case builder at
+anchor_free_servo, preferred_start, preferred_return and the holdover_other cases) or the reference model's case builder at
 Es/N0 = 40 dB (early_head and reset_one_cycle). Two tests need no case. The tests are listed below.
 
 .. list-table:: Anchor, horizon, link, access and short reset tests
@@ -1259,6 +1262,18 @@ Es/N0 = 40 dB (early_head and reset_one_cycle). Two tests need no case. The test
        over to link 1, and then resumes. 60 periods later ts_active_link and STATUS must show link 0
        and ts_locked must be high. Across both changes the phase error must stay within 2,000 ps and
        change by at most 500 ps per period
+   * - top_holdover_other, top_holdover_other_1
+     - Both links from one server at 1.1 or 0.7 ppm, SERVO_COUNTS 0x0404, PREFERRED_LINK 0 or 1 and
+       lock on it. The other link's frames stop until LINK_STATUS shows it down, then the preferred
+       link's, so the servo enters holdover with HOLDOVER raised. Nine exchange periods later the
+       other link resumes alone. The servo must leave holdover on it with FAILOVER and no JUMP. While
+       ts_locked is high over the next 59 periods the phase error must stay within 1,500 ps
+       (LOCK_THRESHOLD plus 500 ps for the lag of the average), from 12 periods after the return it
+       must stay within 2,000 ps, and ts_locked must be high at the end
+   * - top_holdover_other_view
+     - As top_holdover_other with 5 ns of path asymmetry on link 1 left out of its register, so that
+       link's view lies 2.5 ns from the preferred link's and the exit meets that offset. The phase
+       error is taken against link 1's view
    * - top_unaligned
      - Reads of ID, VERSION, TS_LO and IRQ_ENABLE at their addresses plus 1 to 3, and writes of
        IRQ_ENABLE, CTRL and JUMP_LO at their addresses plus 1 to 3. Each must be answered OKAY and
