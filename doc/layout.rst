@@ -4,7 +4,7 @@ Fafe-TR Layout
 
 .. sectnum::
 
-Fafe-TR is laid out unit by unit on ASAP7, because the full block (973,322 cells in ``make synth`` on ab61f16)
+Fafe-TR is laid out unit by unit on ASAP7, because the full block (972,017 cells in ``make synth`` on 01d11f5)
 is far past the 40,000 cells that one layout takes. Each of the 12 units is synthesized alone, and
 its netlist is placed, given a clock tree and routed by the router under the stock OpenROAD flow,
 all from one configuration (syn/layout/config.mk) and the unit constraints (syn/ftr_unit.sdc). Each
@@ -258,17 +258,17 @@ the layout and the proof together.
      - 1.1
      - 14f6218
    * - ftr_servo
-     - 11,150
+     - 11,235
      - 0
      - all
      - 0
-     - 100.2
-     - 56.0
-     - 917.5
-     - 16.3
+     - 69.0
+     - 47.8
+     - 893.9
+     - 14.4
      - proved
-     - 1.1
-     - 14f6218
+     - 1.2
+     - 01d11f5
    * - ftr_tbase
      - 146,137
      - 0
@@ -379,9 +379,8 @@ the layout and the proof together.
      - 14f6218
 
 All twelve units meet every criterion, and all twelve routed netlists are proved equal to their RTL.
-ftr_ingest missed setup at WC by 2.2 ps on 1f80860, when every unit still took the whole register
-bundle, on a path from the input port ring0.req_channel to the age register of lane 0. It reads no
-register and now has no register port, and it meets by +85.0 ps.
+The RTL of commit 14f6218 differs from this revision's only in ftr_servo, which was laid out again on
+01d11f5.
 
 ftr_grant meets with +111.9 ps of setup at WC. Its input ports drive about 10,300 hold endpoints,
 and the flow's own hold repair stopped at its buffer limit of 20% of the instances with 2,124
@@ -398,8 +397,8 @@ The full block is not laid out. Its timing after synthesis is given in the synth
 Gate-level results
 ------------------
 
-The reduced build was synthesized by ``make pnr-gate`` from the RTL of commit 14f6218, this
-revision's, to 496,749 cells with 52 RAM macros, and both tests passed on its netlist. The results are
+The reduced build was synthesized by ``make pnr-gate`` from the RTL of commit 01d11f5, this
+revision's, to 496,707 cells with 52 RAM macros, and both tests passed on its netlist. The results are
 listed below.
 
 .. list-table:: Gate-level results (make pnr-gate)

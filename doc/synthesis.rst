@@ -182,12 +182,12 @@ listed below.
      - the design after each inner step of synthesis, with hints for the equivalence check
 
 The unit figures below were measured by ``make synth-unit-<unit>``, which ``make pnr`` runs ahead of
-each layout, on commit 14f6218, this revision's RTL. Every unit but ftr_grant meets the clock alone,
-the tightest by +0.1 ps (ftr_tbase and ftr_mf). ftr_grant is estimated 16.5 ps short on the 48-bit
-jump total of its deadline time (u_time.jump_amount_q to u_time.jump_total), which synthesis builds
-as a ripple chain of full adders to save area. The unit was estimated to meet by +7.7 ps while it
-still took the whole register bundle, and it meets by +111.9 ps after layout. The build for speed
-was not run on this revision. Areas are in um^2 and times in ps.
+each layout, on commit 14f6218, whose RTL differs from this revision's only in ftr_servo, and for
+ftr_servo on 01d11f5. Every unit but ftr_grant meets the clock alone, the tightest by +0.1 ps
+(ftr_tbase and ftr_mf). ftr_grant is estimated 16.5 ps short on the 48-bit jump total of its deadline
+time (u_time.jump_amount_q to u_time.jump_total), which synthesis builds as a ripple chain of full
+adders to save area, and it meets by +111.9 ps after layout. The build for speed was not run on this
+revision. Areas are in um^2 and times in ps.
 
 .. list-table:: Units alone (make synth-unit-<unit>)
    :header-rows: 1
@@ -212,11 +212,11 @@ was not run on this revision. Areas are in um^2 and times in ps.
      - 1,400
      - 180.6
    * - ftr_servo
-     - 8,302
+     - 8,317
      - 1,896
      - 0
      - 1,216
-     - 107.3
+     - 74.3
    * - ftr_tbase
      - 118,095
      - 18,565
@@ -292,14 +292,16 @@ initial-ranging window. Commit 441fd8a builds the one-read one-write arrays from
 single-port macros. Commit 75cff0b adds the restated rate rules and the
 split timebase and grant units. Commit ec615e4 adds the zeroing of symbols across a rate boundary
 with the interpolator's limits per job, the registered grant beat and write index, and the
-timebase's handling of sync slips at a rate switch. Commit ab61f16, this revision, adds the ranging
-of grants shorter than the preamble with its lag table, the line correction of held preambles, the
-servo's return to the preferred link, the bridge's handshake after a pclk reset, and the registered
-deadline margin and rate boundaries of the grant unit. The figures of the six are listed below.
+timebase's handling of sync slips at a rate switch. Commit ab61f16 adds the ranging of grants
+shorter than the preamble with its lag table, the line correction of held preambles, the servo's
+return to the preferred link, the bridge's handshake after a pclk reset, and the registered deadline
+margin and rate boundaries of the grant unit. Commit 01d11f5, this revision, gives each unit only
+the register fields that it reads and clears the servo's bias when it leaves holdover. The figures
+of the seven are listed below.
 
 .. list-table:: Full block (make synth)
    :header-rows: 1
-   :widths: 16 14 14 14 14 14 14
+   :widths: 16 12 12 12 12 12 12 12
 
    * - Item
      - ed3b443
@@ -308,6 +310,7 @@ deadline margin and rate boundaries of the grant unit. The figures of the six ar
      - 75cff0b
      - ec615e4
      - ab61f16
+     - 01d11f5
    * - Cells
      - 829,159
      - 851,439
@@ -315,6 +318,7 @@ deadline margin and rate boundaries of the grant unit. The figures of the six ar
      - 908,255
      - 935,253
      - 973,322
+     - 972,017
    * - Flip-flops
      - 205,540
      - 205,927
@@ -322,9 +326,11 @@ deadline margin and rate boundaries of the grant unit. The figures of the six ar
      - 217,851
      - not given
      - 235,520
+     - 235,519
    * - RAM macros
      - 211
      - 211
+     - 238
      - 238
      - 238
      - 238
@@ -336,6 +342,7 @@ deadline margin and rate boundaries of the grant unit. The figures of the six ar
      - 299,565
      - not given
      - 310,142
+     - 310,055
    * - Slack before layout (ps)
      - +5.8
      - -2.4
@@ -343,6 +350,7 @@ deadline margin and rate boundaries of the grant unit. The figures of the six ar
      - +8.2
      - +4.9
      - +9.1
+     - +8.3
    * - Slack in a build for speed (ps)
      - 710
      - not given
@@ -350,6 +358,7 @@ deadline margin and rate boundaries of the grant unit. The figures of the six ar
      - not given
      - not given
      - 665
+     - 660
    * - Worst path
      - g_lane[0].u_carrier.u_start.u_first_slope.angle_q[77] to
        g_lane[0].u_carrier.u_start.u_first_slope.x_q[119]
@@ -360,6 +369,7 @@ deadline margin and rate boundaries of the grant unit. The figures of the six ar
      - not given
      - g_lane[1].u_interp.issue_lc_q[3] to
        g_lane[1].u_interp.farrow_in_bound
+     - u_tbase.u_anchor.cur_k[25] to u_tbase.u_anchor.pend_bound[431]
 
 The slack is that of the estimate before layout. The block has not been placed and routed, so no
 figure after layout is given. Commit 2d24752 missed the clock by 2.4 ps, and pend_index[575] by
