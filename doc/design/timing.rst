@@ -354,6 +354,13 @@ The tests are listed below.
    * - servo_holdover_exit_short
      - As servo_holdover_exit_link0, with link 1 back within 16 exchange periods of its own last
        exchange. The servo may leave holdover only after link 1 has passed an exchange
+   * - servo_outliers
+     - Locked as in servo_acquire and settled on the track gains, then 256 exchanges with queueing
+       spikes of 200 to 500 ns on 5% of the frames of each path, so about one exchange in ten. No
+       exchange may pass whose spikes raise its delay by more than DELAY_MARGIN plus 20 ns (for the
+       timestamp noise) above the least raised exchange of its window. RMS phase error within 0.5 ns,
+       phase change per exchange within 0.3 ns, no step and no unlock. A single accepted 100 ns offset
+       would move the phase by about 1.1 ns in one exchange at the slew limit and unlock the servo
    * - servo_preferred_start
      - Both links down at reset, link 1 preferred and 20 ns below link 0. Link 0 comes up four frames
        first and the servo steps on it. Link 1 must be active within 34 exchanges, with one link

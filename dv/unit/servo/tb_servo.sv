@@ -197,6 +197,47 @@ module tb_servo;
     end
   end
 
+  // A spike of E ns on one leg raises the exchange's delay by E/2. An exchange raised by more than
+  // DELAY_MARGIN plus SPIKE_GUARD_NS above the least raised one in its window must not pass. The
+  // guard covers the timestamp noise on the delay.
+  localparam int DELAY_WINDOW = 16;
+  localparam real SPIKE_GUARD_NS = 20.0;
+
+  int spiked_exchanges [LINKS];
+  int rejected         [LINKS];
+  int unspiked_rejected[LINKS];
+
+  for (genvar link = 0; link < LINKS; link++) begin : g_spike
+    real window[$];
+
+    always @(posedge clk) begin
+      if (!rst_n || ts.jump || xchg[link].restart) begin
+        window.delete();
+      end else if (xchg[link].valid) begin
+        int  seq;
+        real extra;
+        real least;
+        real limit_ns;
+        seq = int'(g_link[link].frame.rx_seq);
+        extra = g_link[link].u_server.echo_spike_ns.exists(seq) ?
+            g_link[link].u_server.echo_spike_ns[seq] : 0.0;
+        window.push_back(extra);
+        if (window.size() > DELAY_WINDOW) void'(window.pop_front());
+        least = extra;
+        foreach (window[i]) if (window[i] < least) least = window[i];
+        limit_ns = real'(delay_cfg[link].delay_margin) * UNIT_NS + SPIKE_GUARD_NS;
+
+        if (extra > 0.0) spiked_exchanges[link]++;
+        if (!xchg[link].clean) begin
+          rejected[link]++;
+          if (extra == 0.0) unspiked_rejected[link]++;
+        end else if ((extra - least) / 2.0 > limit_ns) begin
+          fail($sformatf("link %0d: exchange %0d passed %0.1f ns high", link, seq, extra / 2.0));
+        end
+      end
+    end
+  end
+
   // largest change of the correction in one update, and updates cut by the slew limit
   bit            watch_correction = 1'b0;
   longint        correction_change = 0;
@@ -274,6 +315,25 @@ module tb_servo;
   task automatic set_line(int link, bit up);
     if (link == 0) g_link[0].u_server.line_up = up;
     else g_link[1].u_server.line_up = up;
+  endtask
+
+  task automatic set_spikes(int link, real least, real most, real rate, bit forward, bit reverse);
+    case (link)
+      0: begin
+        g_link[0].u_server.spike_ns      = least;
+        g_link[0].u_server.spike_max_ns  = most;
+        g_link[0].u_server.spike_rate    = rate;
+        g_link[0].u_server.spike_forward = forward;
+        g_link[0].u_server.spike_reverse = reverse;
+      end
+      default: begin
+        g_link[1].u_server.spike_ns      = least;
+        g_link[1].u_server.spike_max_ns  = most;
+        g_link[1].u_server.spike_rate    = rate;
+        g_link[1].u_server.spike_forward = forward;
+        g_link[1].u_server.spike_reverse = reverse;
+      end
+    endcase
   endtask
 
   function automatic bit link_up(int link);
@@ -998,6 +1058,77 @@ module tb_servo;
     $display("servo_resume relock after a frequency step %0d exchanges", taken);
   endtask
 
+  // Once the loop is locked and its gains have settled, queueing spikes hold back a share of the
+  // frames on each path (+spike_path=forward, reverse or both). With 200 to 500 ns on 5% of each
+  // path's frames, about one exchange in ten is raised by 100 to 500 ns. A single such exchange
+  // taken by the loop would move the phase by about 1.1 ns in one exchange at the slew limit, and
+  // lift the filtered offset past 4 x LOCK_THRESHOLD.
+  localparam int OUTLIER_EXCHANGES = 256;
+
+  // fewer spiked exchanges than this would leave the filter untested
+  localparam int OUTLIER_MIN_SPIKED = 8;
+
+  task automatic run_outliers();
+    int    taken;
+    int    steps_before;
+    int    unlocks_before;
+    int    spiked;
+    int    stopped;
+    int    stopped_clean;
+    real   least;
+    real   most;
+    real   rate;
+    real   rms;
+    real   mean;
+    real   peak;
+    real   change;
+    string path;
+
+    if (!$value$plusargs("spike_ns=%f", least)) least = 200.0;
+    if (!$value$plusargs("spike_max_ns=%f", most)) most = 500.0;
+    if (!$value$plusargs("spike_rate=%f", rate)) rate = 0.05;
+    if (!$value$plusargs("spike_path=%s", path)) path = "both";
+    if (path != "forward" && path != "reverse" && path != "both") begin
+      fail($sformatf("unknown spike path %s", path));
+      return;
+    end
+
+    configure();
+    set_line(0, 1'b1);
+    start(1000.0);
+    check_lock(taken);
+    if (taken < 0) return;
+    wait_exchanges(SETTLE_EXCHANGES);
+
+    steps_before   = servo_steps;
+    unlocks_before = unlocks;
+    spiked         = spiked_exchanges[0];
+    stopped        = rejected[0];
+    stopped_clean  = unspiked_rejected[0];
+    set_spikes(0, least, most, rate, path != "reverse", path != "forward");
+    measure(OUTLIER_EXCHANGES, rms, mean, peak, change);
+    set_spikes(0, 0.0, 0.0, 0.0, 1'b0, 1'b0);
+    spiked        = spiked_exchanges[0] - spiked;
+    stopped       = rejected[0] - stopped;
+    stopped_clean = unspiked_rejected[0] - stopped_clean;
+
+    $display("servo_outliers %0d of %0d exchanges spiked by %0.0f to %0.0f ns (%s)", spiked,
+             OUTLIER_EXCHANGES, least, most, path);
+    $display("servo_outliers %0d rejected, %0d of them unspiked", stopped, stopped_clean);
+    $display("servo_outliers rms %0.3f ns, mean %0.3f ns, peak %0.3f ns, largest change %0.3f ns",
+             rms, mean, peak, change);
+    $display("servo_outliers unlocks %0d, steps %0d", unlocks - unlocks_before,
+             servo_steps - steps_before);
+    if (spiked < OUTLIER_MIN_SPIKED) fail($sformatf("only %0d spiked exchanges", spiked));
+    if (stopped - stopped_clean < spiked) begin
+      fail($sformatf("%0d of %0d spiked exchanges rejected", stopped - stopped_clean, spiked));
+    end
+    if (rms > RMS_LIMIT_NS) fail($sformatf("RMS phase error %0.3f ns under spikes", rms));
+    if (change > PHASE_STEP_NS) fail($sformatf("phase moved %0.3f ns in one exchange", change));
+    if (servo_steps != steps_before) fail("servo stepped under spikes");
+    if (unlocks != unlocks_before || !status.locked) fail("lock lost under spikes");
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1020,6 +1151,7 @@ module tb_servo;
       "preferred_start": run_preferred_start();
       "preferred_return": run_preferred_return();
       "holdover_exit":    run_holdover_exit();
+      "outliers":         run_outliers();
       default:          fail($sformatf("unknown scenario %s", scenario));
     endcase
     if (errors == 0) $display("PASS %s", test_name);

@@ -26,11 +26,19 @@ module tb_servo_server
   real error_rate = 0.0;
   bit  line_up = 1'b0;
 
+  // queueing spikes on a share of the frames of each chosen path
+  real spike_ns = 0.0;
+  real spike_max_ns = 0.0;
+  real spike_rate = 0.0;
+  bit  spike_forward = 1'b0;
+  bit  spike_reverse = 1'b0;
+
   int  frames_sent = 0;
   int  frames_corrupted = 0;
   int  echoes_sent = 0;
   int  client_frames = 0;
   int  client_errors = 0;
+  int  spikes = 0;
 
   localparam int SERVER_BITS = 240;
   localparam int CLIENT_BITS = 96;
@@ -41,6 +49,7 @@ module tb_servo_server
     logic [15:0] seq;
     real         t4_units;
     real         ready_ns;
+    real         extra_ns;
   } client_record_t;
 
   client_record_t        records           [          $];
@@ -58,6 +67,17 @@ module tb_servo_server
   bit                    frame_bits        [SERVER_BITS];
   bit                    in_frame = 1'b0;
   longint                idle_count = 0;
+
+  // The random stream is drawn from only while spikes are on, so other tests see the same noise.
+  function automatic real spike(bit path);
+    if (!path || spike_rate <= 0.0 || uniform() >= spike_rate) return 0.0;
+    spikes++;
+    return spike_ns + (spike_max_ns - spike_ns) * uniform();
+  endfunction
+
+  // extra delay of the server frame on the line, and of each exchange by echoed sequence number
+  real forward_spike_ns = 0.0;
+  real echo_spike_ns[int];
 
   function automatic longint start_slot(longint index);
     return (index * FRAME_NUM + FRAME_DEN - 1) / FRAME_DEN;
@@ -93,6 +113,7 @@ module tb_servo_server
         echoed_any    = 1'b1;
         last_echo_seq = records[pick].seq;
         echoes_sent++;
+        echo_spike_ns[int'(seq)] = forward_spike_ns + records[pick].extra_ns;
       end
       for (int i = 0; i < pick; i++) begin
         void'(records.pop_front());
@@ -144,7 +165,12 @@ module tb_servo_server
         rx_phase  <= 6'(int'($floor((slot_position - real'(cycle + 1)) * 64.0)));
       end
       bit_slot++;
-      slot_position = local_position(real'(bit_slot) * BIT_NS + forward_ns);
+
+      // A spike holds back a whole server frame and ends in the idle fill after it. Idle bits that
+      // would arrive before the frame's last bit are lost.
+      if (bit_slot == start_slot(frame_index)) forward_spike_ns = spike(spike_forward);
+      else if (bit_slot == frame_start + SERVER_BITS) forward_spike_ns = 0.0;
+      slot_position = local_position(real'(bit_slot) * BIT_NS + forward_ns + forward_spike_ns);
     end
   end
 
@@ -192,9 +218,11 @@ module tb_servo_server
           hunt         = '0;
           if (line_up) begin
             if (crc == 32'h0 && client_bits[63:56] == 8'h02 && uniform() >= error_rate) begin
-              record.seq      = client_bits[47:32];
-              record.t4_units = server_units(true_time(delimiter_position) + reverse_ns);
-              record.ready_ns = true_time(position) + reverse_ns;
+              record.seq = client_bits[47:32];
+              record.extra_ns = spike(spike_reverse);
+              record.t4_units =
+                  server_units(true_time(delimiter_position) + reverse_ns + record.extra_ns);
+              record.ready_ns = true_time(position) + reverse_ns + record.extra_ns;
               records.push_back(record);
               client_frames++;
             end else begin
