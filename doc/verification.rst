@@ -2383,6 +2383,11 @@ equivalent and 2 are waived, and no row is open.
      - data
      - EQUIV
      - same netlist as the original (the narrower cast keeps the rounding constant's value)
+   * - M56
+     - tdelay
+     - data
+     - KILLED
+     - servo_outliers
 
 Running
 =======
