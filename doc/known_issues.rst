@@ -90,7 +90,7 @@ Missed targets
 Surviving mutants
 =================
 
-Two of the 51 rows of dv/mutants/mutants.tsv survive their tests without an equivalence proof
+Two of the 54 rows of dv/mutants/mutants.tsv survive their tests without an equivalence proof
 (``make mutants``). Both are waived in dv/mutants/survivors.txt, which is the most the requirements
 allow, and are argued equivalent, not proved.
 

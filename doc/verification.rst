@@ -2091,6 +2091,12 @@ them, and each names the rows it kills.
        floor assumes a whole preamble and is not applied to a grant shorter than its preamble, whose
        one-symbol bursts report 2.3 to 7.5 dB, as the float model's MER rule gives on the same samples
      - M53
+   * - servo_outliers
+     - Servo locked as in servo_acquire, then 256 exchanges with 200 to 500 ns of extra delay on 5%
+       of the frames of each path. Every delayed exchange must be rejected by the minimum filter, the
+       RMS phase error must stay within 0.5 ns and its change within 0.3 ns per exchange, with no
+       step and no loss of lock
+     - M56
 
 Results
 -------
@@ -2116,8 +2122,10 @@ from the lines that the fixes of this revision added to carrier, grant, rpt, ser
 ted_short_grant was written for it. M01 has since left the table, because the range check of the
 link index that it changed went with the LINK and LINKS parameters of ftr_tlink, which now takes its
 link's settings as a port. ftr_tlink no longer has parameters, so M02 is proved once, and its mutant
-synthesizes to the same netlist as the original. Of the 51 rows, 42 are killed, 7 are proved
-equivalent and 2 are waived, and no row is open.
+synthesizes to the same netlist as the original. M55 to M57 were drawn from the lines that the
+holdover exit and the per-link register ports added to servo, tdelay and tlink (``mutate.py gain
+8eeb127``). M56 survived its first tests, and servo_outliers was written for it. Of the 54 rows, 45
+are killed, 7 are proved equivalent and 2 are waived, and no row is open.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -2383,11 +2391,21 @@ equivalent and 2 are waived, and no row is open.
      - data
      - EQUIV
      - same netlist as the original (the narrower cast keeps the rounding constant's value)
+   * - M55
+     - servo
+     - data
+     - KILLED
+     - servo_holdover_exit_short
    * - M56
      - tdelay
      - data
      - KILLED
      - servo_outliers
+   * - M57
+     - tlink
+     - data
+     - KILLED
+     - tlink_loopback
 
 Running
 =======
