@@ -206,6 +206,12 @@ flag the specification leaves free is held to being right or flagged (flagged.tx
      - A grant whose window is cut whole at its boundary is reported late but keeps its boundary, and
        the grant after it is planned from it. At k = 6 to 1 with 4-symbol grants the third grant's
        boundary then lies less than PLAN_LEAD ahead when it is planned, and it is reported late
+   * - Arrivals of a grant reported at once, in the reference model
+     - The model's case builder lists the burst of a grant that is reported at once (late, early,
+       invalid or unanchored) among its channel's arrivals but never writes it into the samples. A
+       later window that covers its place would then be expected to see a collision that is never
+       sent. No committed case has such a pair, and the model test of a window inside its
+       predecessor's sends no burst for the late grant
 
 Not built or not run
 ====================
@@ -243,7 +249,9 @@ Not built or not run
    * - Float receiver on cases with register writes during the run
      - The float receiver of check_case.py takes its registers from regs.txt only, so make model-test
        leaves out profile_snapshot and store_snapshot, whose registers are rewritten mid-run. Their
-       expectations are built per grant, with the profile each grant is specified to take
+       expectations are built per grant, with the profile each grant is specified to take. It also
+       leaves out the three holdover_other cases, which write IRQ_STATUS during the run and carry
+       no grant
    * - Equivalence of the ftr_grant and ftr_interp splits with their unsplit RTL
      - The split ftr_servo and ftr_tbase were proved equal to their unsplit RTL. For ftr_grant and
        ftr_interp the proof of the split netlist against the unsplit RTL gave no answer within its
