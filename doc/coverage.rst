@@ -154,10 +154,10 @@ Results
 =======
 
 The figures below were measured by ``make coverage`` within the test command of .ci/run, on a clean
-clone of commit 6f172ab. 265 runs passed and were merged, and the 6 tests of ``COV_SKIP`` passed in
+clone of commit 0bca14c. 272 runs passed and were merged, and the 6 tests of ``COV_SKIP`` passed in
 the simulator. No required test failed.
 
-".. list-table:: Line and branch coverage per file
+.. list-table:: Line and branch coverage per file
    :header-rows: 1
    :widths: 34 22 22 22
 
@@ -274,7 +274,7 @@ the simulator. No required test failed.
      - 20/20 (100%)
      - pass
    * - rtl/ftr_pdet.sv
-     - 75/75 (100%)
+     - 74/74 (100%)
      - 25/25 (100%)
      - pass
    * - rtl/ftr_pdet_corr.sv
@@ -322,8 +322,8 @@ the simulator. No required test failed.
      - 26/26 (100%)
      - pass
    * - rtl/ftr_servo.sv
-     - 275/280 (98.2%)
-     - 122/128 (95.3%)
+     - 277/280 (98.9%)
+     - 123/128 (96.1%)
      - pass
    * - rtl/ftr_servo_link.sv
      - 57/57 (100%)
@@ -394,13 +394,13 @@ the simulator. No required test failed.
      - none
      - pass
    * - Total
-     - 4,674/4,679 (99.9%)
-     - 1,599/1,611 (99.3%)
+     - 4,675/4,678 (99.9%)
+     - 1,600/1,611 (99.3%)
      - pass
 
 The package, the interfaces, rtl/ftr_grant_pkg.sv and rtl/ftr_rpt.sv hold no procedural code and have
-no points. Every file meets 90% of its lines and branches, the lowest being the branches of ftr_servo
-(95.3%). All 33 cover points of the test plan are reached by passing tests.
+no points. Every file meets 90% of its lines and branches, the lowest being the branches of ftr_cordic
+(95.0%). All 33 cover points of the test plan are reached by passing tests.
 
 The unreached points after exclusions are listed below by unit.
 
@@ -411,11 +411,10 @@ The unreached points after exclusions are listed below by unit.
    * - Unit
      - Not reached
    * - ftr_servo
-     - A zero BIAS_MAX, a jump while in frequency acquisition, an abort of the update sequence, the
-       preferred link taken before the first exchange (the tests bring the preferred link up after the
-       other), and the arms of the split multiply for a negative ERROR_SCALE, which is a constant
-   * - ftr_carrier, ftr_interp
-     - A preamble of fewer than two symbols, and a start request held while the start pass is busy
+     - A zero BIAS_MAX, a jump while in frequency acquisition, an abort of the update sequence, and
+       the arms of the split multiply for a negative ERROR_SCALE, which is a constant
+   * - ftr_interp
+     - A start request held while the start pass is busy
    * - ftr_tbase_anchor
      - A sync beat while an anchor change is pending
    * - ftr_tdelay
