@@ -376,8 +376,8 @@ module tb_servo;
       wait_exchanges(1);
       sum += phase_error;
       sum_squares += phase_error * phase_error;
-      if ((phase_error < 0 ? -phase_error : phase_error) > peak) begin
-        peak = phase_error < 0 ? -phase_error : phase_error;
+      if (magnitude(phase_error) > peak) begin
+        peak = magnitude(phase_error);
       end
       if ((phase_error - previous < 0 ? previous - phase_error : phase_error - previous) >
           max_change) begin
@@ -404,7 +404,7 @@ module tb_servo;
       for (longint k = at; k < at + 3; k++) begin
         real bend;
         bend = (phase_history[k] - phase_history[k-1]) - earlier;
-        if ((bend < 0 ? -bend : bend) > PHASE_STEP_NS) begin
+        if (magnitude(bend) > PHASE_STEP_NS) begin
           fail($sformatf("phase bent by %0.3f ns per exchange after the link change at exchange %0d",
                          bend, at));
         end
@@ -656,7 +656,7 @@ module tb_servo;
     measure(256, rms, mean, peak, change);
     $display("servo_holdover relock %0d exchanges, rms %0.3f ns, mean %0.3f ns", taken, rms, mean);
     if (servo_steps != steps_before) fail("servo stepped after holdover");
-    if ((mean < 0 ? -mean : mean) > 0.5) fail($sformatf("residual bias %0.3f ns", mean));
+    if (magnitude(mean) > 0.5) fail($sformatf("residual bias %0.3f ns", mean));
     if (rms > RMS_LIMIT_NS) fail($sformatf("RMS phase error %0.3f ns after holdover", rms));
   endtask
 
@@ -682,7 +682,7 @@ module tb_servo;
     wait_exchanges(HOLDOVER_EXCHANGES);
     drift = phase_error - start_phase;
     $display("servo_holdover_drift %0.3f ns over %0d exchanges", drift, HOLDOVER_EXCHANGES + 16);
-    if ((drift < 0 ? -drift : drift) > HOLDOVER_DRIFT_NS) begin
+    if (magnitude(drift) > HOLDOVER_DRIFT_NS) begin
       fail($sformatf("phase drifted %0.3f ns in holdover", drift));
     end
   endtask
@@ -823,8 +823,8 @@ module tb_servo;
           lock_at    = k;
           lock_phase = phase_error;
         end
-        if ((phase_error < 0 ? -phase_error : phase_error) > worst) begin
-          worst = phase_error < 0 ? -phase_error : phase_error;
+        if (magnitude(phase_error) > worst) begin
+          worst = magnitude(phase_error);
         end
       end
     end
@@ -836,7 +836,7 @@ module tb_servo;
       fail($sformatf("no lock within %0d exchanges of the exit", EXIT_WATCH_EXCHANGES));
     end
     if (worst > bound_ns) fail($sformatf("locked with the phase %0.3f ns off", worst));
-    if ((settle_phase < 0 ? -settle_phase : settle_phase) > EXIT_PHASE_NS) begin
+    if (magnitude(settle_phase) > EXIT_PHASE_NS) begin
       fail($sformatf("phase %0.3f ns off %0d exchanges after the exit", settle_phase,
                      EXIT_SETTLE_EXCHANGES));
     end
@@ -930,7 +930,7 @@ module tb_servo;
         real'(servo_cfg.slew_limit) + LOCK_MARGIN_NS;
     $display("servo_preferred_start lock phase %0.3f ns, %0.3f ns reachable by the ramp",
              phase_error, reach);
-    if ((phase_error < 0 ? -phase_error : phase_error) > reach) begin
+    if (magnitude(phase_error) > reach) begin
       fail($sformatf("phase %0.3f ns at lock, beyond the bias ramp", phase_error));
     end
     wait_exchanges(128);

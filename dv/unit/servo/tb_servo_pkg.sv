@@ -69,6 +69,10 @@ package tb_servo_pkg;
     return (real'(longint'({{16{diff[47]}}, diff})) - (wrapped - real'(reference_whole))) * UNIT_NS;
   endfunction
 
+  function automatic real magnitude(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
   // ===========================================================================
   // Random numbers
   // ===========================================================================
