@@ -33,7 +33,9 @@ threads.
 The sources are the package and interface lists (rtl/ftr_top.f for the full block, rtl/ftr_if.f for
 a unit) and the unit's own file. Submodules are found by their file names in rtl/ and rtl/common/.
 The checkers in rtl/checkers/ are not read. A unit whose file is missing, or whose run fails, is
-listed as failed and makes the target fail.
+listed as failed and makes the target fail. A run whose worst slack is negative, or whose summary
+holds no slack, fails as well, so ``make pnr`` stops before the layout of a unit that misses the
+clock. ``make synth-units`` then marks the unit's line as missed.
 
 The libraries are read in place from ``$FLOW_HOME/platforms/asap7``. Nothing of the platform is
 copied into the project.

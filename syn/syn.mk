@@ -63,6 +63,12 @@ SYN_ROW = read -r top cells flops macros area slack start end < $(1)/summary.txt
           printf $(SYN_FORMAT) $$top $$cells $$flops $$macros $$area $$slack "$${speed:--}" \
             "$$start" "$$end"
 
+# $(call SYN_CHECK,out dir): fails a run whose worst slack is negative or unreadable
+SYN_CHECK = awk 'NR == 1 { read = $$6 ~ /^-?[0-9]+(\.[0-9]+)?$$/; slack = $$6 + 0; top = $$1 } \
+  END { if (!read) { print "synthesis: no slack in " FILENAME; exit 1 } \
+    if (slack < 0) { printf "synthesis: %s misses the clock by %.1f ps\n", top, -slack; exit 1 } }' \
+  $(1)/summary.txt
+
 .PHONY: synth synth-units synth-platform
 
 synth-platform:
@@ -83,6 +89,7 @@ synth: synth-platform
 	   echo "# $(SYN_PARAMS), constraints $(SYN_TOP_SDC)"; \
 	   $(SYN_HEADER); $(call SYN_ROW,$(SYN_DIR)/full); } > $(SYN_DIR)/full.txt
 	@cat $(SYN_DIR)/full.txt
+	@$(call SYN_CHECK,$(SYN_DIR)/full)
 
 # =============================================================================
 # Units alone
@@ -97,6 +104,7 @@ synth-unit-%: synth-platform
 	@$(call SYNTH_RUN,$*,$(SYN_DIR)/units/$*,$(SYN_UNIT_SDC),rtl/ftr_if.f,$(SYN_PACKAGES) rtl/$*.sv,,\
 	  $(or $(SYN_RESETS_$*),$(SYN_RESETS)),$(SYN_PARTS_$*)) > $(SYN_DIR)/units/$*/synth.log 2>&1 \
 	  || { tail -20 $(SYN_DIR)/units/$*/synth.log; exit 1; }
+	@$(call SYN_CHECK,$(SYN_DIR)/units/$*)
 
 synth-units: synth-platform
 	@mkdir -p $(SYN_DIR)/units
@@ -105,6 +113,9 @@ synth-units: synth-platform
 	@status=0; for unit in $(SYN_UNITS); do \
 	  if $(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) synth-unit-$$unit; then \
 	    { $(call SYN_ROW,$(SYN_DIR)/units/$$unit); } >> $(SYN_DIR)/units.txt; \
+	  elif [ -f $(SYN_DIR)/units/$$unit/summary.txt ]; then \
+	    { $(call SYN_ROW,$(SYN_DIR)/units/$$unit); } | sed 's/$$/  (missed)/' >> $(SYN_DIR)/units.txt; \
+	    status=1; \
 	  else \
 	    printf "%-12s failed, see %s\n" $$unit $(SYN_DIR)/units/$$unit/synth.log \
 	      >> $(SYN_DIR)/units.txt; \
