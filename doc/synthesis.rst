@@ -183,13 +183,13 @@ listed below.
    * - stages/
      - the design after each inner step of synthesis, with hints for the equivalence check
 
-The unit figures below were measured by ``make synth-units`` on commit d0a11af, whose RTL differs
-from this revision's only in ftr_deadline_time, and for ftr_grant by ``make synth-unit-ftr_grant`` on
-this revision. Every unit meets the clock alone, the tightest by +0.1 ps (ftr_tbase and ftr_mf). The
-worst path of ftr_grant runs from u_rate.s1_channel to u_rate.s2_previous_end (+7.4 ps). Its jump
-total is summed in two steps, the 16-bit fraction in the cycle of ts.jump and the 32-bit ticks with
-the carry a cycle later, so that either step meets the clock as a ripple chain of full adders. Areas
-are in um^2 and times in ps.
+The unit figures below were measured by ``make synth-unit-<unit>``, which ``make pnr`` runs ahead of
+each layout, on commit 14f6218, whose RTL differs from this revision's only in ftr_servo, and for
+ftr_servo on 01d11f5. Every unit but ftr_grant meets the clock alone, the tightest by +0.1 ps
+(ftr_tbase and ftr_mf). ftr_grant is estimated 16.5 ps short on the 48-bit jump total of its deadline
+time (u_time.jump_amount_q to u_time.jump_total), which synthesis builds as a ripple chain of full
+adders to save area, and it meets by +111.9 ps after layout. The build for speed was not run on this
+revision. Areas are in um^2 and times in ps.
 
 .. list-table:: Units alone (make synth-unit-<unit>)
    :header-rows: 1
@@ -244,11 +244,11 @@ are in um^2 and times in ps.
      - 28,183
      - 28.2
    * - ftr_grant
-     - 87,003
-     - 21,227
+     - 86,992
+     - 21,241
      - 40
-     - 40,227
-     - 7.4
+     - 40,229
+     - -16.5
    * - ftr_interp
      - 114,579
      - 24,908

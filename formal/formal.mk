@@ -24,8 +24,7 @@ FORMAL_PROOFS := \
   ftr_fifo:depth4 \
   ftr_fifo:depth3 \
   ftr_div:wide_num \
-  ftr_div:wide_quo \
-  ftr_deadline_time:prove
+  ftr_div:wide_quo
 
 # proofs that fail on the current design; they run and print but do not fail the target
 FORMAL_KNOWN :=

@@ -148,9 +148,9 @@ Timestamp input
 ---------------
 
 The timestamp port (ts.now, ts.jump and ts.jump_amount) is registered once at the unit's input, and
-the rate stage, the deferred scan, the decision's opening test and the ticks of the deadline time all
-take the registered copy. The port carries 30% of the period as input delay, which left too little of
-the cycle for the rate stage's lead and for a 48-bit jump total. The extra cycle (2/75 tick) lies well inside the
+the rate stage, the deferred scan, the decision's opening test and the deadline time all take the
+registered copy. The port carries 30% of the period as input delay, which left too little of the
+cycle for the rate stage's lead and for jump_total. The extra cycle (2/75 tick) lies well inside the
 64 ticks that rate planning may take, and can only open a window later, never before its opening
 time. The rate stage uses the registered copy as it arrives and adds no register of its own.
 Conversions are still staled by ts.jump from the port, in the cycle in which the timebase applies the
@@ -354,27 +354,21 @@ Deadline and detection records
 ------------------------------
 
 Deadlines past the window pointer are held in deadline time, the timestamp in ticks less the sum of
-every jump since reset. The jump total (32.16) is kept in two parts, because a 48-bit add in one cycle
-misses the clock when synthesis builds it as a ripple chain. The 16-bit fraction is added from the
-port in the cycle of ts.jump, and its carry is registered. In the cycle of jump_q the tick total
-(jump_tick) adds the registered tick amount and that carry. The borrow of now_q - jump total out of
-the fraction is also taken at the port, a cycle ahead, so that deadline_now, the tick part of
-now_q - jump total, is a 32-bit subtraction. deadline_now is registered in every cycle but that of
-jump_q. In that cycle now_q already carries the jump and the tick total does not yet, so deadline_now
-holds. A committed decision has seen no jump since its read, because a jump stales it, so its deadline
-is converted by subtracting jump_tick at the commit. The open window, the entry RAM and the job all
+every jump since reset. The unit adds each registered jump amount into jump_total (32.16) and registers
+deadline_now, the tick part of now_q - jump_total, in every cycle but that of jump_q. In that cycle
+now_q already carries the jump and jump_total does not yet, so deadline_now holds. A committed
+decision has seen no jump since its read, because a jump stales it, so its deadline is converted by
+subtracting the tick part of jump_total at the commit. The open window, the entry RAM and the job all
 carry the converted value. A jump then moves no deadline in sample terms, whether the window is open,
 the entry waits for its job or the job runs, and no entry word is rewritten. Dropping the fraction of
-the jump total makes a deadline fall due up to one tick late, never early. jump_tick and deadline_now
-follow the timestamp port two cycles late.
+jump_total makes a deadline fall due up to one tick late, never early, and deadline_now follows the
+timestamp port two cycles late.
 
 One channel per cycle is compared with deadline_now. A channel whose window is still open when
 deadline_now - deadline is not negative gets one win.close pulse, within CHANNELS + 3 cycles of the
 deadline. The correlator must ignore a close for a window that it has just closed itself. The
-checker keeps its own sum of the jumps from the timestamp port and asserts that jump_tick is the tick
-part of that sum and deadline_now the timestamp less that sum, both two cycles later, and that
-deadline_now holds in the cycle after a jump. It checks from the second cycle after reset, and
-``make formal`` proves the same properties on ftr_deadline_time alone.
+checker keeps its own sum of the jumps from the timestamp port and asserts that deadline_now is the
+timestamp less that sum two cycles later, and that it holds in the cycle after a jump.
 
 A detection record is taken only for a channel with an open window. It is written into a 1R1W hold RAM
 by channel, its channel number goes into a FIFO, and it is copied into word 1 of the entry in arrival

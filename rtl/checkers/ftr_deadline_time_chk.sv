@@ -11,7 +11,6 @@ module ftr_deadline_time_chk
     input ts_t               ts_now,
     input logic              jump,
     input ts_t               jump_amount,
-    input logic [TICK_W-1:0] jump_tick,
     input logic [TICK_W-1:0] deadline_now
 );
 
@@ -20,9 +19,8 @@ module ftr_deadline_time_chk
   // ===========================================================================
 
   // Deadline time is the timestamp less every jump since reset, two cycles late, and holds in the
-  // cycle after a jump. A jump therefore never moves it. jump_tick is the tick part of the same
-  // sum, also two cycles late. The sum is kept here from the timestamp port, and both are checked
-  // from the second cycle after reset, where a jump in reset counts for nothing.
+  // cycle after a jump. A jump therefore never moves it. The sum is kept here from the timestamp
+  // port.
   ts_t               jumps_seen;
   ts_t               jumps_last;
   ts_t               time_last;
@@ -30,21 +28,21 @@ module ftr_deadline_time_chk
   logic              jump_last;
   logic              jump_second;
   logic [TICK_W-1:0] deadline_last;
-  logic              armed;
+  logic [       2:0] deadline_armed;
   ts_t               time_less_jumps;
 
   always_ff @(posedge clk) begin
     time_last     <= ts_now;
     time_second   <= time_last;
-    jump_last     <= jump && rst_n;
+    jump_last     <= jump;
     jump_second   <= jump_last;
     jumps_last    <= jumps_seen;
     deadline_last <= deadline_now;
     if (!rst_n) begin
-      jumps_seen <= '0;
-      armed      <= 1'b0;
+      jumps_seen     <= '0;
+      deadline_armed <= '0;
     end else begin
-      armed <= 1'b1;
+      deadline_armed <= {deadline_armed[1:0], 1'b1};
       if (jump) begin
         jumps_seen <= ts_t'(jumps_seen + jump_amount);
       end
@@ -53,16 +51,13 @@ module ftr_deadline_time_chk
 
   assign time_less_jumps = ts_t'(time_second - jumps_last);
 
-  a_jump_tick_sums :
-  assert property (@(posedge clk) disable iff (!rst_n) armed |-> jump_tick == jumps_last.tick);
-
   a_deadline_time_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      armed && !jump_second |-> deadline_now == time_less_jumps.tick);
+      deadline_armed[2] && !jump_second |-> deadline_now == time_less_jumps.tick);
 
   a_deadline_time_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
-      armed && jump_second |-> deadline_now == deadline_last);
+      deadline_armed[2] && jump_second |-> deadline_now == deadline_last);
 
 endmodule
 
@@ -72,6 +67,5 @@ bind ftr_deadline_time ftr_deadline_time_chk u_deadline_time_chk (
     .ts_now      (ts.now),
     .jump        (ts.jump),
     .jump_amount (ts.jump_amount),
-    .jump_tick   (jump_tick),
     .deadline_now(deadline_now)
 );
