@@ -9,7 +9,7 @@ SYN_UNIT_SDC ?= syn/ftr_unit.sdc
 SYN_PARAMS   ?= CHANNELS=32 LINKS=2
 
 SYN_UNITS := ftr_tlink ftr_tdelay ftr_servo ftr_tbase ftr_ingest ftr_mf ftr_pdet ftr_grant \
-             ftr_interp ftr_carrier ftr_ted ftr_rpt
+             ftr_interp ftr_carrier ftr_ted ftr_sym_merge ftr_rpt
 
 # Parts of a unit that synthesis keeps as modules of their own, so that layout can prove each
 # routed part against its RTL. ftr_tbase is too large for one flat proof.
