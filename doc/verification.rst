@@ -196,7 +196,7 @@ Case files
 
 A case is a folder. Cases are committed under dv/tests/cases/, and the first line of each file names
 the script that wrote it, the reference model's make_case.py, dv/tb/hand_cases.py, dv/tb/stress_cases.py,
-dv/tb/probe_cases.py, dv/tb/fault_cases.py or dv/tb/demod_cases.py. The model can
+dv/tb/probe_cases.py, dv/tb/fault_cases.py, dv/tb/demod_cases.py or dv/tb/jump_cases.py. The model can
 also write cases under build/. Numbers are decimal unless the
 column says hex, and lines that start with # are comments.
 
@@ -1328,6 +1328,106 @@ roll-off 0.25. The tests are listed below.
    * - top_held_pre64_58db
      - The stimulus of top_held_pre64 at Es/N0 = 58 dB with its own noise and carrier phases. The soft
        RMS of each burst must lie within B(N) with e0 = 0.03 (0.0316 for N = 64 to 72)
+
+Jump total cases
+----------------
+
+The block keeps the sum of every jump since reset as a 32.16 total of 48 bits, built in sections of 16
+bits, and times every deadline against the timestamp less that total. dv/tb/jump_cases.py writes the
+cases below with the reference model's case builder at Es/N0 = 40 dB. Each case commands software jumps
+whose running total carries or borrows across bit 16 (the fraction into the ticks) and bit 32 (65,536
+ticks), or wraps.
+
+Channel 0 runs at k = 1 and channel 1 at a slower rate, each with back-to-back data grants of one
+profile, 100 to 300 symbols long at k = 1. SYNC_SHIFT is 10, so each channel presents a sync beat every
+1,024 ticks (38,400 cycles). The jumps come in groups of two or three, 11,500 to 17,500 cycles apart,
+each group between two sync beats and summing to a multiple of 1,024 ticks. The total holds a fraction
+inside a group, but no sync beat sees the anchors off the grid, so SYNC_SLIP must read zero at the end.
+No jump lands from 1,000 cycles before a grant's offer to 1,000 cycles after the 64-tick band of its
+window opening, so every grant is offered in the time scale in which its window opens, and it is named
+in that scale. Where the total holds a fraction, the grant takes the minislot nearest to its instant,
+and its expected offset is corrected by the difference of at most 1.25 ticks, so the block must apply
+the fraction of the total to t_start. A burst that would end just before the next jump is lengthened
+across it. On channels 0 and 1 every jump therefore lands inside at least one burst, most of them
+inside an open window.
+
+Every grant of channels 0 and 1 must be found within 0.05 symbol, with its soft symbols and report
+fields as in the other model-built cases, and its report must leave within the report latency table's
+bound for any load (n = 16). A deadline that falls due 65,536 ticks early after a jump truncates these
+bursts or closes their windows. Each case also gives one or two more channels at k = 1 a single long
+grant whose window opens 4,000 to 6,500 cycles before the first jump of one group. Its channel stops
+delivering samples in the burst's data, 3,000 cycles after the last jump of the group is commanded, and
+the burst must be reported found, truncated and deadline with its offset. A deadline that falls due
+65,536 ticks late holds this report for 2.5 million cycles, past the test's limit of 350,000. The cases
+are listed below.
+
+.. list-table:: Jump total cases
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Jumps in ticks by group, and the total after each group
+   * - jump_total_fraction
+     - Channel 1 at k = 3. +0.75, +0.5 and +1,022.75 (total 1,024), -0.25 and -1,023.75 (0), -0.5,
+       +0.25 and +0.25 (0), -1,023.5 and -0.5 (-1,024). Fraction carries and borrows at bit 16, and a
+       total that goes below zero and back, which borrows and carries through every section. The cut
+       burst spans the third group
+   * - jump_total_carry
+     - Channel 1 at k = 2. +65,535.75 and +0.25 (65,536), the second a fraction carry that ripples
+       through bits 16 to 31 into bit 32, +32,768.5 and +32,767.5 (131,072), the second carrying at bit
+       16 and from the ticks at bit 32, +49,152 and +16,384 (196,608), a carry at bit 32 from the ticks
+       alone, and +(65,536 - 1/65,536) and +1/65,536 (262,144). The cut burst spans the first group
+   * - jump_total_walk
+     - Channel 1 at k = 3. +65,536.5 and +65,535.5 (131,072), -0.75 and -65,535.25 (65,536), the first
+       borrowing at bit 16 and bit 32, -65,536.25 and +0.25 (0), which take the total below zero and
+       back, and -1 and -65,535 (-65,536), the first borrowing at bit 32 but not at bit 16. The cut
+       bursts span the second and third groups
+   * - jump_total_wrap
+     - Channel 1 at k = 4. +(2^31 - 1/65,536) and +1/65,536 (-2^31), the second carrying into the sign
+       bit, +(2^31 - 1,024), +1,024.5 and -0.5 (0), whose second jump carries out of bit 47, and -2^31
+       twice (0). The timestamp passes its 2^32 wrap in the first and the last jump. The cut bursts
+       span the first and second groups
+
+The tests are listed in dv/tests.list as jump_total_fraction, jump_total_carry, jump_total_walk and
+jump_total_wrap, each with +case=dv/tests/cases/<name> and +timeout_cycles=350000. Each passes on its
+list seed and on seeds 1 to 5, in 13 to 24 s of one core. The seed sets only the random start state,
+and every seed gave the same reports. The results are listed below.
+
+.. list-table:: Jump total results (seeds 1 to 5)
+   :header-rows: 1
+   :widths: 22 14 20 20 24
+
+   * - Test
+     - Cycles
+     - Offset RMS error (1/256 tick)
+     - Smallest report margin (cycles)
+     - Worst report latency (cycles, allowed)
+   * - jump_total_fraction
+     - 279,126
+     - 3.43
+     - 250
+     - 520 of 770, k = 3
+   * - jump_total_carry
+     - 283,868
+     - 3.17
+     - 217
+     - 295 of 512, k = 2
+   * - jump_total_walk
+     - 277,037
+     - 5.37
+     - 250
+     - 520 of 770, k = 3
+   * - jump_total_wrap
+     - 256,020
+     - 10.30
+     - 329
+     - 1,185 of 2,168, k = 4
+
+Two control runs, made on copies of the cases, show what the checks resolve. With the expected offsets
+of the five grants of jump_total_fraction that are named in a fractional scale at k = 1 moved by a
+quarter tick, all five fail their offset check, because the bound of 0.05 symbol is 0.1 tick at k = 1
+(0.4 tick at k = 3). With DEADLINE_MARGIN raised to 65,535 ticks in jump_total_walk, both cut bursts
+are still unreported at 350,000 cycles and every other grant is right.
 
 Soft symbols against the model
 ------------------------------
