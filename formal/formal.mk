@@ -21,10 +21,12 @@ FORMAL_PROOFS := \
   ftr_rpt_apb:safety \
   ftr_rpt_apb:reset_error \
   ftr_sym_merge:prove \
+  ftr_deadline_time:prove \
   ftr_fifo:depth4 \
   ftr_fifo:depth3 \
   ftr_div:wide_num \
-  ftr_div:wide_quo
+  ftr_div:wide_quo \
+  ftr_deadline_time:reach
 
 # proofs that fail on the current design; they run and print but do not fail the target
 FORMAL_KNOWN :=

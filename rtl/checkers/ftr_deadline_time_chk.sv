@@ -51,6 +51,17 @@ module ftr_deadline_time_chk
 
   assign time_less_jumps = ts_t'(time_second - jumps_last);
 
+`ifdef FORMAL
+  // The proof reads a clocked assertion of one expression only. These are the same two
+  // properties in that form.
+  a_deadline_time_follows :
+  assert property (@(posedge clk) !rst_n || !deadline_armed[2] || jump_second
+                   || deadline_now == time_less_jumps.tick);
+
+  a_deadline_time_holds :
+  assert property (@(posedge clk) !rst_n || !deadline_armed[2] || !jump_second
+                   || deadline_now == deadline_last);
+`else
   a_deadline_time_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
       deadline_armed[2] && !jump_second |-> deadline_now == time_less_jumps.tick);
@@ -58,6 +69,7 @@ module ftr_deadline_time_chk
   a_deadline_time_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
       deadline_armed[2] && jump_second |-> deadline_now == deadline_last);
+`endif
 
 endmodule
 
