@@ -112,6 +112,18 @@ own make target (for example ``make build/formal/ftr_rpt_apb-progress_8.result``
      - all
      - pass
      - 36 s
+   * - ftr_deadline_time-prove
+     - ftr_deadline_time
+     - k-induction
+     - 6
+     - pass
+     - 2 s
+   * - ftr_deadline_time-reach
+     - ftr_deadline_time
+     - cover
+     - 6
+     - pass
+     - 1 s
 
 Harnesses
 =========
@@ -122,7 +134,8 @@ Free inputs and reset
 Every harness holds reset in the first step and leaves it free afterwards, except where a section below
 says otherwise. Registers that the RTL does not reset start from arbitrary values, so the proofs also
 cover a random start state. The FIFO, divider, merge and APB harnesses also run in the simulator under
-random stimulus as the test ``formal_sim`` (formal/ftr_formal_tb.sv). There each property is checked
+random stimulus as the test ``formal_sim`` (formal/ftr_formal_tb.sv), and so does the deadline time
+harness, with jump amounts whose 16-bit sections often sit at 0xffff or 1. There each property is checked
 in its single-expression form and again as concurrent SVA with implications.
 
 Two clocks
@@ -321,6 +334,34 @@ The properties are listed below.
      - the output beat holds while m_tready is low
    * - a_no_starvation
      - a lane with symbols waiting sends one within 12 cycles with m_tready high
+
+Deadline time
+=============
+
+ftr_deadline_time is proven with the timestamp, the jump and its 48-bit amount free in every cycle,
+and with the deadline time checker (rtl/checkers/ftr_deadline_time_chk.sv) bound in. The harness
+keeps its own plain 48-bit sum of the jumps. Seven more assertions tie the checker's and the
+harness's state to the unit's registers, so that induction closes. The two ftr_deadline_time rows of
+the results table were measured by their own make targets, two at a time.
+
+The properties are listed below.
+
+.. list-table:: Deadline time properties
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Assertion
+     - Property
+   * - a_deadline_time_follows, a_deadline_time_holds
+     - the deadline time is the timestamp less every jump, two cycles late, and holds in the cycle
+       after a jump (the checker's)
+   * - a_jump_total
+     - the jump total is the wrapping sum of every jump since reset
+   * - a_jump_sum
+     - the sum of the carry-select sections equals the plain 48-bit sum
+   * - c_carry_low, c_carry_through, c_total_wraps, c_frac_borrow
+     - reached: a carry out of the fraction section, a carry that runs on past bit 32, a total that
+       wraps and a fraction borrow of the deadline time
 
 Not covered
 ===========

@@ -29,24 +29,28 @@ module ftr_formal_tb;
   // Stimulus
   // ===========================================================================
 
-  logic                  fifo_in_valid;
-  logic [      3:0]      fifo_in_data;
-  logic                  fifo_out_ready;
-  logic                  fifo_mark;
-  logic                  div_in_valid;
-  logic [      7:0]      div_numerator;
-  logic [      4:0]      div_denominator;
-  logic [      1:0]      div_user;
-  logic [LANES-1:0]      merge_valid;
-  logic [LANES-1:0]      merge_first;
-  logic [LANES-1:0]      merge_last;
-  logic [LANES-1:0][3:0] merge_channel_high;
-  logic                  merge_ready;
-  logic                  apb_start;
-  logic                  apb_write;
-  logic                  apb_respond;
-  logic                  apb_error;
-  logic                  clk_reset_hold;
+  logic                    fifo_in_valid;
+  logic [        3:0]      fifo_in_data;
+  logic                    fifo_out_ready;
+  logic                    fifo_mark;
+  logic                    div_in_valid;
+  logic [        7:0]      div_numerator;
+  logic [        4:0]      div_denominator;
+  logic [        1:0]      div_user;
+  logic [  LANES-1:0]      merge_valid;
+  logic [  LANES-1:0]      merge_first;
+  logic [  LANES-1:0]      merge_last;
+  logic [  LANES-1:0][3:0] merge_channel_high;
+  logic                    merge_ready;
+  logic                    apb_start;
+  logic                    apb_write;
+  logic                    apb_respond;
+  logic                    apb_error;
+  logic                    clk_reset_hold;
+  ts_t                     time_now = '0;
+  logic                    time_jump;
+  ts_t                     time_jump_amount;
+  logic [EPOCH_W-1:0]      time_epoch;
 
   always @(posedge clk) begin
     cycle              <= cycle + 1;
@@ -65,7 +69,26 @@ module ftr_formal_tb;
     merge_ready        <= ($urandom % 4) != 0;
     apb_respond        <= ($urandom % 2) != 0;
     apb_error          <= ($urandom % 16) == 0;
+    time_now           <= ts_t'(time_now + 48'($urandom % 4096));
+    time_jump          <= ($urandom % 5) == 0;
+    time_jump_amount   <= edge_amount();
+    time_epoch         <= EPOCH_W'($urandom);
   end
+
+  // Jump amounts whose sections sit at their ends half of the time, so that the jump total carries
+  // and borrows across its section edges
+  function automatic ts_t edge_amount();
+    ts_t amount;
+    amount = {$urandom, 16'($urandom)};
+    for (int section = 0; section < 3; section++) begin
+      case ($urandom % 4)
+        0: amount[section*16+:16] = 16'hffff;
+        1: amount[section*16+:16] = 16'h0001;
+        default: ;
+      endcase
+    end
+    return amount;
+  endfunction
 
   always @(posedge pclk) begin
     apb_start <= ($urandom % 3) == 0;
@@ -173,6 +196,15 @@ module ftr_formal_tb;
       .write   (apb_write),
       .respond (apb_respond),
       .op_error(apb_error)
+  );
+
+  ftr_deadline_time_prove u_deadline (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .now        (time_now),
+      .jump       (time_jump),
+      .jump_amount(time_jump_amount),
+      .epoch      (time_epoch)
   );
 
   // ===========================================================================
