@@ -340,9 +340,9 @@ Deadline time
 
 ftr_deadline_time is proven with the timestamp, the jump and its 48-bit amount free in every cycle,
 and with the deadline time checker (rtl/checkers/ftr_deadline_time_chk.sv) bound in. The harness
-keeps its own plain 48-bit sum of the jumps. Seven more assertions tie the checker's and the
+keeps its own plain 48-bit sum of the jumps. Six more assertions tie the checker's and the
 harness's state to the unit's registers, so that induction closes. The two ftr_deadline_time rows of
-the results table were measured by their own make targets, two at a time.
+the results table were measured by their own make targets.
 
 The properties are listed below.
 
