@@ -71,11 +71,6 @@ Missed targets
        rate. Every shape swept at k = 3 to 6 meets the specification's report latency table, the
        36-symbol grants with PRE_LENGTH 64 with no cycle to spare against the window's close. make
        test has no latency case at k >= 3
-   * - No negative slack in the synthesis of each unit alone
-     - ftr_grant is estimated 16.5 ps short of the clock by make synth-unit-ftr_grant on 14f6218, on
-       the 48-bit jump total of its deadline time (u_time.jump_amount_q to u_time.jump_total), which
-       synthesis builds as a ripple chain of full adders to save area. Its layout meets by +111.9 ps
-       at WC (make pnr), which is the sign-off, so the RTL is left as it is
    * - Ranging RMS error at most 0.025 symbol, on the reset preamble
      - Missed by 0.0003 symbol. With profile 0 at its reset values, which range on the first 32 symbols
        of the reset store (timing weight 0.82), the RTL gives 0.0253 symbol over 20,000 bursts at Es/N0

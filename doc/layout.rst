@@ -4,8 +4,9 @@ Fafe-TR Layout
 
 .. sectnum::
 
-Fafe-TR is laid out unit by unit on ASAP7, because the full block (972,017 cells in ``make synth`` on 01d11f5)
-is far past the 40,000 cells that one layout takes. Each of the 12 units is synthesized alone, and
+Fafe-TR is laid out unit by unit on ASAP7, because the full block (972,770 cells in ``make synth`` on
+3b9cf56) is far past the 40,000 cells that one layout takes. Each of the 13 units that ftr_top
+instantiates is synthesized alone, and
 its netlist is placed, given a clock tree and routed by the router under the stock OpenROAD flow,
 all from one configuration (syn/layout/config.mk) and the unit constraints (syn/ftr_unit.sdc). Each
 routed netlist is then proved equal to its RTL, ftr_tbase by way of its synthesized parts. The
@@ -83,7 +84,7 @@ that is not listed.
      - flat, except the six parts of ftr_tbase, which stay modules (OPENROAD_HIERARCHICAL = 1)
 
 A unit alone carries every member of its interface ports as a port, and of the register bundle only
-the fields that it reads, from 287 port bits (ftr_tlink) to 10,212 (ftr_grant). The synthesized area
+the fields that it reads, from 176 port bits (ftr_sym_merge) to 10,212 (ftr_grant). The synthesized area
 sets the die size of every unit except ftr_tbase, whose count of port bits includes the ports of its
 six kept parts. The wires from the pins to the first cells are longer than those between units in the
 full block, so the port paths are timed more harshly here than they would be there.
@@ -243,8 +244,8 @@ the layout and the proof together.
      - 911.7
      - 0.0
      - proved
-     - 0.9
-     - 14f6218
+     - 1.4
+     - 3b9cf56
    * - ftr_tdelay
      - 11,486
      - 0
@@ -255,8 +256,8 @@ the layout and the proof together.
      - 986.5
      - 0.0
      - proved
-     - 1.1
-     - 14f6218
+     - 1.7
+     - 3b9cf56
    * - ftr_servo
      - 11,235
      - 0
@@ -267,8 +268,8 @@ the layout and the proof together.
      - 893.9
      - 14.4
      - proved
-     - 1.2
-     - 01d11f5
+     - 1.8
+     - 3b9cf56
    * - ftr_tbase
      - 146,137
      - 0
@@ -279,8 +280,8 @@ the layout and the proof together.
      - 983.5
      - 10.5
      - proved (8 proofs)
-     - 6.4
-     - 14f6218
+     - 12.1
+     - 3b9cf56
    * - ftr_ingest
      - 49,107
      - 144
@@ -291,8 +292,8 @@ the layout and the proof together.
      - 644.1
      - 17.6
      - proved
-     - 3.2
-     - 14f6218
+     - 6.7
+     - 3b9cf56
    * - ftr_mf
      - 22,125
      - 16
@@ -303,8 +304,8 @@ the layout and the proof together.
      - 1059.3
      - 22.5
      - proved
-     - 1.6
-     - 14f6218
+     - 4.3
+     - 3b9cf56
    * - ftr_pdet
      - 61,055
      - 30
@@ -315,32 +316,32 @@ the layout and the proof together.
      - 1145.4
      - 10.5
      - proved
-     - 2.3
-     - 14f6218
+     - 5.2
+     - 3b9cf56
    * - ftr_grant
-     - 157,597
+     - 181,979
      - 40
      - all
      - 0
-     - 111.9
-     - 37.6
-     - 579.8
-     - 13.9
+     - 165.8
+     - 36.2
+     - 645.7
+     - 14.5
      - proved
-     - 7.1
-     - 14f6218
+     - 12.0
+     - 3b9cf56
    * - ftr_interp
-     - 150,553
+     - 156,702
      - 0
      - all
      - 0
-     - 68.2
-     - 44.6
-     - 709.3
-     - 13.1
+     - 79.6
+     - 45.1
+     - 643.5
+     - 14.0
      - proved
-     - 14.6
-     - 14f6218
+     - 21.5
+     - 3b9cf56
    * - ftr_carrier
      - 102,109
      - 0
@@ -351,8 +352,8 @@ the layout and the proof together.
      - 1007.9
      - 14.8
      - proved
-     - 3.5
-     - 14f6218
+     - 5.6
+     - 3b9cf56
    * - ftr_ted
      - 94,441
      - 4
@@ -363,8 +364,20 @@ the layout and the proof together.
      - 1028.3
      - 8.8
      - proved
-     - 3.1
-     - 14f6218
+     - 4.8
+     - 3b9cf56
+   * - ftr_sym_merge
+     - 2,398
+     - 0
+     - all
+     - 0
+     - 1428.0
+     - 48.7
+     - 1626.0
+     - 11.5
+     - proved
+     - 1.4
+     - 3b9cf56
    * - ftr_rpt
      - 128,371
      - 0
@@ -375,30 +388,31 @@ the layout and the proof together.
      - 890.7
      - 17.4
      - proved (clock crossings unchecked)
-     - 3.4
-     - 14f6218
+     - 6.0
+     - 3b9cf56
 
-All twelve units meet every criterion, and all twelve routed netlists are proved equal to their RTL.
-The RTL of commit 14f6218 differs from this revision's only in ftr_servo, which was laid out again on
-01d11f5.
+All 13 units meet every criterion, and all 13 routed netlists are proved equal to their RTL. Every
+layout was run by one plain ``make pnr`` on a clean clone of 3b9cf56 on 8 cores, after ``make
+synth``. The two passed, in 345 s and 2,900 s.
 
-ftr_grant meets with +111.9 ps of setup at WC. Its input ports drive about 10,300 hold endpoints,
-and the flow's own hold repair stopped at its buffer limit of 20% of the instances with 2,124
-endpoints still failing hold by up to -272 ps at WC. The second hold repair
-(syn/layout/hold_repair.tcl) completed it, and the unit grew to 157,597 cells. The deadline margin
-and the installed rate boundaries are registered at the unit's input, so that no hold chain of those
-ports lies on a setup path through the deadline adder or the cut compare of the window decision.
+ftr_grant meets with +165.8 ps of setup at WC. After clock tree synthesis 11,767 of its endpoints
+fail hold, by up to 550 ps at u_time.now_q, which the timestamp port drives with a minimum delay of 0.
+The flow's own hold repair stopped at its buffer limit of 20% of the instances with 3,556 endpoints
+still failing. The second hold repair (syn/layout/hold_repair.tcl) completed it, and the unit grew to
+181,979 cells. The deadline margin and the installed rate boundaries are registered at the unit's
+input, so that no hold chain of those ports lies on a setup path through the deadline adder or the
+cut compare of the window decision.
 
 A hold slack of 0.0 ps is a path from an input port straight to an output port of the same unit,
 both of which have a minimum delay of 0. ftr_tbase is proved in eight proofs, as described above.
 
-The full block is not laid out. Its timing after synthesis is given in the synthesis document.
+The full block is not laid out whole. Its timing after synthesis is given in the synthesis document.
 
 Gate-level results
 ------------------
 
-The reduced build was synthesized by ``make pnr-gate`` from the RTL of commit 01d11f5, this
-revision's, to 496,707 cells with 52 RAM macros, and both tests passed on its netlist. The results are
+The reduced build was synthesized by ``make pnr-gate``, run by ``make pnr``, from the RTL of commit
+3b9cf56, this revision's, to 496,361 cells with 52 RAM macros, and both tests passed on its netlist. The results are
 listed below.
 
 .. list-table:: Gate-level results (make pnr-gate)

@@ -184,12 +184,11 @@ listed below.
      - the design after each inner step of synthesis, with hints for the equivalence check
 
 The unit figures below were measured by ``make synth-unit-<unit>``, which ``make pnr`` runs ahead of
-each layout, on commit 14f6218, whose RTL differs from this revision's only in ftr_servo, and for
-ftr_servo on 01d11f5. Every unit but ftr_grant meets the clock alone, the tightest by +0.1 ps
-(ftr_tbase and ftr_mf). ftr_grant is estimated 16.5 ps short on the 48-bit jump total of its deadline
-time (u_time.jump_amount_q to u_time.jump_total), which synthesis builds as a ripple chain of full
-adders to save area, and it meets by +111.9 ps after layout. The build for speed was not run on this
-revision. Areas are in um^2 and times in ps.
+each layout, on commit 3b9cf56. Every unit meets the clock alone, the tightest by +0.1 ps (ftr_tbase
+and ftr_mf). The deadline time of ftr_grant sums its 48-bit jump total in three 16-bit carry-select
+sections, because synthesis builds a plain add of that width as a ripple chain of full adders to save
+area, and that chain misses the clock. The build for speed was not run on this revision. Areas are
+in um^2 and times in ps.
 
 .. list-table:: Units alone (make synth-unit-<unit>)
    :header-rows: 1
@@ -217,7 +216,7 @@ revision. Areas are in um^2 and times in ps.
      - 8,317
      - 1,896
      - 0
-     - 1,216
+     - 1,217
      - 74.3
    * - ftr_tbase
      - 118,095
@@ -244,17 +243,17 @@ revision. Areas are in um^2 and times in ps.
      - 28,183
      - 28.2
    * - ftr_grant
-     - 86,992
+     - 86,846
      - 21,241
      - 40
-     - 40,229
-     - -16.5
+     - 40,228
+     - 5.2
    * - ftr_interp
-     - 114,579
+     - 114,749
      - 24,908
      - 0
-     - 17,135
-     - 16.3
+     - 17,169
+     - 62.2
    * - ftr_carrier
      - 86,600
      - 21,965
@@ -267,6 +266,12 @@ revision. Areas are in um^2 and times in ps.
      - 4
      - 14,640
      - 23.5
+   * - ftr_sym_merge
+     - 1,811
+     - 511
+     - 0
+     - 263
+     - 1189.8
    * - ftr_rpt
      - 106,772
      - 29,254
@@ -297,13 +302,14 @@ with the interpolator's limits per job, the registered grant beat and write inde
 timebase's handling of sync slips at a rate switch. Commit ab61f16 adds the ranging of grants
 shorter than the preamble with its lag table, the line correction of held preambles, the servo's
 return to the preferred link, the bridge's handshake after a pclk reset, and the registered deadline
-margin and rate boundaries of the grant unit. Commit 01d11f5, this revision, gives each unit only
-the register fields that it reads and clears the servo's bias when it leaves holdover. The figures
-of the seven are listed below.
+margin and rate boundaries of the grant unit. Commit 01d11f5 gives each unit only the register
+fields that it reads and clears the servo's bias when it leaves holdover. Commit 3b9cf56, this
+revision, sums the jump total of the grant unit's deadline time in carry-select sections. The figures
+of the eight are listed below.
 
 .. list-table:: Full block (make synth)
    :header-rows: 1
-   :widths: 16 12 12 12 12 12 12 12
+   :widths: 16 12 12 12 12 12 12 12 12
 
    * - Item
      - ed3b443
@@ -313,6 +319,7 @@ of the seven are listed below.
      - ec615e4
      - ab61f16
      - 01d11f5
+     - 3b9cf56
    * - Cells
      - 829,159
      - 851,439
@@ -321,6 +328,7 @@ of the seven are listed below.
      - 935,253
      - 973,322
      - 972,017
+     - 972,770
    * - Flip-flops
      - 205,540
      - 205,927
@@ -329,9 +337,11 @@ of the seven are listed below.
      - not given
      - 235,520
      - 235,519
+     - 235,519
    * - RAM macros
      - 211
      - 211
+     - 238
      - 238
      - 238
      - 238
@@ -345,6 +355,7 @@ of the seven are listed below.
      - not given
      - 310,142
      - 310,055
+     - 310,049
    * - Slack before layout (ps)
      - +5.8
      - -2.4
@@ -353,6 +364,7 @@ of the seven are listed below.
      - +4.9
      - +9.1
      - +8.3
+     - +12.3
    * - Slack in a build for speed (ps)
      - 710
      - not given
@@ -360,6 +372,7 @@ of the seven are listed below.
      - not given
      - not given
      - 665
+     - 660
      - 660
    * - Worst path
      - g_lane[0].u_carrier.u_start.u_first_slope.angle_q[77] to
@@ -372,6 +385,8 @@ of the seven are listed below.
      - g_lane[1].u_interp.issue_lc_q[3] to
        g_lane[1].u_interp.farrow_in_bound
      - u_tbase.u_anchor.cur_k[25] to u_tbase.u_anchor.pend_bound[431]
+     - g_lane[1].u_interp.issue_lc_q[0] to
+       g_lane[1].u_interp.farrow_in_bound
 
 The slack is that of the estimate before layout. The block has not been placed and routed, so no
 figure after layout is given. Commit 2d24752 missed the clock by 2.4 ps, and pend_index[575] by

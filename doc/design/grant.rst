@@ -355,7 +355,9 @@ Deadline and detection records
 
 Deadlines past the window pointer are held in deadline time, the timestamp in ticks less the sum of
 every jump since reset. The unit adds each registered jump amount into jump_total (32.16) and registers
-deadline_now, the tick part of now_q - jump_total, in every cycle but that of jump_q. In that cycle
+deadline_now, the tick part of now_q - jump_total, in every cycle but that of jump_q. The add is made
+in three 16-bit sections, each above the first summed for both carries in and chosen by the carry of
+the section below, so its stage meets the clock whichever adder synthesis builds. In the cycle of jump_q
 now_q already carries the jump and jump_total does not yet, so deadline_now holds. A committed
 decision has seen no jump since its read, because a jump stales it, so its deadline is converted by
 subtracting the tick part of jump_total at the commit. The open window, the entry RAM and the job all
