@@ -842,6 +842,8 @@ emitted as zero. c is the known preamble symbol and y the symbol's on-time inter
 interpolant of the filtered samples at the symbol's instant, derotated and scaled by the carrier
 phase, frequency and gain estimated from the first M preamble symbols (section `Symbols at a rate
 boundary`_). From symbol M on, a preamble's derotation is also tracked against its known symbols.
+The mer field takes log2 N and log2 E each from the leading one and the five bits below it, through a
+32-entry table of log2(1 + i/32), so it lies within 0.14 dB of the exact 10 log10(N / E).
 
 The offset is the arrival minus the expected position. With a the estimated sample index of the first
 preamble symbol's centre (32.13), offset = ((a - x) << (k - 1)) >>> 5 in 1/256 tick, saturated to signed
