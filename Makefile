@@ -23,7 +23,7 @@ PARAMS_reduced     := -GCHANNELS=4 -GLINKS=2
 RTL_FLIST := rtl/ftr_top.f
 SIM_MODELS := rtl/common/sim/fakeram_256x64.sv
 
-.PHONY: all lint lint-format elab test test-sims sim sim-one build-one lint-one model-test model-budget model-cases ranging-bias ranging-sweep soft-sweep \
+.PHONY: all lint lint-format elab test test-sims sim sim-one build-one lint-one model-test model-budget model-cases ranging-bias ranging-sweep soft-sweep e0-sweep \
         ted-ndv ted-ndv-gen mutants mutants-prove load-cases clean
 
 all: lint elab test
@@ -142,6 +142,10 @@ ranging-sweep:
 # soft symbols of the RTL beside the float receiver's, 60 dB bursts of each detector and modulation
 soft-sweep:
 	$(PYTHON) dv/model/soft_sweep.py --build $(BUILD_DIR)
+
+# noise-free burst RMS soft error of the float receiver, over detectors, gains and lengths
+e0-sweep:
+	$(PYTHON) dv/model/e0_sweep.py --build $(BUILD_DIR) $(ARGS)
 
 model-cases:
 	@set -e; for c in $(RANGING_CASES); do \
