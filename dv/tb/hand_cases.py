@@ -527,6 +527,14 @@ def rms_held(burst):
     return model_expect.rms_held(detector, modulation, PREAMBLE_SYMBOLS, burst.length)
 
 
+def soft_e0(burst):
+    """Noise-free error of the burst RMS bound for the burst, None where no row holds it."""
+    detector = {code: name for name, code in model_regs.DETECTORS.items()}[
+        burst.fields.get("detector", burst.detector)]
+    modulation = "bpsk" if burst.fields.get("bpsk") else "qpsk"
+    return model_expect.soft_e0(detector, modulation, PREAMBLE_SYMBOLS, burst.length)
+
+
 def store_word(codes):
     """Preamble store word of 16 QPSK codes, symbol j in bits 2j + 1 and 2j."""
     return sum(int(code) << (2 * j) for j, code in enumerate(codes))
@@ -578,8 +586,9 @@ def write_case(case, root):
         out.write(f"ts_start {case.ts_start}\n")
         for key, value in case.keys.items():
             out.write(f"{key} {value}\n")
-        if case.symbol_values and any(rms_held(b) for channel in case.channels for b in channel.bursts):
-            out.write(f"soft_e0 {model_expect.SOFT_E0_WIDE}\n")
+        held = [b for channel in case.channels for b in channel.bursts if rms_held(b)]
+        if case.symbol_values and held:
+            out.write(f"soft_e0 {max(soft_e0(b) for b in held)}\n")
 
     with open(os.path.join(folder, "regs.txt"), "w") as out:
         out.write(header)

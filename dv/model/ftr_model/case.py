@@ -592,16 +592,17 @@ class Case:
     def soft_e0(self):
         """Noise-free error for the burst RMS bound, the largest of the grants it holds, or None.
 
-        From 60 dB on the bound holds only grants whose data ELD or MELD track.
+        From 60 dB on the bound holds only grants whose data ELD or MELD track. A grant that no
+        row of e0 covers is held by no RMS bound and is left out.
         """
         grants = [g for g, _ in self.expected_symbols()]
         if self.esn0_db >= expect.SOFT_POINT_ESN0_DB:
             grants = [g for g in grants if self.rms_held(g)]
-        if not grants:
-            return None
         profiles = self.regs.profiles
-        return max(expect.soft_e0(profiles[g.profile].detector, profiles[g.profile].pre_length, g.length)
-                   for g in grants)
+        values = [expect.soft_e0(profiles[g.profile].detector, profiles[g.profile].modulation,
+                                 profiles[g.profile].pre_length, g.length) for g in grants]
+        values = [e0 for e0 in values if e0 is not None]
+        return max(values) if values else None
 
     def rms_held(self, grant):
         profile = self.regs.profiles[grant.profile]

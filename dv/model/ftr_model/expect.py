@@ -27,9 +27,16 @@ BOUND_SYMBOL = 0.05  # offset bound at Es/N0 of 20 dB or more
 # Soft-symbol bounds of the specification: per symbol at 60 dB or more, per burst below
 SOFT_POINT_BOUND = 0.1
 SOFT_POINT_ESN0_DB = 60.0
-SOFT_E0 = 0.03  # noise-free RMS error of a burst, ZCD, MZCD or MMD on the data
-SOFT_E0_WIDE = 0.05  # ELD or MELD on the data, or a grant shorter than its preamble
 SOFT_FALSE_Z = 4.753  # standard normal quantile of 1e-6
+
+# Noise-free RMS error e0 of a burst, per row of the specification's table. BPSK data
+# have a row only up to a grant length, past which no burst RMS bound holds them.
+SOFT_E0 = 0.03  # QPSK data, ZCD, MZCD or MMD
+SOFT_E0_WIDE = 0.05  # QPSK data, ELD or MELD, or a grant shorter than its preamble
+SOFT_E0_BPSK = 0.05  # BPSK data, ZCD, MZCD, MMD or ELD
+SOFT_E0_BPSK_MELD = 0.1  # BPSK data, MELD
+BPSK_E0_LENGTH = 256
+BPSK_MELD_E0_LENGTH = 512
 
 # Data tracked by these detectors are held to the burst RMS bound from 30 dB up, with no upper limit.
 # A symbols.txt tolerance of RMS_ONLY_TOLERANCE leaves a symbol to that bound alone.
@@ -157,16 +164,26 @@ def report(grant, profile, channels, span=None, arrivals=(), k=1):
     )
 
 
-def soft_e0(detector, pre_length, length):
-    """Noise-free RMS soft-symbol error allowed for a grant."""
-    if length < pre_length or detector in WIDE_DETECTORS:
+def soft_e0(detector, modulation, pre_length, length):
+    """Noise-free RMS soft-symbol error allowed for a grant, or None where no row holds it."""
+    if length < pre_length:
         return SOFT_E0_WIDE
-    return SOFT_E0
+    if modulation == "qpsk":
+        return SOFT_E0_WIDE if detector in WIDE_DETECTORS else SOFT_E0
+    if modulation != "bpsk":
+        return None
+    if detector == "meld":
+        return SOFT_E0_BPSK_MELD if length <= BPSK_MELD_E0_LENGTH else None
+    return SOFT_E0_BPSK if length <= BPSK_E0_LENGTH else None
 
 
 def rms_held(detector, modulation, pre_length, length):
-    """True where a grant's data are tracked by ELD or MELD, so only B(N) holds it at 60 dB or more."""
-    return detector in WIDE_DETECTORS and modulation in TRACKED_MODULATIONS and length > pre_length
+    """True where ELD or MELD track a grant's data and a row gives its e0.
+
+    Only B(N) then holds the grant at 60 dB or more.
+    """
+    return (detector in WIDE_DETECTORS and modulation in TRACKED_MODULATIONS and length > pre_length
+            and soft_e0(detector, modulation, pre_length, length) is not None)
 
 
 def soft_rms_bound(esn0_db, count, e0):

@@ -58,7 +58,7 @@ def burst_rms(case):
 @pytest.mark.parametrize("pre_length, length", SHAPES)
 def test_noise_free_burst_error_within_e0(coef_set, detector, pre_length, length):
     rms = burst_rms(sweep_case(math.inf, coef_set, detector, pre_length, length))
-    assert max(rms.values()) < expect.soft_e0(detector, pre_length, length)
+    assert max(rms.values()) < expect.soft_e0(detector, "qpsk", pre_length, length)
 
 
 # The worst shapes of the noise-free sweep, at roll-off 0.25
@@ -66,7 +66,7 @@ def test_noise_free_burst_error_within_e0(coef_set, detector, pre_length, length
                                                           ("zcd", 32, 24)])
 def test_burst_rms_within_bound_at_30db(detector, pre_length, length):
     rms = burst_rms(sweep_case(30.0, 0, detector, pre_length, length, bursts=64))
-    bound = expect.soft_rms_bound(30.0, length, expect.soft_e0(detector, pre_length, length))
+    bound = expect.soft_rms_bound(30.0, length, expect.soft_e0(detector, "qpsk", pre_length, length))
     assert max(rms.values()) < bound
 
 

@@ -352,7 +352,7 @@ def main():
         out.write(f"esn0_db {esn0_db}\n")
         if options.store_offset is not None or (not options.noise_free
                                                 and options.esn0 < SOFT_POINT_ESN0_DB):
-            e0 = max(soft_e0(name, options.preamble, options.preamble + data)
+            e0 = max(soft_e0(name, "qpsk", options.preamble, options.preamble + data)
                      for name in detectors for data in data_lengths)
             out.write(f"soft_e0 {e0}\n")
     jobs.write("# channel tag length pre_length detector kp_pre ki_pre kp_data ki_data found "
