@@ -70,6 +70,41 @@ def test_burst_rms_within_bound_at_30db(detector, pre_length, length):
     assert max(rms.values()) < bound
 
 
+# BPSK rows, at the widest data loop they hold
+@pytest.mark.parametrize("detector, pre_length, length", [("zcd", 32, 120), ("zcd", 32, 256), ("eld", 32, 256),
+                                                          ("meld", 32, 120), ("meld", 32, 288)])
+def test_noise_free_bpsk_burst_error_within_e0(detector, pre_length, length):
+    rms = burst_rms(sweep_case(math.inf, 0, detector, pre_length, length, modulation="bpsk"))
+    assert max(rms.values()) < expect.soft_e0(detector, "bpsk", pre_length, length)
+
+
+def test_bpsk_rows_end_at_their_lengths():
+    assert expect.soft_e0("zcd", "bpsk", 32, expect.BPSK_E0_LENGTH) == expect.SOFT_E0_BPSK
+    assert expect.soft_e0("mmd", "bpsk", 32, expect.BPSK_E0_LENGTH + 1) is None
+    assert expect.soft_e0("meld", "bpsk", 32, expect.BPSK_MELD_E0_LENGTH) == expect.SOFT_E0_BPSK_MELD
+    assert expect.soft_e0("meld", "bpsk", 32, expect.BPSK_MELD_E0_LENGTH + 1) is None
+    assert expect.soft_e0("eld", "bpsk", 256, 255) == expect.SOFT_E0_WIDE
+    assert expect.rms_held("eld", "bpsk", 32, expect.BPSK_E0_LENGTH)
+    assert not expect.rms_held("eld", "bpsk", 32, expect.BPSK_E0_LENGTH + 1)
+
+
+def one_grant_case(esn0_db, grants):
+    """One burst per (detector, modulation, length) on its own profile and channel."""
+    case = Case("rows", seed=5, esn0_db=esn0_db)
+    for number, (detector, modulation, length) in enumerate(grants):
+        case.profile(number, k=1, detector=detector, modulation=modulation)
+        case.grant(number, 0x100 + number, 200, length, expect.CLASS_DATA, number, arrivals=[Arrival(0.3)])
+    return case.build()
+
+
+def test_case_e0_leaves_out_grants_without_a_row():
+    long_bpsk = expect.BPSK_MELD_E0_LENGTH + 32
+    assert one_grant_case(40.0, [("zcd", "bpsk", long_bpsk)]).soft_e0() is None
+    assert one_grant_case(40.0, [("zcd", "bpsk", long_bpsk), ("zcd", "qpsk", 64)]).soft_e0() == expect.SOFT_E0
+    assert one_grant_case(60.0, [("meld", "bpsk", long_bpsk), ("zcd", "qpsk", 64)]).soft_e0() is None
+    assert one_grant_case(60.0, [("meld", "bpsk", 120)]).soft_e0() == expect.SOFT_E0_BPSK_MELD
+
+
 # BPSK data sit on the I axis, and the point bound holds them at the reset gains
 @pytest.mark.parametrize("detector", ("zcd", "mzcd", "mmd"))
 def test_bpsk_data_within_the_point_bound_noise_free(detector):
