@@ -143,7 +143,7 @@ ranging-sweep:
 soft-sweep:
 	$(PYTHON) dv/model/soft_sweep.py --build $(BUILD_DIR)
 
-# noise-free burst RMS soft error of the float receiver, over detectors, gains and lengths
+# noise-free burst RMS soft error of the float receiver against the e0 rows
 e0-sweep:
 	$(PYTHON) dv/model/e0_sweep.py --build $(BUILD_DIR) $(ARGS)
 

@@ -1,23 +1,31 @@
 #!/usr/bin/env python3
 # =============================================================================
 # e0_sweep.py
-# Noise-free burst RMS soft error of the float receiver
+# Noise-free burst RMS soft error against the e0 rows
 # =============================================================================
-"""Largest noise-free RMS soft error of a burst in the float receiver, per detector, modulation and length.
+"""Largest noise-free RMS soft error of a burst in the float receiver, checked against the e0 rows.
 
   e0_sweep.py [--detectors D,...] [--modulations M,...] [--sets S,...] [--preambles P,...]
-              [--kp-data K,...] [--lengths N,...] [--bursts B] [--seed S] [--jobs J] [--build DIR]
+              [--kp-data K,...] [--lengths N,...] [--short-lengths N,...] [--seeds S,...]
+              [--bursts B] [--all] [--jobs J] [--build DIR]
 
 Every point is a case of B bursts (32) on 32 channels at k = 1, with random
 phase, carrier offsets within plus or minus 2.5 x 10^-3 cycle per symbol and
 mu at n/16 of a sample. Profile 0 takes the point's detector, modulation,
 coefficient set, PRE_LENGTH and KP_DATA, and every other PROF_LOOP field at
-reset. Grant lengths below PRE_LENGTH are left out. The table takes the
-largest burst RMS over sets, preambles and KP_DATA, and DIR/e0 keeps it
-(sweep.txt) with every point (points.txt).
+reset. --lengths gives the grants of PRE_LENGTH symbols or more, and
+--short-lengths the grants swept at every PRE_LENGTH above them. A short
+grant whose burst the correlator does not find, or finds too near PEAK_THR,
+has no soft symbols and is listed as skipped.
+
+By default only the points that a row of e0 holds are swept, and --all adds
+BPSK data past the row lengths. The tables give the worst burst RMS per
+detector and per row, with the largest single data-symbol distance, and DIR/e0
+keeps them (sweep.txt) with every point (points.txt).
 
 Only QPSK and BPSK data are swept, because the model maps and tracks no other
-data modulation. Exits 1 when a point fails to give its figures.
+data modulation. Exits 1 when a point fails to give its figures or exceeds
+its row's e0.
 """
 
 import argparse
@@ -36,7 +44,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import numpy as np  # noqa: E402
 
-from ftr_model import burst, expect, ranging, receiver  # noqa: E402
+from ftr_model import burst, expect, ranging, receiver, regs  # noqa: E402
 from ftr_model.case import Arrival, Case  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -49,8 +57,10 @@ DETECTORS = ("zcd", "mzcd", "eld", "meld", "mmd")
 MODULATIONS = ranging.DATA_MODULATIONS
 SETS = (0, 1, 2)
 PREAMBLES = (32, 64, 128, 256)
-KP_DATA = (4, 5, 6, 7, 8, 10, 12, 15)
-LENGTHS = (64, 96, 120, 160, 200, 256, 288, 384, 512, 1024)
+KP_DATA = (4, 5)
+LENGTHS = (64, 96, 120, 160, 200, 256, 288, 384, 512, 768, 1024)
+SHORT_LENGTHS = (20, 24, 31, 48, 63, 100, 127, 200, 255)
+SEEDS = (1, 11, 21)
 
 LARGEST_CFO = 2.5e-3
 MU_STEPS = 16
@@ -59,8 +69,38 @@ GRANT_GAP = 120
 FIRST_SAMPLE = 200
 TAG_BASE = 0x100
 
-# KP_DATA at or above this field value counts as a narrow data loop
-NARROW_KP = 7
+# Rows of e0, each with the bursts it holds and its figure
+ROWS = {
+    1: ("QPSK data, ZCD, MZCD or MMD", expect.SOFT_E0),
+    2: ("QPSK data, ELD or MELD", expect.SOFT_E0_WIDE),
+    3: ("BPSK data, ZCD, MZCD, MMD or ELD", expect.SOFT_E0_BPSK),
+    4: ("BPSK data, MELD", expect.SOFT_E0_BPSK_MELD),
+    5: ("grant shorter than PRE_LENGTH", expect.SOFT_E0_WIDE),
+}
+
+# A row's length limit keeps the worst at most this share of its e0, and the point bound's likewise
+MARGIN = 0.9
+POINT_DETECTORS = ("zcd", "mzcd", "mmd")
+
+
+def row_of(detector, modulation, pre_length, length):
+    if length < pre_length:
+        return 5
+    if modulation == "qpsk":
+        return 2 if detector in expect.WIDE_DETECTORS else 1
+    return 4 if detector == "meld" else 3
+
+
+def found(pre_length, length):
+    """None where a noise-free burst is found clear of PEAK_THR, else the reason it has no symbols."""
+    profile = regs.Profile(pre_length=pre_length)
+    grant = expect.Grant(0, 0, 0, 0, length, expect.CLASS_DATA, 0)
+    level = expect.detection_level(grant, profile)
+    if abs(level - profile.peak_thr) < expect.DETECTION_MARGIN * profile.peak_thr:
+        return "correlation too near PEAK_THR"
+    if level < profile.peak_thr:
+        return "not found"
+    return None
 
 
 def build(modulation, coef_set, pre_length, length, bursts, seed):
@@ -91,73 +131,172 @@ def read_once(case):
     receiver.channel_samples = lambda _case, number: streams[number]
 
 
-def burst_rms(case):
-    """RMS distance of every burst's soft symbols from their unit points."""
+def burst_errors(case):
+    """RMS distance of every burst's soft symbols from their unit points, and the largest data-symbol distance."""
     soft = {}
-    found = receiver.receive(case, symbols=soft)
+    found_tags = receiver.receive(case, symbols=soft)
     profile = case.regs.profiles[0]
-    out = []
+    rms, peak = [], 0.0
     for slot in case.slots:
         tag = slot.grant.tag
-        if not found[tag][0]:
+        if not found_tags[tag][0]:
             raise RuntimeError(f"burst {tag:#x} not found")
         codes = slot.arrivals[0].codes
         sent = burst.points(codes, profile.pre_length, profile.modulation)
         distance = np.abs(soft[tag][: len(codes)] - sent)
-        out.append(math.sqrt(np.mean(distance**2)))
-    if not np.all(np.isfinite(out)):
+        rms.append(math.sqrt(np.mean(distance**2)))
+        if len(codes) > profile.pre_length:
+            peak = max(peak, float(distance[profile.pre_length:].max()))
+    if not np.all(np.isfinite(rms)) or not math.isfinite(peak):
         raise RuntimeError("soft symbol not finite")
-    return np.array(out)
+    return np.array(rms), peak
 
 
 def run_shape(task):
-    """Every detector and KP_DATA on one case, as (point, worst, mean, error) rows."""
+    """Every detector and KP_DATA on one case, as (point, worst, mean, peak, error) rows."""
     modulation, coef_set, pre_length, length, detectors, kp_values, bursts, seed = task
     rows = []
     try:
         case = build(modulation, coef_set, pre_length, length, bursts, seed)
         read_once(case)
     except Exception as error:
-        return [((d, modulation, length, coef_set, pre_length, kp), None, None, f"build: {error}")
+        return [((d, modulation, length, coef_set, pre_length, kp, seed), None, None, None, f"build: {error}")
                 for d in detectors for kp in kp_values]
     profile = case.regs.profiles[0]
     for detector in detectors:
         for kp in kp_values:
-            point = (detector, modulation, length, coef_set, pre_length, kp)
+            point = (detector, modulation, length, coef_set, pre_length, kp, seed)
             profile.detector, profile.kp_data = detector, kp
             try:
-                rms = burst_rms(case)
-                rows.append((point, float(rms.max()), float(rms.mean()), None))
+                rms, peak = burst_errors(case)
+                rows.append((point, float(rms.max()), float(rms.mean()), peak, None))
             except Exception as error:
-                rows.append((point, None, None, str(error)))
+                rows.append((point, None, None, None, str(error)))
     return rows
 
 
+def plan(args):
+    """Shapes to run, longest grants first so that the processes finish together, and the skipped ones."""
+    tasks, skipped = [], []
+    shapes = [(n, p) for n in args.lengths for p in args.preambles if n >= p]
+    shapes += [(n, p) for n in args.short_lengths for p in args.preambles if n < p]
+    for length, pre_length in sorted(shapes, reverse=True):
+        reason = found(pre_length, length)
+        if reason:
+            skipped.append(f"# skipped {length} symbols at PRE_LENGTH {pre_length}: {reason}")
+            continue
+        for modulation in args.modulations:
+            detectors = [d for d in args.detectors
+                         if args.all or expect.soft_e0(d, modulation, pre_length, length) is not None]
+            if detectors:
+                tasks += [(modulation, s, pre_length, length, detectors, args.kp_data, args.bursts, seed)
+                          for s in args.sets for seed in args.seeds]
+    return tasks, skipped
+
+
 # =============================================================================
-# Table
+# Tables
 # =============================================================================
 
 
-def table(rows, detectors, modulations, lengths):
-    lines = ["# detector modulation length points    worst kp4to6 kp7plus  kp  pre set"]
-    for detector in detectors:
-        for modulation in modulations:
-            for length in lengths:
-                got = [r for r in rows if r[0][:3] == (detector, modulation, length) and r[1] is not None]
+def figure(value, width=7):
+    return f"{value:{width}.4f}" if value is not None else f"{'-':>{width}s}"
+
+
+def detector_table(rows, args):
+    seeds = " ".join(f"{'seed' + str(s):>7s}" for s in args.seeds)
+    lines = [f"# detector modulation length points   worst {seeds}    peak  kp  pre set seed"]
+    for detector in args.detectors:
+        for modulation in args.modulations:
+            for length in sorted(set(args.lengths) | set(args.short_lengths)):
+                got = [r for r in rows if r[0][:3] == (detector, modulation, length)]
                 if not got:
                     continue
                 worst = max(got, key=lambda r: r[1])
-                wide = [r[1] for r in got if r[0][5] < NARROW_KP]
-                narrow = [r[1] for r in got if r[0][5] >= NARROW_KP]
-                text = [f"{max(v):7.4f}" if v else f"{'-':>7s}" for v in (wide, narrow)]
-                _, _, _, coef_set, pre_length, kp = worst[0]
-                lines.append(f"{detector:10s} {modulation:10s} {length:6d} {len(got):6d}  {worst[1]:7.4f} "
-                             f"{text[0]} {text[1]} {kp:3d} {pre_length:4d} {coef_set:3d}")
+                per_seed = [max((r[1] for r in got if r[0][6] == s), default=None) for s in args.seeds]
+                peak = max(r[3] for r in got)
+                _, _, _, coef_set, pre_length, kp, seed = worst[0]
+                lines.append(f"{detector:10s} {modulation:10s} {length:6d} {len(got):6d} {figure(worst[1])} "
+                             f"{' '.join(figure(v) for v in per_seed)} {figure(peak if peak else None)} "
+                             f"{kp:3d} {pre_length:4d} {coef_set:3d} {seed:4d}")
     return lines
 
 
+def row_e0(row):
+    detector, modulation, length, _, pre_length = row[0][:5]
+    return expect.soft_e0(detector, modulation, pre_length, length)
+
+
+def row_table(rows):
+    """Worst per row and length against the row's e0, and the longest lengths within the margin."""
+    lines = ["# row length points   worst   spread     e0  ratio  detector modulation kp  pre set seed"]
+    over, summary = [], []
+    for number, (title, e0) in ROWS.items():
+        got = [r for r in rows if row_of(r[0][0], r[0][1], r[0][4], r[0][2]) == number]
+        if not got:
+            continue
+        lines.append(f"# row {number}: {title}, e0 {e0}")
+        kept, broken = None, False
+        for length in sorted({r[0][2] for r in got}):
+            here = [r for r in got if r[0][2] == length]
+            worst = max(here, key=lambda r: r[1])
+            seeds = sorted({r[0][6] for r in here})
+            per_seed = [max(r[1] for r in here if r[0][6] == s) for s in seeds]
+            spread = max(per_seed) / min(per_seed) - 1
+            held = [r for r in here if row_e0(r) is not None]
+            above = [r for r in held if r[1] > row_e0(r)]
+            over += above
+            detector, modulation, _, coef_set, pre_length, kp, seed = worst[0]
+            mark = "  over" if above else "" if held else "  no e0"
+            lines.append(f"{number:5d} {length:6d} {len(here):6d} {figure(worst[1])} {spread:7.1%} "
+                         f"{e0:6.3f} {worst[1] / e0:6.3f}  {detector:8s} {modulation:10s} {kp:2d} "
+                         f"{pre_length:4d} {coef_set:3d} {seed:4d}{mark}")
+            if worst[1] <= MARGIN * e0 and not broken:
+                kept = length
+            else:
+                broken = True
+        summary.append(f"# row {number}: longest length with the worst at most {MARGIN} e0 there and below: "
+                       f"{kept if kept is not None else 'none'}")
+    return lines + summary, over
+
+
+def point_table(rows):
+    """Largest noise-free BPSK data-symbol distance of the detectors that the point bound holds.
+
+    The point bound holds the data loop at its reset gains alone.
+    """
+    limit = MARGIN * expect.SOFT_POINT_BOUND
+    reset = regs.Profile().kp_data
+    got = [r for r in rows if r[0][0] in POINT_DETECTORS and r[0][1] == "bpsk" and r[0][2] > r[0][4]
+           and r[0][5] == reset]
+    if not got:
+        return []
+    lines = [f"# BPSK data of {', '.join(d.upper() for d in POINT_DETECTORS)} at KP_DATA {reset}: largest single "
+             "data-symbol distance",
+             "# length points    peak  detector kp  pre set seed"]
+    kept, broken = None, False
+    for length in sorted({r[0][2] for r in got}):
+        here = [r for r in got if r[0][2] == length]
+        worst = max(here, key=lambda r: r[3])
+        detector, _, _, coef_set, pre_length, kp, seed = worst[0]
+        lines.append(f"{length:8d} {len(here):6d} {figure(worst[3])}  {detector:8s} {kp:2d} {pre_length:4d} "
+                     f"{coef_set:3d} {seed:4d}")
+        if worst[3] <= limit and not broken:
+            kept = length
+        else:
+            broken = True
+    lines.append(f"# longest length with the peak at most {limit:g} there and below: "
+                 f"{kept if kept is not None else 'none'}")
+    return lines
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+
 def numbers(text):
-    return [int(v) for v in text.split(",")]
+    return [int(v) for v in text.split(",") if v]
 
 
 def words(text, allowed, name):
@@ -175,21 +314,24 @@ def main():
     parser.add_argument("--sets", default=",".join(map(str, SETS)), help="coefficient sets")
     parser.add_argument("--preambles", default=",".join(map(str, PREAMBLES)), help="PRE_LENGTH values")
     parser.add_argument("--kp-data", default=",".join(map(str, KP_DATA)), help="KP_DATA field values")
-    parser.add_argument("--lengths", default=",".join(map(str, LENGTHS)), help="grant lengths in symbols")
+    parser.add_argument("--lengths", default=",".join(map(str, LENGTHS)),
+                        help="grant lengths of PRE_LENGTH symbols or more")
+    parser.add_argument("--short-lengths", default=",".join(map(str, SHORT_LENGTHS)),
+                        help="grant lengths swept at every longer PRE_LENGTH")
+    parser.add_argument("--seeds", default=",".join(map(str, SEEDS)))
     parser.add_argument("--bursts", type=int, default=32, help="bursts per point")
-    parser.add_argument("--seed", type=int, default=5)
+    parser.add_argument("--all", action="store_true", help="also sweep BPSK data past the row lengths")
     parser.add_argument("--jobs", type=int, default=2, choices=(1, 2))
     parser.add_argument("--build", type=Path, default=ROOT / "build")
     args = parser.parse_args()
 
-    detectors = words(args.detectors, DETECTORS, "detector")
-    modulations = words(args.modulations, MODULATIONS, "modulation")
-    sets, preambles = numbers(args.sets), numbers(args.preambles)
-    kp_values, lengths = numbers(args.kp_data), sorted(numbers(args.lengths))
+    args.detectors = words(args.detectors, DETECTORS, "detector")
+    args.modulations = words(args.modulations, MODULATIONS, "modulation")
+    args.sets, args.preambles = numbers(args.sets), numbers(args.preambles)
+    args.kp_data, args.seeds = numbers(args.kp_data), numbers(args.seeds)
+    args.lengths, args.short_lengths = numbers(args.lengths), numbers(args.short_lengths)
 
-    # Longest grants first, so that the two processes finish together
-    tasks = [(m, s, p, n, detectors, kp_values, args.bursts, args.seed)
-             for n in reversed(lengths) for p in preambles if n >= p for m in modulations for s in sets]
+    tasks, skipped = plan(args)
     started = time.monotonic()
     rows = []
     if args.jobs > 1:
@@ -201,28 +343,36 @@ def main():
             rows += run_shape(task)
     seconds = time.monotonic() - started
 
-    failed = [r for r in rows if r[3] is not None]
-    report = [f"# {args.bursts} noise-free bursts per point, seed {args.seed}, carrier offsets within "
-              f"{LARGEST_CFO:g} cycle per symbol, mu at n/{MU_STEPS}",
-              f"# sets {args.sets}, PRE_LENGTH {args.preambles}, KP_DATA {args.kp_data}, other PROF_LOOP "
-              "fields at reset",
-              f"# {len(rows)} points, {len(failed)} failed, {seconds:.0f} s with {args.jobs} jobs",
-              "# worst burst RMS over all, at KP_DATA below and from 7, and the KP_DATA, PRE_LENGTH and "
-              "set of the worst"]
-    report += table(rows, detectors, modulations, lengths)
-    report += [f"# failed {' '.join(map(str, r[0]))}: {r[3]}" for r in failed]
+    failed = [r for r in rows if r[4] is not None]
+    rows = [r for r in rows if r[4] is None]
+    report = [f"# {args.bursts} noise-free bursts per point, seeds {','.join(map(str, args.seeds))}, carrier "
+              f"offsets within {LARGEST_CFO:g} cycle per symbol, mu at n/{MU_STEPS}",
+              f"# sets {','.join(map(str, args.sets))}, PRE_LENGTH {','.join(map(str, args.preambles))}, "
+              f"KP_DATA {','.join(map(str, args.kp_data))}, other PROF_LOOP fields at reset, "
+              f"{'every point' if args.all else 'points a row holds'}",
+              f"# {len(rows) + len(failed)} points, {len(failed)} failed, {seconds:.0f} s with {args.jobs} jobs"]
+    report += skipped
+    report += ["# worst burst RMS over all and per seed, largest data-symbol distance, and the KP_DATA, "
+               "PRE_LENGTH, set and seed of the worst"]
+    report += detector_table(rows, args)
+    lines, over = row_table(rows)
+    report += lines + point_table(rows)
+    report += [f"# over e0 {' '.join(map(str, r[0]))}: {r[1]:.4f}" for r in over]
+    report += [f"# failed {' '.join(map(str, r[0]))}: {r[4]}" for r in failed]
+    report.append(f"# {'FAIL' if over or failed else 'PASS'}: {len(over)} points over their row's e0, "
+                  f"{len(failed)} failed")
     text = "\n".join(report) + "\n"
     print(text, end="")
 
-    detail = ["# detector modulation length set pre_length kp_data worst_rms mean_rms"]
-    for point, worst, mean, error in sorted(rows, key=lambda r: r[0]):
-        figures = "failed" if error else f"{worst:.5f} {mean:.5f}"
+    detail = ["# detector modulation length set pre_length kp_data seed worst_rms mean_rms data_peak"]
+    for point, worst, mean, peak, error in sorted(rows + failed, key=lambda r: r[0]):
+        figures = "failed" if error else f"{worst:.5f} {mean:.5f} {peak:.5f}"
         detail.append(" ".join(map(str, point)) + " " + figures)
     folder = args.build.resolve() / "e0"
     folder.mkdir(parents=True, exist_ok=True)
     (folder / "sweep.txt").write_text(text)
     (folder / "points.txt").write_text("\n".join(detail) + "\n")
-    return 1 if failed else 0
+    return 1 if over or failed else 0
 
 
 if __name__ == "__main__":
