@@ -698,6 +698,7 @@ def write_case(case, root):
                 outcomes, bounded = [model_reach.NORMAL] * burst.length, True
                 if burst.reach:
                     outcomes, bounded = burst.reach[0], burst.reach[3] == model_reach.NORMAL
+                bounded = bounded and soft_e0(burst) is not None
                 tolerance = model_expect.RMS_ONLY_TOLERANCE if rms_held(burst) else SYMBOL_TOLERANCE
                 for n, (symbol, outcome) in enumerate(zip(burst.symbols, outcomes)):
                     if outcome == model_reach.ZERO:

@@ -554,8 +554,11 @@ class Case:
             lines += [f"{s.grant.channel} {s.grant.tag} {text(s.lower)} {text(s.upper)}" for s in limited]
             (folder / "limits.txt").write_text("\n".join(lines) + "\n")
 
+        # A grant that no e0 row covers has no soft-symbol bound
         lines = [header, "# channel tag n i q tol"]
         for g, codes in self.expected_symbols():
+            if self.grant_e0(g) is None:
+                continue
             profile = self.regs.profiles[g.profile]
             sent = burst.points(codes, profile.pre_length, profile.modulation)
             alone = self.esn0_db >= expect.SOFT_POINT_ESN0_DB and self.rms_held(g)
@@ -598,11 +601,13 @@ class Case:
         grants = [g for g, _ in self.expected_symbols()]
         if self.esn0_db >= expect.SOFT_POINT_ESN0_DB:
             grants = [g for g in grants if self.rms_held(g)]
-        profiles = self.regs.profiles
-        values = [expect.soft_e0(profiles[g.profile].detector, profiles[g.profile].modulation,
-                                 profiles[g.profile].pre_length, g.length) for g in grants]
+        values = [self.grant_e0(g) for g in grants]
         values = [e0 for e0 in values if e0 is not None]
         return max(values) if values else None
+
+    def grant_e0(self, grant):
+        profile = self.regs.profiles[grant.profile]
+        return expect.soft_e0(profile.detector, profile.modulation, profile.pre_length, grant.length)
 
     def rms_held(self, grant):
         profile = self.regs.profiles[grant.profile]

@@ -105,6 +105,17 @@ def test_case_e0_leaves_out_grants_without_a_row():
     assert one_grant_case(60.0, [("meld", "bpsk", 120)]).soft_e0() == expect.SOFT_E0_BPSK_MELD
 
 
+@pytest.mark.parametrize("esn0_db", [40.0, 60.0])
+def test_symbols_of_grants_without_a_row_are_not_listed(esn0_db, tmp_path):
+    long_bpsk = expect.BPSK_E0_LENGTH + 32
+    case = one_grant_case(esn0_db, [("zcd", "bpsk", long_bpsk), ("zcd", "qpsk", 64)])
+    case.write(tmp_path)
+    rows = [line.split() for line in (tmp_path / "symbols.txt").read_text().splitlines()
+            if not line.startswith("#")]
+    assert {int(row[1]) for row in rows} == {0x101}
+    assert len(rows) == 64
+
+
 # BPSK data sit on the I axis, and the point bound holds them at the reset gains
 @pytest.mark.parametrize("detector", ("zcd", "mzcd", "mmd"))
 def test_bpsk_data_within_the_point_bound_noise_free(detector):
