@@ -3,9 +3,10 @@
 # soft_sweep.py
 # Worst soft symbols of the RTL and float receiver
 # =============================================================================
-"""Soft-symbol error of the RTL and of the float receiver on the same 60 dB bursts.
+"""Soft-symbol error and preamble MER of the RTL and of the float receiver on the same bursts.
 
-  soft_sweep.py [--detectors D,...] [--modulations M,...] [--seed N] [--bursts B] [--build DIR]
+  soft_sweep.py [--detectors D,...] [--modulations M,...] [--esn0 DB,...] [--preambles P,...]
+                [--coef-sets S,...] [--seed N] [--bursts B] [--build DIR]
 
 Each detector and modulation gets a case of B bursts (256) on 32 channels at
 k = 1, 110 to 120 symbols each, with profile 0 at its reset loop and carrier
@@ -15,16 +16,23 @@ within plus or minus 2 x 10^-3 cycle per symbol. The case runs on the top
 level, which writes every soft symbol it receives, and each burst's largest
 data-symbol distance from its point and its RMS distance over all symbols are
 set beside the float receiver's own on the same samples (build/soft_sweep,
-sweep.txt and bursts.txt).
+sweep.txt and bursts.txt). The report's mer of every burst is set beside the
+model MER of fields.txt in mer.txt.
 
-Exits 1 when a burst of the RTL misses its bound at 60 dB: 0.1 on every
-symbol where ZCD, MZCD or MMD track the data, B(N) with e0 = 0.05 where ELD
-or MELD do. The verdicts of the runs themselves are only printed, because they
-also cover the report fields.
+Each further Es/N0 (--esn0, 60 dB by default), preamble and coefficient set
+gives its own cases on the same draws. The preamble is the reset store
+("reset") or the ranging test preamble written at store symbol 0 ("written").
+
+Exits 1 when a burst of the RTL misses its soft-symbol bound: at 60 dB, 0.1
+on every symbol where ZCD, MZCD or MMD track the data, B(N) with e0 = 0.05
+where ELD or MELD do, and below 60 dB B(N) with the grant's own e0. The
+verdicts of the runs themselves are only printed, because they also cover the
+report fields.
 """
 
 import argparse
 import math
+import re
 import subprocess
 import sys
 from pathlib import Path
@@ -40,6 +48,7 @@ from ftr_model.case import UNIT_POINT, Arrival, Case  # noqa: E402
 ROOT = Path(__file__).resolve().parents[2]
 DETECTORS = ("zcd", "mzcd", "eld", "meld", "mmd")
 MODULATIONS = ("qpsk", "bpsk")
+PREAMBLES = ("reset", "written")
 
 CHANNELS = 32
 SPACING_SAMPLES = 300
@@ -58,11 +67,23 @@ QUEUED = 8
 GRANT_LEAD = 2
 
 
-def build(detector, modulation, seed, bursts):
-    case = Case(f"soft_{detector}_{modulation}", seed=seed, esn0_db=ESN0_DB)
+def case_name(detector, modulation, esn0_db=ESN0_DB, preamble="reset", coef_set=0):
+    name = f"soft_{detector}_{modulation}"
+    if esn0_db != ESN0_DB:
+        name += f"_{esn0_db:g}db"
+    if preamble != "reset":
+        name += f"_{preamble}"
+    if coef_set:
+        name += f"_set{coef_set}"
+    return name
+
+
+def build(detector, modulation, seed, bursts, esn0_db=ESN0_DB, preamble="reset", coef_set=0):
+    case = Case(case_name(detector, modulation, esn0_db, preamble, coef_set), seed=seed, esn0_db=esn0_db)
     case.generator = "dv/model/soft_sweep.py"
-    case.regs.preamble = None
-    case.profile(0, k=1, detector=detector, modulation=modulation)
+    if preamble == "reset":
+        case.regs.preamble = None
+    case.profile(0, k=1, detector=detector, modulation=modulation, coef_set=coef_set)
     rng = case.rng
     for number in range(bursts):
         channel, slot = number % CHANNELS, number // CHANNELS
@@ -114,79 +135,129 @@ def figures(distance):
     return float(data.max()), int(np.argmax(data)) + PREAMBLE, float(np.sqrt(np.mean(distance**2)))
 
 
-def verdict(detector, row):
-    """Misses of the RTL against the specification's rows at 60 dB and the reset gains."""
+def verdict(detector, row, esn0_db):
+    """Misses of the RTL against the specification's rows at the reset gains."""
+    if esn0_db < expect.SOFT_POINT_ESN0_DB:
+        e0 = expect.soft_e0(detector, PREAMBLE, row["count"])
+        return figures(row["rtl"])[2] > expect.soft_rms_bound(esn0_db, row["count"], e0)
     if detector in expect.WIDE_DETECTORS:
         rms = figures(row["rtl"])[2]
-        return rms > expect.soft_rms_bound(ESN0_DB, row["count"], expect.SOFT_E0_WIDE)
+        return rms > expect.soft_rms_bound(esn0_db, row["count"], expect.SOFT_E0_WIDE)
     return row["rtl"].max() > expect.SOFT_POINT_BOUND
 
 
-def summary(label, detector, rows):
+REPORT_LINE = re.compile(r"^report: channel (\d+) tag (\d+) .* mer (\d+)")
+
+
+def mer_rows(folder, log):
+    """Per burst of fields.txt: channel, tag, model MER, its tolerance and the RTL's mer, in 1/256 dB."""
+    reported = {}
+    if log.exists():
+        for line in log.read_text(errors="replace").splitlines():
+            match = REPORT_LINE.match(line)
+            if match:
+                reported[int(match[1]), int(match[2])] = int(match[3])
+    rows = []
+    for line in (folder / "fields.txt").read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            words = [int(v) for v in line.split()]
+            channel, tag, mer, tolerance = words[0], words[1], words[6], words[7]
+            rows.append((channel, tag, mer, tolerance, reported.get((channel, tag))))
+    return rows
+
+
+def mer_summary(rows):
+    """Checked rows, their misses and the largest gap of the RTL from the model in dB."""
+    checked = [r for r in rows if r[3] >= 0 and r[4] is not None]
+    misses = sum(abs(r[4] - r[2]) > r[3] for r in checked)
+    gap = max(((r[4] - r[2]) / 256 for r in checked), key=abs, default=0.0)
+    missing = sum(r[4] is None for r in rows)
+    return f"{len(checked):4d} {misses:4d} {gap:+6.2f} {missing:4d}"
+
+
+def summary(label, detector, esn0_db, rows):
     got = [r for r in rows if "rtl" in r and "float" in r]
     if not got:
-        return f"{label:11s} no symbols"
+        return f"{label:24s} no symbols"
     rtl = [figures(r["rtl"]) for r in got]
     model = [figures(r["float"]) for r in got]
     over = [n for n, f in enumerate(rtl) if f[0] > expect.SOFT_POINT_BOUND]
     both = [n for n in over if model[n][0] > expect.SOFT_POINT_BOUND]
-    misses = sum(verdict(detector, r) for r in got)
-    return (f"{label:11s} {len(got):4d} {max(f[0] for f in rtl):7.4f} {max(f[0] for f in model):7.4f} "
+    misses = sum(verdict(detector, r, esn0_db) for r in got)
+    return (f"{label:24s} {len(got):4d} {max(f[0] for f in rtl):7.4f} {max(f[0] for f in model):7.4f} "
             f"{len(over):4d} {sum(f[0] > expect.SOFT_POINT_BOUND for f in model):4d} {len(both):4d} "
             f"{max(f[2] for f in rtl):7.4f} {max(f[2] for f in model):7.4f} "
             f"{max(r['apart'] for r in got):5.0f} {misses:4d}")
 
 
+def listed(text, kind=str):
+    return [kind(word) for word in text.split(",")]
+
+
 def main():
-    parser = argparse.ArgumentParser(description="Soft symbols of the RTL and the float receiver at 60 dB.")
+    parser = argparse.ArgumentParser(description="Soft symbols and preamble MER of the RTL and the float receiver.")
     parser.add_argument("--detectors", default=",".join(DETECTORS))
     parser.add_argument("--modulations", default=",".join(MODULATIONS))
+    parser.add_argument("--esn0", default=f"{ESN0_DB:g}", help="Es/N0 values in dB")
+    parser.add_argument("--preambles", default="reset", help="reset, written or both")
+    parser.add_argument("--coef-sets", default="0", help="coefficient sets of profile 0")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--bursts", type=int, default=256)
     parser.add_argument("--build", type=Path, default=ROOT / "build")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
+    if any(p not in PREAMBLES for p in listed(args.preambles)):
+        parser.error(f"preambles are {', '.join(PREAMBLES)}")
 
     build_dir = args.build.resolve() / "soft_sweep"
     runs = []
-    for detector in args.detectors.split(","):
-        for modulation in args.modulations.split(","):
-            case = build(detector, modulation, args.seed, args.bursts)
-            folder = build_dir / "cases" / case.name
-            case.write(folder)
-            make_case.write_model_soft(case, folder)
-            runs.append((f"{detector} {modulation}", case.name, folder))
+    for esn0_db in listed(args.esn0, float):
+        for preamble in listed(args.preambles):
+            for coef_set in listed(args.coef_sets, int):
+                for detector in listed(args.detectors):
+                    for modulation in listed(args.modulations):
+                        case = build(detector, modulation, args.seed, args.bursts, esn0_db, preamble, coef_set)
+                        folder = build_dir / "cases" / case.name
+                        case.write(folder)
+                        make_case.write_model_soft(case, folder)
+                        label = f"{detector} {modulation} {esn0_db:g} {preamble} {coef_set}"
+                        runs.append((label, case.name, folder, detector, esn0_db))
 
-    lines = [f"{name} req ftr_tb_top dv/tb/ftr_tb.f ftr_top {SIM_SEED} +case={folder} "
+    lines = [f"{name} req ftr_tb_top dv/tb/ftr_tb.f ftr_top {SIM_SEED} +case={folder} +verbose "
              f"+timeout_cycles={TIMEOUT_CYCLES} +symbol_log={build_dir / 'tests' / name / 'rtl_symbols.txt'}"
-             for _, name, folder in runs]
+             for _, name, folder, _, _ in runs]
     listing = build_dir / "sweep.list"
     listing.write_text("\n".join(lines) + "\n")
     subprocess.run([sys.executable, "dv/run_tests.py", "--list", str(listing), "--build", str(build_dir / "tests"),
                     "--jobs", str(args.jobs)], cwd=ROOT)
 
-    report = [f"# {args.bursts} bursts per case, seed {args.seed}, Es/N0 {ESN0_DB} dB, distances on the unit "
-              "constellation, RTL from the model in Q2.13",
-              "# case      bursts worst_rtl worst_float rtl>0.1 float>0.1 both rms_rtl rms_float "
-              "rtl_to_float misses"]
+    report = [f"# {args.bursts} bursts per case, seed {args.seed}, distances on the unit constellation, RTL from "
+              "the model in Q2.13, MER gap of the RTL from the model in dB over the checked rows",
+              "# detector modulation esn0 preamble set  bursts worst_rtl worst_float rtl>0.1 float>0.1 both "
+              "rms_rtl rms_float rtl_to_float misses  mer_checked mer_misses mer_gap mer_unreported"]
     detail = ["# case channel tag N rtl_worst rtl_symbol rtl_rms float_worst float_symbol float_rms"]
+    mers = ["# case channel tag model_mer mer_tol rtl_mer, 1/256 dB, rtl_mer - for a burst not reported"]
     failed = False
-    for label, name, folder in runs:
-        rows = bursts_of(folder, build_dir / "tests" / name / "rtl_symbols.txt")
-        detector = label.split()[0]
-        report.append(summary(label, detector, rows))
+    for label, name, folder, detector, esn0_db in runs:
+        test = build_dir / "tests" / name
+        rows = bursts_of(folder, test / "rtl_symbols.txt")
+        fields = mer_rows(folder, test / "sim.log")
+        report.append(f"{summary(label, detector, esn0_db, rows)}  {mer_summary(fields)}")
         for r in rows:
             if "rtl" not in r or "float" not in r:
                 failed = True
                 continue
-            failed = failed or verdict(detector, r)
+            failed = failed or verdict(detector, r, esn0_db)
             rtl, model = figures(r["rtl"]), figures(r["float"])
             detail.append(f"{name} {r['channel']} {r['tag']:#06x} {r['count']} {rtl[0]:.4f} {rtl[1]} {rtl[2]:.4f} "
                           f"{model[0]:.4f} {model[1]} {model[2]:.4f}")
+        for channel, tag, mer, tolerance, reported in fields:
+            mers.append(f"{name} {channel} {tag:#06x} {mer} {tolerance} {'-' if reported is None else reported}")
     text = "\n".join(report) + "\n"
     print(text, end="")
     (build_dir / "sweep.txt").write_text(text)
     (build_dir / "bursts.txt").write_text("\n".join(detail) + "\n")
+    (build_dir / "mer.txt").write_text("\n".join(mers) + "\n")
     return 1 if failed else 0
 
 
