@@ -18,6 +18,15 @@ def channel_samples(case, number):
     return np.array(values)
 
 
+# Matched-filter output as the block holds it, shifted by PDET_SHIFT and saturated to 8 bits
+def correlator_samples(filtered, shift):
+    def narrowed(part):
+        held = np.clip(np.floor(part + 0.5), -(2**15), 2**15 - 1)
+        return np.clip(np.floor(held / 2**shift), -128, 127)
+
+    return narrowed(np.real(filtered)) + 1j * narrowed(np.imag(filtered))
+
+
 def receive(case, config=None, fields=False, symbols=None, instants=None):
     """Found flag and offset in 1/256 tick per grant tag, from the float model.
 
@@ -28,7 +37,9 @@ def receive(case, config=None, fields=False, symbols=None, instants=None):
     symbols of every grant, on the unit constellation, with the symbols read
     across the slot's rate limits set to zero.  A dict passed as instants
     receives each grant's first estimate instant and the instants of its
-    symbols, in filtered-sample indices.
+    symbols, in filtered-sample indices.  The correlator takes the samples
+    narrowed by the case's PDET_SHIFT, as the block's does, and the
+    demodulator the float ones.
     """
     filtered = {}
     groups = defaultdict(list)
@@ -56,13 +67,14 @@ def receive(case, config=None, fields=False, symbols=None, instants=None):
             first = slot.span[0] + MF_HALF - SEGMENT_LEAD
             piece = y[max(first, 0) : first + size]
             segments[row, : len(piece)] = piece
-        det = ranging.detect(segments, reference, SEGMENT_LEAD, width)
+        narrowed = correlator_samples(segments, case.regs.pdet_shift)
+        det = ranging.detect(narrowed, reference, SEGMENT_LEAD, width)
 
         # Normalized correlation against PEAK_THR, energy over the 32 symbol samples
         rows = np.arange(len(slots))
         best = det.peak - SEGMENT_LEAD
         taps = det.peak[:, None] + 2 * np.arange(32)[None, :]
-        energy = np.sum(np.abs(segments[rows[:, None], taps]) ** 2, axis=1)
+        energy = np.sum(np.abs(narrowed[rows[:, None], taps]) ** 2, axis=1)
         found = det.magnitude[rows, best] * 256 > profile.peak_thr * 32 * energy
 
         start = det.peak + det.refine
