@@ -69,6 +69,7 @@ def register_image(path):
     for address, data in ((int(a, 16), int(d, 16)) for a, d in rows(path)):
         if address == regs.BURST_CTRL:
             image.sync_shift = min(data & 0x1F, SYNC_SHIFT_MAX)
+            image.pdet_shift = (data >> 8) & 7
         elif regs.PROFILE_BASE <= address < regs.COEF_BASE:
             profile = image.profiles[(address - regs.PROFILE_BASE) // regs.PROFILE_STRIDE]
             decode_profile(profile, address % regs.PROFILE_STRIDE, data)
