@@ -6,7 +6,7 @@
 """Soft-symbol error and preamble MER of the RTL and of the float receiver on the same bursts.
 
   soft_sweep.py [--detectors D,...] [--modulations M,...] [--esn0 DB,...] [--preambles P,...]
-                [--coef-sets S,...] [--seed N] [--bursts B] [--build DIR]
+                [--coef-sets S,...] [--levels RMS,...] [--seed N] [--bursts B] [--build DIR]
 
 Each detector and modulation gets a case of B bursts (256) on 32 channels at
 k = 1, 110 to 120 symbols each, with profile 0 at its reset loop and carrier
@@ -19,9 +19,12 @@ set beside the float receiver's own on the same samples (build/soft_sweep,
 sweep.txt and bursts.txt). The report's mer of every burst is set beside the
 model MER of fields.txt in mer.txt.
 
-Each further Es/N0 (--esn0, 60 dB by default), preamble and coefficient set
-gives its own cases on the same draws. The preamble is the reset store
-("reset") or the ranging test preamble written at store symbol 0 ("written").
+Each further Es/N0 (--esn0, 60 dB by default), preamble, coefficient set and
+burst level gives its own cases on the same draws. The preamble is the reset
+store ("reset") or the ranging test preamble written at store symbol 0
+("written"). The level is the bursts' RMS per axis at the channelizer port
+(--levels, 4,096 by default), and the noise follows it, so Es/N0 stays the one
+named. Every testbench error of a case is counted by the field it concerns.
 
 Exits 1 when a burst of the RTL misses its soft-symbol bound: at 60 dB, 0.1
 on every symbol where ZCD, MZCD or MMD track the data, B(N) with e0 = 0.05
@@ -42,7 +45,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import numpy as np  # noqa: E402
 
 import make_case  # noqa: E402
-from ftr_model import expect  # noqa: E402
+from ftr_model import burst, expect  # noqa: E402
 from ftr_model.case import UNIT_POINT, Arrival, Case  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -67,7 +70,7 @@ QUEUED = 8
 GRANT_LEAD = 2
 
 
-def case_name(detector, modulation, esn0_db=ESN0_DB, preamble="reset", coef_set=0):
+def case_name(detector, modulation, esn0_db=ESN0_DB, preamble="reset", coef_set=0, level=burst.DEFAULT_RMS):
     name = f"soft_{detector}_{modulation}"
     if esn0_db != ESN0_DB:
         name += f"_{esn0_db:g}db"
@@ -75,11 +78,17 @@ def case_name(detector, modulation, esn0_db=ESN0_DB, preamble="reset", coef_set=
         name += f"_{preamble}"
     if coef_set:
         name += f"_set{coef_set}"
+    if level != burst.DEFAULT_RMS:
+        name += f"_{level:g}rms"
     return name
 
 
-def build(detector, modulation, seed, bursts, esn0_db=ESN0_DB, preamble="reset", coef_set=0):
-    case = Case(case_name(detector, modulation, esn0_db, preamble, coef_set), seed=seed, esn0_db=esn0_db)
+def build(detector, modulation, seed, bursts, esn0_db=ESN0_DB, preamble="reset", coef_set=0,
+          level=burst.DEFAULT_RMS):
+    # The case scales its noise to the default level, so it is given the Es/N0 of that level
+    level_db = 20 * math.log10(level / burst.DEFAULT_RMS)
+    name = case_name(detector, modulation, esn0_db, preamble, coef_set, level)
+    case = Case(name, seed=seed, esn0_db=esn0_db - level_db)
     case.generator = "dv/model/soft_sweep.py"
     if preamble == "reset":
         case.regs.preamble = None
@@ -88,12 +97,14 @@ def build(detector, modulation, seed, bursts, esn0_db=ESN0_DB, preamble="reset",
     for number in range(bursts):
         channel, slot = number % CHANNELS, number // CHANNELS
         length = int(rng.integers(LENGTHS[0], LENGTHS[1] + 1))
-        arrival = Arrival(rng.uniform(-OFFSET_TICKS, OFFSET_TICKS), phase=rng.uniform(-math.pi, math.pi),
+        arrival = Arrival(rng.uniform(-OFFSET_TICKS, OFFSET_TICKS), level_db, phase=rng.uniform(-math.pi, math.pi),
                           cfo=rng.uniform(-CFO, CFO))
         sample = FIRST_SAMPLE + SPACING_SAMPLES * slot
         case.grant(channel, TAG_BASE + number, sample, length, expect.CLASS_DATA, 0, arrivals=[arrival],
                    offer=max(GRANT_LEAD, sample - QUEUED * SPACING_SAMPLES))
-    return case.build()
+    case.build()
+    case.esn0_db = esn0_db
+    return case
 
 
 def table(path, columns):
@@ -178,16 +189,32 @@ def mer_summary(rows):
 def summary(label, detector, esn0_db, rows):
     got = [r for r in rows if "rtl" in r and "float" in r]
     if not got:
-        return f"{label:24s} no symbols"
+        return f"{label:29s} no symbols"
     rtl = [figures(r["rtl"]) for r in got]
     model = [figures(r["float"]) for r in got]
     over = [n for n, f in enumerate(rtl) if f[0] > expect.SOFT_POINT_BOUND]
     both = [n for n in over if model[n][0] > expect.SOFT_POINT_BOUND]
     misses = sum(verdict(detector, r, esn0_db) for r in got)
-    return (f"{label:24s} {len(got):4d} {max(f[0] for f in rtl):7.4f} {max(f[0] for f in model):7.4f} "
+    return (f"{label:29s} {len(got):4d} {max(f[0] for f in rtl):7.4f} {max(f[0] for f in model):7.4f} "
             f"{len(over):4d} {sum(f[0] > expect.SOFT_POINT_BOUND for f in model):4d} {len(both):4d} "
             f"{max(f[2] for f in rtl):7.4f} {max(f[2] for f in model):7.4f} "
             f"{max(r['apart'] for r in got):5.0f} {misses:4d}")
+
+
+ERROR_KINDS = (("offset", " offset "), ("cfo", " cfo "), ("power", " power "), ("flags", " flags "),
+               ("model", " from the model's "), ("point", " from ("))
+
+
+def run_errors(log):
+    """Testbench errors of a run by the field they concern, soft RMS and mer left to their own columns."""
+    counts = dict.fromkeys([kind for kind, _ in ERROR_KINDS] + ["other"], 0)
+    lines = log.read_text(errors="replace").splitlines() if log.exists() else ["ERROR: no log"]
+    for line in lines:
+        if not line.startswith("ERROR") or " soft RMS " in line or " mer " in line:
+            continue
+        kind = next((kind for kind, text in ERROR_KINDS if text in line), "other")
+        counts[kind] += 1
+    return " ".join(f"{count:4d}" for count in counts.values())
 
 
 def listed(text, kind=str):
@@ -201,6 +228,7 @@ def main():
     parser.add_argument("--esn0", default=f"{ESN0_DB:g}", help="Es/N0 values in dB")
     parser.add_argument("--preambles", default="reset", help="reset, written or both")
     parser.add_argument("--coef-sets", default="0", help="coefficient sets of profile 0")
+    parser.add_argument("--levels", default=f"{burst.DEFAULT_RMS}", help="burst RMS per axis")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--bursts", type=int, default=256)
     parser.add_argument("--build", type=Path, default=ROOT / "build")
@@ -211,17 +239,18 @@ def main():
 
     build_dir = args.build.resolve() / "soft_sweep"
     runs = []
-    for esn0_db in listed(args.esn0, float):
-        for preamble in listed(args.preambles):
-            for coef_set in listed(args.coef_sets, int):
-                for detector in listed(args.detectors):
-                    for modulation in listed(args.modulations):
-                        case = build(detector, modulation, args.seed, args.bursts, esn0_db, preamble, coef_set)
-                        folder = build_dir / "cases" / case.name
-                        case.write(folder)
-                        make_case.write_model_soft(case, folder)
-                        label = f"{detector} {modulation} {esn0_db:g} {preamble} {coef_set}"
-                        runs.append((label, case.name, folder, detector, esn0_db))
+    settings = [(esn0_db, preamble, coef_set, level) for level in listed(args.levels, float)
+                for esn0_db in listed(args.esn0, float) for preamble in listed(args.preambles)
+                for coef_set in listed(args.coef_sets, int)]
+    for esn0_db, preamble, coef_set, level in settings:
+        for detector in listed(args.detectors):
+            for modulation in listed(args.modulations):
+                case = build(detector, modulation, args.seed, args.bursts, esn0_db, preamble, coef_set, level)
+                folder = build_dir / "cases" / case.name
+                case.write(folder)
+                make_case.write_model_soft(case, folder)
+                label = f"{detector} {modulation} {esn0_db:g} {preamble} {coef_set} {level:g}"
+                runs.append((label, case.name, folder, detector, esn0_db))
 
     lines = [f"{name} req ftr_tb_top dv/tb/ftr_tb.f ftr_top {SIM_SEED} +case={folder} +verbose "
              f"+timeout_cycles={TIMEOUT_CYCLES} +symbol_log={build_dir / 'tests' / name / 'rtl_symbols.txt'}"
@@ -233,8 +262,9 @@ def main():
 
     report = [f"# {args.bursts} bursts per case, seed {args.seed}, distances on the unit constellation, RTL from "
               "the model in Q2.13, MER gap of the RTL from the model in dB over the checked rows",
-              "# detector modulation esn0 preamble set  bursts worst_rtl worst_float rtl>0.1 float>0.1 both "
-              "rms_rtl rms_float rtl_to_float misses  mer_checked mer_misses mer_gap mer_unreported"]
+              "# detector modulation esn0 preamble set level  bursts worst_rtl worst_float rtl>0.1 float>0.1 both "
+              "rms_rtl rms_float rtl_to_float misses  mer_checked mer_misses mer_gap mer_unreported  "
+              "errors: offset cfo power flags model point other"]
     detail = ["# case channel tag N rtl_worst rtl_symbol rtl_rms float_worst float_symbol float_rms"]
     mers = ["# case channel tag model_mer mer_tol rtl_mer, 1/256 dB, rtl_mer - for a burst not reported"]
     failed = False
@@ -242,7 +272,8 @@ def main():
         test = build_dir / "tests" / name
         rows = bursts_of(folder, test / "rtl_symbols.txt")
         fields = mer_rows(folder, test / "sim.log")
-        report.append(f"{summary(label, detector, esn0_db, rows)}  {mer_summary(fields)}")
+        report.append(f"{summary(label, detector, esn0_db, rows)}  {mer_summary(fields)}  "
+                      f"{run_errors(test / 'sim.log')}")
         for r in rows:
             if "rtl" not in r or "float" not in r:
                 failed = True
