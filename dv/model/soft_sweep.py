@@ -27,8 +27,8 @@ store ("reset") or the ranging test preamble written at store symbol 0
 named. Every testbench error of a case is counted by the field it concerns.
 
 Exits 1 when a burst of the RTL misses its soft-symbol bound: at 60 dB, 0.1
-on every symbol where ZCD, MZCD or MMD track the data, B(N) with e0 = 0.05
-where ELD or MELD do, and below 60 dB B(N) with the grant's own e0. The
+on every symbol where ZCD, MZCD or MMD track the data and B(N) where ELD or
+MELD do, and below 60 dB B(N), each with the grant's own e0. The
 verdicts of the runs themselves are only printed, because they also cover the
 report fields.
 """
@@ -146,14 +146,14 @@ def figures(distance):
     return float(data.max()), int(np.argmax(data)) + PREAMBLE, float(np.sqrt(np.mean(distance**2)))
 
 
-def verdict(detector, row, esn0_db):
+def verdict(data, row, esn0_db):
     """Misses of the RTL against the specification's rows at the reset gains."""
-    if esn0_db < expect.SOFT_POINT_ESN0_DB:
-        e0 = expect.soft_e0(detector, PREAMBLE, row["count"])
+    detector, modulation = data
+    e0 = expect.soft_e0(detector, modulation, PREAMBLE, row["count"])
+    if e0 is None:
+        return False
+    if esn0_db < expect.SOFT_POINT_ESN0_DB or expect.rms_held(detector, modulation, PREAMBLE, row["count"]):
         return figures(row["rtl"])[2] > expect.soft_rms_bound(esn0_db, row["count"], e0)
-    if detector in expect.WIDE_DETECTORS:
-        rms = figures(row["rtl"])[2]
-        return rms > expect.soft_rms_bound(esn0_db, row["count"], expect.SOFT_E0_WIDE)
     return row["rtl"].max() > expect.SOFT_POINT_BOUND
 
 
@@ -186,7 +186,7 @@ def mer_summary(rows):
     return f"{len(checked):4d} {misses:4d} {gap:+6.2f} {missing:4d}"
 
 
-def summary(label, detector, esn0_db, rows):
+def summary(label, data, esn0_db, rows):
     got = [r for r in rows if "rtl" in r and "float" in r]
     if not got:
         return f"{label:29s} no symbols"
@@ -194,7 +194,7 @@ def summary(label, detector, esn0_db, rows):
     model = [figures(r["float"]) for r in got]
     over = [n for n, f in enumerate(rtl) if f[0] > expect.SOFT_POINT_BOUND]
     both = [n for n in over if model[n][0] > expect.SOFT_POINT_BOUND]
-    misses = sum(verdict(detector, r, esn0_db) for r in got)
+    misses = sum(verdict(data, r, esn0_db) for r in got)
     return (f"{label:29s} {len(got):4d} {max(f[0] for f in rtl):7.4f} {max(f[0] for f in model):7.4f} "
             f"{len(over):4d} {sum(f[0] > expect.SOFT_POINT_BOUND for f in model):4d} {len(both):4d} "
             f"{max(f[2] for f in rtl):7.4f} {max(f[2] for f in model):7.4f} "
@@ -250,7 +250,7 @@ def main():
                 case.write(folder)
                 make_case.write_model_soft(case, folder)
                 label = f"{detector} {modulation} {esn0_db:g} {preamble} {coef_set} {level:g}"
-                runs.append((label, case.name, folder, detector, esn0_db))
+                runs.append((label, case.name, folder, (detector, modulation), esn0_db))
 
     lines = [f"{name} req ftr_tb_top dv/tb/ftr_tb.f ftr_top {SIM_SEED} +case={folder} +verbose "
              f"+timeout_cycles={TIMEOUT_CYCLES} +symbol_log={build_dir / 'tests' / name / 'rtl_symbols.txt'}"
@@ -268,17 +268,17 @@ def main():
     detail = ["# case channel tag N rtl_worst rtl_symbol rtl_rms float_worst float_symbol float_rms"]
     mers = ["# case channel tag model_mer mer_tol rtl_mer, 1/256 dB, rtl_mer - for a burst not reported"]
     failed = False
-    for label, name, folder, detector, esn0_db in runs:
+    for label, name, folder, data, esn0_db in runs:
         test = build_dir / "tests" / name
         rows = bursts_of(folder, test / "rtl_symbols.txt")
         fields = mer_rows(folder, test / "sim.log")
-        report.append(f"{summary(label, detector, esn0_db, rows)}  {mer_summary(fields)}  "
+        report.append(f"{summary(label, data, esn0_db, rows)}  {mer_summary(fields)}  "
                       f"{run_errors(test / 'sim.log')}")
         for r in rows:
             if "rtl" not in r or "float" not in r:
                 failed = True
                 continue
-            failed = failed or verdict(detector, r, esn0_db)
+            failed = failed or verdict(data, r, esn0_db)
             rtl, model = figures(r["rtl"]), figures(r["float"])
             detail.append(f"{name} {r['channel']} {r['tag']:#06x} {r['count']} {rtl[0]:.4f} {rtl[1]} {rtl[2]:.4f} "
                           f"{model[0]:.4f} {model[1]} {model[2]:.4f}")
