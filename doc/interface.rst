@@ -908,7 +908,8 @@ Verification bounds
 
 The reference model and the RTL are compared as follows. Counts, order per channel, tags and flags must
 match exactly. The other fields must lie within these bounds, for bursts of 500 to 7,000 RMS per axis
-at the sample port.
+at the sample port. The model's float receiver searches and refines each burst on the samples narrowed
+by PDET_SHIFT, as the correlator does, and demodulates the float samples.
 
 .. list-table:: Bounds on report and symbol values
    :header-rows: 1
@@ -925,14 +926,16 @@ at the sample port.
      - within 0.5 dB of the model
    * - mer, model MER from 10 to 30 dB
      - within 1 dB of the model
-   * - soft symbols, Es/N0 of 60 dB or more, data loop at its reset gains, data not tracked by ELD
-       or MELD
+   * - soft symbols of a burst that a row of the e0 table covers, Es/N0 of 60 dB or more, data loop
+       at its reset gains, data not tracked by ELD or MELD
      - within 0.1 of the unit constellation point
-   * - soft symbols against the model's float receiver on the same samples, Es/N0 of 30 dB or more
-       and below 60 dB, or of 60 dB or more with a data-loop gain above its reset value
+   * - soft symbols of a burst that a row of the e0 table covers, against the model's float receiver
+       on the same samples, Es/N0 of 30 dB or more and below 60 dB, or of 60 dB or more with a
+       data-loop gain above its reset value
      - within 0.03 of the model's soft value (246 in Q2.13)
-   * - RMS distance of the N soft symbols of a burst from their unit constellation points, Es/N0 of
-       30 dB or more and below 60 dB, or of 30 dB or more for a burst whose data ELD or MELD track
+   * - RMS distance of the N soft symbols of a burst that a row of the e0 table covers from their
+       unit constellation points, Es/N0 of 30 dB or more and below 60 dB, or of 30 dB or more for a
+       burst whose data ELD or MELD track
      - at most B(N), below
 
 The data-loop gains are KP_DATA and KI_DATA of PROF_LOOP. A field value n gives 2^-n, so a gain is
@@ -945,8 +948,8 @@ on the data, and a raised data-loop gain moves it further. With MELD this takes 
 0.1 at the reset gains. On bursts of 110 to 120 symbols at 60 dB, with profile 0 at its reset values
 except for DETECTOR, MODULATION and the detector's DETECTOR_GAIN, MELD puts a data symbol past 0.1 in 5
 of 256 QPSK bursts and in 61 of 256 BPSK bursts (up to 0.145 and 0.204), and the float receiver puts the
-same symbols as far off (0.144 and 0.205, make soft-sweep). ELD comes to 0.098 there and the float
-receiver to 0.0995. The 0.1 bound therefore holds only for data that ZCD, MZCD or MMD track, and only at
+same symbols as far off (0.144 and 0.204, make soft-sweep). ELD comes to 0.098 there and the float
+receiver to 0.097. The 0.1 bound therefore holds only for data that ZCD, MZCD or MMD track, and only at
 the reset gains. A burst whose data ELD or MELD track is held to B(N) at every Es/N0 from 30 dB up, and
 at a raised gain every soft symbol is also held against the float receiver on the same samples, as below
 60 dB.
@@ -966,22 +969,38 @@ the noise. The bound is::
 q(N) is the Wilson-Hilferty form of the 10^-6 upper quantile of chi^2(2N) / 2N, so a burst of an
 ideal receiver fails the bound with a probability of about 10^-6. It lies at most 1.5 percent above
 the exact quantile for N of 8 or more. e0 bounds the noise-free RMS error of the float receiver over a
-burst, at roll-offs 0.25, 0.5 and 1.0, preambles of 32 to 256 symbols, carrier offsets up to 2.5 x
-10^-3 cycle per symbol and a KP_DATA of 4 or more. It depends on the burst as listed below, and make
-model-test checks it on noise-free QPSK bursts at 16 values of mu for every detector and roll-off.
-MELD exceeds it on BPSK data, in the float receiver as in the block, as the known issues list gives.
+burst, at roll-offs 0.25, 0.5 and 1.0, preambles of 32 to 256 symbols, grants of up to 1,024 symbols,
+carrier offsets up to 2.5 x 10^-3 cycle per symbol, a KP_DATA of 4 or 5 with the other fields of
+PROF_LOOP at reset, and bursts of 500 to 4,096 RMS per axis with PDET_SHIFT at its reset value. It
+depends on the burst as listed below. make e0-sweep measured each row over these conditions, at 4,096
+RMS per axis and with ARGS="--levels 500,2048" at 500 and 2,048, on three draws of 32 bursts at 16
+values of mu for every detector, coefficient set, PRE_LENGTH and KP_DATA, and the largest error of each
+row is given in the table. make model-test checks a sample of the rows on noise-free QPSK
+and BPSK bursts. BPSK data keep the preamble's frequency estimate, so their error grows with the grant
+length, and their rows end at 256 symbols, or 512 where MELD tracks them. Data above QPSK and BPSK data
+of longer grants are in no row, and no soft-symbol bound of this section holds them.
 
 .. list-table:: Noise-free error e0 of the float receiver
    :header-rows: 1
 
    * - Burst
      - e0
-   * - Grant of PRE_LENGTH symbols or more, data tracked by ZCD, MZCD or MMD
+     - Largest measured
+   * - Grant of PRE_LENGTH symbols or more, QPSK data tracked by ZCD, MZCD or MMD
      - 0.03
-   * - Grant of PRE_LENGTH symbols or more, data tracked by ELD or MELD
+     - 0.0271
+   * - Grant of PRE_LENGTH symbols or more, QPSK data tracked by ELD or MELD
      - 0.05
+     - 0.0486
+   * - Grant of PRE_LENGTH to 256 symbols, BPSK data tracked by ZCD, MZCD, MMD or ELD
+     - 0.05
+     - 0.0485
+   * - Grant of PRE_LENGTH to 512 symbols, BPSK data tracked by MELD
+     - 0.1
+     - 0.0841
    * - Grant shorter than PRE_LENGTH
      - 0.05
+     - 0.0370
 
 A case whose bursts fall in more than one row takes the largest e0 of them. The bound at 30 dB is
 listed below for the grant lengths of the tests.

@@ -25,19 +25,46 @@ tests test_data_soft_symbols_at_30db and test_model_case_soft_symbols_within_bou
 and model_backpressure (make model-test). Each of these runs again at 60 dB with the same seed,
 lengths, offsets and profiles.
 
-make soft-sweep fails. It runs 256 bursts of 110 to 120 symbols at 60 dB for each detector with QPSK
-and with BPSK data, and two MELD bursts with BPSK data exceed B(N) with e0 = 0.05 (RMS 0.0654 over 119
-symbols and 0.0582 over 112, bound 0.0512). The float receiver gives the same RMS on the same samples,
-so the excess comes from the MELD loop and not from the RTL. The e0 figures were taken on QPSK data
-alone, and the e0 table applies them to BPSK data unchanged. The same runs also miss the MER bound on
-three or four bursts each. Their preamble MER is 29.4 to 30.0 dB in the float receiver, which at 60
-dB is set by its own held-preamble error, and 1.0 to 1.35 dB lower in the RTL. The soft symbols of
-those preambles lie within 226 (in Q2.13) of the float receiver's.
-
 One test has the status known. model_ranging_reset measures the ranging target on the reset
 preamble, which is missed (section Missed targets). Its own 2,000 bursts give 0.0246 symbol and pass,
 but runs of 2,000 bursts on other seeds lie between 0.0245 and 0.0264, so its pass is a property of
 its draw and not of the block. No other test of dv/tests.list is known to fail.
+
+Limits of the soft-symbol bounds
+================================
+
+The soft-symbol bounds of doc/interface.rst (Verification bounds) hold the bursts that a row of its e0
+table covers, and the block and the float receiver fall outside them alike in the cases below.
+
+.. list-table:: Bursts outside the soft-symbol bounds
+   :header-rows: 1
+
+   * - Case
+     - Reason
+   * - BPSK data past 256 symbols (512 with MELD), data above QPSK
+     - No soft-symbol bound holds them. BPSK data and data above QPSK keep the preamble's frequency
+       estimate, so their error grows with the grant length. The noise-free RMS error of BPSK data
+       reaches 0.064 at 384 symbols, 0.076 at 512 and 0.156 at 1,024 with ZCD, and 0.158 at 1,024
+       with MELD (make e0-sweep ARGS=--all). The float receiver does not demodulate data above QPSK
+   * - KP_DATA above 5
+     - The e0 rows are measured at KP_DATA 4 and 5. At roll-off 0.25 with a 32-symbol preamble the
+       noise-free RMS error of MELD on QPSK data passes 0.05 from KP_DATA 6 (0.053 at 512 symbols)
+       and reaches 0.18 at 512 and 0.52 at 1,024 symbols at KP_DATA 15, where the loop has lost
+       lock. ZCD and ELD pass their rows only at 1,024 symbols and KP_DATA 15 (0.036 and 0.055).
+       make e0-sweep ARGS="--detectors meld,eld,zcd --modulations qpsk --kp-data 6,7,8,10,15
+       --sets 0 --preambles 32 --lengths 288,512,1024 --short-lengths '' --seeds 1"
+   * - Bursts above 4,096 RMS per axis
+     - At 7,000 RMS per axis the reset PDET_SHIFT of 6 saturates part of the correlator's samples,
+       which moves the refined start. Two rows of e0 are then passed, QPSK data of ZCD, MZCD and
+       MMD by 0.0301 at 64 symbols and BPSK data of ELD by 0.0511 at 256 symbols (make e0-sweep
+       ARGS="--levels 7000"), and 2 of 256 ZCD bursts with QPSK data at 50 dB on coefficient set 1
+       exceed B(N) with e0 = 0.03 (0.0345 against 0.0339, dv/model/soft_sweep.py --levels 7000
+       --esn0 50 --coef-sets 1 --detectors zcd --modulations qpsk)
+   * - BPSK data at 30 dB
+     - Noise adds timing jitter to the data loop that the noise-free e0 does not count. One of 256
+       ZCD bursts with BPSK data at 30 dB on coefficient set 1 exceeds B(N) with e0 = 0.05 (RMS
+       0.094 against 0.089, at 500 and at 4,096 RMS per axis), and 3 of 256 on set 2 at 7,000 RMS
+       (dv/model/soft_sweep.py --esn0 30 --coef-sets 1 --detectors zcd --modulations bpsk)
 
 Missed targets
 ==============
@@ -74,7 +101,7 @@ Missed targets
    * - Ranging RMS error at most 0.025 symbol, on the reset preamble
      - Missed by 0.0003 symbol. With profile 0 at its reset values, which range on the first 32 symbols
        of the reset store (timing weight 0.82), the RTL gives 0.0253 symbol over 20,000 bursts at Es/N0
-       = 10 dB, 1.004 times the float model's 0.0252 on the same samples (make ranging-sweep, seeds 1 to
+       = 10 dB, 1.001 times the float model's 0.0252 on the same samples (make ranging-sweep, seeds 1 to
        10 of the case of model_ranging_reset). The float model alone gives 0.0253 (make model-budget),
        so the preamble, not the RTL, sets the figure. Runs of 2,000 bursts lie between 0.0245 and
        0.0264, and model_ranging_reset (seed 1, 0.0246) is listed as known. The target is met on random
@@ -256,10 +283,9 @@ Not built or not run
    * - Input level at the ends of the specified range
      - The value bounds hold for bursts of 500 to 7,000 RMS per axis (doc/interface.rst, Verification
        bounds), but the top-level cases send their bursts at or near 4,096 RMS per axis. The
-       stimulus of model_rolloffs, written again at 500, 1,000, 5,000, 6,000 and 7,000 RMS per axis
-       and run outside make test, met every bound, the held preamble symbols at 7,000 within 198 (in
-       Q2.13) of the float receiver's. At 8,000 RMS
-       they lay up to 282 from it, past the 246 allowed, and at 250 RMS the power field missed its
+       stimulus of model_rolloffs, written again at 500, 1,000, 5,000, 6,000, 7,000 and 8,000 RMS
+       per axis and run outside make test, met every bound, the held preamble symbols at 7,000 and
+       8,000 within 8 and 9 (in Q2.13) of the float receiver's. At 250 RMS the power field missed its
        0.5 dB bound by one unit of its resolution
    * - Layout of the full block
      - Not laid out. The units are laid out alone (doc/layout.rst), as the full block is far past the

@@ -1449,134 +1449,134 @@ model_ir_empty_double list no soft symbols.
      - Later, largest
      - Later, symbols
    * - top_mu_wrap
-     - 12
+     - 9
      - 128
      - 10
      - 128
    * - top_carrier_pre64
-     - 66
+     - 9
      - 384
-     - 16
+     - 8
      - 192
    * - top_carrier_pre64_60db
-     - 74
+     - 10
      - 384
-     - 18
+     - 8
      - 192
    * - top_carrier_pre256
-     - 55
+     - 9
      - 1,024
-     - 13
+     - 7
      - 128
    * - top_carrier_pre256_60db
-     - 53
+     - 9
      - 1,024
-     - 12
+     - 8
      - 128
    * - top_carrier_pre34
-     - 43
+     - 8
      - 204
-     - 11
+     - 9
      - 180
    * - top_carrier_data1
-     - 60
+     - 8
      - 256
-     - 15
+     - 5
      - 8
    * - top_carrier_data1_60db
-     - 60
+     - 9
      - 256
-     - 16
+     - 7
      - 8
    * - top_carrier_pre_only
-     - 49
+     - 7
      - 256
      - none
      - 0
    * - top_carrier_short
-     - 146
+     - 8
      - 135
      - none
      - 0
    * - top_carrier_short_60db
-     - 130
+     - 7
      - 135
      - none
      - 0
    * - top_carrier_miss
-     - 67
+     - 7
      - 128
-     - 19
+     - 8
      - 112
    * - top_carrier_lanes
-     - 73
+     - 9
      - 2,048
-     - 22
+     - 9
      - 912
    * - top_carrier_start_unused
-     - 70
+     - 8
      - 195
-     - 11
+     - 8
      - 96
    * - top_carrier_store_wrap
-     - 32
+     - 10
      - 288
-     - 13
+     - 9
      - 192
    * - model_one_k1
-     - 18
+     - 8
      - 64
-     - 10
+     - 11
      - 64
    * - model_one_k6
-     - 23
+     - 6
      - 32
-     - 10
+     - 8
      - 32
    * - model_zero_offset
-     - 23
+     - 10
      - 64
-     - 9
+     - 8
      - 64
    * - model_four_channels
-     - 57
+     - 8
      - 256
-     - 21
+     - 9
      - 256
    * - model_backpressure
-     - 57
+     - 9
      - 384
-     - 18
+     - 11
      - 1,152
    * - model_backpressure_60db
-     - 61
+     - 9
      - 384
-     - 20
+     - 9
      - 1,152
    * - model_immediate
-     - 9
+     - 5
      - 64
      - 10
      - 64
    * - model_wrap
-     - 45
+     - 8
      - 32
-     - 16
+     - 5
      - 32
    * - model_rolloffs
-     - 66
+     - 10
      - 960
-     - 22
+     - 10
      - 960
    * - model_rolloffs_60db
-     - 70
+     - 9
      - 960
-     - 22
+     - 11
      - 960
    * - model_rolloff_bias
-     - 66
+     - 13
      - 1,536
-     - 23
+     - 12
      - 1,536
 
 No test exceeds the tolerance.

@@ -1034,12 +1034,12 @@ symbols.
      - 0.0004
      - 0.0071
      - 0.0006
-     - 0.0076
+     - 0.0073
    * - 0.5
      - -0.0002
      - 0.0034
      - 0.0000
-     - 0.0037
+     - 0.0034
    * - 1.0
      - 0.0001
      - 0.0029
