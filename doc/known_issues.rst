@@ -54,10 +54,12 @@ table covers, and the block and the float receiver fall outside them alike in th
        make e0-sweep ARGS="--detectors meld,eld,zcd --modulations qpsk --kp-data 6,7,8,10,15
        --sets 0 --preambles 32 --lengths 288,512,1024 --short-lengths '' --seeds 1"
    * - Bursts above 4,096 RMS per axis
-     - At 7,000 RMS per axis the reset PDET_SHIFT of 6 saturates part of the correlator's samples,
-       which moves the refined start. Two rows of e0 are then passed, QPSK data of ZCD, MZCD and
-       MMD by 0.0301 at 64 symbols and BPSK data of ELD by 0.0511 at 256 symbols (make e0-sweep
-       ARGS="--levels 7000"), and 2 of 256 ZCD bursts with QPSK data at 50 dB on coefficient set 1
+     - With the reset PDET_SHIFT of 6 about 42% of the correlator's samples at the peak sit at the
+       8-bit rails at 5,600 RMS per axis and 54% at 7,000 (6 to 12% at 4,096), which moves the
+       refined start. The row of BPSK data of ZCD, MZCD, MMD and ELD is then passed by ELD at 256
+       symbols (0.0526 at 5,600 and 0.0511 at 7,000), and the row of QPSK data of ZCD, MZCD and MMD
+       at 7,000 (0.0301 at 64 symbols), measured by make e0-sweep ARGS="--levels 5600,7000". Two of
+       256 ZCD bursts with QPSK data at 50 dB and 7,000 RMS on coefficient set 1
        exceed B(N) with e0 = 0.03 (0.0345 against 0.0339, dv/model/soft_sweep.py --levels 7000
        --esn0 50 --coef-sets 1 --detectors zcd --modulations qpsk)
    * - BPSK data at 30 dB
