@@ -15,6 +15,9 @@ def cores():
     return len(os.sched_getaffinity(0))
 
 
+STEP_BACK = object()
+
+
 class Slots:
     """Bounds the jobs that a runner has going at once.
 
@@ -37,14 +40,29 @@ class Slots:
         self.local = threading.Semaphore(self.size)
         self.lock = threading.Lock()
         self.gather = threading.Lock()
+        self.gathering = threading.Condition()
+        self.gathers = 0
         self.own_free = True
 
-    def take(self):
-        self.local.acquire()
-        if self.fifo is None:
-            return None
+    def take(self, gathering=False):
+        # A job of one slot steps back while a job of several gathers its slots, because the
+        # runner's queue of one-slot jobs would otherwise take every freed slot first.
+        while True:
+            self.local.acquire()
+            token = self.poll(gathering)
+            if token is not STEP_BACK:
+                return token
+            self.local.release()
+            with self.gathering:
+                self.gathering.wait_for(lambda: self.gathers == 0)
+
+    def poll(self, gathering):
         # Wait for a token or for the own slot, whichever is free first.
         while True:
+            if not gathering and self.gathers:
+                return STEP_BACK
+            if self.fifo is None:
+                return None
             with self.lock:
                 if self.own_free:
                     self.own_free = False
@@ -71,10 +89,22 @@ class Slots:
         """
         tokens = []
         try:
-            with self.gather if count > 1 else contextlib.nullcontext():
-                for _ in range(min(count, self.size)):
-                    tokens.append(self.take())
+            if count > 1:
+                with self.gather:
+                    self.count_gather(1)
+                    try:
+                        for _ in range(min(count, self.size)):
+                            tokens.append(self.take(gathering=True))
+                    finally:
+                        self.count_gather(-1)
+            else:
+                tokens.append(self.take())
             yield
         finally:
             for token in tokens:
                 self.give(token)
+
+    def count_gather(self, step):
+        with self.gathering:
+            self.gathers += step
+            self.gathering.notify_all()
