@@ -20,10 +20,6 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import run_tests  # noqa: E402  the simulator runs of the tests left out
 from jobs import Slots, cores  # noqa: E402
 
-# Unit builds start ahead of the runs with a cycle limit below this, so that the short runs fill
-# the end of the target instead of the builds and the runs that wait on them.
-BUILD_AHEAD_OF_CYCLES = 300_000
-
 
 # -----------------------------------------------------------------------------
 # Test list
@@ -188,9 +184,9 @@ def main():
 
     # Every build and run holds a job slot, so at most --jobs are busy, or under make -j the slots
     # that make gives. Waiting jobs start in rank order: the largest build, then runs longest first
-    # by their cycle limits, with the other builds, largest first, ahead of the runs below
-    # BUILD_AHEAD_OF_CYCLES. A run is queued only once its build is done, so the long top-level runs
-    # start as soon as they can and the unit builds fill the slots around them.
+    # by their cycle limits, then the other builds largest first. A run is queued only once its
+    # build is done, so the long top-level runs start as soon as they can and the unit builds fill
+    # the slots around them.
     queue = []
     ready = threading.Condition(lock)
     serial = itertools.count()
@@ -285,7 +281,7 @@ def main():
             with slots.slot():
                 build_one(order.pop())
         for key in order:
-            put((1, -BUILD_AHEAD_OF_CYCLES, -source_bytes(key[1])), build_one, key)
+            put((2, -source_bytes(key[1])), build_one, key)
     finally:
         with ready:
             busy[0] -= 1
